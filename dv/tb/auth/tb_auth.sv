@@ -49,50 +49,92 @@ module tb_auth;
   };
 
   // ==========================================================================
-  // Reference PRESENT-80
+  // PRESENT-80 responses of the reference model
   // ==========================================================================
 
-  localparam logic [3:0] RefSbox[16] = '{
-      4'hC,
-      4'h5,
-      4'h6,
-      4'hB,
-      4'h9,
-      4'h0,
-      4'hA,
-      4'hD,
-      4'h3,
-      4'hE,
-      4'hF,
-      4'h8,
-      4'h4,
-      4'h7,
-      4'h1,
-      4'h2
-  };
+  localparam int unsigned TableKeys = 16;
+  localparam int unsigned TableTexts = 128;
+  localparam int unsigned TableVectors = 64;
 
-  function automatic logic [63:0] ref_encrypt(input logic [63:0] plaintext, input logic [79:0] key);
-    logic [63:0] text;
-    logic [63:0] moved;
-    logic [79:0] reg_key;
-    int          target;
-    text    = plaintext;
-    reg_key = key;
-    for (int round = 1; round <= 31; round++) begin
-      text = text ^ reg_key[79:16];
-      for (int n = 0; n < 16; n++) begin
-        text[n*4+:4] = RefSbox[text[n*4+:4]];
-      end
-      for (int b = 0; b < 64; b++) begin
-        target = (b == 63) ? 63 : (b * 16) % 63;
-        moved[target] = text[b];
-      end
-      text    = moved;
-      reg_key = {reg_key[18:0], reg_key[79:19]};
-      reg_key[79:76] = RefSbox[reg_key[79:76]];
-      reg_key[19:15] = reg_key[19:15] ^ round[4:0];
+  logic        [79:0] table_key        [ TableKeys];
+  logic        [79:0] table_neighbour  [ TableKeys];
+  int unsigned        table_texts;
+  logic        [63:0] table_text       [TableTexts];
+  logic        [63:0] table_cipher     [ TableKeys] [TableTexts];
+  logic        [63:0] table_neighbour_cipher[TableKeys] [TableTexts];
+  int unsigned        table_words;
+  logic        [63:0] table_word       [TableTexts];
+  int unsigned        table_vectors;
+  logic        [79:0] vector_key       [TableVectors];
+  logic        [63:0] vector_text      [TableVectors];
+  logic        [63:0] vector_cipher    [TableVectors];
+  int unsigned        key_index;
+  int unsigned        table_misses;
+
+  // The device key and a key one bit away from it come from the table, so
+  // every response the tests need has its ciphertext there.
+  task automatic load_table();
+    int           fd;
+    int           count;
+    string        kind;
+    logic  [79:0] field [4];
+    string        path;
+
+    if (!$value$plusargs("casedir=%s", path)) path = ".";
+    path = {path, "/present_table.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+    table_texts   = 0;
+    table_words   = 0;
+    table_vectors = 0;
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%s %h %h %h %h\n", kind, field[0], field[1], field[2], field[3]);
+      if (count < 5) break;
+      case (kind)
+        "key": begin
+          table_key[field[0][3:0]]       = field[1];
+          table_neighbour[field[0][3:0]] = field[2];
+          table_texts               = 0;
+        end
+        "text": begin
+          table_text[table_texts] = field[1][63:0];
+          table_cipher[field[0][3:0]][table_texts] = field[2][63:0];
+          table_neighbour_cipher[field[0][3:0]][table_texts] = field[3][63:0];
+          table_texts++;
+        end
+        "word": begin
+          table_word[table_words] = field[0][63:0];
+          table_words++;
+        end
+        "vector": begin
+          vector_key[table_vectors]    = field[0];
+          vector_text[table_vectors]   = field[1][63:0];
+          vector_cipher[table_vectors] = field[2][63:0];
+          table_vectors++;
+        end
+        "end": ;
+        default: $fatal(1, "TEST FAILED: unknown line %s in %s", kind, path);
+      endcase
     end
-    return text ^ reg_key[79:16];
+    $fclose(fd);
+    if (table_words == 0 || table_texts == 0) $fatal(1, "TEST FAILED: empty table %s", path);
+  endtask
+
+  // Ciphertext from the table; a pair that is not there counts as a miss
+  function automatic logic [63:0] ref_encrypt(input logic [63:0] plaintext, input logic [79:0] key);
+    for (int t = 0; t < table_texts; t++) begin
+      if (table_text[t] == plaintext) begin
+        if (key == table_key[key_index]) return table_cipher[key_index][t];
+        if (key == table_neighbour[key_index]) return table_neighbour_cipher[key_index][t];
+      end
+    end
+    for (int v = 0; v < table_vectors; v++) begin
+      if (vector_key[v] == key && vector_text[v] == plaintext) return vector_cipher[v];
+    end
+    table_misses++;
+    return '0;
   endfunction
 
   // ==========================================================================
@@ -176,7 +218,7 @@ module tb_auth;
       .cpl      (host_auth_cpl)
   );
 
-  // TRNG: a new random word after a random gap
+  // TRNG: the words of the table in turn, each after a random gap
   logic [63:0] trng_last;
   int unsigned trng_words;
   int unsigned trng_gap;
@@ -194,7 +236,7 @@ module tb_auth;
     end else if (!trng_valid) begin
       if (trng_gap == 0) begin
         trng_valid <= 1'b1;
-        trng_data  <= {$urandom, $urandom};
+        trng_data  <= table_word[trng_words%table_words];
       end else begin
         trng_gap <= trng_gap - 1;
       end
@@ -488,6 +530,7 @@ module tb_auth;
     logic [79:0] key;
     logic [63:0] expected;
     int unsigned latency;
+    int unsigned pick;
     for (int v = 0; v < 4; v++) begin
       if (ref_encrypt(VecText[v], VecKey[v]) !== VecCipher[v]) begin
         fail($sformatf("reference model fails vector %0d", v));
@@ -499,8 +542,9 @@ module tb_auth;
         key      = VecKey[v];
         expected = VecCipher[v];
       end else begin
-        plain    = {$urandom, $urandom};
-        key      = {$urandom, $urandom, 16'($urandom)};
+        pick     = $urandom_range(table_vectors - 1);
+        plain    = vector_text[pick];
+        key      = vector_key[pick];
         expected = ref_encrypt(plain, key);
       end
       for (int flip = 0; flip < 2; flip++) begin
@@ -553,7 +597,7 @@ module tb_auth;
     end
     // Response computed with a key one bit away
     get_challenge(challenge);
-    attempt(ref_encrypt(challenge, device_key ^ (80'h1 << $urandom_range(79))), status);
+    attempt(ref_encrypt(challenge, table_neighbour[key_index]), status);
     expect_count(3, 1'b1, "after a response under the wrong key");
   endtask
 
@@ -1044,7 +1088,10 @@ module tb_auth;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unlock";
-    device_key      = {$urandom, $urandom, 16'($urandom)};
+    load_table();
+    key_index       = $urandom_range(TableKeys - 1);
+    device_key      = table_key[key_index];
+    table_misses    = 0;
     jtag_tms        = 1'b1;
     jtag_tdi        = 1'b0;
     sched_auth_busy = 1'b0;
@@ -1084,6 +1131,7 @@ module tb_auth;
 
     repeat (100) @(posedge clk);
     if (u_host.protocol_errors != 0) fail("host channel protocol error");
+    if (table_misses != 0) fail($sformatf("%0d ciphertexts missing from the model's table", table_misses));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
