@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 -f rtl/top/top.f
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
