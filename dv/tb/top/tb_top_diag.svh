@@ -319,6 +319,9 @@
     if (diag_sessions < 32) fail($sformatf("diag: %0d sessions, at least 32 wanted", diag_sessions));
     if (one_window == 0 || every_window == 0 || overflowing == 0)
       fail("diag: the campaign lacks a fault of one window, of every window or of over eight");
+
+    // With no log cut short, the end of logging after the eighth entry went unchecked
+    if (diag_short_logs == 0) fail("diag: no session's log stopped before its last failing window");
     if (diag_sessions != num_sessions)
       fail($sformatf("diag: %0d sessions in the table, %0d in the program", diag_sessions,
                      num_sessions));
