@@ -500,7 +500,7 @@ module tb_top;
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
         "trigger", "end": ;
-        default:          fail($sformatf("unknown setting %s", key));
+        default:          if (!trig_setting(key, field)) fail($sformatf("unknown setting %s", key));
       endcase
     end
     $fclose(fd);
@@ -1724,6 +1724,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_triggers.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1772,9 +1774,10 @@ module tb_top;
       if (glitch_enable) run_glitch();
       if (auth_mode == 1) auth_during_program();
     join_none
-    start_program();
+    if (trig_mode != 0) trig_sequence();
+    else start_program();
     if (rst_mid_enable) reset_mid_program();
-    wait_program_end(watchdog_cycles);
+    if (trig_mode == 0) wait_program_end(watchdog_cycles);
     repeat (50) @(posedge clk);
 
     check_verdicts();
