@@ -19,6 +19,9 @@ INRUN_PATTERNS = 64
 INRUN_SETTLE = 1
 INRUN_PERIOD = 4
 
+# Trigger offsets tried around a timer expiry, per trigger kind
+COLLIDE_OFFSETS = 13
+
 
 class ProgramsCase(gen.Case):
     """Several programs in one image. runs lists the programs in the order
@@ -174,6 +177,21 @@ def make_trigger_cases(gate_plant, chain_plant, tables, rng):
     case.runs = [(main, None)]
     case.set("trig_mode", 5)
     case.set("timer_period", 1)
+    cases.append(case)
+
+    # Key-off and software starts swept across timer expiries. The three
+    # programs share one session, so every round reports the same PASS.
+    case = gate_case("trig_collide")
+    cfg = model.SessionCfg(patterns=4, chain_len=length, window=2, reseed=2)
+    seeds = gen.random_seeds(rng, cfg.num_seeds, True)
+    shared = object()
+    for trigger in ("timer", "key_off", "sw"):
+        index = case.program(trigger, [gen.Session(1, cfg, seeds, gen.xprone_mask(),
+                                                   shared=shared)])
+    case.runs = [(index, None)] * (2 * COLLIDE_OFFSETS)
+    case.set("trig_mode", 8)
+    case.set("timer_period", 1)
+    case.set("collide", COLLIDE_OFFSETS)
     cases.append(case)
 
     # periodic in-run test of each domain, two timer periods per domain

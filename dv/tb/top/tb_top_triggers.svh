@@ -52,7 +52,7 @@ int unsigned        trig_kind             [MaxPrograms];
 int unsigned        timer_period;
 int unsigned        trig_settle;
 int unsigned        abort_domains;
-bit                 axi_fixed;
+int unsigned        collide_offsets;
 
 function automatic bit trig_setting(input string key, input logic [63:0] value[NumFields]);
   case (key)
@@ -65,8 +65,8 @@ function automatic bit trig_setting(input string key, input logic [63:0] value[N
     "timer_period": timer_period = value[0];
     "settle": trig_settle = value[0];
     "abort_domains": abort_domains = value[0];
+    "collide": collide_offsets = value[0];
     "axi_fixed": begin
-      axi_fixed = 1'b1;
       u_mem.latency_min = value[0];
       u_mem.latency_max = value[0];
       u_mem.arready_percent = 100;
@@ -89,6 +89,7 @@ endfunction
 
 logic        [31:0] trig_en_value;
 longint             timer_enable_cycle;
+longint             sw_start_cycle;
 longint             first_read_cycle;
 longint             alarm_cycle;
 longint             first_pass_cycle;
@@ -104,6 +105,9 @@ always @(posedge clk) begin
     if (apb_pwdata[3] && !trig_en_value[3]) timer_enable_cycle <= cycle;
     trig_en_value <= apb_pwdata;
   end
+  if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegCtrl &&
+      apb_pwdata[0])
+    sw_start_cycle <= cycle;
   if (axi_arvalid && axi_arready && first_read_cycle < 0) first_read_cycle <= cycle;
   if (fc_alarm && alarm_cycle < 0) alarm_cycle <= cycle;
   if (fc_event_valid && fc_event_verdict == VerdictPass && first_pass_cycle < 0)
@@ -375,6 +379,96 @@ task automatic trig_disabled();
 endtask
 
 // ==========================================================================
+// Triggers against timer expiries
+// ==========================================================================
+
+// Each round places a key-off rise or the end of a CTRL.SW_START write at an
+// offset from one expiry. Whichever order the block sees, exactly one program
+// runs. A key-off program, or a software program, leaves the expiry counted
+// as an overrun. A timer program ignores the key-off and refuses the
+// software start.
+localparam int signed CollideFirstOffset = -8;
+
+task automatic trig_collide();
+  logic        [31:0] data;
+  logic        [31:0] overrun_start;
+  longint             expiry;
+  longint             period;
+  int signed          offset;
+  int unsigned        trigger;
+  int unsigned        events;
+  int unsigned        overruns;
+  bit                 software;
+  bit                 refused;
+  int unsigned        timer_wins  [2];
+  int unsigned        other_wins  [2];
+
+  // The first expiry must come after the quiet period that follows reset
+  while (cycle < 2 * TimerUnit) @(posedge clk);
+  period = longint'(timer_period) * TimerUnit;
+  timer_wins = '{0, 0};
+  other_wins = '{0, 0};
+  trig_registers(TrigEnSw | TrigEnKeyOff | TrigEnTimer);
+  for (int round = 0; round < 2 * collide_offsets; round++) begin
+    software = round >= collide_offsets;
+    offset = CollideFirstOffset + round % collide_offsets;
+    expiry = timer_enable_cycle + period * (round + 1);
+    u_apb.read(TrigRegOverrun, overrun_start);
+    events = u_fc.events.size();
+    if (cycle + 8 > expiry + offset)
+      fail($sformatf("collide round %0d: set-up ran past the expiry at %0d", round, expiry));
+
+    if (software) begin
+      while (cycle + 2 < expiry + offset) @(posedge clk);
+      u_apb.write(RegCtrl, CtrlSwStart);
+      @(posedge clk);
+      offset = sw_start_cycle - expiry;
+    end else begin
+      while (cycle < expiry + offset) @(posedge clk);
+      key_off <= 1'b1;
+      repeat (8) @(posedge clk);
+      key_off <= 1'b0;
+    end
+
+    repeat (32) @(posedge clk);
+    wait_idle(period);
+    u_apb.read(RegStatus, data);
+    trigger = (data >> TriggerLsb) & 3;
+    refused = data[8];
+    u_apb.read(TrigRegOverrun, overruns);
+    overruns = overruns - overrun_start;
+    $display("collide round %0d: %s at offset %0d, program trigger %0d, overruns %0d, refused %0b",
+             round, software ? "SW_START" : "key_off", offset, trigger, overruns, refused);
+
+    if (u_fc.events.size() != events + 1)
+      fail($sformatf("collide round %0d: %0d sessions reported, expected 1", round,
+                     u_fc.events.size() - events));
+    if (trigger == TriggerTimer) begin
+      timer_wins[software]++;
+      if (overruns != 0 || refused != software)
+        fail($sformatf("collide round %0d: timer program with %0d overruns, refused %0b", round,
+                       overruns, refused));
+    end else begin
+      other_wins[software]++;
+      if (trigger != (software ? TriggerSw : TriggerKeyOff) || overruns != 1 || refused)
+        fail($sformatf("collide round %0d: trigger %0d with %0d overruns, refused %0b", round,
+                       trigger, overruns, refused));
+    end
+    if (cycle >= expiry + period - 64)
+      fail($sformatf("collide round %0d: program ran into the next expiry", round));
+    u_apb.write(RegCtrl, TrigCtrlClearRefused);
+  end
+  u_apb.write(RegTrigEn, '0);
+
+  $display("MEASURE collide key_off timer_first=%0d key_first=%0d sw timer_first=%0d sw_first=%0d",
+           timer_wins[0], other_wins[0], timer_wins[1], other_wins[1]);
+  for (int k = 0; k < 2; k++) begin
+    if (timer_wins[k] == 0 || other_wins[k] == 0)
+      fail($sformatf("collide: the %s sweep never straddled the expiry", k ? "software" : "key-off"));
+  end
+endtask
+
+// ==========================================================================
 // Periodic in-run test
 // ==========================================================================
 
@@ -625,6 +719,7 @@ task automatic trig_sequence();
     5: trig_disabled();
     6: trig_inrun_periodic();
     7: trig_inrun_unlock();
+    8: trig_collide();
     default: fail($sformatf("unknown trigger mode %0d", trig_mode));
   endcase
   if (u_inrun.errors != 0) fail($sformatf("%0d in-run monitor assertion failures", u_inrun.errors));
