@@ -937,7 +937,8 @@ def main():
     cases = make_cases(gate_plant, chain_plant, tables, rng, args.faults)
     cases += make_review_cases(gate_plant, chain_plant, tables, random.Random(args.seed + 1))
     cases += make_channel_cases(gate_plant, tables, random.Random(args.seed + 2))
-    import top_gen_triggers  # noqa: E402
+    # Imported here because the trigger cases import this module in turn
+    import top_gen_triggers
     cases += top_gen_triggers.make_trigger_cases(gate_plant, chain_plant, tables,
                                                  random.Random(args.seed + 3))
     for case in cases:
