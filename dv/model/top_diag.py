@@ -166,7 +166,7 @@ def make_secrecy_case(chain_plant, tables, rng):
 def make_cases(gate_plant, chain_plant, tables, cases, directory, rng):
     """New cases, and the unlock tables of the cases that unlock over JTAG."""
     for case in cases:
-        if any(key == "auth" for key, _, _ in case.settings):
+        if any(key in ("auth", "unlock_table") for key, _, _ in case.settings):
             write_auth_table(os.path.join(directory, f"{case.name}.auth"),
                              [rng.getrandbits(80)], rng)
 

@@ -496,8 +496,8 @@ module tb_top;
           fault_value_of[field[0]*65536+field[1]] = field[3];
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
-        "trigger", "end": ;
-        default:          fail($sformatf("unknown setting %s", key));
+        "trigger", "end", "unlock_table": ;
+        default:          if (!trig_setting(key, field)) fail($sformatf("unknown setting %s", key));
       endcase
     end
     $fclose(fd);
@@ -1722,6 +1722,7 @@ module tb_top;
   endtask
 
   `include "tb_top_diag.svh"
+  `include "tb_top_triggers.svh"
 
   // ==========================================================================
   // Sequence
@@ -1771,9 +1772,10 @@ module tb_top;
       if (glitch_enable) run_glitch();
       if (auth_mode == 1) auth_during_program();
     join_none
-    start_program();
+    if (trig_mode != 0) trig_sequence();
+    else start_program();
     if (rst_mid_enable) reset_mid_program();
-    wait_program_end(watchdog_cycles);
+    if (trig_mode == 0) wait_program_end(watchdog_cycles);
     repeat (50) @(posedge clk);
 
     diag_finish();
