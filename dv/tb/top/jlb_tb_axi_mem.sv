@@ -45,10 +45,38 @@ module jlb_tb_axi_mem #(
   logic        [31:0] slverr_high;
   bit                 slverr_enable;
 
+  // Outstanding limit, one pause inside a burst, and bursts held at the head
+  int unsigned        max_outstanding;
+  int unsigned        pause_outstanding;
+  int unsigned        pause_cycles;
+  logic        [31:0] hold_low;
+  logic        [31:0] hold_high;
+  int unsigned        hold_cycles;
+  logic        [31:0] release_low;
+  logic        [31:0] release_high;
+  bit                 hold_enable;
+
   int unsigned        errors;
   int unsigned        bursts;
   int unsigned        beats;
   int unsigned        reset_beats;
+  int unsigned        bursts_done;
+
+  // Beats still owed at the last rst_n, and what followed
+  int unsigned        stale_beats;
+  int unsigned        stale_total;
+  longint             stale_reset_cycle;
+  longint             stale_drained_cycle;
+  longint             first_read_after_reset;
+  int unsigned        rready_delay;
+  bit                 paused;
+  longint             pause_start;
+  bit                 pause_done;
+  int unsigned        held_bursts;
+  bit                 released;
+  longint             hold_until;
+  int unsigned        slverr_beats;
+  int unsigned        slverr_beats_held;
 
   typedef struct {
     logic [31:0] address;
@@ -57,6 +85,7 @@ module jlb_tb_axi_mem #(
   } burst_t;
 
   burst_t      queue      [$];
+  logic        rst_n_q;
   longint      cycle;
   burst_t      current;
   int unsigned beat_index;
@@ -71,6 +100,19 @@ module jlb_tb_axi_mem #(
     region_label[num_regions] = label;
     num_regions++;
   endtask
+
+  function automatic bit in_hold(input logic [31:0] address);
+    return hold_enable && address >= hold_low && address <= hold_high;
+  endfunction
+
+  // Bursts of the held range that have not returned their last beat
+  function automatic int unsigned held_pending();
+    int unsigned count;
+
+    count = (busy && in_hold(current.address)) ? 1 : 0;
+    foreach (queue[k]) if (in_hold(queue[k].address)) count++;
+    return count;
+  endfunction
 
   function automatic bit inside_regions(input logic [31:0] address);
     for (int r = 0; r < num_regions; r++) begin
@@ -111,8 +153,25 @@ module jlb_tb_axi_mem #(
         burst.ready_cycle = cycle + longint'($urandom_range(latency_max, latency_min));
         queue.push_back(burst);
         bursts++;
+        if (stale_beats != 0)
+          fail($sformatf(
+               "read of 0x%08h issued while %0d beats of bursts accepted before rst_n are owed",
+               axi_araddr,
+               stale_beats
+               ));
+        if (stale_reset_cycle != 0 && first_read_after_reset == 0) first_read_after_reset = cycle;
+        if (hold_enable && axi_araddr >= release_low && axi_araddr <= release_high) begin
+          if (held_pending() != 0 && !released)
+            fail($sformatf(
+                 "read of 0x%08h for the next session while %0d held bursts are outstanding",
+                 axi_araddr,
+                 held_pending()
+                 ));
+          released = 1'b1;
+        end
       end
-      axi_arready <= ($urandom_range(99, 0) < arready_percent);
+      axi_arready <= ($urandom_range(99, 0) < arready_percent) &&
+          (max_outstanding == 0 || bursts - bursts_done < max_outstanding);
     end
   end
 
@@ -129,21 +188,65 @@ module jlb_tb_axi_mem #(
       axi_rlast  <= 1'b0;
       busy       <= 1'b0;
       beat_index <= 0;
+
+      // Bursts lost with the memory's own reset are not owed
+      bursts_done = bursts;
+      stale_beats = 0;
     end else begin
       if (axi_rvalid && axi_rready) begin
         beats++;
         if (!rst_n) reset_beats++;
+        if (axi_rlast) bursts_done++;
+        if (axi_rresp != 2'b00) begin
+          slverr_beats++;
+          if (held_pending() != 0) slverr_beats_held++;
+        end
+        if (stale_beats != 0) begin
+          stale_beats--;
+          if (stale_beats == 0) stale_drained_cycle = cycle;
+        end
+      end
+
+      // Every beat owed when rst_n falls belongs to a burst of the old
+      // program, because beats return in order.
+      if (!rst_n && rst_n_q) begin
+        stale_beats = busy ? current.length - beat_index : 0;
+        foreach (queue[k]) stale_beats += queue[k].length;
+        if (axi_rvalid && !axi_rready) stale_beats++;
+        stale_total = stale_beats;
+        stale_reset_cycle = cycle;
+        stale_drained_cycle = 0;
+        first_read_after_reset = 0;
+        rready_delay = 0;
+      end
+
+      // One pause inside a burst once the outstanding count is reached
+      if (pause_cycles != 0 && !pause_done && !paused && busy && beat_index != 0 &&
+          bursts - bursts_done >= pause_outstanding) begin
+        paused = 1'b1;
+        pause_start = cycle;
+        $display("axi memory: pause of %0d cycles after beat %0d of 0x%08h, %0d bursts out",
+                 pause_cycles, beat_index, current.address, bursts - bursts_done);
+      end
+      if (paused && cycle >= pause_start + longint'(pause_cycles)) begin
+        paused = 1'b0;
+        pause_done = 1'b1;
       end
 
       // RVALID stays up with stable data until the handshake
       if (!axi_rvalid || axi_rready) begin
         axi_rvalid <= 1'b0;
         if (!busy && queue.size() > 0 && queue[0].ready_cycle <= cycle) begin
-          current = queue.pop_front();
-          busy = 1'b1;
-          beat_index = 0;
+          if (in_hold(queue[0].address) && hold_until == 0)
+            hold_until = cycle + longint'(hold_cycles);
+          if (!in_hold(queue[0].address) || released || cycle >= hold_until) begin
+            if (in_hold(queue[0].address)) held_bursts++;
+            current = queue.pop_front();
+            busy = 1'b1;
+            beat_index = 0;
+          end
         end
-        if (busy && ($urandom_range(99, 0) < rvalid_percent)) begin
+        if (busy && !paused && ($urandom_range(99, 0) < rvalid_percent)) begin
           logic [31:0] address;
           address = current.address + 32'(beat_index) * 8;
           if (!inside_regions(address))
@@ -175,6 +278,7 @@ module jlb_tb_axi_mem #(
   logic [ 7:0] arlen_q;
 
   always @(posedge clk) begin
+    rst_n_q   <= rst_n;
     arvalid_q <= axi_arvalid;
     arready_q <= axi_arready;
     araddr_q  <= axi_araddr;
@@ -186,6 +290,26 @@ module jlb_tb_axi_mem #(
     end
     if (!rst_n && axi_arvalid) fail("ARVALID high while rst_n is low");
     if (!rst_n && axi_rready) fail("RREADY high while rst_n is low");
+  end
+
+  // RREADY stays high while beats of an old burst are owed. The release of
+  // rst_n passes a two-flop synchronizer and RREADY is registered, so the
+  // check starts at the fourth edge after the release.
+  localparam int unsigned ReleaseEdges = 3;
+
+  logic        [ReleaseEdges-1:0] rst_n_history;
+  int unsigned                    release_edges;
+
+  always @(posedge clk) begin
+    rst_n_history <= {rst_n_history[ReleaseEdges-2:0], rst_n};
+    if (!rst_n) release_edges <= 0;
+    else if (release_edges < 1000) release_edges <= release_edges + 1;
+    if (rst_n && stale_reset_cycle != 0 && axi_rready && rready_delay == 0) begin
+      rready_delay = release_edges + 1;
+      $display("axi memory: RREADY high at edge %0d after the rst_n release", rready_delay);
+    end
+    if (stale_beats != 0 && rst_n && rst_n_history == '1 && !axi_rready)
+      fail($sformatf("RREADY low while %0d beats of an old burst are owed", stale_beats));
   end
 
 endmodule
