@@ -15,6 +15,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import jlb_model as model  # noqa: E402
+from top_resets import make_reset_cases  # noqa: E402
 
 NUM_CHAINS = 512
 NUM_DOMAINS = 4
@@ -937,6 +938,7 @@ def main():
     cases = make_cases(gate_plant, chain_plant, tables, rng, args.faults)
     cases += make_review_cases(gate_plant, chain_plant, tables, random.Random(args.seed + 1))
     cases += make_channel_cases(gate_plant, tables, random.Random(args.seed + 2))
+    cases += make_reset_cases(gate_plant, tables, random.Random(args.seed + 3))
     for case in cases:
         case.write(args.outdir)
     print(f"top_gen: {len(gate_plant.gate_rows)} gates, {len(gate_plant.net_names)} nets, "

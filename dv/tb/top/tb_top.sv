@@ -500,7 +500,7 @@ module tb_top;
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
         "trigger", "end": ;
-        default:          fail($sformatf("unknown setting %s", key));
+        default:          if (!resets_setting(key, field)) fail($sformatf("unknown setting %s", key));
       endcase
     end
     $fclose(fd);
@@ -1724,6 +1724,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_resets.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1763,6 +1765,7 @@ module tb_top;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
     program_registers();
