@@ -31,16 +31,16 @@ module jlb_tb_axi_mem #(
   // Settings
   // ==========================================================================
 
-  logic        [63:0] mem             [  MemWords];
+  logic        [63:0] mem                    [  MemWords];
 
   int unsigned        latency_min;
   int unsigned        latency_max;
   int unsigned        arready_percent;
   int unsigned        rvalid_percent;
   int unsigned        num_regions;
-  logic        [31:0] region_low      [MaxRegions];
-  logic        [31:0] region_high     [MaxRegions];
-  string              region_label    [MaxRegions];
+  logic        [31:0] region_low             [MaxRegions];
+  logic        [31:0] region_high            [MaxRegions];
+  string              region_label           [MaxRegions];
   logic        [31:0] slverr_low;
   logic        [31:0] slverr_high;
   bit                 slverr_enable;
@@ -62,21 +62,21 @@ module jlb_tb_axi_mem #(
   int unsigned        reset_beats;
   int unsigned        bursts_done;
 
-  // Beats still owed at the last rst_n, and what followed
+  // Beats owed at the last rst_n
   int unsigned        stale_beats;
   int unsigned        stale_total;
   longint             stale_reset_cycle;
   longint             stale_drained_cycle;
   longint             first_read_after_reset;
   int unsigned        rready_delay;
+
+  // Pause and hold state
   bit                 paused;
   longint             pause_start;
   bit                 pause_done;
   int unsigned        held_bursts;
   bit                 released;
   longint             hold_until;
-  int unsigned        slverr_beats;
-  int unsigned        slverr_beats_held;
 
   typedef struct {
     logic [31:0] address;
@@ -133,6 +133,8 @@ module jlb_tb_axi_mem #(
   // The memory keeps running through rst_n, so bursts accepted before a
   // controller reset still return their beats afterwards.
   always @(posedge clk or negedge por_n) begin
+    bit room;
+
     if (!por_n) begin
       axi_arready <= 1'b0;
       queue.delete();
@@ -170,8 +172,8 @@ module jlb_tb_axi_mem #(
           released = 1'b1;
         end
       end
-      axi_arready <= ($urandom_range(99, 0) < arready_percent) &&
-          (max_outstanding == 0 || bursts - bursts_done < max_outstanding);
+      room = max_outstanding == 0 || bursts - bursts_done < max_outstanding;
+      axi_arready <= ($urandom_range(99, 0) < arready_percent) && room;
     end
   end
 
@@ -197,10 +199,6 @@ module jlb_tb_axi_mem #(
         beats++;
         if (!rst_n) reset_beats++;
         if (axi_rlast) bursts_done++;
-        if (axi_rresp != 2'b00) begin
-          slverr_beats++;
-          if (held_pending() != 0) slverr_beats_held++;
-        end
         if (stale_beats != 0) begin
           stale_beats--;
           if (stale_beats == 0) stale_drained_cycle = cycle;

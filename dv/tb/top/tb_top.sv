@@ -500,7 +500,9 @@ module tb_top;
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
         "trigger", "end": ;
-        default:          if (!resets_setting(key, field)) fail($sformatf("unknown setting %s", key));
+        default: begin
+          if (!resets_setting(key, field)) fail($sformatf("unknown setting %s", key));
+        end
       endcase
     end
     $fclose(fd);

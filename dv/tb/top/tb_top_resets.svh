@@ -38,7 +38,6 @@ int unsigned resets_domain;
 int unsigned resets_pattern;
 int unsigned resets_cycles;
 int unsigned resets_option;
-int unsigned resets_early_session;
 
 function automatic bit region_of(input string label, output logic [31:0] low,
                                  output logic [31:0] high);
@@ -79,10 +78,9 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
       resets_option = field[0];
     end
     "early_end": begin
-      resets_kind          = ResetsEarlyEnd;
-      resets_domain        = field[0];
-      resets_early_session = field[1];
-      u_mem.hold_cycles    = field[3];
+      resets_kind       = ResetsEarlyEnd;
+      resets_domain     = field[0];
+      u_mem.hold_cycles = field[3];
       if (!region_of($sformatf("seeds_%0d", field[1]), low, high)) return 1'b0;
       u_mem.hold_enable = 1'b1;
       u_mem.hold_low    = low + 32'(field[2]) * 16;
@@ -107,10 +105,10 @@ endfunction
 // Port checks while a reset is asserted
 // ==========================================================================
 
-bit                  resets_active;
-int unsigned         resets_active_cycles;
-logic [NumDomains-1:0] resets_iso_at_assert;
-int unsigned         resets_port_errors;
+bit                           resets_active;
+int unsigned                  resets_active_cycles;
+logic        [NumDomains-1:0] resets_iso_at_assert;
+int unsigned                  resets_port_errors;
 
 task automatic resets_port_fail(input string reason);
   resets_port_errors++;
@@ -130,15 +128,16 @@ always @(posedge clk) begin
       ResetsRst: begin
         if (apb_pready) resets_port_fail("rst_n: PREADY high");
         if (axi_arvalid || axi_rready) resets_port_fail("rst_n: ARVALID or RREADY high");
-        if (fc_event_valid || fc_alarm || irq) resets_port_fail("rst_n: fault collector or irq high");
+        if (fc_event_valid || fc_alarm || irq)
+          resets_port_fail("rst_n: fault collector or irq high");
         if (dom_clk_en != '1) resets_port_fail($sformatf("rst_n: dom_clk_en %04b", dom_clk_en));
         if (dom_scan_en != '0 || dom_rst_req != '0)
-          resets_port_fail($sformatf("rst_n: dom_scan_en %04b dom_rst_req %04b", dom_scan_en,
-                                     dom_rst_req));
+          resets_port_fail($sformatf(
+                           "rst_n: dom_scan_en %04b dom_rst_req %04b", dom_scan_en, dom_rst_req));
         if (dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
         if (dom_iso_req != resets_iso_at_assert)
-          resets_port_fail($sformatf("rst_n: dom_iso_req %04b, was %04b", dom_iso_req,
-                                     resets_iso_at_assert));
+          resets_port_fail($sformatf(
+                           "rst_n: dom_iso_req %04b, was %04b", dom_iso_req, resets_iso_at_assert));
         if (trng_ready) resets_port_fail("rst_n: trng_ready high");
       end
       ResetsPor: begin
@@ -146,16 +145,21 @@ always @(posedge clk) begin
           resets_port_fail("por_n: APB outputs not at their reset values");
         if (axi_arvalid || axi_rready) resets_port_fail("por_n: ARVALID or RREADY high");
         if (jtag_tdo || jtag_tdo_en)
-          resets_port_fail($sformatf("por_n: jtag_tdo %0b jtag_tdo_en %0b at edge %0d", jtag_tdo,
-                                     jtag_tdo_en, resets_active_cycles));
+          resets_port_fail($sformatf(
+                           "por_n: jtag_tdo %0b jtag_tdo_en %0b at edge %0d",
+                           jtag_tdo,
+                           jtag_tdo_en,
+                           resets_active_cycles
+                           ));
         if (trng_ready) resets_port_fail("por_n: trng_ready high");
         if (fc_event_valid || fc_event_domain != '0 || fc_event_verdict != '0 || fc_alarm || irq)
           resets_port_fail("por_n: fault collector outputs or irq not zero");
-        if (dom_scan_in != '0 || dom_scan_en != '0) resets_port_fail("por_n: scan outputs not zero");
+        if (dom_scan_in != '0 || dom_scan_en != '0)
+          resets_port_fail("por_n: scan outputs not zero");
         if (dom_clk_en != '1) resets_port_fail($sformatf("por_n: dom_clk_en %04b", dom_clk_en));
         if (dom_iso_req != '0 || dom_rst_req != '0)
-          resets_port_fail($sformatf("por_n: dom_iso_req %04b dom_rst_req %04b", dom_iso_req,
-                                     dom_rst_req));
+          resets_port_fail($sformatf(
+                           "por_n: dom_iso_req %04b dom_rst_req %04b", dom_iso_req, dom_rst_req));
       end
       ResetsTrst: begin
         if (jtag_tdo_en) resets_port_fail("trst_n: jtag_tdo_en high");
@@ -163,8 +167,12 @@ always @(posedge clk) begin
       ResetsPwr: begin
         if (resets_active_cycles > SettleCycles) begin
           if (!dom_clk_en[d] || dom_scan_en[d])
-            resets_port_fail($sformatf("power-down: domain %0d clock enable %0b scan enable %0b", d,
-                                       dom_clk_en[d], dom_scan_en[d]));
+            resets_port_fail($sformatf(
+                             "power-down: domain %0d clock enable %0b scan enable %0b",
+                             d,
+                             dom_clk_en[d],
+                             dom_scan_en[d]
+                             ));
           if (dom_iso_req[d] != resets_iso_at_assert[d])
             resets_port_fail($sformatf("power-down: dom_iso_req[%0d] changed", d));
         end
@@ -189,8 +197,11 @@ always @(posedge clk) begin
       sync_armed[header.dst] && !sync_seen[header.dst]) begin
     sync_seen[header.dst] <= 1'b1;
     if (header.op != OP_SYNC)
-      fail($sformatf("first packet to endpoint %0d after the reset has opcode %0d, not SYNC",
-                     header.dst, header.op));
+      fail($sformatf(
+           "first packet to endpoint %0d after the reset has opcode %0d, not SYNC",
+           header.dst,
+           header.op
+           ));
   end
 end
 
@@ -198,11 +209,11 @@ end
 // JTAG scan cut by a reset
 // ==========================================================================
 
-bit          tap_mid;
-bit          tap_done;
-bit          tap_cut;
-logic [79:0] tap_captured;
-int unsigned tap_enable_low;
+bit                 tap_mid;
+bit                 tap_done;
+bit                 tap_cut;
+logic        [79:0] tap_captured;
+int unsigned        tap_enable_low;
 
 // One CHALLENGE scan from Run-Test/Idle. A reset of the TAP stops it, with
 // TMS held high until the release so that the TAP stays in Test-Logic-Reset.
@@ -272,8 +283,8 @@ task automatic wait_isolated(input logic [NumDomains-1:0] domains, input string 
 endtask
 
 // Every domain in the mask must be reset and then released
-task automatic expect_recovery(input logic [NumDomains-1:0] domains, input int unsigned reset_counts[NumDomains],
-                               input string step);
+task automatic expect_recovery(input logic [NumDomains-1:0] domains,
+                               input int unsigned reset_counts[NumDomains], input string step);
   for (int d = 0; d < NumDomains; d++) begin
     if (!domains[d]) continue;
     for (int k = 0; k < RecoveryCycles && dom_iso_req[d]; k++) @(posedge clk);
@@ -285,10 +296,20 @@ endtask
 
 task automatic expect_events(input int unsigned verdicts[NumDomains], input string step);
   for (int d = 0; d < NumDomains; d++) begin
-    if (u_fc.count(d) != 1) fail($sformatf("%s: domain %0d has %0d events", step, d, u_fc.count(d)));
+    if (u_fc.count(d) != 1)
+      fail($sformatf("%s: domain %0d has %0d events", step, d, u_fc.count(d)));
     else if (u_fc.verdict_of(d, 0) != verdicts[d])
-      fail($sformatf("%s: domain %0d verdict %s, expected %s", step, d, u_fc.verdict_name(
-                     u_fc.verdict_of(d, 0)), u_fc.verdict_name(verdicts[d])));
+      fail($sformatf(
+           "%s: domain %0d verdict %s, expected %s",
+           step,
+           d,
+           u_fc.verdict_name(
+               u_fc.verdict_of(d, 0)
+           ),
+           u_fc.verdict_name(
+               verdicts[d]
+           )
+           ));
   end
 endtask
 
@@ -317,7 +338,8 @@ task automatic resets_finish();
   check_models();
   report_measures();
   if (key_leaks != 0) fail($sformatf("key slice seen %0d times on a port", key_leaks));
-  if (resets_port_errors != 0) $display("resets: %0d port errors during the reset", resets_port_errors);
+  if (resets_port_errors != 0)
+    $display("resets: %0d port errors during the reset", resets_port_errors);
   if (errors == 0) $display("TEST PASSED");
   else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
   $finish;
@@ -363,7 +385,7 @@ task automatic after_release_tap();
   bit          unlocks;
 
   tap_reset = resets_kind == ResetsPor || resets_kind == ResetsTrst;
-  unlocks = resets_kind == ResetsPor;
+  unlocks   = resets_kind == ResetsPor;
   wait (tap_done);
   if (tap_reset) begin
     u_jtag.step(1'b0, 1'b0, tdo);
@@ -383,13 +405,13 @@ task automatic after_release_tap();
 endtask
 
 task automatic reset_alone();
-  logic        [79:0]           challenge;
+  logic        [          79:0] challenge;
   logic        [NumDomains-1:0] recovering;
   int unsigned                  reset_counts[NumDomains];
   int unsigned                  verdicts    [NumDomains];
   int unsigned                  d;
   bit                           cleared;
-  logic        [31:0]           data;
+  logic        [          31:0] data;
   string                        name;
 
   d = resets_domain;
@@ -457,8 +479,11 @@ task automatic reset_alone();
   if (!tap_cut) begin
     if (tap_enable_low != 0) fail($sformatf("jtag_tdo_en low in %0d shift cycles", tap_enable_low));
     if (tap_captured[64:0] != challenge[64:0])
-      fail($sformatf("CHALLENGE scan across the reset gives 0x%017h, expected 0x%017h",
-                     tap_captured[64:0], challenge[64:0]));
+      fail($sformatf(
+           "CHALLENGE scan across the reset gives 0x%017h, expected 0x%017h",
+           tap_captured[64:0],
+           challenge[64:0]
+           ));
   end else if (resets_kind != ResetsPor && resets_kind != ResetsTrst) begin
     fail("JTAG scan stopped by a reset that keeps the TAP");
   end
@@ -472,7 +497,7 @@ task automatic reset_alone();
   case (resets_kind)
     ResetsRst: recovering = resets_iso_at_assert;
     ResetsPwr: recovering = NumDomains'(1) << d;
-    default: recovering = '0;
+    default:   recovering = '0;
   endcase
 
   fork
@@ -487,8 +512,8 @@ task automatic reset_alone();
       after_release_apb(cleared);
       if (cleared) begin
         if (u_fc.events.size() != 0)
-          fail($sformatf("%0d fault collector events for sessions cut by %s",
-                         u_fc.events.size(), name));
+          fail($sformatf(
+               "%0d fault collector events for sessions cut by %s", u_fc.events.size(), name));
         program_registers();
         pulse_key_off();
       end else begin
@@ -507,7 +532,8 @@ task automatic reset_alone();
     end
   join
   for (int k = 0; k < NumDomains; k++) begin
-    if (sync_armed[k] && !sync_seen[k]) fail($sformatf("no packet to endpoint %0d after the reset", k));
+    if (sync_armed[k] && !sync_seen[k])
+      fail($sformatf("no packet to endpoint %0d after the reset", k));
   end
   repeat (50) @(posedge clk);
   resets_finish();
@@ -550,10 +576,11 @@ task automatic drain_after_reset();
   pulse_key_off();
   wait_program_end(watchdog_cycles);
   repeat (50) @(posedge clk);
-  if (u_mem.stale_beats != 0) fail($sformatf("drain: %0d owed beats never taken", u_mem.stale_beats));
-  $display("MEASURE owed_beats=%0d drained_after=%0d first_read_after=%0d", u_mem.stale_total,
-           u_mem.stale_drained_cycle - u_mem.stale_reset_cycle,
-           u_mem.first_read_after_reset - u_mem.stale_reset_cycle);
+  if (u_mem.stale_beats != 0)
+    fail($sformatf("drain: %0d owed beats never taken", u_mem.stale_beats));
+  $display("MEASURE owed_beats=%0d drained_after=%0d first_read_after=%0d rready_edge=%0d",
+           u_mem.stale_total, u_mem.stale_drained_cycle - u_mem.stale_reset_cycle,
+           u_mem.first_read_after_reset - u_mem.stale_reset_cycle, u_mem.rready_delay);
   resets_finish();
 endtask
 
@@ -567,11 +594,11 @@ longint release_cycle;
 always @(posedge clk) if (iso_req_q[0] && !dom_iso_req[0]) release_cycle <= cycle;
 
 task automatic relock_idle();
-  logic [ 7:0] status;
-  logic [50:0] result;
-  logic [31:0] data;
-  logic        tdo;
-  int unsigned reset_counts[NumDomains];
+  logic        [ 7:0] status;
+  logic        [50:0] result;
+  logic        [31:0] data;
+  logic               tdo;
+  int unsigned        reset_counts[NumDomains];
 
   auth_start();
   tester_session();
@@ -591,9 +618,11 @@ task automatic relock_idle();
     u_jtag.step(1'b1, 1'b0, tdo);
     u_jtag.step(1'b0, 1'b0, tdo);
     $display("relock: trst_n pulse at cycle %0d", cycle);
-  end else begin
+  end else if (resets_option == RelockWrongResponse) begin
     unlock_attempt(1'b0, 1'b1, status);
     expect_status(status, 1'b0, 1'b0, 1, "wrong response");
+  end else begin
+    fail($sformatf("relock: unknown relock kind %0d", resets_option));
   end
 
   expect_recovery(1, reset_counts, "relock");
@@ -608,8 +637,8 @@ task automatic relock_idle();
   expect_status(status, 1'b1, 1'b0, resets_option == RelockTrst ? 0 : 1, "unlock after the relock");
   ring_access(1'b0, 0, EpStatus, '0, result);
   if (result[31:24] != TesterTag || result[23:21] != SESS_ENDED || result[20:18] != VERDICT_ABORT)
-    fail($sformatf("relock: EP_STATUS 0x%08h, expected tag 0x%02h ENDED ABORT", result[31:0],
-                   TesterTag));
+    fail($sformatf(
+         "relock: EP_STATUS 0x%08h, expected tag 0x%02h ENDED ABORT", result[31:0], TesterTag));
 
   program_registers();
   pulse_key_off();
