@@ -15,6 +15,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "scripts"))
+from run_tests import read_known  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Build options
@@ -199,6 +201,7 @@ def main():
     skipped = [t["name"] for t in tests if t["cmd"]]
     tests = [t for t in tests if not t["cmd"]]
     failures = 0
+    known = read_known(ROOT / "dv" / "known_failing.txt")
 
     # Case generation, builds and runs overlap; a run starts once its own
     # cases and binary are ready
@@ -250,6 +253,11 @@ def main():
             return
         with slots:
             name, ok, seconds, reason = run_test(test, binary, build, args.timeout)
+        if not ok and name in known:
+            with lock:
+                print(f"KNOWN  {name:34s} {seconds:7.1f} s  {reason} (listed as a known issue, "
+                      "not counted)", flush=True)
+            return
         report(ok, f"{'PASS ' if ok else 'FAIL '}  {name:34s} {seconds:7.1f} s  {reason}")
 
     workers = len(areas) + 2 * len(benches) + len(tests) + 1
