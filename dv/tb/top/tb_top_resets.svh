@@ -598,7 +598,8 @@ task automatic relock_idle();
   logic        [50:0] result;
   logic        [31:0] data;
   logic               tdo;
-  int unsigned        reset_counts[NumDomains];
+  int unsigned        reset_counts [NumDomains];
+  longint             reads_before;
 
   auth_start();
   tester_session();
@@ -632,6 +633,12 @@ task automatic relock_idle();
   u_apb.read(RegStatus, data);
   if (data & StatusBusy) fail("relock: a program runs after the relock");
   if (u_fc.events.size() != 0) fail("relock: fault collector event for the tester session");
+
+  // Access is locked again: a ring request is refused without traffic
+  reads_before = id_reads;
+  ring_access(1'b0, 1, EpId, '0, result);
+  if (!result[RingRefusedBit]) fail("relock: ring access after the relock not refused");
+  if (id_reads != reads_before) fail("relock: refused ring access reached the ring");
 
   unlock_attempt(1'b1, 1'b1, status);
   expect_status(status, 1'b1, 1'b0, resets_option == RelockTrst ? 0 : 1, "unlock after the relock");
