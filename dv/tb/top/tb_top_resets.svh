@@ -30,6 +30,7 @@ localparam int unsigned ProgResultMask = 7;
 localparam logic [3:0] IrCaptureValue = 4'b0001;
 localparam int unsigned ChallengeReadyBit = 64;
 localparam int unsigned SettleCycles = 4;
+localparam int unsigned SyncWaitStates = 2;
 localparam int unsigned RecoveryCycles = 20000;
 localparam int unsigned RelockWait = 5000;
 
@@ -351,11 +352,16 @@ endtask
 
 // After the release, in its first cycle: APB write and read back
 task automatic after_release_apb(input bit cleared);
-  logic [31:0] data;
-  logic [31:0] written;
+  logic   [31:0] data;
+  logic   [31:0] written;
+  longint        start;
 
   written = cleared ? program_base : SpareBase;
+  start   = cycle;
   u_apb.write(cleared ? RegBaseKeyOff : RegBaseSw, written);
+  $display("MEASURE first_apb_write_cycles=%0d", cycle - start);
+  if (cycle - start > (cleared ? 1 + SyncWaitStates : 1))
+    fail($sformatf("first APB write after the release took %0d cycles", cycle - start));
   u_apb.read(cleared ? RegBaseKeyOff : RegBaseSw, data);
   if (data !== (written & 32'hFFFF_FFC0))
     fail($sformatf("first APB access after the release reads 0x%08h, wrote 0x%08h", data, written));
