@@ -16,6 +16,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import jlb_model as model  # noqa: E402
 import top_diag  # noqa: E402
+from top_resets import make_reset_cases  # noqa: E402
 
 NUM_CHAINS = 512
 NUM_DOMAINS = 4
@@ -942,6 +943,7 @@ def main():
     import top_gen_triggers
     cases += top_gen_triggers.make_trigger_cases(gate_plant, chain_plant, tables,
                                                  random.Random(args.seed + 4))
+    cases += make_reset_cases(gate_plant, tables, random.Random(args.seed + 3))
     cases += top_diag.make_cases(gate_plant, chain_plant, tables, cases, args.outdir,
                                  random.Random(args.seed + 3))
     for case in cases:

@@ -497,7 +497,10 @@ module tb_top;
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
         "trigger", "end", "unlock_table": ;
-        default:          if (!trig_setting(key, field)) fail($sformatf("unknown setting %s", key));
+        default: begin
+          if (!trig_setting(key, field) && !resets_setting(key, field))
+            fail($sformatf("unknown setting %s", key));
+        end
       endcase
     end
     $fclose(fd);
@@ -1723,6 +1726,7 @@ module tb_top;
 
   `include "tb_top_diag.svh"
   `include "tb_top_triggers.svh"
+  `include "tb_top_resets.svh"
 
   // ==========================================================================
   // Sequence
@@ -1763,6 +1767,7 @@ module tb_top;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
     program_registers();
