@@ -6,11 +6,10 @@
 module jlb_sched
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-#(
-    parameter int unsigned QuietCycles = 1024
-) (
+(
     input  logic                                        clk,
     input  logic                                        rst_n,
+    input  logic                                        por_n,
     // AXI4 read manager
     output logic                                        axi_arvalid,
     input  logic                                        axi_arready,
@@ -116,11 +115,10 @@ module jlb_sched
   // AXI read manager
   // ==========================================================================
 
-  jlb_sched_fetch #(
-      .QuietCycles(QuietCycles)
-  ) u_fetch (
+  jlb_sched_fetch u_fetch (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .por_n                 (por_n),
       .req_fetch_valid       (req_fetch_valid),
       .req_fetch_req         (req_fetch_req),
       .fetch_req_grant_p     (fetch_req_grant_p),

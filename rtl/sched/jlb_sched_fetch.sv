@@ -6,11 +6,10 @@
 module jlb_sched_fetch
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-#(
-    parameter int unsigned QuietCycles = 1024
-) (
+(
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            por_n,
     // requesters
     input  logic        [NumRequesters-1:0] req_fetch_valid,
     input  fetch_req_t  [NumRequesters-1:0] req_fetch_req,
@@ -41,7 +40,7 @@ module jlb_sched_fetch
 );
 
   localparam int unsigned TagDepth = MaxOutstanding;
-  localparam int unsigned QuietW = $clog2(QuietCycles) + 1;
+  localparam int unsigned PendingW = $clog2(MaxOutstanding * (2 ** BeatsW) + 1);
 
   typedef struct packed {
     logic [RequesterW-1:0] requester;
@@ -50,28 +49,42 @@ module jlb_sched_fetch
   } tag_entry_t;
 
   // ==========================================================================
-  // Quiet period after reset
+  // Outstanding read beats
   // ==========================================================================
 
-  // Reads accepted before rst_n may still return. Every beat is discarded until
-  // the read data channel has been quiet for QuietCycles in a row.
-  logic [QuietW-1:0] quiet_count_q;
-  logic              quiet_done;
+  logic                ar_fire;
+  logic                r_fire;
+  logic [PendingW-1:0] pending_beats_q;
+  logic                pending_none;
+  logic                drained_q;
 
-  assign quiet_done = (quiet_count_q == QuietW'(QuietCycles));
+  assign ar_fire      = axi_arvalid && axi_arready;
+  assign r_fire       = axi_rvalid && axi_rready;
+  assign pending_none = (pending_beats_q == '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_count_q <= '0;
-    end else if (!quiet_done) begin
-      if (axi_rvalid && axi_rready) quiet_count_q <= '0;
-      else quiet_count_q <= quiet_count_q + 1'b1;
+  // The count survives rst_n, which clears ARVALID and RREADY at once, so it
+  // stops with the last transfer that the memory has seen. A beat with nothing
+  // outstanding is a stray beat and is not counted.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      pending_beats_q <= '0;
+    end else if (ar_fire || r_fire) begin
+      pending_beats_q <= pending_beats_q
+                       + (ar_fire ? PendingW'(axi_arlen) + PendingW'(1) : '0)
+                       - PendingW'(r_fire && !pending_none);
     end
+  end
+
+  // Every beat is discarded until the bursts of the last controller run have
+  // ended, and no read is issued before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drained_q <= 1'b0;
+    else if (pending_none && !axi_arvalid) drained_q <= 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fetch_prog_ready_q <= 1'b0;
-    else fetch_prog_ready_q <= quiet_done;
+    else fetch_prog_ready_q <= drained_q;
   end
 
   // ==========================================================================
@@ -144,7 +157,7 @@ module jlb_sched_fetch
     end
   end
 
-  assign tag_push = grant_any && ar_slot_free && !tag_full && quiet_done;
+  assign tag_push = grant_any && ar_slot_free && !tag_full && drained_q;
 
   always_comb begin
     for (int unsigned i = 0; i < NumRequesters; i++)
@@ -205,13 +218,13 @@ module jlb_sched_fetch
       r_valid_q <= 1'b0;
       r_error_q <= 1'b0;
     end else begin
-      r_valid_q <= axi_rvalid && axi_rready && quiet_done;
-      if (axi_rvalid && axi_rready) r_error_q <= axi_rresp[1];
+      r_valid_q <= r_fire && drained_q;
+      if (r_fire) r_error_q <= axi_rresp[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (axi_rvalid && axi_rready) r_data_q <= axi_rdata;
+    if (r_fire) r_data_q <= axi_rdata;
   end
 
   // ==========================================================================

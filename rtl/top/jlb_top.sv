@@ -188,6 +188,7 @@ module jlb_top
   jlb_sched u_sched (
       .clk                       (clk),
       .rst_n                     (ctrl_rst_n),
+      .por_n                     (por_n),
       .axi_arvalid               (axi_arvalid),
       .axi_arready               (axi_arready),
       .axi_arid                  (axi_arid),

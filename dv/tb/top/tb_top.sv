@@ -1382,6 +1382,7 @@ module tb_top;
 
   task automatic wait_program_end(input longint limit);
     logic   [31:0] status;
+    logic   [31:0] int_status;
     longint        start;
     bit            seen_busy;
 
@@ -1390,7 +1391,9 @@ module tb_top;
     forever begin
       repeat (64) @(posedge clk);
       u_apb.read(RegStatus, status);
-      if (status & StatusBusy) seen_busy = 1'b1;
+      // A program that fails on its first read can end between two polls
+      u_apb.read(RegIntStatus, int_status);
+      if ((status & StatusBusy) || (int_status & IntProgEnd)) seen_busy = 1'b1;
       if (seen_busy && !(status & StatusBusy)) break;
       if (!seen_busy && cycle - start > 5000) begin
         fail("no program started after the trigger");
