@@ -45,6 +45,7 @@
 #define JLB_PARITY_TEST        0x0A0u
 #define JLB_PARITY_STATUS      0x0A4u
 #define JLB_AUTH_STATUS        0x0A8u
+#define JLB_POWER_FAILS        0x0B4u
 
 #define JLB_ID_VALUE           0x4A4C5301u
 
@@ -120,6 +121,10 @@
 /* LINK_ERRORS */
 #define JLB_LINK_ERRORS_SHIFT(d)        (8u * (unsigned)(d))
 #define JLB_LINK_ERRORS_MASK(d)         (0xFFu << JLB_LINK_ERRORS_SHIFT(d))
+
+/* POWER_FAILS */
+#define JLB_POWER_FAILS_SHIFT(d)        (8u * (unsigned)(d))
+#define JLB_POWER_FAILS_MASK(d)         (0xFFu << JLB_POWER_FAILS_SHIFT(d))
 
 /* AXI_ERRORS */
 #define JLB_AXI_ERRORS_ERROR_MASK       0x0000FFFFu

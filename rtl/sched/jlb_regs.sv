@@ -25,6 +25,7 @@ module jlb_regs
     input  logic                             host_regs_inject_done_p,
     input  logic                             host_regs_undeliverable_p,
     input  logic            [NumDomains-1:0] host_regs_link_error_p,
+    input  logic            [NumDomains-1:0] host_regs_power_fail_p,
     // scheduler
     output sched_cfg_t                       regs_sched_cfg,
     output logic                             regs_sched_sw_start_p,
@@ -75,6 +76,7 @@ module jlb_regs
   localparam logic [11:0] AddrParityTest = 12'h0A0;
   localparam logic [11:0] AddrParityStatus = 12'h0A4;
   localparam logic [11:0] AddrAuthStatus = 12'h0A8;
+  localparam logic [11:0] AddrPowerFails = 12'h0B4;
 
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
@@ -281,6 +283,7 @@ module jlb_regs
   logic         [    CountW-1:0]                 axi_error_count_q;
   logic         [    CountW-1:0]                 axi_stray_count_q;
   logic         [NumDomains-1:0][LinkCountW-1:0] link_error_count_q;
+  logic         [NumDomains-1:0][LinkCountW-1:0] power_fail_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,6 +296,7 @@ module jlb_regs
       axi_error_count_q     <= '0;
       axi_stray_count_q     <= '0;
       link_error_count_q    <= '0;
+      power_fail_count_q    <= '0;
     end else begin
       if (sched_regs_start_refused_p) start_refused_q <= 1'b1;
       else if (ctrl_write && apb_pwdata[2]) start_refused_q <= 1'b0;
@@ -316,6 +320,8 @@ module jlb_regs
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (host_regs_link_error_p[d] && (link_error_count_q[d] != '1))
           link_error_count_q[d] <= link_error_count_q[d] + 1'b1;
+        if (host_regs_power_fail_p[d] && (power_fail_count_q[d] != '1))
+          power_fail_count_q[d] <= power_fail_count_q[d] + 1'b1;
       end
     end
   end
@@ -430,6 +436,7 @@ module jlb_regs
       AddrFailLog2:      read_data = log_valid ? log_head.entry.signature[31:0] : '0;
       AddrFailLog3:      read_data = log_valid ? log_head.entry.signature[63:32] : '0;
       AddrFailPop:       write_ok = 1'b1;
+      AddrPowerFails:    read_data = power_fail_count_q;
       AddrIntStatus:     read_data[NumInts-1:0] = int_status_q;
       AddrIntClear:      write_ok = 1'b1;
       AddrAlarmStatus:   read_data[NumAlarms-1:0] = alarm_status_q;

@@ -13,6 +13,7 @@ module jlb_snet_host
     output logic                                 host_regs_inject_done_p,
     output logic                                 host_regs_undeliverable_p,
     output logic         [ NumDomains-1:0]       host_regs_link_error_p,
+    output logic         [ NumDomains-1:0]       host_regs_power_fail_p,
     input  logic         [ NumDomains-1:0]       dom_pwr_on,
     input  logic         [NumChannels-1:0]       chan_host_req_valid,
     input  logic         [NumChannels-1:0]       chan_host_req_last,
@@ -53,9 +54,11 @@ module jlb_snet_host
   logic        [ NumDomains-1:0][       ChanW-1:0] win_cpl_chan;
   chan_cpl_t   [ NumDomains-1:0]                   win_cpl;
   logic        [ NumDomains-1:0]                   win_link_error_p;
+  logic        [ NumDomains-1:0]                   win_power_fail_p;
   logic                                            tx_ext_reject_p;
   pkt_op_e                                         tx_ext_reject_op;
   logic        [ NumDomains-1:0]                   tx_busy_dom;
+  logic        [ NumDomains-1:0]                   tx_offer_dom;
   logic                                            ext_cpl_done_p;
 
   // The builder takes len from the command beat, so last is only checked
@@ -98,6 +101,7 @@ module jlb_snet_host
       .tx_ext_reject_p        (tx_ext_reject_p),
       .tx_ext_reject_op       (tx_ext_reject_op),
       .tx_busy_dom            (tx_busy_dom),
+      .tx_offer_dom           (tx_offer_dom),
       .host_ring_flit         (host_ring_flit)
   );
 
@@ -133,7 +137,8 @@ module jlb_snet_host
         .win_cpl_valid        (win_cpl_valid[d]),
         .win_cpl_chan         (win_cpl_chan[d]),
         .win_cpl              (win_cpl[d]),
-        .win_link_error_p     (win_link_error_p[d])
+        .win_link_error_p     (win_link_error_p[d]),
+        .win_power_fail_p     (win_power_fail_p[d])
     );
   end
 
@@ -214,19 +219,23 @@ module jlb_snet_host
   // ==========================================================================
 
   logic [NumDomains-1:0] link_error_q;
+  logic [NumDomains-1:0] power_fail_q;
   logic [NumDomains-1:0] idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_error_q <= '0;
+      power_fail_q <= '0;
       idle_q       <= '1;
     end else begin
       link_error_q <= win_link_error_p;
-      idle_q       <= win_tx_empty & ~tx_busy_dom;
+      power_fail_q <= win_power_fail_p;
+      idle_q       <= win_tx_empty & ~tx_busy_dom & ~tx_offer_dom;
     end
   end
 
   assign host_regs_link_error_p = link_error_q;
+  assign host_regs_power_fail_p = power_fail_q;
   assign host_sched_idle        = idle_q;
 
 endmodule

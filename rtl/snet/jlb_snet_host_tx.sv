@@ -40,6 +40,7 @@ module jlb_snet_host_tx
     output logic                                            tx_ext_reject_p,
     output pkt_op_e                                         tx_ext_reject_op,
     output logic        [ NumDomains-1:0]                   tx_busy_dom,
+    output logic        [ NumDomains-1:0]                   tx_offer_dom,
     // ring
     output ring_flit_t                                      host_ring_flit
 );
@@ -534,6 +535,17 @@ module jlb_snet_host_tx
     tx_busy_dom = '0;
     if (state_q != TX_IDLE && kind_q != KIND_REJECT) begin
       tx_busy_dom[dom_q] = 1'b1;
+    end
+  end
+
+  // A channel shows a command beat except while its payload is being taken
+  always_comb begin
+    tx_offer_dom = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (chan_host_req_valid[c] && chan_dst_ok[c] &&
+          !((state_q == TX_PAYLOAD) && (kind_q != KIND_RESEND) && (chan_q == ChanW'(c)))) begin
+        tx_offer_dom[chan_dom[c]] = 1'b1;
+      end
     end
   end
 

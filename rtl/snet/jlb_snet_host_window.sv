@@ -37,7 +37,8 @@ module jlb_snet_host_window
     output logic                           win_cpl_valid,
     output logic        [       ChanW-1:0] win_cpl_chan,
     output chan_cpl_t                      win_cpl,
-    output logic                           win_link_error_p
+    output logic                           win_link_error_p,
+    output logic                           win_power_fail_p
 );
 
   // ==========================================================================
@@ -335,6 +336,18 @@ module jlb_snet_host_window
     end
   end
 
+  // Completions failed while the power is low, or by the flush that a power
+  // loss started, are power failures
+  logic power_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_flush_q <= 1'b0;
+    end else begin
+      power_flush_q <= (power_flush_q || !dom_pwr_on) && (count_d != '0);
+    end
+  end
+
   // No retirement of the oldest for the programmed time starts a resend
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,5 +382,6 @@ module jlb_snet_host_window
   end
 
   assign win_link_error_p = give_up;
+  assign win_power_fail_p = win_cpl_valid && (power_flush_q || !dom_pwr_on);
 
 endmodule

@@ -108,6 +108,7 @@ module jlb_top
   logic                                         host_regs_inject_done_p;
   logic                                         host_regs_undeliverable_p;
   logic            [ NumDomains-1:0]            host_regs_link_error_p;
+  logic            [ NumDomains-1:0]            host_regs_power_fail_p;
 
   sched_cfg_t                                   regs_sched_cfg;
   logic                                         regs_sched_sw_start_p;
@@ -162,6 +163,7 @@ module jlb_top
       .host_regs_inject_done_p   (host_regs_inject_done_p),
       .host_regs_undeliverable_p (host_regs_undeliverable_p),
       .host_regs_link_error_p    (host_regs_link_error_p),
+      .host_regs_power_fail_p    (host_regs_power_fail_p),
       .regs_sched_cfg            (regs_sched_cfg),
       .regs_sched_sw_start_p     (regs_sched_sw_start_p),
       .regs_sched_sw_abort_p     (regs_sched_sw_abort_p),
@@ -288,6 +290,7 @@ module jlb_top
       .host_regs_inject_done_p  (host_regs_inject_done_p),
       .host_regs_undeliverable_p(host_regs_undeliverable_p),
       .host_regs_link_error_p   (host_regs_link_error_p),
+      .host_regs_power_fail_p   (host_regs_power_fail_p),
       .dom_pwr_on               (dom_pwr_on_sync),
       .chan_host_req_valid      (chan_host_req_valid),
       .chan_host_req_last       (chan_host_req_last),

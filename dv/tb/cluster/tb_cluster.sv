@@ -86,6 +86,7 @@ module tb_cluster;
       .host_regs_inject_done_p  (),
       .host_regs_undeliverable_p(host_undeliverable),
       .host_regs_link_error_p   (host_link_error),
+      .host_regs_power_fail_p   (),
       .dom_pwr_on               (host_pwr_on),
       .chan_host_req_valid      (chan_req_valid),
       .chan_host_req_last       (chan_req_last),

@@ -50,6 +50,7 @@ module tb_ring;
   logic                                      host_regs_inject_done_p;
   logic                                      host_regs_undeliverable_p;
   logic         [ NumDomains-1:0]            host_regs_link_error_p;
+  logic         [ NumDomains-1:0]            host_regs_power_fail_p;
   logic         [ NumDomains-1:0]            dom_pwr_on;
   logic         [ NumDomains-1:0]            dom_pwr_on_q;
   logic         [NumChannels-1:0]            chan_host_req_valid;
@@ -104,6 +105,7 @@ module tb_ring;
       .host_regs_inject_done_p  (host_regs_inject_done_p),
       .host_regs_undeliverable_p(host_regs_undeliverable_p),
       .host_regs_link_error_p   (host_regs_link_error_p),
+      .host_regs_power_fail_p   (host_regs_power_fail_p),
       .dom_pwr_on               (dom_pwr_on),
       .chan_host_req_valid      (chan_host_req_valid),
       .chan_host_req_last       (chan_host_req_last),
@@ -263,6 +265,10 @@ module tb_ring;
   int                     undeliverable_pulses;
   int                     undeliverable_seen;
   int                     link_error_pulses     [ NumDomains];
+  int                     power_fail_pulses     [ NumDomains];
+  int                     link_error_dst        [ NumDomains];
+  bit                     offer_q               [ NumDomains];
+  int                     offer_checks;
   int                     inject_done_pulses;
   int                     inject_bad_sends;
   int                     inject_bad_id;
@@ -589,6 +595,7 @@ module tb_ring;
       if (cpl.link_error) begin
         reqs[id].link_error = 1;
         link_error_cpls++;
+        if (reqs[id].dst < NumDomains) link_error_dst[reqs[id].dst]++;
         if (cpl.code != RESP_OK) begin
           fail($sformatf("id %0d: link_error completion with code %0h", id, cpl.code));
         end
@@ -669,6 +676,27 @@ module tb_ring;
         fail($sformatf(
              "host_sched_idle[%0d] high for %0d cycles with a request outstanding", d, IdleSlack));
       end
+    end
+  endfunction
+
+  // A command beat shown on any channel keeps its destination busy from the
+  // next cycle on, whether or not the builder takes it
+  function automatic void check_idle_offer();
+    bit offer[NumDomains];
+    int id;
+    for (int d = 0; d < NumDomains; d++) offer[d] = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      id = chan_cur[c];
+      if (chan_host_req_valid[c] && id >= 0 && chan_beat[c] == 0 && reqs[id].dst < NumDomains)
+        offer[reqs[id].dst] = 1;
+    end
+    for (int d = 0; d < NumDomains; d++) begin
+      if (offer_q[d]) begin
+        offer_checks++;
+        if (host_sched_idle[d] !== 1'b0)
+          fail($sformatf("host_sched_idle[%0d] high with a request offered to it", d));
+      end
+      offer_q[d] = offer[d];
     end
   endfunction
 
@@ -1112,6 +1140,7 @@ module tb_ring;
     pkt_hdr_t             hit_header;
     if (host_regs_undeliverable_p) undeliverable_pulses++;
     for (int d = 0; d < NumDomains; d++) begin
+      if (host_regs_power_fail_p[d]) power_fail_pulses[d]++;
       if (host_regs_link_error_p[d]) begin
         link_error_pulses[d]++;
         read_open[d] = 0;
@@ -1194,6 +1223,7 @@ module tb_ring;
       status_expect[d].delete();
     end
     for (int k = 0; k < NumStreams; k++) mon_in_pkt[k] = 0;
+    for (int d = 0; d < NumDomains; d++) offer_q[d] = 0;
     if (inject_armed) inject_armed <= 1'b0;
   endfunction
 
@@ -1222,6 +1252,7 @@ module tb_ring;
       end
     end else begin
       monitor_links();
+      check_idle_offer();
       accept_beats();
       check_completions();
       watch_endpoints();
@@ -1740,6 +1771,36 @@ module tb_ring;
     end
   endtask
 
+  // Every request failed by a power loss is counted by its own pulse, and no
+  // other failure is
+  task automatic test_power_report();
+    int total;
+    test_power();
+    total = 0;
+    for (int d = 0; d < NumDomains; d++) begin
+      total += power_fail_pulses[d];
+      if (power_fail_pulses[d] != link_error_dst[d])
+        fail($sformatf(
+             "dst %0d: %0d power failure pulses, %0d link_error completions",
+             d,
+             power_fail_pulses[d],
+             link_error_dst[d]
+             ));
+    end
+    if (total == 0) fail("no request failed by a power loss");
+    $display("power_report: %0d power failure pulses", total);
+  endtask
+
+  // Idle flags with requests waiting at the channels behind long writes
+  task automatic test_idle_offer();
+    wr_pct = 90;
+    beat_gap_pct = 30;
+    set_all_quota(400);
+    drain();
+    $display("idle_offer: %0d cycles checked with a request offered", offer_checks);
+    if (offer_checks == 0) fail("no request was offered");
+  endtask
+
   // Headers corrupted into an unused dst come back to the host
   task automatic test_undeliverable();
     fault_cfg_t cfg;
@@ -2129,6 +2190,8 @@ module tb_ring;
       "dr2": test_dr2();
       "attempt_limit": test_attempt_limit();
       "power": test_power();
+      "power_report": test_power_report();
+      "idle_offer": test_idle_offer();
       "undeliverable": test_undeliverable();
       "bad_dst": test_bad_dst();
       "inject": test_inject();

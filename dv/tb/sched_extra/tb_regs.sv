@@ -43,6 +43,7 @@ module tb_regs;
   localparam logic [11:0] RegParityTest = 12'h0A0;
   localparam logic [11:0] RegParityStatus = 12'h0A4;
   localparam logic [11:0] RegAuthStatus = 12'h0A8;
+  localparam logic [11:0] RegPowerFails = 12'h0B4;
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
   localparam int unsigned IntProgEnd = 0;
@@ -103,6 +104,7 @@ module tb_regs;
   logic                  host_regs_inject_done_p;
   logic                  host_regs_undeliverable_p;
   logic [NumDomains-1:0] host_regs_link_error_p;
+  logic [NumDomains-1:0] host_regs_power_fail_p;
   logic                  sched_regs_start_refused_p;
   logic                  sched_regs_overrun_p;
   prog_result_e          sched_regs_prog_result;
@@ -133,6 +135,7 @@ module tb_regs;
       .host_regs_inject_done_p   (host_regs_inject_done_p),
       .host_regs_undeliverable_p (host_regs_undeliverable_p),
       .host_regs_link_error_p    (host_regs_link_error_p),
+      .host_regs_power_fail_p    (host_regs_power_fail_p),
       .regs_sched_cfg            (regs_sched_cfg),
       .regs_sched_sw_start_p     (regs_sched_sw_start_p),
       .regs_sched_sw_abort_p     (regs_sched_sw_abort_p),
@@ -398,6 +401,43 @@ module tb_regs;
     transfer(1'b1, RegOverrun, 32'h0, data, slverr_seen);
     if (!slverr_seen) fail("write to OVERRUN without PSLVERR");
     expect_reg(RegOverrun, 32'h0000_FFFF, "OVERRUN after a refused write");
+  endtask
+
+  // Power failure counts per domain, saturating, read only, no interrupt
+  task automatic test_power_fails();
+    logic [31:0] data;
+    expect_reg(RegPowerFails, 32'h0, "POWER_FAILS after reset");
+    for (int d = 0; d < NumDomains; d++) begin
+      @(negedge clk);
+      host_regs_power_fail_p = NumDomains'(1) << d;
+      repeat (2 * d + 1) @(negedge clk);
+      host_regs_power_fail_p = '0;
+    end
+    repeat (2) @(posedge clk);
+    expect_reg(RegPowerFails, 32'h0705_0301, "POWER_FAILS count");
+    expect_reg(RegLinkErrors, 32'h0, "LINK_ERRORS after power failures");
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after power failures");
+
+    @(negedge clk);
+    host_regs_link_error_p = 4'b0001;
+    @(negedge clk);
+    host_regs_link_error_p = '0;
+    repeat (2) @(posedge clk);
+    expect_reg(RegPowerFails, 32'h0705_0301, "POWER_FAILS after a link error");
+    write_reg(RegIntClear, 32'h0000_003F);
+
+    @(negedge clk);
+    host_regs_power_fail_p = 4'b1111;
+    repeat (300) @(negedge clk);
+    host_regs_power_fail_p = '0;
+    repeat (2) @(posedge clk);
+    expect_reg(RegPowerFails, 32'hFFFF_FFFF, "POWER_FAILS saturated");
+    read_reg(RegIntStatus, data);
+    if (data != 32'h0) fail($sformatf("INT_STATUS 0x%08h after power failures", data));
+
+    transfer(1'b1, RegPowerFails, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write to POWER_FAILS without PSLVERR");
+    expect_reg(RegPowerFails, 32'hFFFF_FFFF, "POWER_FAILS after a refused write");
   endtask
 
   // CTRL.CLEAR_REFUSED clears the sticky STATUS bit and gives no start or abort
@@ -735,6 +775,7 @@ module tb_regs;
     sched_regs_fail = '0;
     host_regs_undeliverable_p = 1'b0;
     host_regs_link_error_p = '0;
+    host_regs_power_fail_p = '0;
     sched_regs_start_refused_p = 1'b0;
     sched_regs_overrun_p = 1'b0;
     sched_regs_prog_result = PROG_NONE;
@@ -755,6 +796,7 @@ module tb_regs;
       "int_clear":     test_int_clear();
       "fail_overflow": test_fail_overflow();
       "counters":      test_counters();
+      "power_fails":   test_power_fails();
       "clear_refused": test_clear_refused();
       "alarm_clear":   test_alarm_clear();
       "parity":        test_parity();
