@@ -13,9 +13,15 @@ SIM_OPTS     ?= --timescale 1ns/1ps
 SIM_SEED_OPT ?= --seed
 SIM_TOP_OPT  ?= --top
 
-export JLB_SIM          = $(SIM) $(SIM_OPTS)
-export JLB_SIM_SEED_OPT = $(SIM_SEED_OPT)
-export JLB_SIM_TOP_OPT  = $(SIM_TOP_OPT)
+# Random two-state start of the named modules; {seed} is the test's start seed
+SIM_RANDOM_INIT_OPT   ?= --two-state=random:{seed}
+SIM_RANDOM_MODULE_OPT ?= --two-state-module
+
+export JLB_SIM                   = $(SIM) $(SIM_OPTS)
+export JLB_SIM_SEED_OPT          = $(SIM_SEED_OPT)
+export JLB_SIM_TOP_OPT           = $(SIM_TOP_OPT)
+export JLB_SIM_RANDOM_INIT_OPT   = $(SIM_RANDOM_INIT_OPT)
+export JLB_SIM_RANDOM_MODULE_OPT = $(SIM_RANDOM_MODULE_OPT)
 
 # ----------------------------------------------------------------------------
 # Design read by synthesis
