@@ -192,19 +192,21 @@ module jlb_seq
     unique case (state_q)
       // The lead-in before phase 0 lasts at least one cycle, also with settle
       // 0, so the first seed load has a slot that does not count as a stall.
+      // The counters are cleared in every idle cycle, not only on START, to
+      // keep the START port off the counter paths.
       SEQ_IDLE: begin
+        step_d         = '0;
+        phase_d        = '0;
+        last_pattern_d = '0;
+        reseed_pos_d   = '0;
+        window_pos_d   = '0;
+        reseed_d       = (ep_dp_cfg.pattern_count != '0);
+        final_d        = (ep_dp_cfg.pattern_count == '0);
+        window_end_d   = 1'b0;
+        unload_d       = 1'b0;
+        seed_taken_d   = 1'b0;
         if (start_accept) begin
-          state_d        = SEQ_LEAD;
-          step_d         = '0;
-          phase_d        = '0;
-          last_pattern_d = '0;
-          reseed_pos_d   = '0;
-          window_pos_d   = '0;
-          reseed_d       = (ep_dp_cfg.pattern_count != '0);
-          final_d        = (ep_dp_cfg.pattern_count == '0);
-          window_end_d   = 1'b0;
-          unload_d       = 1'b0;
-          seed_taken_d   = 1'b0;
+          state_d = SEQ_LEAD;
         end
       end
 

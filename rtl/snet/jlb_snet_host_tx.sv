@@ -479,6 +479,22 @@ module jlb_snet_host_tx
     end
   end
 
+  // The window strobes are decoded per destination from that window's own
+  // state, the same terms as header_go, so that one window's power input
+  // has no timing path into another window.
+  logic [NumDomains-1:0] header_go_dom;
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      unique case (kind_q)
+        KIND_NEW: header_go_dom[d] = win_tx_discard[d] || !win_tx_sync_need[d];
+        KIND_RESEND: header_go_dom[d] = win_tx_resend_ready[d];
+        KIND_SYNC: header_go_dom[d] = win_tx_sync_need[d] && win_tx_empty[d] && !win_tx_discard[d];
+        default: header_go_dom[d] = 1'b1;
+      endcase
+    end
+  end
+
   always_comb begin
     tx_win_alloc_p = '0;
     tx_win_take_p = '0;
@@ -488,11 +504,11 @@ module jlb_snet_host_tx
     tx_win_alloc.addr = (kind_q == KIND_SYNC) ? '0 : cmd.addr;
     tx_win_alloc.chan = chan_q;
     tx_win_alloc.discard = header_silent;
-    if (header_fire && (kind_q == KIND_NEW || kind_q == KIND_SYNC)) begin
-      tx_win_alloc_p[dom_q] = 1'b1;
-    end
-    if (header_fire && kind_q == KIND_RESEND) begin
-      tx_win_take_p[dom_q] = 1'b1;
+    for (int d = 0; d < NumDomains; d++) begin
+      if ((state_q == TX_HEADER) && (dom_q == DomW'(d)) && header_go_dom[d]) begin
+        tx_win_alloc_p[d] = (kind_q == KIND_NEW) || (kind_q == KIND_SYNC);
+        tx_win_take_p[d]  = (kind_q == KIND_RESEND);
+      end
     end
     if (state_q == TX_PAYLOAD && kind_q == KIND_NEW && chan_beat) begin
       tx_win_replay_wr_p[dom_q] = 1'b1;
