@@ -59,6 +59,20 @@ def read_known(path):
 # One run
 # ----------------------------------------------------------------------------
 
+# random_init=SEED:MODULE[,MODULE...] starts the named modules from random
+# two-state values drawn with SEED
+def random_init_options(word):
+    init = os.environ.get("JLB_SIM_RANDOM_INIT_OPT")
+    module = os.environ.get("JLB_SIM_RANDOM_MODULE_OPT")
+    seed, _, modules = word.partition("=")[2].partition(":")
+    if not init or not module or not seed.isdigit() or not modules:
+        return None
+    options = shlex.split(init.replace("{seed}", seed))
+    for name in modules.split(","):
+        options += shlex.split(module) + [name]
+    return options
+
+
 def run_one(test, build, timeout):
     folder = build / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
@@ -74,7 +88,16 @@ def run_one(test, build, timeout):
             top_opt, test["top"],
             seed_opt, test["seed"],
             f"+casedir={casedir}",
-        ] + test["args"]
+        ]
+        for word in test["args"]:
+            if word.startswith("random_init="):
+                options = random_init_options(word)
+                if options is None:
+                    (folder / "run.log").write_text(f"cannot expand {word}\n")
+                    return test["name"], False, 0.0, f"{word}: random start options not set"
+                command += options
+            else:
+                command.append(word)
     start = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,

@@ -137,6 +137,20 @@ module tb_auth;
     forever #(TckHalf) tck = !tck;
   end
 
+  // Assertions wait for the first edge of each clock. In a two-state start, a
+  // flop behind a reset made by a synchronizer is cleared by that edge rather
+  // than by the reset level, because the derived reset can start low and never
+  // fall.
+  initial begin
+    $assertoff(0);
+    fork
+      @(posedge clk);
+      @(posedge tck);
+    join
+    #1ps;
+    $asserton(0);
+  end
+
   jlb_auth u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -468,6 +482,13 @@ module tb_auth;
   endtask
 
   task automatic power_on();
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    if ($time == 0) begin
+      por_n  = 1'b1;
+      rst_n  = 1'b1;
+      trst_n = 1'b1;
+      #1ps;
+    end
     por_n  = 1'b0;
     rst_n  = 1'b0;
     trst_n = 1'b0;

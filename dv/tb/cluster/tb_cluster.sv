@@ -906,8 +906,8 @@ module tb_cluster;
     string       casedir;
     int unsigned sessions;
 
-    rst_n = 1'b0;
-    por_n = 1'b0;
+    rst_n = 1'b1;
+    por_n = 1'b1;
     sched_abort = 1'b0;
     host_cfg = '0;
     host_cfg.attempt_limit = 4'd4;
@@ -938,6 +938,10 @@ module tb_cluster;
     end
     sessions = next_word();
 
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    rst_n = 1'b0;
+    por_n = 1'b0;
     repeat (10) @(negedge clk);
     por_n = 1'b1;
     rst_n = 1'b1;

@@ -258,6 +258,10 @@ module tb_cdc_hs;
     stop_source = 1'b0;
     first_after_src_pending = 1'b0;
     first_after_dst_pending = 1'b0;
+    src_rst_n = 1'b1;
+    dst_rst_n = 1'b1;
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
     #(1ps * 3 * (src_period_ps + dst_period_ps));

@@ -142,12 +142,15 @@ module tb_fifo;
     errors = 0;
     cycle = 0;
     next_data = '0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     push_valid = 1'b0;
     pop_ready = 1'b0;
     push_data = '0;
     push_percent = 50;
     pop_percent = 50;
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 

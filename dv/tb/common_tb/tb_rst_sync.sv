@@ -115,6 +115,9 @@ module tb_rst_sync;
     releases = 0;
     short_pulses = 0;
     async_in = '0;
+    rst_async_n = 1'b1;
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
     rst_async_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.3ns;

@@ -2098,8 +2098,8 @@ module tb_ring;
     string test;
     int    value;
 
-    rst_async_n = 1'b0;
-    rst_hold_n = 1'b0;
+    rst_async_n = 1'b1;
+    rst_hold_n = 1'b1;
     cycle = 0;
     max_cycles = DefaultMaxCycles;
     errors = 0;
@@ -2178,6 +2178,10 @@ module tb_ring;
     end
     foreach (fault_hits_op[i]) fault_hits_op[i] = 0;
 
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    rst_async_n = 1'b0;
+    rst_hold_n = 1'b0;
     wait_cycles(5);
     @(negedge clk);
     rst_async_n = 1'b1;

@@ -762,7 +762,7 @@ module tb_regs;
     cycle = 0;
     errors = 0;
     start_pulses = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -787,6 +787,9 @@ module tb_regs;
     sched_regs_verdict_domain = '0;
     sched_regs_verdict = verdict_e'(0);
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_write";
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);

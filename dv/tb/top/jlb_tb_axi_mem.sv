@@ -173,6 +173,7 @@ module jlb_tb_axi_mem #(
   logic        arready_q;
   logic [31:0] araddr_q;
   logic [ 7:0] arlen_q;
+  bit          edge_seen;
 
   always @(posedge clk) begin
     arvalid_q <= axi_arvalid;
@@ -184,8 +185,10 @@ module jlb_tb_axi_mem #(
       else if (axi_araddr != araddr_q || axi_arlen != arlen_q)
         fail("AR fields changed before ARREADY");
     end
-    if (!rst_n && axi_arvalid) fail("ARVALID high while rst_n is low");
-    if (!rst_n && axi_rready) fail("RREADY high while rst_n is low");
+    // Not at the first edge, which clears a two-state start behind the reset
+    if (edge_seen && !rst_n && axi_arvalid) fail("ARVALID high while rst_n is low");
+    if (edge_seen && !rst_n && axi_rready) fail("RREADY high while rst_n is low");
+    edge_seen <= 1'b1;
   end
 
 endmodule

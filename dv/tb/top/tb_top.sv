@@ -85,6 +85,20 @@ module tb_top;
     forever #10 tck = ~tck;
   end
 
+  // Assertions wait for the first edge of each clock. In a two-state start, a
+  // flop behind a reset made by a synchronizer is cleared by that edge rather
+  // than by the reset level, because the derived reset can start low and never
+  // fall.
+  initial begin
+    $assertoff(0);
+    fork
+      @(posedge clk);
+      @(posedge tck);
+    join
+    #1ps;
+    $asserton(0);
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
@@ -1733,9 +1747,9 @@ module tb_top;
 
   initial begin
     errors = 0;
-    por_n = 1'b0;
-    rst_n = 1'b0;
-    trst_n = 1'b0;
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    trst_n = 1'b1;
     key_on = 1'b0;
     key_off = 1'b0;
     abort_req = 1'b0;
@@ -1758,6 +1772,11 @@ module tb_top;
     read_expected();
     $readmemh({casedir, "/", case_name, ".mem"}, u_mem.mem);
     plants_loaded = 1'b1;
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    trst_n = 1'b0;
 
     repeat (20) @(posedge clk);
     por_n  = 1'b1;
