@@ -60,10 +60,16 @@ module jlb_auth
       .sync_out(engine_rst_n)
   );
 
+  // The TAP is reset by trst_n and by por_n, so a power-on reset alone also
+  // takes the TAP to Test-Logic-Reset and drops jtag_tdo_en
+  logic tap_rst_n;
+
+  assign tap_rst_n = trst_n && por_n;
+
   // TAP reset seen on clk, stretched so that a short trst_n pulse is kept
   jlb_rst_sync u_tap_rst_clk (
       .clk        (clk),
-      .rst_async_n(trst_n),
+      .rst_async_n(tap_rst_n),
       .rst_sync_n (tap_rst_clk_n)
   );
 
@@ -86,7 +92,7 @@ module jlb_auth
       .ResetValue(1'b0)
   ) u_tck_rst_sync (
       .clk     (tck),
-      .rst_n   (trst_n),
+      .rst_n   (tap_rst_n),
       .async_in(1'b1),
       .sync_out(tck_rst_n)
   );
@@ -123,7 +129,7 @@ module jlb_auth
       .IdCode(IdCode)
   ) u_tap (
       .tck                   (tck),
-      .trst_n                (trst_n),
+      .trst_n                (tap_rst_n),
       .tck_rst_n             (tck_rst_n),
       .engine_up             (engine_up_tck),
       .jtag_tms              (jtag_tms),

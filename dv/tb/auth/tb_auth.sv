@@ -948,6 +948,15 @@ module tb_auth;
     if (por) por_n = 1'b0;
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
+    // por_n resets the TAP too, so it is walked back to Pause-IR while rst_n is held
+    if (por) begin
+      if (u_dut.u_tap.state_q.name() != "TAP_RESET" || jtag_tdo_en !== 1'b0)
+        fail("TAP not in Test-Logic-Reset with jtag_tdo_en low while por_n is low");
+      por_n = 1'b1;
+      tap_reset();
+      tap_ir_to_exit(IrChallenge);
+      jtag_clock(1'b0, 1'b0, unused);
+    end
     por_n = 1'b1;
     jtag_clock(1'b1, 1'b0, unused);
     @(negedge tck);
