@@ -335,8 +335,20 @@ module jlb_regs
   fail_log_entry_t                          log_head;
   logic            [$clog2(FailLogDepth):0] log_level;
   logic                                     log_pop_p;
+  logic                                     log_pop_sel_q;
 
-  assign log_pop_p = write_access && (word_addr == AddrFailPop) && apb_pstrb[0] && apb_pwdata[0];
+  // The POP write is decoded in the setup phase, where the APB fields are
+  // already stable, so the address port does not reach the log's shift
+  // enables in the access cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_pop_sel_q <= 1'b0;
+    end else if (setup_phase || (access_phase && !apb_ready_q)) begin
+      log_pop_sel_q <= apb_pwrite && (word_addr == AddrFailPop) && apb_pstrb[0] && apb_pwdata[0];
+    end
+  end
+
+  assign log_pop_p = write_access && log_pop_sel_q;
 
   jlb_regs_faillog #(
       .Depth(FailLogDepth)
