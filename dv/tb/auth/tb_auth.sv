@@ -179,6 +179,20 @@ module tb_auth;
     forever #(TckHalf) tck = !tck;
   end
 
+  // Assertions wait for the first edge of each clock. In a two-state start, a
+  // flop behind a reset made by a synchronizer is cleared by that edge rather
+  // than by the reset level, because the derived reset can start low and never
+  // fall.
+  initial begin
+    $assertoff(0);
+    fork
+      @(posedge clk);
+      @(posedge tck);
+    join
+    #1ps;
+    $asserton(0);
+  end
+
   jlb_auth u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -510,6 +524,13 @@ module tb_auth;
   endtask
 
   task automatic power_on();
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    if ($time == 0) begin
+      por_n  = 1'b1;
+      rst_n  = 1'b1;
+      trst_n = 1'b1;
+      #1ps;
+    end
     por_n  = 1'b0;
     rst_n  = 1'b0;
     trst_n = 1'b0;
@@ -971,6 +992,15 @@ module tb_auth;
     if (por) por_n = 1'b0;
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
+    // por_n resets the TAP too, so it is walked back to Pause-IR while rst_n is held
+    if (por) begin
+      if (u_dut.u_tap.state_q.name() != "TAP_RESET" || jtag_tdo_en !== 1'b0)
+        fail("TAP not in Test-Logic-Reset with jtag_tdo_en low while por_n is low");
+      por_n = 1'b1;
+      tap_reset();
+      tap_ir_to_exit(IrChallenge);
+      jtag_clock(1'b0, 1'b0, unused);
+    end
     por_n = 1'b1;
     jtag_clock(1'b1, 1'b0, unused);
     @(negedge tck);

@@ -86,6 +86,7 @@ module tb_cluster;
       .host_regs_inject_done_p  (),
       .host_regs_undeliverable_p(host_undeliverable),
       .host_regs_link_error_p   (host_link_error),
+      .host_regs_power_fail_p   (),
       .dom_pwr_on               (host_pwr_on),
       .chan_host_req_valid      (chan_req_valid),
       .chan_host_req_last       (chan_req_last),
@@ -905,8 +906,8 @@ module tb_cluster;
     string       casedir;
     int unsigned sessions;
 
-    rst_n = 1'b0;
-    por_n = 1'b0;
+    rst_n = 1'b1;
+    por_n = 1'b1;
     sched_abort = 1'b0;
     host_cfg = '0;
     host_cfg.attempt_limit = 4'd4;
@@ -937,6 +938,10 @@ module tb_cluster;
     end
     sessions = next_word();
 
+    // Assert the resets after time zero, so that flops started from two-state values see an edge
+    #1ps;
+    rst_n = 1'b0;
+    por_n = 1'b0;
     repeat (10) @(negedge clk);
     por_n = 1'b1;
     rst_n = 1'b1;
