@@ -104,7 +104,8 @@ def draw(args):
     picked = shuf(control, args.count // 2) + shuf(data, args.count - args.count // 2)
     chooser = random.Random(len(existing))
     rows = []
-    next_id = len(existing) + 1
+    # Numbers of rows that left the table are not given again
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for line in picked:
         unit, file, number, kind = line.split("\t")
         text = (ROOT / file).read_text().splitlines()[int(number) - 1]
