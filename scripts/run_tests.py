@@ -150,38 +150,47 @@ def main():
     for test in tests:
         test["cases"] = cases
 
-    # Case generation, once per area
+    # Case generation, once per area, in the background: tests of other areas
+    # start at once and a test of a generated area waits for its cases
     areas = sorted({str(t["area"]) for t in tests if t["area"] is not None})
-    generation_failed = set()
-    for area in areas:
-        script = ROOT / area / "gen.sh"
-        if args.cases and not args.generate_only:
-            continue
-        if script.exists():
-            casedir = cases / area
-            casedir.mkdir(parents=True, exist_ok=True)
-            result = subprocess.run(["bash", str(script), str(casedir)], cwd=ROOT,
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, errors="replace")
-            (casedir / "gen.log").write_text(result.stdout)
-            if result.returncode != 0:
-                print(f"GENERATION FAILED  {area}: see {casedir / 'gen.log'}")
-                generation_failed.add(area)
+    scripts = {area: ROOT / area / "gen.sh" for area in areas}
+    scripts = {area: script for area, script in scripts.items()
+               if script.exists() and (args.generate_only or not args.cases)}
+
+    def generate(area):
+        casedir = cases / area
+        casedir.mkdir(parents=True, exist_ok=True)
+        result = subprocess.run(["bash", str(scripts[area]), str(casedir)], cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace")
+        (casedir / "gen.log").write_text(result.stdout)
+        if result.returncode != 0:
+            print(f"GENERATION FAILED  {area}: see {casedir / 'gen.log'}", flush=True)
+            return False
+        return True
+
+    generator_pool = ThreadPoolExecutor(max_workers=max(1, len(scripts)))
+    generated = {area: generator_pool.submit(generate, area) for area in scripts}
 
     if args.generate_only:
-        return 1 if generation_failed else 0
+        ok = all(future.result() for future in generated.values())
+        generator_pool.shutdown()
+        return 0 if ok else 1
+
+    def run_after_generation(test):
+        future = generated.get(str(test["area"]))
+        if future is not None and not future.result():
+            return test["name"], False, 0.0, "case generation failed"
+        return run_one(test, build, args.timeout)
 
     results = []
-    runnable = [t for t in tests if str(t["area"]) not in generation_failed]
-    for test in tests:
-        if str(test["area"]) in generation_failed:
-            results.append((test["name"], False, 0.0, "case generation failed"))
+    ordered = sorted(tests, key=lambda t: str(t["area"]) in generated)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, passed, seconds, reason in pool.map(
-                lambda t: run_one(t, build, args.timeout), runnable):
+        for name, passed, seconds, reason in pool.map(run_after_generation, ordered):
             results.append((name, passed, seconds, reason))
             state = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
             print(f"{state:5s}  {name:40s} {seconds:7.1f} s  {reason}", flush=True)
+    generator_pool.shutdown()
 
     passed = sum(1 for r in results if r[1])
     known_failures = [r for r in results if not r[1] and r[0] in known]
