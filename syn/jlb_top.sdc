@@ -16,11 +16,21 @@ set port_share   0.30
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 
-# The controller and JTAG clocks come from unrelated sources. The only paths
-# between them run through the two-flop synchronizers and the toggle handshake
-# of the bundled-data crossing, whose data register is held stable until the
-# far side has captured it, so no path between the groups is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+# The controller and JTAG clocks come from unrelated sources, so no hold check
+# between them means anything. Every crossing path is bounded instead of cut.
+# The capture flop of the bundled-data crossing (src_dst_data_q to dst_data_q
+# in u_cmd_cdc and u_reply_cdc) loads only after the request toggle has passed
+# the two synchronizer flops and two delay flops, so its data must arrive
+# within the synchronizer's latency of two destination cycles. One clk period
+# is shorter than that for either destination and leaves the rest for
+# metastability to settle. The synchronizer and reset synchronizer inputs get
+# the same bound, which keeps the request no later than its data.
+set cdc_max_delay $clk_period
+
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] $cdc_max_delay
+set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] $cdc_max_delay
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Ports

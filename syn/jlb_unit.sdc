@@ -18,14 +18,18 @@ set port_share   0.30
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Only the unlock unit has the JTAG clock. Its crossings to clk are the
-# synchronizers and the toggle handshake of the bundled-data crossing, whose
-# data register is held stable until the far side has captured it, so no path
-# between the groups is timed.
+# Only the unlock unit has the JTAG clock. Its crossings are bounded to one clk
+# period and not checked for hold, as in the top constraints, because the
+# bundled data of the handshake crossing must reach dst_data_q within the
+# synchronizer's latency of two destination cycles.
 set tck_port [get_ports -quiet tck]
 if {[llength $tck_port] > 0} {
     create_clock -name tck -period $tck_period $tck_port
-    set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+    set cdc_max_delay $clk_period
+    set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] $cdc_max_delay
+    set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] $cdc_max_delay
+    set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+    set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 }
 
 # ----------------------------------------------------------------------------
