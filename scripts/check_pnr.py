@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_pnr.py
+# Sign-off check of routed layouts
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SECTIONS = ("timing", "routing", "drc", "size")
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
+
+# One pattern per line kind of signoff.rpt
+LINE_KINDS = {
+    "slack": re.compile(rf"^(setup|hold)_(wns|tns)_(\w+)\s+(none|{NUMBER})$"),
+    "failing": re.compile(r"^(setup|hold)_failing_(\w+)\s+([0-9]+)$"),
+    "period": re.compile(rf"^period_(\w+)\s+({NUMBER})$"),
+    "count": re.compile(r"^(nets_routed|nets_unrouted|instances)\s+([0-9]+)$"),
+    "drc": re.compile(r"^drc_violations\s+([0-9]+|missing)$"),
+    "die": re.compile(rf"^die_um\s+({NUMBER})x({NUMBER})$"),
+}
+
+
+# ----------------------------------------------------------------------------
+# Report reading
+# ----------------------------------------------------------------------------
+
+def read_report(path):
+    values = {}
+    sections = []
+    errors = []
+    ended = False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        if ended:
+            errors.append(f"{path}:{number}: text after end: {line}")
+            continue
+        if line == "end":
+            ended = True
+            continue
+        if line.startswith("section "):
+            sections.append(line.split(None, 1)[1])
+            continue
+        for kind, pattern in LINE_KINDS.items():
+            match = pattern.match(line)
+            if match:
+                name = line.split()[0]
+                if name in values:
+                    errors.append(f"{path}:{number}: {name} given twice")
+                values[name] = line.split()[1]
+                break
+        else:
+            errors.append(f"{path}:{number}: unparsed line: {line}")
+    if not ended:
+        errors.append(f"{path}: no end line, the report is cut off")
+    for section in SECTIONS:
+        if section not in sections:
+            errors.append(f"{path}: section {section} missing")
+    return values, errors
+
+
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+
+def check(values, periods):
+    misses = []
+
+    def need(name):
+        if name not in values:
+            misses.append(f"{name} missing")
+            return None
+        return values[name]
+
+    for corner in CORNERS:
+        for side in ("setup", "hold"):
+            worst = need(f"{side}_wns_{corner}")
+            total = need(f"{side}_tns_{corner}")
+            failing = need(f"{side}_failing_{corner}")
+            if worst == "none":
+                misses.append(f"{side} at {corner}: no timed path")
+            elif worst is not None and float(worst) < 0.0:
+                misses.append(f"{side} at {corner}: worst slack {worst} ps")
+            if total not in (None, "none") and float(total) < 0.0:
+                misses.append(f"{side} at {corner}: total negative slack {total} ps")
+            if failing is not None and int(failing) != 0:
+                misses.append(f"{side} at {corner}: {failing} failing ends")
+
+    for clock, period in periods.items():
+        value = values.get(f"period_{clock}")
+        if value is None:
+            continue
+        if abs(float(value) - period) > 0.05:
+            misses.append(f"clock {clock}: period {value} ps, required {period:g} ps")
+    if not any(f"period_{clock}" in values for clock in periods):
+        misses.append("no required clock is constrained")
+
+    routed = need("nets_routed")
+    unrouted = need("nets_unrouted")
+    if routed is not None and int(routed) == 0:
+        misses.append("no routed net")
+    if unrouted is not None and int(unrouted) != 0:
+        misses.append(f"{unrouted} nets unrouted")
+
+    drc = need("drc_violations")
+    if drc == "missing":
+        misses.append("router DRC report missing")
+    elif drc is not None and int(drc) != 0:
+        misses.append(f"{drc} router DRC violations")
+
+    need("instances")
+    need("die_um")
+    return misses
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("reports", nargs="+", type=Path)
+    parser.add_argument("--period", action="append", default=[],
+                        help="clock=ps, the period that the constraints must keep")
+    args = parser.parse_args()
+
+    periods = {}
+    for item in args.period:
+        clock, _, value = item.partition("=")
+        periods[clock] = float(value)
+
+    failed = False
+    for path in args.reports:
+        top = path.parent.parent.name if path.parent.name == "base" else path.parent.name
+        if not path.is_file():
+            print(f"check: {path} missing")
+            failed = True
+            continue
+        values, errors = read_report(path)
+        misses = errors + check(values, periods)
+        figures = " ".join(f"{name}={values[name]}" for name in (
+            "setup_wns_WC", "hold_wns_WC", "setup_wns_BC", "hold_wns_BC",
+            "nets_unrouted", "drc_violations", "instances", "die_um") if name in values)
+        print(f"check: {top}: {figures}")
+        for miss in misses:
+            print(f"check: {top}: {miss}")
+        if misses:
+            failed = True
+        print(f"check: {top}: {'FAIL' if misses else 'PASS'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
