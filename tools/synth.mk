@@ -45,6 +45,9 @@ SYNTH_CMD         ?= gatesyn
 SYNTH_SCRIPT      ?= tools/synth.tcl
 SYNTH_THREADS     ?= 8
 
+# 1 writes the inner stages of each run, the hints of the equivalence check
+SYNTH_STAGES      ?=
+
 # ----------------------------------------------------------------------------
 # Recipe
 # ----------------------------------------------------------------------------
@@ -68,7 +71,7 @@ synth-run:
 	  dir=$(BUILD)/synth/$$top; rm -rf $$dir; mkdir -p $$dir; \
 	  echo "synth: $$top"; \
 	  if DESIGN_NAME=$$top $(SYNTH_CMD) $(SYNTH_SCRIPT) $$top $$list $$sdc $$dir $(SYNTH_THREADS) \
-	       "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" > $$dir/synth.log 2>&1 \
+	       "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$(SYNTH_STAGES)" > $$dir/synth.log 2>&1 \
 	     && [ -f $$dir/summary.txt ]; then \
 	    grep -h "FLOW-04[0-2]" $$dir/synth.log; \
 	    if grep -h "SDC-002" $$dir/synth.log; then echo "synth: $$top constraints not applied"; status=1; fi; \

@@ -3,10 +3,12 @@
 # Synthesis of one top and its timing reports
 # ============================================================================
 
-# Called as: gatesyn tools/synth.tcl TOP FILE_LIST SDC REPORT_DIR THREADS LIBS DONT_USE
-# LIBS and DONT_USE are single words holding blank-separated lists.
+# Called as: gatesyn tools/synth.tcl TOP FILE_LIST SDC REPORT_DIR THREADS LIBS DONT_USE [STAGES]
+# LIBS and DONT_USE are single words holding blank-separated lists. STAGES 1
+# writes the inner stages to REPORT_DIR/stages as hints for the equivalence
+# check; they do not change the netlist.
 
-lassign $argv top file_list sdc_file report_dir threads libs dont_use
+lassign $argv top file_list sdc_file report_dir threads libs dont_use stages
 
 set start_time [clock milliseconds]
 
@@ -58,7 +60,11 @@ set_reset_inputs $reset_names
 read_rtl -top $top {*}$sources
 read_sdc $sdc_file
 
-synthesize
+if {$stages eq "1"} {
+    synthesize -stages $report_dir/stages
+} else {
+    synthesize
+}
 
 # ----------------------------------------------------------------------------
 # Reports

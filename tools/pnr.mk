@@ -1,0 +1,164 @@
+# ============================================================================
+# pnr.mk
+# Layout, equivalence and gate-level runs of the sign-off flow
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# The stock flow of OpenROAD-flow-scripts runs with laypnr in place of
+# openroad, and takes the netlist of make synth instead of its own synthesis.
+PNR_EXE           ?= $(shell command -v laypnr)
+PNR_FLOW_MAKEFILE ?= $(FLOW_HOME)/Makefile
+PNR_CONFIG        ?= syn/config.mk
+PNR_TOPS          ?= jlb_top
+PNR_CORES         ?= 4
+
+# Each top runs in $(BUILD)/pnr/<top>, which is the flow's WORK_HOME. The
+# flow stops after its final report, so no GDS is streamed out.
+pnr-layout-run:
+	@status=0; \
+	for top in $(PNR_TOPS); do \
+	  dir=$(abspath $(BUILD))/pnr/$$top; netlist=$(abspath $(BUILD))/synth/$$top/$$top.v; \
+	  if [ ! -f $$netlist ]; then echo "pnr: $$netlist missing, $$top fails"; status=1; continue; fi; \
+	  if [ -z "$(PNR_EXE)" ]; then echo "pnr: laypnr not found, $$top fails"; status=1; continue; fi; \
+	  rm -rf $$dir; mkdir -p $$dir; \
+	  echo "pnr: $$top in $$dir"; \
+	  start=$$(date +%s); \
+	  if ( cd $$dir && env MAKEFLAGS= make -f $(PNR_FLOW_MAKEFILE) \
+	         DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$$top WORK_HOME=$$dir \
+	         SYNTH_NETLIST_FILES=$$netlist OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	         $$dir/logs/asap7/$$top/base/6_report.log $$dir/results/asap7/$$top/base/6_final.v ) \
+	       > $$dir/flow.log 2>&1; then \
+	    echo "pnr: $$top layout done in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    tail -n 30 $$dir/flow.log; echo "pnr: $$top layout failed"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Sign-off check of the layout reports
+# ----------------------------------------------------------------------------
+
+PNR_CLOCKS        ?= clk=2222 tck=20000
+
+pnr-check-run:
+	@python3 scripts/check_pnr.py $(foreach clock,$(PNR_CLOCKS),--period $(clock)) \
+	  $(foreach top,$(PNR_TOPS),$(abspath $(BUILD))/pnr/$(top)/reports/asap7/$(top)/base/signoff.rpt)
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+
+# gatesyn writes the RTL as a flat reference and eqcheck proves the routed
+# netlist against it. eqcheck refuses inputs in its working folder, so they go
+# one folder below. Both clocks count and the control rule is off, because
+# the unlock unit has two clocks; glitches and crossings are therefore not
+# checked here. The inner stages of synthesis guide the search; nothing in
+# them is believed. Only exit 0 passes, 2 (no answer) fails.
+EQ_REF_CMD        ?= gatesyn ref
+EQ_CMD            ?= eqcheck
+EQ_WALL_S         ?= 3600
+EQ_THREADS        ?= $(PNR_CORES)
+
+pnr-eq-run:
+	@status=0; \
+	for top in $(PNR_TOPS); do \
+	  list=$$(for build in $(SYNTH_BUILDS); do \
+	            rest=$${build#*:}; [ "$${rest%%:*}" = "$$top" ] && echo $${build%%:*}; done | head -n 1); \
+	  dir=$(abspath $(BUILD))/pnr/$$top/eq; routed=$(abspath $(BUILD))/pnr/$$top/results/asap7/$$top/base/6_final.v; \
+	  rm -rf $$dir; mkdir -p $$dir/in; \
+	  if [ -z "$$list" ] || [ ! -f "$$list" ]; then echo "eq: no file list for $$top, fails"; status=1; continue; fi; \
+	  if [ ! -f $$routed ]; then echo "eq: $$routed missing, $$top fails"; status=1; continue; fi; \
+	  cp $$routed $$dir/in/net.v; \
+	  stages=$(abspath $(BUILD))/synth/$$top/stages; \
+	  if [ -d $$stages ]; then cp -r $$stages $$dir/in/stages; fi; \
+	  sources=$$(sed -e 's://.*$$::' -e 's:#.*$$::' $$list | tr -s ' \t' '\n' | grep .); \
+	  if ! $(EQ_REF_CMD) --top $$top $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+	         -o $$dir/in/ref.v --findings $$dir/in/findings.txt $$sources > $$dir/ref.log 2>&1; then \
+	    tail -n 20 $$dir/ref.log; echo "eq: reference of $$top failed"; status=1; continue; fi; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: $$top"; \
+	    echo "verilog_design2_top: $$top"; \
+	    printf "liberty_files: ["; sep=""; \
+	    for lib in $(SYNTH_LIBS); do printf "%s'%s'" "$$sep" "$$lib"; sep=", "; done; echo "]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: free"; \
+	    echo "coarse_cells: true"; \
+	    if grep -q "^ *input *tck *;" $$dir/in/net.v; then echo "clock: ['clk', 'tck']"; else echo "clock: ['clk']"; fi; \
+	    echo "control_rule: off"; \
+	    if [ -d $$dir/in/stages ]; then echo "hints: ['in/stages']"; fi; \
+	    echo "threads: $(EQ_THREADS)"; \
+	    echo "budget_wall_s: $(EQ_WALL_S)"; \
+	    echo "report_json: report.json"; \
+	  } > $$dir/job.yaml; \
+	  start=$$(date +%s); \
+	  ( cd $$dir && $(EQ_CMD) --config job.yaml > eq.log 2>&1 ); code=$$?; \
+	  verdict=$$(grep -o "Verdict: .*" $$dir/eq.log | tail -n 1 | cut -c1-160); \
+	  echo "eq: $$top exit $$code in $$(( $$(date +%s) - start )) s: $$verdict"; \
+	  [ $$code -eq 0 ] || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlist
+# ----------------------------------------------------------------------------
+
+# The netlist runs from X with the platform's cell models and no timing. Its
+# top is renamed so that the testbench wrapper can stand in for jlb_top.
+GL_CELL_DIR       ?= $(PLATFORM_DIR)/verilog/stdcell
+GL_CELLS          ?= $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*RVT*.v) $(GL_CELL_DIR)/empty.v
+GL_SIM_OPTS       ?= -nospecify
+GL_TOP            ?= jlb_top
+GL_TEST           ?= top_keyoff_one
+GL_TEST_LIST      ?= dv/tb/top/tests.txt
+GL_CASES          ?=
+
+pnr-gl-run:
+	@dir=$(abspath $(BUILD))/gl; netlist=$(abspath $(BUILD))/synth/$(GL_TOP)/$(GL_TOP).v; status=0; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	if [ ! -f $$netlist ]; then echo "gl: $$netlist missing"; exit 1; fi; \
+	sed 's/^module $(GL_TOP)(/module $(GL_TOP)_netlist(/' $$netlist > $$dir/$(GL_TOP)_netlist.v; \
+	grep -q "^module $(GL_TOP)_netlist(" $$dir/$(GL_TOP)_netlist.v || { echo "gl: netlist top not renamed"; exit 1; }; \
+	start=$$(date +%s); \
+	$(SIM) $(SIM_OPTS) $(GL_SIM_OPTS) -f dv/tb/gl/tb_gl.f dv/tb/gl/tb_gl_reset.sv $$dir/$(GL_TOP)_netlist.v \
+	  $(GL_CELLS) $(SIM_TOP_OPT) tb_gl_reset $(SIM_SEED_OPT) 1 > $$dir/reset.log 2>&1; code=$$?; \
+	if [ $$code -eq 0 ] && grep -qx "TEST PASSED" $$dir/reset.log && ! grep -q "^TEST FAILED" $$dir/reset.log; then \
+	  echo "gl: reset X check passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  grep "^X at\|TEST FAILED" $$dir/reset.log | head -n 20; echo "gl: reset X check failed (exit $$code)"; status=1; \
+	fi; \
+	cases=$(if $(GL_CASES),$(abspath $(GL_CASES)),$$dir/test/_cases); \
+	if [ -z "$(GL_CASES)" ]; then \
+	  python3 scripts/run_tests.py --build $$dir/test --generate-only --only $(GL_TEST) $(GL_TEST_LIST) \
+	    > $$dir/cases.log 2>&1 || { tail -n 5 $$dir/cases.log; echo "gl: case generation failed"; exit 1; }; \
+	fi; \
+	args=$$(awk -v name=$(GL_TEST) '$$1 == name { seed = $$4; $$1 = $$2 = $$3 = $$4 = ""; print seed, $$0 }' $(GL_TEST_LIST)); \
+	seed=$${args%% *}; plusargs=$${args#* }; \
+	if [ -z "$$seed" ]; then echo "gl: $(GL_TEST) not in $(GL_TEST_LIST)"; exit 1; fi; \
+	casedir=$$cases/$$(dirname $(GL_TEST_LIST)); \
+	for run in rtl gl; do \
+	  start=$$(date +%s); \
+	  if [ $$run = rtl ]; then files="-f dv/tb/top/tb.f"; else files="-f dv/tb/gl/tb_gl_top.f $$dir/$(GL_TOP)_netlist.v $(GL_CELLS) $(GL_SIM_OPTS)"; fi; \
+	  $(SIM) $(SIM_OPTS) $$files $(SIM_TOP_OPT) tb_top $(SIM_SEED_OPT) $$seed +casedir=$$casedir $$plusargs \
+	    > $$dir/$(GL_TEST)_$$run.log 2>&1; code=$$?; \
+	  if [ $$code -eq 0 ] && grep -qx "TEST PASSED" $$dir/$(GL_TEST)_$$run.log && \
+	     ! grep -q "^TEST FAILED" $$dir/$(GL_TEST)_$$run.log; then \
+	    echo "gl: $(GL_TEST) on the $$run passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    grep "TEST FAILED\|rror" $$dir/$(GL_TEST)_$$run.log | head -n 10; \
+	    echo "gl: $(GL_TEST) on the $$run failed (exit $$code)"; status=1; \
+	  fi; \
+	  grep "^fault collector:\|^MEASURE" $$dir/$(GL_TEST)_$$run.log > $$dir/verdicts_$$run.txt; \
+	done; \
+	if [ ! -s $$dir/verdicts_rtl.txt ]; then echo "gl: no verdicts in the RTL run"; status=1; \
+	elif cmp -s $$dir/verdicts_rtl.txt $$dir/verdicts_gl.txt; then \
+	  echo "gl: the $$(grep -c "^fault" $$dir/verdicts_gl.txt) verdicts and $$(grep -c "^MEASURE" $$dir/verdicts_gl.txt) measures of the netlist equal those of the RTL"; \
+	else \
+	  diff $$dir/verdicts_rtl.txt $$dir/verdicts_gl.txt | head -n 20; echo "gl: verdicts differ"; status=1; \
+	fi; \
+	exit $$status
