@@ -1,13 +1,18 @@
 # ============================================================================
 # Makefile
-# Lint, test, design read and protocol model targets
+# Lint, test, design read, protocol model and sign-off targets
 # ============================================================================
 
 BUILD    ?= build
 TOP_LIST := rtl/top/top.f
 
+# Tops laid out by make pnr
+PNR_TOPS ?= jlb_top
+PNR_CORES ?= 4
+
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Shipped file lists and their tops
@@ -35,7 +40,8 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/top/tests.txt \
 	dv/tb/sched_extra/tests.txt
 
-.PHONY: all lint test elab synth model mutants formal coverage tables clean
+.PHONY: all lint test elab synth model mutants formal coverage tables clean \
+	pnr pnr-synth pnr-layout pnr-check pnr-eq pnr-gl
 
 all: lint test elab
 
@@ -64,6 +70,36 @@ model:
 
 tables:
 	python3 scripts/gen_tables.py
+
+# ----------------------------------------------------------------------------
+# Sign-off, outside the per-landing CI
+# ----------------------------------------------------------------------------
+
+# Synthesis, layout at both corners, the report check, the equivalence
+# proofs and the gate-level runs. Every part runs even when one before it
+# fails, and the last line says which failed.
+PNR_STEPS := pnr-synth pnr-layout pnr-check pnr-eq pnr-gl
+
+pnr:
+	@start=$$(date +%s); failed=""; \
+	for step in $(PNR_STEPS); do \
+	  echo "pnr: $$step"; \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ -z "$$failed" ]; then echo "pnr: PASS in $$seconds s"; \
+	else echo "pnr: FAIL in $$seconds s:$$failed"; exit 1; fi
+
+pnr-synth:
+	$(MAKE) --no-print-directory synth-run SYNTH_ONLY="$(sort $(PNR_TOPS) jlb_top)" SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=1
+
+pnr-layout: pnr-layout-run
+
+pnr-check: pnr-check-run
+
+pnr-eq: pnr-eq-run
+
+pnr-gl: pnr-gl-run
 
 clean:
 	rm -rf $(BUILD)
