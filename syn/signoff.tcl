@@ -6,7 +6,8 @@
 # Sourced by the flow after its final report, with the extracted parasitics
 # loaded. Writes signoff.rpt, one figure per line, which the check script reads.
 
-set signoff_file    $::env(REPORTS_DIR)/signoff.rpt
+# The flow sources its hooks inside a procedure, so the channel is global
+set signoff_file $::env(REPORTS_DIR)/signoff.rpt
 set ::signoff_channel [open $signoff_file w]
 
 proc signoff_line {name value} {
