@@ -39,7 +39,16 @@ module jlb_sched_chk
     input logic         [NumDomains-1:0]              ctx_admit_weight_held,
     input logic         [NumDomains-1:0][WeightW-1:0] ctx_admit_weight,
     input logic                                       report_admit_ready,
-    input logic         [NumDomains-1:0]              ctx_setup_busy
+    input logic         [NumDomains-1:0]              ctx_setup_busy,
+    input logic         [NumDomains-1:0]              ctx_admit_idle,
+    input logic         [NumDomains-1:0]              dom_pwr_on,
+    input logic                                       prog_admit_start_p,
+    input logic                                       prog_admit_enable,
+    input logic                                       prog_admit_flush,
+    input logic                                       fetch_req_beat_valid_q,
+    input fetch_beat_t                                fetch_req_beat_q,
+    input logic                                       admit_report_valid,
+    input logic         [   DomIdxW-1:0]              admit_report_domain
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -255,6 +264,156 @@ module jlb_sched_chk
 
   a_all_reported_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) sched_regs_prog_end_p |-> (open_q == '0));
+
+
+  // ==========================================================================
+  // Formal properties in simulation
+  // ==========================================================================
+
+  // Admission against the held weight and the budget of the decision cycle
+  a_admit_budget_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n) (admit_ctx_start_p != '0) |-> (($past(
+      weight_held_sum
+  ) + SumW'(admit_ctx_desc.word0.weight)) <= SumW'($past(
+      regs_sched_cfg.budget
+  ))));
+
+  // The contexts hold the weight from the cycle after the start pulse and are
+  // never idle while they hold it
+  for (genvar d = 0; d < NumDomains; d++) begin : g_held
+    a_held_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      admit_ctx_start_p[d] |=> ctx_admit_weight_held[d]);
+
+    a_start_when_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      admit_ctx_start_p[d] |-> ctx_admit_idle[d]);
+  end
+
+  a_held_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ctx_admit_weight_held & ctx_admit_idle) == '0);
+
+  // Descriptors of the running program in fetch order
+  typedef struct packed {
+    logic               error;
+    logic               invalid;
+    logic [DomIdxW-1:0] domain;
+    logic [WeightW-1:0] weight;
+  } program_desc_t;
+
+  logic                desc_beat;
+  logic          [2:0] desc_beat_index_q;
+  desc_word0_t         desc_word0_q;
+  logic                desc_window_zero_q;
+  logic                desc_error_q;
+  program_desc_t       desc_new;
+  program_desc_t       program_q          [2];
+  logic          [1:0] program_count_q;
+  logic                program_rd_q;
+  logic                program_wr_q;
+  program_desc_t       program_head;
+  logic                program_push;
+  logic                program_pop;
+  logic                report_prev_q;
+  logic                desc_skipped;
+
+  assign desc_beat = fetch_req_beat_valid_q &&
+                     (fetch_req_beat_q.requester == RequesterW'(DescRequester));
+  assign program_push = desc_beat && fetch_req_beat_q.last && prog_admit_enable &&
+                        !prog_admit_flush;
+  assign desc_skipped = admit_report_valid && !report_prev_q;
+  assign program_pop = (admit_ctx_start_p != '0) || desc_skipped;
+  assign program_head = program_q[program_rd_q];
+
+  always_comb begin
+    desc_new.error = desc_error_q || fetch_req_beat_q.error;
+    desc_new.invalid = desc_window_zero_q || (desc_word0_q.pattern_count == '0) ||
+                       (desc_word0_q.reseed_interval == '0);
+    desc_new.domain = desc_word0_q.domain;
+    desc_new.weight = desc_word0_q.weight;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_beat_index_q  <= '0;
+      desc_word0_q       <= '0;
+      desc_window_zero_q <= 1'b0;
+      desc_error_q       <= 1'b0;
+    end else if (desc_beat) begin
+      desc_beat_index_q <= fetch_req_beat_q.last ? '0 : desc_beat_index_q + 1'b1;
+      desc_error_q <= (desc_beat_index_q == '0) ? fetch_req_beat_q.error :
+                      (desc_error_q || fetch_req_beat_q.error);
+      if (desc_beat_index_q == 3'd0) desc_word0_q <= desc_word0_t'(fetch_req_beat_q.data);
+      if (desc_beat_index_q == 3'd1)
+        desc_window_zero_q <= (fetch_req_beat_q.data[WindowW-1:0] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (program_push) program_q[program_wr_q] <= desc_new;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      program_count_q <= '0;
+      program_rd_q    <= 1'b0;
+      program_wr_q    <= 1'b0;
+      report_prev_q   <= 1'b0;
+    end else begin
+      report_prev_q <= admit_report_valid;
+      if (prog_admit_start_p || prog_admit_flush) begin
+        program_count_q <= '0;
+        program_rd_q    <= 1'b0;
+        program_wr_q    <= 1'b0;
+      end else begin
+        if (program_push) program_wr_q <= !program_wr_q;
+        if (program_pop) program_rd_q <= !program_rd_q;
+        program_count_q <= program_count_q + 2'(program_push) - 2'(program_pop);
+      end
+    end
+  end
+
+  a_admit_in_program_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (admit_ctx_start_p != '0) |->
+      ((program_count_q != '0) && !program_head.error &&
+       (admit_ctx_start_p == (NumDomains'(1) << program_head.domain)) &&
+       (admit_ctx_desc.word0.weight == program_head.weight)));
+
+  a_skip_in_program_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped |-> ((program_count_q != '0) && (admit_report_domain == program_head.domain)));
+
+  // A head that fits under a steady budget is admitted within five cycles
+  logic               head_ready;
+  logic [        2:0] head_wait_q;
+  logic [BudgetW-1:0] budget_prev_q;
+  logic [   SumW-1:0] held_with_head;
+
+  assign held_with_head = weight_held_sum + SumW'(program_head.weight);
+  assign head_ready = prog_admit_enable && !prog_admit_flush && (program_count_q != '0) &&
+                      !program_head.error && !program_head.invalid &&
+                      dom_pwr_on[program_head.domain] && ctx_admit_idle[program_head.domain] &&
+                      ep_sched_idle[program_head.domain] &&
+                      host_sched_idle[program_head.domain] &&
+                      (held_with_head <= SumW'(regs_sched_cfg.budget));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait_q   <= '0;
+      budget_prev_q <= '0;
+    end else begin
+      budget_prev_q <= regs_sched_cfg.budget;
+      if (!head_ready || admit_report_valid || program_pop ||
+          (regs_sched_cfg.budget != budget_prev_q))
+        head_wait_q <= '0;
+      else if (head_wait_q != '1) head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
+  a_admit_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait_q < 3'd5);
 
   logic unused_inputs;
   assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc};

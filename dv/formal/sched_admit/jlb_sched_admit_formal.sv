@@ -1,0 +1,516 @@
+// ============================================================================
+// jlb_sched_admit_formal.sv
+// Formal harness for power-budget admission
+// ============================================================================
+
+module jlb_sched_admit_formal
+  import jlb_pkg::*;
+  import jlb_sched_pkg::*;
+#(
+    parameter bit Standing = 1'b0
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 prog_go,
+    input logic                                 prog_stop,
+    input logic                                 prog_leave,
+    input logic                                 fetch_grant,
+    input logic                                 beat_valid,
+    input logic                                 beat_error,
+    input logic        [AxiDataW-1:0]           beat_data,
+    input logic        [ BudgetW-1:0]           budget,
+    input logic        [NumDomains-1:0]         session_end,
+    input logic        [NumDomains-1:0]         session_settled,
+    input logic        [NumDomains-1:0]         ep_idle,
+    input logic        [NumDomains-1:0]         host_idle,
+    input logic        [NumDomains-1:0]         pwr_on,
+    input logic                                 report_ready
+);
+
+  localparam int unsigned SumW = BudgetW + 2;
+  localparam int unsigned TagFieldW = 3;
+  localparam int unsigned WaitW = 4;
+  localparam int unsigned AdmitBound = 5;
+
+  // ==========================================================================
+  // Reset in the first cycle only
+  // ==========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    PROG_IDLE = 2'd0,
+    PROG_RUN  = 2'd1,
+    PROG_STOP = 2'd2
+  } prog_state_e;
+
+  prog_state_e                                  prog_state_q;
+  logic                                         prog_start_p;
+  logic                                         admit_prog_last_p;
+  logic                                         admit_prog_desc_error;
+  logic                                         admit_prog_idle;
+  logic                                         admit_fetch_req_valid;
+  fetch_req_t                                   admit_fetch_req;
+  fetch_beat_t                                  fetch_beat;
+  logic        [NumDomains-1:0]                 ctx_idle_q;
+  logic        [NumDomains-1:0]                 ctx_held_q;
+  logic        [NumDomains-1:0][   WeightW-1:0] ctx_weight_q;
+  logic        [NumDomains-1:0]                 admit_ctx_start_p;
+  desc_t                                        admit_ctx_desc;
+  logic        [      TagW-1:0]                 admit_ctx_tag;
+  logic                                         admit_report_valid;
+  logic        [   DomIdxW-1:0]                 admit_report_domain;
+  verdict_e                                     admit_report_verdict;
+  logic        [           2:0]                 beat_count_q;
+  logic                                         beat_last;
+
+  assign beat_last = beat_count_q == 3'(DescBeats - 1);
+
+  always_comb begin
+    fetch_beat           = '0;
+    fetch_beat.requester = RequesterW'(DescRequester);
+    fetch_beat.kind      = FETCH_DESC;
+    fetch_beat.error     = beat_error;
+    fetch_beat.last      = beat_last;
+    fetch_beat.data      = beat_data;
+  end
+
+  jlb_sched_admit u_admit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .prog_admit_start_p    (prog_start_p),
+      .prog_admit_base       ('0),
+      .prog_admit_enable     (prog_state_q == PROG_RUN),
+      .prog_admit_flush      (prog_state_q == PROG_STOP),
+      .admit_prog_last_p     (admit_prog_last_p),
+      .admit_prog_desc_error (admit_prog_desc_error),
+      .admit_prog_idle       (admit_prog_idle),
+      .admit_fetch_req_valid (admit_fetch_req_valid),
+      .admit_fetch_req       (admit_fetch_req),
+      .fetch_admit_grant_p   (fetch_grant),
+      .fetch_admit_beat_valid(beat_valid),
+      .fetch_admit_beat      (fetch_beat),
+      .regs_admit_budget     (budget),
+      .ctx_admit_idle        (ctx_idle_q),
+      .ctx_admit_weight_held (ctx_held_q),
+      .ctx_admit_weight      (ctx_weight_q),
+      .ep_admit_idle         (ep_idle),
+      .host_admit_idle       (host_idle),
+      .dom_admit_pwr_on      (pwr_on),
+      .admit_ctx_start_p     (admit_ctx_start_p),
+      .admit_ctx_desc        (admit_ctx_desc),
+      .admit_ctx_tag         (admit_ctx_tag),
+      .admit_report_valid    (admit_report_valid),
+      .admit_report_domain   (admit_report_domain),
+      .admit_report_verdict  (admit_report_verdict),
+      .report_admit_ready    (report_ready)
+  );
+
+  // ==========================================================================
+  // Program sequencer
+  // ==========================================================================
+
+  // A program starts only when the admission side is idle and leaves RUN at
+  // its last descriptor, at a read error or at any time by abort.
+  assign prog_start_p = (prog_state_q == PROG_IDLE) && prog_go && admit_prog_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_state_q <= PROG_IDLE;
+    end else begin
+      unique case (prog_state_q)
+        PROG_IDLE: if (prog_start_p) prog_state_q <= PROG_RUN;
+        PROG_RUN:
+        if (prog_stop || admit_prog_last_p || admit_prog_desc_error) prog_state_q <= PROG_STOP;
+        PROG_STOP: if (prog_leave && admit_prog_idle) prog_state_q <= PROG_IDLE;
+        default: prog_state_q <= PROG_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor reads
+  // ==========================================================================
+
+  // One read at a time, granted only while requested, beats after the grant
+  // with any gaps
+  logic outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= 1'b0;
+      beat_count_q  <= '0;
+    end else begin
+      if (fetch_grant) outstanding_q <= 1'b1;
+      else if (beat_valid && beat_last) outstanding_q <= 1'b0;
+      if (beat_valid) beat_count_q <= beat_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (fetch_grant) assume (admit_fetch_req_valid && !outstanding_q);
+    if (beat_valid) assume (outstanding_q);
+  end
+
+  // ==========================================================================
+  // Descriptors of the running program
+  // ==========================================================================
+
+  // A descriptor belongs to the program when its last beat arrives in RUN.
+  // Beat 4 (mask table address) carries its number in the program.
+  typedef struct packed {
+    logic                 error;
+    logic                 invalid;
+    logic [DomIdxW-1:0]   domain;
+    logic [WeightW-1:0]   weight;
+    logic [TagFieldW-1:0] number;
+  } shadow_t;
+
+  desc_word0_t                 beat_word0;
+  logic                        shadow_error_q;
+  desc_word0_t                 shadow_word0_q;
+  logic                        shadow_window_zero_q;
+  logic        [TagFieldW-1:0] push_number_q;
+  logic                        shadow_push;
+  shadow_t                     shadow_new;
+  shadow_t                     shadow_mem_q     [2];
+  logic        [          1:0] shadow_count_q;
+  logic                        shadow_rd_q;
+  logic                        shadow_wr_q;
+  shadow_t                     head;
+  logic                        admitted;
+  logic                        skipped;
+  logic                        shadow_pop;
+  logic                        report_prev_q;
+
+  assign beat_word0 = desc_word0_t'(beat_data);
+  assign shadow_push = beat_valid && beat_last && (prog_state_q == PROG_RUN);
+
+  always_comb begin
+    if (beat_valid && (beat_count_q == 3'd4)) begin
+      assume (beat_data[TagFieldW-1:0] == push_number_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && (beat_count_q == 3'd0)) shadow_word0_q <= beat_word0;
+    if (beat_valid && (beat_count_q == 3'd1))
+      shadow_window_zero_q <= (beat_data[WindowW-1:0] == '0);
+    if (beat_valid) shadow_error_q <= (beat_count_q == 3'd0) ? beat_error : (shadow_error_q || beat_error);
+  end
+
+  always_comb begin
+    shadow_new.error   = shadow_error_q || beat_error;
+    shadow_new.invalid = shadow_window_zero_q || (shadow_word0_q.pattern_count == '0) ||
+                         (shadow_word0_q.reseed_interval == '0);
+    shadow_new.domain  = shadow_word0_q.domain;
+    shadow_new.weight  = shadow_word0_q.weight;
+    shadow_new.number  = push_number_q;
+  end
+
+  assign head     = shadow_mem_q[shadow_rd_q];
+  assign admitted = admit_ctx_start_p != '0;
+  assign skipped  = admit_report_valid && !report_prev_q;
+  assign shadow_pop = admitted || skipped;
+
+  always_ff @(posedge clk) begin
+    if (shadow_push) shadow_mem_q[shadow_wr_q] <= shadow_new;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count_q <= '0;
+      shadow_rd_q    <= 1'b0;
+      shadow_wr_q    <= 1'b0;
+      push_number_q  <= '0;
+      report_prev_q  <= 1'b0;
+    end else begin
+      report_prev_q <= admit_report_valid;
+      if (prog_start_p || (prog_state_q == PROG_STOP)) begin
+        shadow_count_q <= '0;
+        shadow_rd_q    <= 1'b0;
+        shadow_wr_q    <= 1'b0;
+        push_number_q  <= '0;
+      end else begin
+        if (shadow_push) begin
+          shadow_wr_q   <= !shadow_wr_q;
+          push_number_q <= push_number_q + 1'b1;
+        end
+        if (shadow_pop) shadow_rd_q <= !shadow_rd_q;
+        shadow_count_q <= shadow_count_q + 2'(shadow_push) - 2'(shadow_pop);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Session contexts
+  // ==========================================================================
+
+  // A context holds the weight from the cycle after its start pulse until the
+  // session ends at any time, then returns to idle at any later time
+  logic [SumW-1:0] held_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_idle_q <= '1;
+      ctx_held_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (admit_ctx_start_p[d]) begin
+          ctx_idle_q[d] <= 1'b0;
+          ctx_held_q[d] <= 1'b1;
+        end else if (ctx_held_q[d]) begin
+          if (session_end[d]) ctx_held_q[d] <= 1'b0;
+        end else if (session_settled[d]) begin
+          ctx_idle_q[d] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (admit_ctx_start_p[d]) ctx_weight_q[d] <= admit_ctx_desc.word0.weight;
+    end
+  end
+
+  always_comb begin
+    held_sum = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (ctx_held_q[d]) held_sum = held_sum + SumW'(ctx_weight_q[d]);
+    end
+  end
+
+  // ==========================================================================
+  // Admission order and budget in force
+  // ==========================================================================
+
+  logic [BudgetW-1:0] budget_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) budget_q <= '0;
+    else budget_q <= budget;
+  end
+
+  // The standing form of the budget rule is a proof of its own, because the
+  // subset sums make it slow for the solvers
+  if (Standing) begin : g_standing
+    // older_q[e][d] is set when session e was held when session d was admitted
+    logic [NumDomains-1:0][NumDomains-1:0] older_q;
+    logic [NumDomains-1:0][   BudgetW-1:0] admit_budget_q;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (admit_ctx_start_p[d]) begin
+          admit_budget_q[d] <= budget_q;
+          for (int unsigned e = 0; e < NumDomains; e++) begin
+            older_q[e][d] <= ctx_held_q[e];
+            older_q[d][e] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    logic [NumDomains-1:0][SumW-1:0] ahead_sum;
+
+    always_comb begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        ahead_sum[d] = SumW'(ctx_weight_q[d]);
+        for (int unsigned e = 0; e < NumDomains; e++) begin
+          if (ctx_held_q[e] && older_q[e][d] && (e != d)) ahead_sum[d] = ahead_sum[d] + SumW'(ctx_weight_q[e]);
+        end
+      end
+    end
+
+    // every held session fits the budget in force at its admission
+    for (genvar d = 0; d < NumDomains; d++) begin : g_held
+      always_comb begin
+        if (rst_n) begin
+          a_held_within_admit_budget :
+          assert (!ctx_held_q[d] || (ahead_sum[d] <= SumW'(admit_budget_q[d])));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Head conditions of the cycle before
+  // ==========================================================================
+
+  logic head_present;
+  logic head_fits;
+  logic head_heavy;
+  logic head_ready;
+  logic head_ready_q;
+  logic head_fits_q;
+  logic head_refused_q;
+  logic head_unpowered_q;
+
+  assign head_present = (shadow_count_q != '0) && (prog_state_q == PROG_RUN);
+  assign head_heavy   = BudgetW'(head.weight) > budget;
+  assign head_fits    = (held_sum + SumW'(head.weight)) <= SumW'(budget);
+  assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
+                        ctx_idle_q[head.domain] && ep_idle[head.domain] &&
+                        host_idle[head.domain] && head_fits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_q     <= 1'b0;
+      head_fits_q      <= 1'b0;
+      head_refused_q   <= 1'b0;
+      head_unpowered_q <= 1'b0;
+    end else begin
+      head_ready_q     <= head_ready;
+      head_fits_q      <= head_fits;
+      head_refused_q   <= head.invalid || head_heavy;
+      head_unpowered_q <= !pwr_on[head.domain];
+    end
+  end
+
+  // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+  logic [WaitW-1:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= '0;
+    else if (!head_ready || admit_report_valid || shadow_pop || (budget != budget_q)) wait_q <= '0;
+    else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+      // admitted in program order, the head and nothing else
+      a_admit_head :
+      assert (!admitted || ((shadow_count_q != '0) && !head.error &&
+                            (admit_ctx_desc.mask_addr[TagFieldW-1:0] == head.number) &&
+                            (admit_ctx_start_p == (NumDomains'(1) << head.domain))));
+      a_skip_head :
+      assert (!skipped || ((shadow_count_q != '0) && !head.error &&
+                           (admit_report_domain == head.domain)));
+      a_queue_bound : assert (shadow_count_q <= 2'd2);
+
+      // admitted against the held weight and the budget of that cycle
+      a_admit_fits : assert (!admitted || (head_ready_q && head_fits_q));
+
+      // a skip is an error for an invalid or too heavy descriptor, not run
+      // for an unpowered domain, and never hides a descriptor that fits
+      a_skip_error :
+      assert (!(skipped && (admit_report_verdict == VERDICT_ERROR)) || head_refused_q);
+      a_skip_not_run :
+      assert (!(skipped && (admit_report_verdict == VERDICT_NOT_RUN)) ||
+              (!head_refused_q && head_unpowered_q));
+      a_skip_verdict :
+      assert (!skipped || (admit_report_verdict == VERDICT_ERROR) ||
+              (admit_report_verdict == VERDICT_NOT_RUN));
+
+      // a ready head is admitted within the bound
+      a_admit_in_time : assert (wait_q < WaitW'(AdmitBound));
+    end
+  end
+
+  // ==========================================================================
+  // Invariants that make the properties inductive
+  // ==========================================================================
+
+  logic [SumW-1:0] held_sum_q;
+  logic            start_1_q;
+  logic            start_2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_sum_q <= '0;
+      start_1_q  <= 1'b0;
+      start_2_q  <= 1'b0;
+    end else begin
+      held_sum_q <= held_sum;
+      start_1_q  <= admitted;
+      start_2_q  <= start_1_q;
+    end
+  end
+
+  logic [1:0] slot_used;
+
+  assign slot_used[0] = (shadow_count_q == 2'd2) || ((shadow_count_q == 2'd1) && !shadow_rd_q);
+  assign slot_used[1] = (shadow_count_q == 2'd2) || ((shadow_count_q == 2'd1) && shadow_rd_q);
+
+  always_comb begin
+    if (rst_n) begin
+      h_inflight : assert (u_admit.desc_inflight_q == outstanding_q);
+      h_beat_index : assert (u_admit.beat_index_q == beat_count_q);
+      h_idle_quiet : assert ((prog_state_q != PROG_IDLE) || !outstanding_q);
+      h_discard :
+      assert (!u_admit.desc_discard_q || ((prog_state_q == PROG_STOP) && outstanding_q));
+      h_count : assert (shadow_count_q == (u_admit.queue_count_q + 2'(shadow_pop)));
+      h_rd_ptr : assert ((shadow_rd_q ^ shadow_pop) == u_admit.queue_rd_ptr_q);
+      h_wr_ptr : assert (shadow_wr_q == u_admit.queue_wr_ptr_q);
+      h_ptr_parity : assert (shadow_wr_q == (shadow_rd_q ^ shadow_count_q[0]));
+      h_mid_read : assert ((beat_count_q == '0) || outstanding_q);
+      h_room : assert (!outstanding_q || (u_admit.queue_count_q <= 2'd1));
+      h_idle_empty : assert ((prog_state_q != PROG_IDLE) || (shadow_count_q == '0));
+      h_sum : assert (u_admit.weight_sum_q == held_sum_q);
+      h_holdoff_3 : assert ((u_admit.holdoff_q == 2'd3) == admitted);
+      h_holdoff_2 : assert ((u_admit.holdoff_q == 2'd2) == start_1_q);
+      h_holdoff_1 : assert ((u_admit.holdoff_q == 2'd1) == start_2_q);
+      h_no_skip_and_admit : assert (!(admitted && skipped));
+      h_held_busy : assert ((ctx_held_q & ctx_idle_q) == '0);
+      if (admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
+
+      if ((prog_state_q == PROG_RUN) && (beat_count_q != '0)) begin
+        h_word0 :
+        assert ((u_admit.assembly_q.word0.weight == shadow_word0_q.weight) &&
+                (u_admit.assembly_q.word0.domain == shadow_word0_q.domain) &&
+                (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
+                (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
+                (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval));
+        h_error : assert (u_admit.assembly_error_q == shadow_error_q);
+      end
+      if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd1)) begin
+        h_window : assert ((u_admit.assembly_q.window_len == '0) == shadow_window_zero_q);
+      end
+      if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd4)) begin
+        h_number : assert (u_admit.assembly_q.mask_addr[TagFieldW-1:0] == push_number_q);
+      end
+      if (beat_count_q == '0) h_error_clear : assert (!u_admit.assembly_error_q);
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_slot
+    desc_t rtl_entry;
+    logic  rtl_error;
+
+    assign rtl_entry = u_admit.queue_mem_q[p];
+    assign rtl_error = u_admit.queue_error_q[p];
+
+    always_comb begin
+      if (rst_n && slot_used[p]) begin
+        h_slot :
+        assert ((rtl_entry.word0.weight == shadow_mem_q[p].weight) &&
+                (rtl_entry.word0.domain == shadow_mem_q[p].domain) &&
+                (rtl_error == shadow_mem_q[p].error) &&
+                (rtl_entry.mask_addr[TagFieldW-1:0] == shadow_mem_q[p].number) &&
+                (((rtl_entry.word0.pattern_count == '0) || (rtl_entry.window_len == '0) ||
+                  (rtl_entry.word0.reseed_interval == '0)) == shadow_mem_q[p].invalid));
+      end
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{admit_fetch_req, admit_ctx_tag};
+
+endmodule
