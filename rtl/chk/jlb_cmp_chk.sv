@@ -18,7 +18,15 @@ module jlb_cmp_chk
     input logic pop_q,
     input logic fail_push,
     input logic fail_full,
-    input logic cmp_ep_idle
+    input logic cmp_ep_idle,
+    input logic sample_valid_q,
+    input logic [NumChains-1:0] sample_q,
+    input logic [NumChains-1:0] mask_cmp_mask,
+    input logic [CompW-1:0] compacted,
+    input logic compact_end_q,
+    input logic [PatternW-1:0] compact_pattern_q,
+    input logic ep_cmp_window_reset,
+    input fail_entry_t snapshot
 );
 
   logic in_reset_q;
@@ -65,6 +73,105 @@ module jlb_cmp_chk
     cmp_ep_idle |-> !snapshot_wait_q && !pop_q)
   else $error("jlb_cmp: idle with a compare pending");
 
+  // ==========================================================================
+  // Formal properties in simulation
+  // ==========================================================================
+
+  // A shadow compactor sees the sample with one or two chains inverted. The
+  // chains walk over every index and every distance as samples go by.
+  localparam int unsigned ChainIdxW = $clog2(NumChains);
+
+  logic [ChainIdxW-1:0] first_chain_q;
+  logic [ChainIdxW-1:0] chain_distance_q;
+  logic [ChainIdxW-1:0] second_chain;
+  logic [NumChains-1:0] chain_error;
+  logic                 error_unmasked_q;
+  logic                 error_sampled_q;
+  logic [    CompW-1:0] faulty_compacted;
+
+  assign second_chain = first_chain_q + chain_distance_q;
+
+  always_comb begin
+    chain_error = '0;
+    chain_error[first_chain_q] = 1'b1;
+    chain_error[second_chain] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_chain_q    <= '0;
+      chain_distance_q <= '0;
+      error_unmasked_q <= 1'b0;
+      error_sampled_q  <= 1'b0;
+    end else begin
+      error_sampled_q <= sample_valid_q;
+      if (sample_valid_q) begin
+        error_unmasked_q <= (chain_error & mask_cmp_mask) == '0;
+        first_chain_q    <= first_chain_q + 1'b1;
+        if (first_chain_q == '1) chain_distance_q <= chain_distance_q + 1'b1;
+      end
+    end
+  end
+
+  jlb_cmp_compactor u_faulty_compactor (
+      .clk         (clk),
+      .sample_valid(sample_valid_q),
+      .sample      (sample_q ^ chain_error),
+      .mask        (mask_cmp_mask),
+      .compacted   (faulty_compacted)
+  );
+
+  a_chain_error_seen :
+  assert property (@(posedge clk) disable iff (in_reset_q)
+    (error_sampled_q && error_unmasked_q) |-> (faulty_compacted != compacted))
+  else $error("jlb_cmp: chain error not seen at the compactor output");
+
+  // Two shadow signature registers take the compacted stream XOR a
+  // pseudo-random error stream, and the error stream alone
+  logic        [CompW-1:0] error_stream_q;
+  logic        [CompW-1:0] error_shift_1;
+  logic        [CompW-1:0] error_shift_2;
+  fail_entry_t             faulty_snapshot;
+  fail_entry_t             error_snapshot;
+
+  // xorshift64
+  assign error_shift_1 = error_stream_q ^ (error_stream_q << 13);
+  assign error_shift_2 = error_shift_1 ^ (error_shift_1 >> 7);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_stream_q <= CompW'(64'h9E37_79B9_7F4A_7C15);
+    else error_stream_q <= error_shift_2 ^ (error_shift_2 << 17);
+  end
+
+  jlb_cmp_misr u_faulty_misr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_p     (ep_seq_start_p),
+      .update_p    (misr_update),
+      .window_end  (compact_end_q),
+      .window_reset(ep_cmp_window_reset),
+      .last_pattern(compact_pattern_q),
+      .compacted   (compacted ^ error_stream_q),
+      .snapshot    (faulty_snapshot)
+  );
+
+  jlb_cmp_misr u_error_misr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_p     (ep_seq_start_p),
+      .update_p    (misr_update),
+      .window_end  (compact_end_q),
+      .window_reset(ep_cmp_window_reset),
+      .last_pattern(compact_pattern_q),
+      .compacted   (error_stream_q),
+      .snapshot    (error_snapshot)
+  );
+
+  a_misr_linear :
+  assert property (@(posedge clk) disable iff (in_reset_q)
+    (snapshot.signature ^ faulty_snapshot.signature) == error_snapshot.signature)
+  else $error("jlb_cmp: signature of an error stream does not add linearly");
+
 endmodule
 
 bind jlb_cmp jlb_cmp_chk u_jlb_cmp_chk (
@@ -80,5 +187,13 @@ bind jlb_cmp jlb_cmp_chk u_jlb_cmp_chk (
     .pop_q              (pop_q),
     .fail_push          (fail_push),
     .fail_full          (fail_full),
-    .cmp_ep_idle        (cmp_ep_idle)
+    .cmp_ep_idle        (cmp_ep_idle),
+    .sample_valid_q     (sample_valid_q),
+    .sample_q           (sample_q),
+    .mask_cmp_mask      (mask_cmp_mask),
+    .compacted          (compacted),
+    .compact_end_q      (compact_end_q),
+    .compact_pattern_q  (compact_pattern_q),
+    .ep_cmp_window_reset(ep_cmp_window_reset),
+    .snapshot           (snapshot)
 );

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top jlb_cmp_misr_formal -DFORMAL jlb_pkg.sv jlb_tables_pkg.sv jlb_cmp_misr.sv jlb_cmp_misr_formal.sv
+prep -top jlb_cmp_misr_formal
+
+[files]
+../../../rtl/common/jlb_pkg.sv
+../../../rtl/common/jlb_tables_pkg.sv
+../../../rtl/dp/jlb_cmp_misr.sv
+jlb_cmp_misr_formal.sv
