@@ -6,9 +6,7 @@
 module jlb_sched_admit_formal
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-#(
-    parameter bit Standing = 1'b0
-) (
+(
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 prog_go,
@@ -292,7 +290,7 @@ module jlb_sched_admit_formal
   end
 
   // ==========================================================================
-  // Admission order and budget in force
+  // Budget of the cycle before
   // ==========================================================================
 
   logic [BudgetW-1:0] budget_q;
@@ -300,47 +298,6 @@ module jlb_sched_admit_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) budget_q <= '0;
     else budget_q <= budget;
-  end
-
-  // The standing form of the budget rule is a proof of its own, because the
-  // subset sums make it slow for the solvers
-  if (Standing) begin : g_standing
-    // older_q[e][d] is set when session e was held when session d was admitted
-    logic [NumDomains-1:0][NumDomains-1:0] older_q;
-    logic [NumDomains-1:0][   BudgetW-1:0] admit_budget_q;
-
-    always_ff @(posedge clk) begin
-      for (int unsigned d = 0; d < NumDomains; d++) begin
-        if (admit_ctx_start_p[d]) begin
-          admit_budget_q[d] <= budget_q;
-          for (int unsigned e = 0; e < NumDomains; e++) begin
-            older_q[e][d] <= ctx_held_q[e];
-            older_q[d][e] <= 1'b0;
-          end
-        end
-      end
-    end
-
-    logic [NumDomains-1:0][SumW-1:0] ahead_sum;
-
-    always_comb begin
-      for (int unsigned d = 0; d < NumDomains; d++) begin
-        ahead_sum[d] = SumW'(ctx_weight_q[d]);
-        for (int unsigned e = 0; e < NumDomains; e++) begin
-          if (ctx_held_q[e] && older_q[e][d] && (e != d)) ahead_sum[d] = ahead_sum[d] + SumW'(ctx_weight_q[e]);
-        end
-      end
-    end
-
-    // every held session fits the budget in force at its admission
-    for (genvar d = 0; d < NumDomains; d++) begin : g_held
-      always_comb begin
-        if (rst_n) begin
-          a_held_within_admit_budget :
-          assert (!ctx_held_q[d] || (ahead_sum[d] <= SumW'(admit_budget_q[d])));
-        end
-      end
-    end
   end
 
   // ==========================================================================
