@@ -132,6 +132,17 @@ module jlb_cdc_hs_chk #(
   ))
   else $error("jlb_cdc_hs: acknowledge does not follow the request");
 
+
+  // ==========================================================================
+  // Formal properties in simulation
+  // ==========================================================================
+
+  // The destination samples the held word at its next edge while
+  // dst_capture is high, so the source must not take a new word then
+  a_src_quiet_under_capture :
+  assert property (@(posedge src_clk) disable iff (src_in_reset_q) src_fire |-> !dst_capture)
+  else $error("jlb_cdc_hs: held word replaced while the destination may capture it");
+
 endmodule
 
 bind jlb_cdc_hs jlb_cdc_hs_chk #(
