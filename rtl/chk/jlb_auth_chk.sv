@@ -162,6 +162,20 @@ module jlb_auth_chk
                    cmd_valid && !cmd_ready |-> cmd_kind == CMD_RESPONSE)
   else $error("jlb_auth: command crossing held for a command other than a response");
 
+
+  // ==========================================================================
+  // Formal properties in simulation
+  // ==========================================================================
+
+  a_no_unlock_in_lockout :
+  assert property (@(posedge clk) disable iff (!rst_n) fail[FailThermoW-1] |-> !unlocked)
+  else $error("jlb_auth: access unlocked while locked out");
+
+  // A response taken after the third failure must not start the cipher
+  a_no_run_in_lockout :
+  assert property (@(posedge clk) disable iff (!rst_n) cipher_start_p |-> !fail[FailThermoW-1])
+  else $error("jlb_auth: cipher started while locked out");
+
 endmodule
 
 bind jlb_auth_engine jlb_auth_chk u_auth_chk (
