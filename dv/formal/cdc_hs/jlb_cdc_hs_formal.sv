@@ -57,36 +57,49 @@ module jlb_cdc_hs_formal #(
   // Request tracking
   // ==========================================================================
 
-  // A request is open from its fire until its capture. Every fire toggles
-  // fired_q, every capture copies it into captured_q, so they differ exactly
-  // while the latest request is open.
+  // A request is open from its fire until its capture. The destination
+  // notes the number of every word it captures. A source reset clears the
+  // note, because the numbers before it may repeat after a lost request.
   logic             src_fire;
   logic             dst_capture;
   logic             fired_q = 1'b0;
-  logic             captured_q = 1'b0;
+  logic             captured_valid_q;
+  logic [Width-1:0] captured_number_q;
   logic             src_reset_seen_q;
   logic             dst_reset_seen_q;
+  logic             drop_seen_q = 1'b0;
   logic             open_request;
   logic             reset_since_fire;
   logic [Width-1:0] latest_number;
 
   assign src_fire         = src_valid && src_ready;
   assign dst_capture      = u_cdc.dst_capture;
-  assign open_request     = fired_q != captured_q;
-  assign reset_since_fire = src_reset_seen_q || dst_reset_seen_q;
   assign latest_number    = request_number - 1'b1;
+  assign open_request     = fired_q && !(captured_valid_q && (captured_number_q == latest_number));
+  assign reset_since_fire = src_reset_seen_q || dst_reset_seen_q || drop_seen_q;
 
   initial request_number = '0;
 
   always_ff @(posedge src_clk) begin
     if (src_fire) begin
       request_number <= request_number + 1'b1;
-      fired_q        <= !fired_q;
+      fired_q        <= 1'b1;
     end
   end
 
+  // A word taken before the source saw a destination reset ends with a drop
+  always_ff @(posedge src_clk) begin
+    if (src_fire) drop_seen_q <= 1'b0;
+    else if (src_drop_p) drop_seen_q <= 1'b1;
+  end
+
+  always_ff @(posedge dst_clk or negedge src_rst_n) begin
+    if (!src_rst_n) captured_valid_q <= 1'b0;
+    else if (dst_capture) captured_valid_q <= 1'b1;
+  end
+
   always_ff @(posedge dst_clk) begin
-    if (dst_capture) captured_q <= fired_q;
+    if (dst_capture) captured_number_q <= u_cdc.src_dst_data_q;
   end
 
   // A reset of either side after the fire may lose the request
@@ -121,7 +134,7 @@ module jlb_cdc_hs_formal #(
       a_source_quiet_under_capture : assert (!src_fire || !dst_capture);
 
       // no new request before the last one was captured, unless a reset of
-      // either side came in between
+      // either side or a drop came in between
       a_no_overwrite : assert (!src_fire || !open_request || reset_since_fire);
     end
   end
