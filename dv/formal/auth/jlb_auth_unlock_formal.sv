@@ -9,20 +9,20 @@ module jlb_auth_unlock_formal
 #(
     parameter bit TapPaced = 1'b0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                tap_reset,
-    input logic                cmd_valid,
-    input auth_cmd_t           cmd,
-    input logic                reply_ready,
-    input logic                trng_valid,
-    input logic   [BlockW-1:0] trng_data,
-    input logic                otp_key_valid,
-    input logic   [  KeyW-1:0] otp_key,
-    input logic                host_req_ready,
-    input logic                host_cpl_valid,
-    input chan_cpl_t           host_cpl,
-    input logic                sched_busy
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   tap_reset,
+    input logic                   cmd_valid,
+    input auth_cmd_t              cmd,
+    input logic                   reply_ready,
+    input logic                   trng_valid,
+    input logic      [BlockW-1:0] trng_data,
+    input logic                   otp_key_valid,
+    input logic      [  KeyW-1:0] otp_key,
+    input logic                   host_req_ready,
+    input logic                   host_cpl_valid,
+    input chan_cpl_t              host_cpl,
+    input logic                   sched_busy
 );
 
   // ==========================================================================
@@ -52,17 +52,17 @@ module jlb_auth_unlock_formal
   // Unit under proof
   // ==========================================================================
 
-  logic              cmd_ready;
-  logic              reply_valid;
-  auth_reply_t       reply;
-  logic              trng_ready;
-  logic              host_req_valid;
-  logic              host_req_last;
-  logic [ RingW-1:0] host_req_data;
-  logic              relock_p;
-  logic              unlocked;
-  logic              lockout;
-  logic [       1:0] fail_count;
+  logic                    cmd_ready;
+  logic                    reply_valid;
+  auth_reply_t             reply;
+  logic                    trng_ready;
+  logic                    host_req_valid;
+  logic                    host_req_last;
+  logic        [RingW-1:0] host_req_data;
+  logic                    relock_p;
+  logic                    unlocked;
+  logic                    lockout;
+  logic        [      1:0] fail_count;
 
   jlb_auth_engine u_engine (
       .clk                   (clk),

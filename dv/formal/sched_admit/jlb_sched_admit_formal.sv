@@ -7,22 +7,22 @@ module jlb_sched_admit_formal
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 prog_go,
-    input logic                                 prog_stop,
-    input logic                                 prog_leave,
-    input logic                                 fetch_grant,
-    input logic                                 beat_valid,
-    input logic                                 beat_error,
-    input logic        [AxiDataW-1:0]           beat_data,
-    input logic        [ BudgetW-1:0]           budget,
-    input logic        [NumDomains-1:0]         session_end,
-    input logic        [NumDomains-1:0]         session_settled,
-    input logic        [NumDomains-1:0]         ep_idle,
-    input logic        [NumDomains-1:0]         host_idle,
-    input logic        [NumDomains-1:0]         pwr_on,
-    input logic                                 report_ready
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  prog_go,
+    input logic                  prog_stop,
+    input logic                  prog_leave,
+    input logic                  fetch_grant,
+    input logic                  beat_valid,
+    input logic                  beat_error,
+    input logic [  AxiDataW-1:0] beat_data,
+    input logic [   BudgetW-1:0] budget,
+    input logic [NumDomains-1:0] session_end,
+    input logic [NumDomains-1:0] session_settled,
+    input logic [NumDomains-1:0] ep_idle,
+    input logic [NumDomains-1:0] host_idle,
+    input logic [NumDomains-1:0] pwr_on,
+    input logic                  report_ready
 );
 
   localparam int unsigned SumW = BudgetW + 2;
@@ -52,25 +52,25 @@ module jlb_sched_admit_formal
     PROG_STOP = 2'd2
   } prog_state_e;
 
-  prog_state_e                                  prog_state_q;
-  logic                                         prog_start_p;
-  logic                                         admit_prog_last_p;
-  logic                                         admit_prog_desc_error;
-  logic                                         admit_prog_idle;
-  logic                                         admit_fetch_req_valid;
-  fetch_req_t                                   admit_fetch_req;
-  fetch_beat_t                                  fetch_beat;
-  logic        [NumDomains-1:0]                 ctx_idle_q;
-  logic        [NumDomains-1:0]                 ctx_held_q;
-  logic        [NumDomains-1:0][   WeightW-1:0] ctx_weight_q;
-  logic        [NumDomains-1:0]                 admit_ctx_start_p;
-  desc_t                                        admit_ctx_desc;
-  logic        [      TagW-1:0]                 admit_ctx_tag;
-  logic                                         admit_report_valid;
-  logic        [   DomIdxW-1:0]                 admit_report_domain;
-  verdict_e                                     admit_report_verdict;
-  logic        [           2:0]                 beat_count_q;
-  logic                                         beat_last;
+  prog_state_e                               prog_state_q;
+  logic                                      prog_start_p;
+  logic                                      admit_prog_last_p;
+  logic                                      admit_prog_desc_error;
+  logic                                      admit_prog_idle;
+  logic                                      admit_fetch_req_valid;
+  fetch_req_t                                admit_fetch_req;
+  fetch_beat_t                               fetch_beat;
+  logic        [NumDomains-1:0]              ctx_idle_q;
+  logic        [NumDomains-1:0]              ctx_held_q;
+  logic        [NumDomains-1:0][WeightW-1:0] ctx_weight_q;
+  logic        [NumDomains-1:0]              admit_ctx_start_p;
+  desc_t                                     admit_ctx_desc;
+  logic        [      TagW-1:0]              admit_ctx_tag;
+  logic                                      admit_report_valid;
+  logic        [   DomIdxW-1:0]              admit_report_domain;
+  verdict_e                                  admit_report_verdict;
+  logic        [           2:0]              beat_count_q;
+  logic                                      beat_last;
 
   assign beat_last = beat_count_q == 3'(DescBeats - 1);
 
@@ -181,7 +181,7 @@ module jlb_sched_admit_formal
   logic        [TagFieldW-1:0] push_number_q;
   logic                        shadow_push;
   shadow_t                     shadow_new;
-  shadow_t                     shadow_mem_q     [2];
+  shadow_t                     shadow_mem_q         [2];
   logic        [          1:0] shadow_count_q;
   logic                        shadow_rd_q;
   logic                        shadow_wr_q;
@@ -191,7 +191,7 @@ module jlb_sched_admit_formal
   logic                        shadow_pop;
   logic                        report_prev_q;
 
-  assign beat_word0 = desc_word0_t'(beat_data);
+  assign beat_word0  = desc_word0_t'(beat_data);
   assign shadow_push = beat_valid && beat_last && (prog_state_q == PROG_RUN);
 
   always_comb begin
@@ -204,21 +204,22 @@ module jlb_sched_admit_formal
     if (beat_valid && (beat_count_q == 3'd0)) shadow_word0_q <= beat_word0;
     if (beat_valid && (beat_count_q == 3'd1))
       shadow_window_zero_q <= (beat_data[WindowW-1:0] == '0);
-    if (beat_valid) shadow_error_q <= (beat_count_q == 3'd0) ? beat_error : (shadow_error_q || beat_error);
+    if (beat_valid)
+      shadow_error_q <= (beat_count_q == 3'd0) ? beat_error : (shadow_error_q || beat_error);
   end
 
   always_comb begin
-    shadow_new.error   = shadow_error_q || beat_error;
+    shadow_new.error = shadow_error_q || beat_error;
     shadow_new.invalid = shadow_window_zero_q || (shadow_word0_q.pattern_count == '0) ||
                          (shadow_word0_q.reseed_interval == '0);
-    shadow_new.domain  = shadow_word0_q.domain;
-    shadow_new.weight  = shadow_word0_q.weight;
-    shadow_new.number  = push_number_q;
+    shadow_new.domain = shadow_word0_q.domain;
+    shadow_new.weight = shadow_word0_q.weight;
+    shadow_new.number = push_number_q;
   end
 
-  assign head     = shadow_mem_q[shadow_rd_q];
-  assign admitted = admit_ctx_start_p != '0;
-  assign skipped  = admit_report_valid && !report_prev_q;
+  assign head       = shadow_mem_q[shadow_rd_q];
+  assign admitted   = admit_ctx_start_p != '0;
+  assign skipped    = admit_report_valid && !report_prev_q;
   assign shadow_pop = admitted || skipped;
 
   always_ff @(posedge clk) begin
@@ -314,8 +315,8 @@ module jlb_sched_admit_formal
   logic head_unpowered_q;
 
   assign head_present = (shadow_count_q != '0) && (prog_state_q == PROG_RUN);
-  assign head_heavy   = BudgetW'(head.weight) > budget;
-  assign head_fits    = (held_sum + SumW'(head.weight)) <= SumW'(budget);
+  assign head_heavy = BudgetW'(head.weight) > budget;
+  assign head_fits = (held_sum + SumW'(head.weight)) <= SumW'(budget);
   assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
                         ctx_idle_q[head.domain] && ep_idle[head.domain] &&
                         host_idle[head.domain] && head_fits;
