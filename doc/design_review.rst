@@ -1,9 +1,11 @@
 ====================================
-Japonica-LBIST design review results
+Japonica-LBIST Design Review Results
 ====================================
 
-1 Findings
-==========
+.. sectnum::
+
+Findings
+========
 
 The plan was reviewed against the requirements before design work started. Each finding below
 is a case that broke the plan, with the fix that was taken into the architecture and the test or
@@ -50,8 +52,11 @@ run that covers it.
        beyond the reseed slack.
      - medium
      - A boundary STATUS is held until the boundary's window compare has finished, so two STATUS
-       per pattern remain.
-     - ``top_link_s0_w1``, ``top_link_s0_w16``, ``top_link_s2_w1``, ``top_link_s2_w16``; the first three miss the budget and are listed as known issues
+       per pattern remain. A seed push waits up to 20 cycles to leave with its golden entry in
+       one 5-word WRITE, and a START waits while another domain is in its configuration or mask
+       step.
+     - ``top_link_s0_w1``, ``top_link_s0_w16``, ``top_link_s2_w1``, ``top_link_s2_w16`` in
+       ``make test``, all four within the load budget with no reseed stall
    * - DR-6 power-down drops isolation
      - A domain under test loses power and its isolation falls with the cluster reset, so it
        returns to function with scan state.
@@ -79,8 +84,8 @@ run that covers it.
      - Up to 16 bursts outstanding and 8-entry queues refilled 4 entries at a time.
      - ``top_reseed_stall`` (memory latency 100, zero stalls)
 
-2 Second review
-===============
+Second Review
+=============
 
 A second reading of the plan produced the cases below. Each was checked against the design as it
 stood, and the table gives the outcome.

@@ -5,18 +5,14 @@ Japonica-LBIST Interface Specification
 .. sectnum::
    :depth: 3
 
-This specification describes Japonica-LBIST as seen at its ports and registers: the block as a whole in chapters 1 to 4, the ring and its protocol in chapter 5, and each unit in the chapters after it. Register offsets for software are also given in ``sw/jlb_regs.h``.
-
-Overview
-========
-
 Japonica-LBIST is an in-field logic self-test subsystem for four scan domains. A scheduler
 reads a test program over AXI4 and admits test sessions under a power budget. It streams the
 configuration, PRPG seeds and golden signatures over a 32-bit packet ring to one endpoint per
 domain. Each endpoint isolates its domain, shifts pseudo-random patterns into 512 scan chains
 through clock enables, compacts and compresses the responses, compares the signature at the end
 of every compare window, and returns the domain to function through reset. Verdicts reach the
-registers, the interrupt line and the safety fault collector.
+registers, the interrupt line and the safety fault collector. A tester can reach the ring over
+JTAG once it has passed a PRESENT-80 challenge-response unlock.
 
 The units and the ring order are shown below.
 
@@ -37,8 +33,11 @@ The units and the ring order are shown below.
                                         v isolation and reset handshakes
                                    scan domain (outside the block)
 
-Ports
-=====
+Ports, Clocks and Resets
+========================
+
+Block Ports
+-----------
 
 Every port of ``jlb_top`` is listed below. Inputs marked asynchronous are synchronized inside
 with two flops. The reset value is the value an output takes while ``por_n`` is low and keeps
@@ -235,12 +234,15 @@ until the logic behind it leaves reset.
      - ``-``
      - Domain powered
 
-Clocks and Resets
-=================
+Clocks
+------
 
 ``clk`` runs every unit, the ring and the scan domains' clock gates. ``tck`` runs only the TAP
 side of ``jlb_auth``. The two clocks are asynchronous, and every crossing between them goes
-through the bundled-data handshake wrapper.
+through the bundled-data handshake of `Handshake Clock Crossing`_.
+
+Resets
+------
 
 Each reset is asserted asynchronously and released synchronously to its clock. The table below
 gives what each reset clears and what it keeps.
@@ -284,7 +286,7 @@ The ports behave as follows during and after each reset alone.
        ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
      - An APB access in the first cycle is served. The scheduler issues its first AXI read only
-       after the read data channel has been idle for 1024 cycles, so beats of bursts accepted
+       after the read data channel has been idle for 1,024 cycles, so beats of bursts accepted
        before the reset are discarded. Every isolated domain is reset and then released. The
        ring host sends SYNC ahead of the first request to each endpoint.
    * - ``trst_n``
@@ -302,130 +304,92 @@ The ports behave as follows during and after each reset alone.
      - If domain ``d`` was isolated, it is reset and then released. The host sends SYNC to
        ``d`` before any other request.
 
-Requests that Meet
-==================
-
-Each chapter lists the cases where two requests meet on one register, buffer or handshake of
-its unit. The cases below cross units and are collected here with their outcome.
-
-.. list-table:: Requests that meet across units
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Case
-     - Outcome
-   * - Push to a full seed or golden buffer
-     - Not applied. The WRITE is answered with ``RESP_OVERFLOW``, and a session that is active
-       ends with ERROR.
-   * - START while a session runs
-     - Not applied, answered ``RESP_BUSY``. The running session is not affected.
-   * - Configuration or mask write during a session
-     - Not applied, answered ``RESP_BUSY``.
-   * - Software start while a program runs
-     - Refused, with ``STATUS.START_REFUSED`` and its interrupt set. The running program is not
-       affected.
-   * - External ring access while a program runs
-     - Refused by ``jlb_auth`` with no ring traffic. The tester reads the refusal in the next
-       RING_ACCESS capture.
-   * - Abort against a START in flight
-     - Either START is applied and the abort line then stops the session, or START is refused
-       with ``RESP_REFUSED``. Either way the scheduler reports ABORT, never PASS.
-   * - Unlock attempt during a session
-     - Processed as at any other time. A match unlocks access, but every ring request stays
-       refused until the program has ended.
-   * - Tester session found busy at program start, or left busy at relock
-     - The scheduler raises the abort line of that endpoint and admits no descriptor for it
-       until the endpoint and the host are idle.
-
-
 Scan Network
 ============
 
-The scan network is a unidirectional 32-bit ring. The host (``jlb_snet_host``,
-node 15) drives node 0, each node drives the next, and node 3 drives the host.
-Every node has one register stage, so a word moves one node per cycle and no
-combinational path runs from a node's ring input to its ring output. The link
-has no backpressure. The host is the only terminator: it consumes every word
-that comes back, and a packet that no node took returns to it as
-undeliverable. Requests (WRITE, READ, SYNC) go from the host to one endpoint,
-and responses (STATUS, NACK, RDATA) go from an endpoint to the host. Delivery
-is go-back-N per destination with a window of 4 requests.
+The scan network is a unidirectional 32-bit ring. The host (``jlb_snet_host``, node 15) drives
+node 0, each node drives the next, and node 3 drives the host. Every node has one register
+stage, so a word moves one node per cycle and no combinational path runs from a node's ring
+input to its ring output. The link has no backpressure. The host is the only terminator. It
+consumes every word that comes back, and a packet that no node took returns to it as
+undeliverable. Requests (WRITE, READ, SYNC) go from the host to one endpoint, and responses
+(STATUS, NACK, RDATA) go from an endpoint to the host. Delivery is go-back-N per destination
+with a window of 4 requests.
 
-Link
-----
+Link and Packets
+----------------
 
-A link is a ``ring_flit_t`` and carries one word per cycle.
+A link is a ``ring_flit_t`` and carries one word per cycle. Its fields are listed below.
 
 .. list-table:: Link fields
    :header-rows: 1
+   :widths: 14 10 76
 
    * - Field
      - Width
      - Meaning
    * - ``valid``
      - 1
-     - the word is present
+     - The word is present.
    * - ``sop``
      - 1
-     - first word of a packet (the header)
+     - First word of a packet (the header).
    * - ``eop``
      - 1
-     - last word of a packet (the trailer)
+     - Last word of a packet (the trailer).
    * - ``data``
      - 32
-     - header, payload or trailer word
+     - Header, payload or trailer word.
 
-A packet is a header, 0 to 16 payload words and a trailer, with ``sop`` on the
-header and ``eop`` on the trailer. The shortest packet is two words. Words of a
-packet sent by the host are normally contiguous, but idle cycles can appear
-inside a packet when a request channel presents a payload beat late. Packets
-inserted by a node are always contiguous. A node never starts a packet while
-another packet is open on its output, so the framing of every link is a
-sequence of whole packets. Errors are bit flips of ``data``. ``sop`` and
-``eop`` are not protected and are never corrupted.
+A packet is a header, 0 to 16 payload words and a trailer, with ``sop`` on the header and
+``eop`` on the trailer. The shortest packet is two words. Words of a packet sent by the host are
+normally contiguous, but idle cycles can appear inside a packet when a request channel presents
+a payload beat late. Packets inserted by a node are always contiguous. A node never starts a
+packet while another packet is open on its output, so the framing of every link is a sequence of
+whole packets. Errors are bit flips of ``data``. ``sop`` and ``eop`` are not protected and are
+never corrupted.
 
-Packet Format
--------------
-
-The header fields are listed below (``pkt_hdr_t``).
+The header fields (``pkt_hdr_t``) are listed below.
 
 .. list-table:: Header word
    :header-rows: 1
+   :widths: 10 10 80
 
    * - Bits
      - Field
      - Meaning
    * - 31:28
      - ``dst``
-     - destination node, 0 to 3 for endpoints, 15 for the host
+     - Destination node, 0 to 3 for endpoints, 15 for the host
    * - 27:24
      - ``src``
-     - source node
+     - Source node
    * - 23:20
      - ``op``
-     - packet type (``pkt_op_e``)
+     - Packet type (``pkt_op_e``)
    * - 19:16
      - ``seq``
-     - sequence number, per destination, modulo 16
+     - Sequence number, per destination, modulo 16
    * - 15:11
      - ``len``
-     - payload words, or words to read for READ
+     - Payload words, or words to read for READ
    * - 10:0
      - ``addr``
-     - word address in the endpoint register space
+     - Word address in the endpoint register space
 
-The trailer holds the response code in bits 31:16 (``resp_code_e``, always
-``RESP_OK`` in requests) and the CRC in bits 15:0. The CRC is CRC-16 with
-polynomial 0x1021 and initial value 0xFFFF, without reflection or final XOR.
-It covers the header, the payload words and the upper 16 bits of the trailer,
-in that order, each word from bit 31 down to bit 0 (``jlb_pkg::crc16_step``).
-A receiver recomputes it over the same bits and compares it with trailer bits
-15:0.
+The trailer holds the response code in bits 31:16 (``resp_code_e``, always ``RESP_OK`` in
+requests) and the CRC in bits 15:0. The CRC is CRC-16 with polynomial 0x1021 and initial value
+0xFFFF, without reflection or final XOR. It covers the header, the payload words and the upper
+16 bits of the trailer, in that order, each word from bit 31 down to bit 0
+(``jlb_pkg::crc16_step``). A receiver recomputes it over the same bits and compares it with
+trailer bits 15:0.
 
-The packet types are listed below.
+The packet types are listed below. Responses carry ``dst`` 15, ``src`` equal to the endpoint's
+node number and ``addr`` 0.
 
 .. list-table:: Packet types
    :header-rows: 1
+   :widths: 8 10 16 10 30 26
 
    * - ``op``
      - Name
@@ -437,32 +401,32 @@ The packet types are listed below.
      - WRITE
      - host to endpoint
      - 1 to 16
-     - ``len``, written to ``addr`` .. ``addr+len-1``
-     - sequence number of the request
+     - ``len``, written to ``addr`` to ``addr+len-1``
+     - Sequence number of the request
    * - 0x2
      - READ
      - host to endpoint
      - 1 to 4
      - 0
-     - sequence number of the request
+     - Sequence number of the request
    * - 0x3
      - SYNC
      - host to endpoint
      - 0
      - 0
-     - sequence number of the SYNC
+     - Sequence number of the SYNC
    * - 0x8
      - STATUS
      - endpoint to host
      - 1
      - 1, the status word (``status_word_t``)
-     - the endpoint's next expected ``seq``
+     - The endpoint's next expected ``seq``
    * - 0x9
      - NACK
      - endpoint to host
      - 0
      - 0
-     - the endpoint's next expected ``seq``
+     - The endpoint's next expected ``seq``
    * - 0xA
      - RDATA
      - endpoint to host
@@ -470,666 +434,524 @@ The packet types are listed below.
      - ``len`` read words, word 0 from ``addr``
      - ``seq`` of the READ it answers
 
-Responses carry ``dst`` 15 and ``src`` equal to the endpoint's node number.
-Their ``addr`` is 0.
+Endpoint Link Rules
+-------------------
 
-Protocol Rules
---------------
+Receive
+~~~~~~~
 
-Endpoint
-~~~~~~~~
+The endpoint link layer (``jlb_ep_link``) writes every word delivered by the node to its receive
+buffer as it arrives and computes the CRC one word per cycle. The result is known at the
+trailer, so nothing is applied before it. The receive buffer holds the payload of two maximal
+packets (32 words) and a queue of four packet descriptors (header, payload count, CRC result).
+Only the payload of a packet with a good CRC is committed. Requests are taken from the
+descriptor queue in order. A WRITE of ``n`` words occupies the register port for ``n`` cycles
+and every other request for one cycle, so the endpoint accepts packets back to back at one word
+per cycle and never stalls the node.
 
-The endpoint checks the CRC before anything else. Let ``d`` be
-(``seq`` - expected) modulo 16. The endpoint acts on a received request as
-listed below.
+A packet with a good CRC is well formed when its destination equals ``DomainId``, its opcode is
+WRITE, READ or SYNC, and its payload count equals ``len`` for WRITE and zero for READ and SYNC.
+A packet with more than 16 payload words, or one that finds the receive buffer full, is treated
+as having a bad CRC. A ``sop`` inside a packet abandons the packet in progress.
+
+The expected sequence number is zero after reset. For a well formed request, the distance ``d``
+is ``(seq - expected) mod 16``. The action for every case is given in the table below.
 
 .. list-table:: Endpoint receive rules
    :header-rows: 1
+   :widths: 30 70
 
-   * - Condition
+   * - Case
      - Action
-   * - CRC bad
-     - queue NACK(expected), built with the endpoint's own id
-   * - SYNC, CRC good
-     - expected = ``seq`` + 1, make a STATUS pending
-   * - ``d`` = 0, WRITE
-     - apply, expected + 1, make a STATUS pending
-   * - ``d`` = 0, READ
-     - execute, expected + 1, queue RDATA
-   * - ``d`` = 8 to 15, WRITE
-     - not applied, make a STATUS pending
-   * - ``d`` = 8 to 15, READ
-     - execute again, queue RDATA
-   * - ``d`` = 1 to 7
-     - drop
-   * - NACK or RDATA needed and the queue is full
-     - drop the request with no state change
+   * - Bad CRC
+     - NACK(expected) queued, built with the endpoint's own id. No register, sequence or
+       session state changes.
+   * - Good CRC, not well formed
+     - Dropped, no response.
+   * - SYNC
+     - Expected becomes ``seq + 1``. STATUS pending.
+   * - WRITE, ``d = 0``
+     - Applied word by word, expected incremented. STATUS pending once the code is known. A
+       WRITE with ``len = 0`` applies nothing and is answered with ``RESP_BAD_LEN``.
+   * - READ, ``d = 0``
+     - Executed, expected incremented, RDATA queued. A ``len`` of 0 or above 4 gives an RDATA
+       of no words with ``RESP_BAD_LEN``.
+   * - WRITE, ``d`` in 8 to 15
+     - Duplicate. Not applied. STATUS pending with ``RESP_OK``.
+   * - READ, ``d`` in 8 to 15
+     - Duplicate. Executed again and RDATA queued. Expected unchanged.
+   * - Any request, ``d`` in 1 to 7
+     - Out of sequence. Dropped, no response.
+   * - NACK or RDATA needed while the transmit queue is full
+     - The request is dropped with no state change. It is not applied, expected does not move
+       and no response is sent, so the host's timeout recovers it.
 
-The transmit queue holds NACK and RDATA packets in arrival order and sends them
-before a pending STATUS. At most one STATUS is pending. Its ``seq`` and status
-word are sampled when its header is sent, and its code is the most severe code
-of the writes applied since the last STATUS was sent. The queue holds at least
-4 NACK or RDATA packets. A request that needs a queue entry while the queue is
-full is treated as lost: it is not applied, ``expected`` does not move and no
-response is sent, and the host's timeout recovers it. Receiving never waits.
+Acknowledgement
+~~~~~~~~~~~~~~~
 
-Host
-~~~~
+The acknowledgement carried by STATUS and NACK is the expected sequence number of the requests
+that have completed. A WRITE completes in the cycle its code arrives, a READ when its data is
+captured and a SYNC two cycles after its decision. Because the acknowledgement is taken when the
+header leaves, it never covers a WRITE whose code is not yet known. RDATA carries the sequence
+number of the READ it answers.
 
-The host keeps for each destination a window of at most 4 outstanding
-requests, in ``seq`` order, and a 32-word replay buffer for their payload.
-Sequence numbers start at 0 after reset. A request is sent once when it enters
-the window. Each send of a request counts one attempt. The rules below decide
-everything else.
+Transmit Queue
+~~~~~~~~~~~~~~
 
-* Only STATUS retires WRITE and SYNC entries. STATUS(a) acknowledges every
-  WRITE and SYNC entry older than ``a``. A STATUS whose ``a`` is outside the
-  window is ignored. NACK and RDATA never retire a WRITE, so a WRITE always
-  completes with the code of the STATUS that acknowledged it.
-* A READ is a barrier. Nothing more is sent to a destination while a READ to it
-  waits for RDATA, so a READ is always the youngest entry. RDATA(s) answers the
-  READ only if ``s`` equals its ``seq``. Other RDATA is ignored.
-* A SYNC is a barrier. It is sent only into an empty window, and nothing more
-  is sent to that destination until it retires.
-* Entries retire in order, one per cycle, and each retired WRITE or READ gives
-  one completion to its channel. An answered READ waits behind older WRITEs
-  that still wait for their STATUS.
-* NACK(a) makes the host resend from the entry with ``seq`` ``a``, because
-  everything older was applied. A NACK whose ``a`` is older than the window
-  resends from the oldest entry. A NACK whose ``a`` equals the next ``seq``
-  resends nothing.
-* When the oldest entry has not retired for ``response_timeout`` cycles, the
-  host resends from the oldest entry.
-* A resend sends every entry from its starting point to the youngest, in
-  order, before any new request to that destination.
-* A request that is due for resending and has used ``attempt_limit`` attempts
-  fails the destination. A limit of 0 acts as 1.
-* SYNC is sent before the first request after reset, after a failure and after
-  the domain's power returns. It uses the next ``seq``.
+The transmit queue has four slots for NACK and RDATA packets, one for each request the host can
+have outstanding, and one STATUS flag. Slots leave in the order they were allocated. A STATUS
+leaves only when no slot is waiting, so RDATA and NACK always pass a waiting STATUS. At most one
+STATUS waits, and further requests for one while it waits are merged into it. A slot is needed
+only when more bad packets arrive than the host can have outstanding.
+
+A packet is offered to the node only when it can be sent one word per cycle without a gap. RDATA
+is offered once its read data has been captured, NACK at once. STATUS words are produced from
+flops, and the ``seq``, status word and trailer code of a STATUS are taken when its header
+leaves. Each payload word is loaded into a register when the word before it leaves, so the next
+header can follow a trailer at once. The offered header may change until the node pops it,
+because a slot that becomes ready takes precedence over a waiting STATUS. The CRC is computed as
+the words leave.
+
+The trailer code of a STATUS is the most severe code of the WRITEs that completed since the
+previous STATUS header left. Severity is the numeric order of the codes, ``RESP_BAD_LEN``
+highest. The trailer code of RDATA is its read code and that of NACK is ``RESP_OK``.
+
+A SYNC, WRITE or duplicate WRITE always makes a STATUS pending. No STATUS caused by a status
+change is sent between reset and the first SYNC, because the acknowledgement has no meaning for
+the host before then.
+
+Host Rules
+----------
+
+The host keeps for each destination a window of at most 4 outstanding requests, in ``seq``
+order, and a 32-word replay buffer for their payload. Sequence numbers start at 0 after reset. A
+request is sent once when it enters the window, and each send counts one attempt. The rules
+below decide everything else.
+
+* Only STATUS retires WRITE and SYNC entries. STATUS(a) acknowledges every WRITE and SYNC entry
+  older than ``a``. A STATUS whose ``a`` is outside the window is ignored. NACK and RDATA never
+  retire a WRITE, so a WRITE always completes with the code of the STATUS that acknowledged it.
+* A READ is a barrier. Nothing more is sent to a destination while a READ to it waits for
+  RDATA, so a READ is always the youngest entry. RDATA(s) answers the READ only if ``s`` equals
+  its ``seq``. Other RDATA is ignored.
+* A SYNC is a barrier. It is sent only into an empty window, and nothing more is sent to that
+  destination until it retires.
+* Entries retire in order, one per cycle, and each retired WRITE or READ gives one completion to
+  its channel. An answered READ waits behind older WRITEs that still wait for their STATUS.
+* NACK(a) makes the host resend from the entry with ``seq`` ``a``, because everything older was
+  applied. A NACK whose ``a`` is older than the window resends from the oldest entry. A NACK
+  whose ``a`` equals the next ``seq`` resends nothing.
+* When the oldest entry has not retired for ``response_timeout`` cycles, the host resends from
+  the oldest entry.
+* A resend sends every entry from its starting point to the youngest, in order, before any new
+  request to that destination.
+* A request that is due for resending and has used ``attempt_limit`` attempts fails the
+  destination. A limit of 0 acts as 1.
+* SYNC is sent before the first request after reset, after a failure and after the domain's
+  power returns. It uses the next ``seq``.
 * Responses with a bad CRC, a wrong length or a ``src`` above 3 are dropped.
 
-When a destination fails, every outstanding entry completes with
-``link_error``, one per cycle, and ``host_regs_link_error_p[d]`` pulses once.
-If the failing entry was a SYNC, the next request to that destination is taken
-from its channel and completed with ``link_error`` without being sent, and the
-following request starts a new SYNC. A domain whose endpoint never answers
-therefore fails every request, never hangs a channel.
+When a destination fails, every outstanding entry completes with ``link_error``, one per cycle,
+and ``host_regs_link_error_p[d]`` pulses once. If the failing entry was a SYNC, the next request
+to that destination is taken from its channel and completed with ``link_error`` without being
+sent, and the following request starts a new SYNC. A domain whose endpoint never answers
+therefore fails every request and never hangs a channel.
 
-A request that fails with ``link_error`` may have been applied, because the
-endpoint can apply the last attempt and lose its STATUS. It is never applied
-twice, and no later request is applied before the SYNC that follows the
-failure.
+A request that fails with ``link_error`` may have been applied, because the endpoint can apply
+the last attempt and lose its STATUS. It is never applied twice, and no later request is applied
+before the SYNC that follows the failure.
 
-A STATUS that acknowledges several writes gives each of them its code, the most
-severe of the group. A STATUS lost to an error can take a refusal code with it:
-the write then completes with the code of a later STATUS for its duplicate,
-which is ``RESP_OK``.
+A STATUS that acknowledges several writes gives each of them its code, the most severe of the
+group. A STATUS lost to an error can take a refusal code with it. The write then completes with
+the code of a later STATUS for its duplicate, which is ``RESP_OK``.
 
-``response_timeout`` must be longer than the longest round trip, including the
-wait for an insertion slot at the node. A shorter timeout is safe but resends
-requests whose responses are still on the way and spends attempts.
+``response_timeout`` must be longer than the longest round trip, including the wait for an
+insertion slot at the node. A shorter timeout is safe but resends requests whose responses are
+still on the way and spends attempts.
 
 Request Channels
 ----------------
 
-The host serves five request channels. Channels 0 to 3 belong to the scheduler
-and always address their own domain (``cmd.dst`` is ignored). Channel 4 belongs
-to the external access path and names its domain in ``cmd.dst``.
+The host serves five request channels. Channels 0 to 3 belong to the scheduler and always
+address their own domain (``cmd.dst`` is ignored). Channel 4 belongs to the external access
+path and names its domain in ``cmd.dst``.
 
-A request is a sequence of beats on ``chan_host_req_data`` with a valid/ready
-handshake. Beat 0 is a ``chan_cmd_t`` with ``op`` WRITE or READ, ``len`` and
-``addr``. A WRITE has ``len`` payload beats after beat 0. A READ has no payload
-beat. ``chan_host_req_last`` is high on the final beat. Once ``valid`` is high
-it stays high, with the beat unchanged, until ``ready``. The host takes beat 0
-in the cycle after it selects the channel and then one payload beat per cycle
-while ``valid`` is high.
+A request is a sequence of beats on ``chan_host_req_data`` with a valid/ready handshake. Beat 0
+is a ``chan_cmd_t`` with ``op`` WRITE or READ, ``len`` and ``addr``. A WRITE has ``len`` payload
+beats after beat 0 and a READ has none. ``chan_host_req_last`` is high on the final beat. Once
+``valid`` is high it stays high, with the beat unchanged, until ``ready``. The host takes beat 0
+in the cycle after it selects the channel and then one payload beat per cycle while ``valid`` is
+high.
 
-Each request gets exactly one completion on ``host_chan_cpl_valid`` with
-``host_chan_cpl``, in request order per channel. The completion fields are
-listed below.
+Each request gets exactly one completion on ``host_chan_cpl_valid`` with ``host_chan_cpl``, in
+request order per channel. The completion fields are listed below.
 
-.. list-table:: Completion fields (``chan_cpl_t``)
+.. list-table:: Completion fields (chan_cpl_t)
    :header-rows: 1
+   :widths: 16 84
 
    * - Field
      - Meaning
    * - ``op``
-     - op of the request
+     - Op of the request
    * - ``link_error``
-     - 1 when the request failed; ``code`` is then ``RESP_OK`` and ``rdata`` 0
+     - 1 when the request failed. ``code`` is then ``RESP_OK`` and ``rdata`` 0.
    * - ``code``
-     - WRITE: code of the STATUS that acknowledged it. READ: code of its RDATA
+     - WRITE: code of the STATUS that acknowledged it. READ: code of its RDATA.
    * - ``rdata``
-     - READ: ``rdata[i]`` is the word at ``addr+i`` for ``i`` < ``len``, other
-       words are 0. WRITE: 0
+     - READ: ``rdata[i]`` is the word at ``addr+i`` for ``i`` < ``len``, other words are 0.
+       WRITE: 0.
 
-Channel 4 has at most one request outstanding. The host does not select it
-again until the completion of its previous request has been given, so its
-completions stay in order across domains. A channel 4 request with ``cmd.dst``
-above 3 is taken with all its beats, not sent, and completed with
-``link_error``.
+Channel 4 has at most one request outstanding. The host does not select it again until the
+completion of its previous request has been given, so its completions stay in order across
+domains. A channel 4 request with ``cmd.dst`` above 3 is taken with all its beats, not sent, and
+completed with ``link_error``.
 
-Host Operation
---------------
+Host Arbitration
+----------------
 
-Arbitration
-~~~~~~~~~~~
-
-The builder sends one packet at a time, one word per cycle. When it is idle, or
-in the cycle in which it produces a trailer, it selects the next packet, so
-packets leave back to back. Resends come first, round-robin over the
-destinations. Otherwise the builder selects round-robin, starting after the
-channel last served, among the channels that have a request waiting and whose
-destination can take it. A destination can take a request when its window has
-fewer than 4 entries, its replay buffer has ``len`` free words for a WRITE, no
-READ or SYNC is outstanding and no resend is waiting. A destination that needs a
-SYNC takes the channel's turn for the SYNC when its window is empty, and the
-channel's request waits. A destination whose domain is powered down, or which
-is failing its outstanding requests, takes requests without sending them, and
+The builder sends one packet at a time, one word per cycle. When it is idle, or in the cycle in
+which it produces a trailer, it selects the next packet, so packets leave back to back. Resends
+come first, round-robin over the destinations. Otherwise the builder selects round-robin,
+starting after the channel last served, among the channels that have a request waiting and whose
+destination can take it. A destination can take a request when its window has fewer than 4
+entries, its replay buffer has ``len`` free words for a WRITE, no READ or SYNC is outstanding and
+no resend is waiting. A destination that needs a SYNC takes the channel's turn for the SYNC when
+its window is empty, and the channel's request waits. A destination whose domain is powered
+down, or which is failing its outstanding requests, takes requests without sending them, and
 they complete with ``link_error``.
 
-A node drains its insertion FIFO only in cycles in which its input is idle.
-To keep a saturated host link from starving the nodes' responses, the builder
-leaves the ring idle for one cycle after a packet whose trailer completes a
-run of 16 or more words without an idle cycle. The host link therefore carries
-at most about 0.95 words per cycle.
+A node drains its insertion FIFO only in cycles in which its input is idle. To keep a saturated
+host link from starving the nodes' responses, the builder leaves the ring idle for one cycle
+after a packet whose trailer completes a run of 16 or more words without an idle cycle. The host
+link therefore carries at most about 0.95 words per cycle.
 
-A selection is checked again in the header cycle. A resend or SYNC that is no
-longer due is dropped, and a request that now needs a SYNC first is put back,
-in each case with one idle cycle on the ring.
+A selection is checked again in the header cycle. A resend or SYNC that is no longer due is
+dropped, and a request that now needs a SYNC first is put back, in each case with one idle cycle
+on the ring.
 
-Timing
-~~~~~~
+Host Timing
+-----------
 
-The host latencies are listed below. Cycle 0 is the cycle named in the first
-column.
+The host latencies are listed below. Cycle 0 is the cycle named in the first column. Further
+completions caused by the same response follow one per cycle.
 
 .. list-table:: Host latencies
    :header-rows: 1
+   :widths: 42 42 16
 
    * - From
      - To
      - Cycles
    * - ``chan_host_req_valid`` of beat 0, builder idle, destination free
-     - beat 0 taken (``host_chan_req_ready``)
+     - Beat 0 taken (``host_chan_req_ready``)
      - 1
    * - ``chan_host_req_valid`` of beat 0, builder idle, destination free
-     - header on ``host_ring_flit``
+     - Header on ``host_ring_flit``
      - 2
-   * - trailer of a STATUS on ``ring_host_flit``
+   * - Trailer of a STATUS on ``ring_host_flit``
      - ``host_sched_status_valid``
      - 2
-   * - trailer of a STATUS or RDATA on ``ring_host_flit``
-     - first completion it causes on ``host_chan_cpl_valid``
+   * - Trailer of a STATUS or RDATA on ``ring_host_flit``
+     - First completion it causes on ``host_chan_cpl_valid``
      - 4
-   * - trailer of any packet with ``dst`` other than 15 on ``ring_host_flit``
+   * - Trailer of any packet with ``dst`` other than 15 on ``ring_host_flit``
      - ``host_regs_undeliverable_p``
      - 2
-
-Further completions caused by the same response follow one per cycle.
 
 Status, Power and Safety Test
 -----------------------------
 
-Every good STATUS from domain ``d`` pulses ``host_sched_status_valid[d]`` and
-updates ``host_sched_status[d]``, which holds the newest good status word until
-the next one. ``host_sched_idle[d]`` is high when nothing is outstanding to
-domain ``d`` and the builder is not sending to it. It does not look at the
-channels.
+Every good STATUS from domain ``d`` pulses ``host_sched_status_valid[d]`` and updates
+``host_sched_status[d]``, which holds the newest good status word until the next one.
+``host_sched_idle[d]`` is registered and is high when nothing is outstanding to domain ``d`` and
+the builder is not sending to it. It does not look at requests waiting at the channels.
 
-When ``dom_pwr_on[d]`` is low for one cycle or more, the host fails every
-request outstanding to ``d`` with ``link_error``, one per cycle, and takes new requests to ``d`` without sending them,
-failing them the same way. No ``host_regs_link_error_p`` pulse is given for a
-power loss. When ``dom_pwr_on[d]`` rises, the next request to ``d`` is preceded
-by SYNC.
+When ``dom_pwr_on[d]`` is low for one cycle or more, the host fails every request outstanding to
+``d`` with ``link_error``, one per cycle, and takes new requests to ``d`` without sending them,
+failing them the same way. No ``host_regs_link_error_p`` pulse is given for a power loss. When
+``dom_pwr_on[d]`` rises, the next request to ``d`` is preceded by SYNC.
 
-The safety-test control in ``host_cfg_t`` corrupts one request. While
-``inject_arm`` is high, the next request packet sent with ``op`` equal to
-``inject_op`` to destination ``inject_dst`` is sent with bit 0 of its CRC
-inverted, whether it is a first send or a resend (``inject_op`` can be SYNC).
-``host_regs_inject_done_p`` pulses in the cycle in which that trailer is
-built, and the packet's trailer is on ``host_ring_flit`` one cycle later. After
-the pulse the control is ignored until ``inject_arm`` has been seen low, so
-one arming corrupts exactly one packet. The corrupted request is answered by
-NACK and resent like any other.
+The safety-test control in ``host_cfg_t`` corrupts one request. While ``inject_arm`` is high,
+the next request packet sent with ``op`` equal to ``inject_op`` to destination ``inject_dst`` is
+sent with bit 0 of its CRC inverted, whether it is a first send or a resend (``inject_op`` can be
+SYNC). ``host_regs_inject_done_p`` pulses in the cycle in which that trailer is built, and the
+trailer is on ``host_ring_flit`` one cycle later. After the pulse the control is ignored until
+``inject_arm`` has been seen low, so one arming corrupts exactly one packet. The corrupted
+request is answered by NACK and resent like any other.
 
 Host Ports
 ----------
 
 The host ports are listed below.
 
-.. list-table:: ``jlb_snet_host`` ports
+.. list-table:: jlb_snet_host ports
    :header-rows: 1
+   :widths: 36 10 54
 
    * - Port
-     - Direction
+     - Dir
      - Meaning
    * - ``regs_host_cfg``
      - in
      - ``attempt_limit``, ``response_timeout`` (cycles), safety-test control
    * - ``host_regs_inject_done_p``
      - out
-     - the armed corruption was applied
+     - The armed corruption was applied.
    * - ``host_regs_undeliverable_p``
      - out
-     - a packet with ``dst`` other than 15 came back
+     - A packet with ``dst`` other than 15 came back.
    * - ``host_regs_link_error_p[d]``
      - out
-     - destination ``d`` ran out of attempts
+     - Destination ``d`` ran out of attempts.
    * - ``dom_pwr_on[d]``
      - in
-     - synchronized power of domain ``d``
+     - Synchronized power of domain ``d``
    * - ``chan_host_req_*``, ``host_chan_req_ready``
      - in, out
-     - request beats per channel
+     - Request beats per channel
    * - ``host_chan_cpl_valid``, ``host_chan_cpl``
      - out
-     - one completion per request, per channel
+     - One completion per request, per channel
    * - ``host_sched_status_valid``, ``host_sched_status``
      - out
-     - newest good status word per domain
+     - Newest good status word per domain
    * - ``host_sched_idle[d]``
      - out
-     - nothing outstanding to ``d``
+     - Nothing outstanding to ``d``
    * - ``host_ring_flit``
      - out
-     - ring output to node 0, registered
+     - Ring output to node 0, registered
    * - ``ring_host_flit``
      - in
-     - ring input from node 3, registered inside the host
+     - Ring input from node 3, registered inside the host
 
 Node
 ----
 
-A node removes the packets addressed to it and inserts its endpoint's
-responses. The decision is taken on the header: a packet whose ``dst`` equals
-``NodeId`` while ``dom_pwr_on`` is high goes to ``node_ep_rx_flit``, word by
-word, and leaves the ring. All other words pass to ``ring_out_flit``.
+A node removes the packets addressed to it and inserts its endpoint's responses. The decision is
+taken on the header. A packet whose ``dst`` equals ``NodeId`` while ``dom_pwr_on`` is high goes
+to ``node_ep_rx_flit``, word by word, and leaves the ring. All other words pass to
+``ring_out_flit``.
 
-The endpoint presents the head word of its transmit queue on
-``ep_node_tx_flit`` and offers a packet only when all of it is buffered. The
-node starts an insertion when ``sop`` is offered, no packet is open on its
-output and its insertion FIFO is empty. It then pops one word per cycle with
-``node_ep_tx_ready`` up to ``eop``. Words that arrive to pass during the
-insertion wait in the 8-word insertion FIFO, which then drains one word per
-cycle, with arriving words queued behind it to keep their order. No new
-insertion starts until the FIFO is empty. Because the longest response is 6
-words (RDATA of 4), the FIFO never holds more than 6 words.
+The endpoint presents the head word of its transmit queue on ``ep_node_tx_flit`` and offers a
+packet only when all of it is buffered. The node starts an insertion when ``sop`` is offered, no
+packet is open on its output and its insertion FIFO is empty. It then pops one word per cycle
+with ``node_ep_tx_ready`` up to ``eop``. Words that arrive to pass during the insertion wait in
+the 8-word insertion FIFO, which then drains one word per cycle, with arriving words queued
+behind it to keep their order. No new insertion starts until the FIFO is empty. Because the
+longest response is 6 words (RDATA of 4), the FIFO never holds more than 6 words.
 
-While ``dom_pwr_on`` is low the node passes everything, delivers nothing and
-starts no insertion. If the endpoint stops offering words in the middle of an
-insertion (its cluster reset on a power loss), the node ends the packet with
-one word of zero data and ``eop``, which fails the CRC at the host, so the ring
-never carries an open packet. The node's ``rst_n`` is the controller reset,
-so it keeps forwarding while its domain is powered down.
+While ``dom_pwr_on`` is low the node passes everything, delivers nothing and starts no
+insertion. If the endpoint stops offering words in the middle of an insertion (its cluster reset
+on a power loss), the node ends the packet with one word of zero data and ``eop``, which fails
+the CRC at the host, so the ring never carries an open packet. The node's reset is the
+controller reset, so it keeps forwarding while its domain is powered down.
 
 The node timing is listed below.
 
 .. list-table:: Node timing
    :header-rows: 1
+   :widths: 42 42 16
 
    * - From
      - To
      - Cycles
-   * - word on ``ring_in_flit``, nothing waiting
-     - same word on ``ring_out_flit``
+   * - Word on ``ring_in_flit``, nothing waiting
+     - Same word on ``ring_out_flit``
      - 1
-   * - word on ``ring_in_flit`` of a packet for this node
-     - same word on ``node_ep_rx_flit``
+   * - Word on ``ring_in_flit`` of a packet for this node
+     - Same word on ``node_ep_rx_flit``
      - 1
    * - ``node_ep_tx_ready`` with ``ep_node_tx_flit.valid``
-     - popped word on ``ring_out_flit``
+     - Popped word on ``ring_out_flit``
      - 1
-   * - word on ``ring_in_flit`` during an insertion
-     - same word on ``ring_out_flit``
+   * - Word on ``ring_in_flit`` during an insertion
+     - Same word on ``ring_out_flit``
      - 1 plus the words waiting in the FIFO
 
 The node ports are listed below.
 
-.. list-table:: ``jlb_snet_node`` ports
+.. list-table:: jlb_snet_node ports
    :header-rows: 1
+   :widths: 30 12 58
 
    * - Port
-     - Direction
+     - Dir
      - Meaning
    * - ``NodeId``
      - parameter
-     - node number, 0 to 3
+     - Node number, 0 to 3
    * - ``dom_pwr_on``
      - in
-     - synchronized domain power, 0 = bypass
+     - Synchronized domain power, 0 = bypass
    * - ``ring_in_flit``
      - in
-     - ring input
+     - Ring input
    * - ``ring_out_flit``
      - out
-     - ring output, registered
+     - Ring output, registered
    * - ``node_ep_rx_flit``
      - out
-     - words of packets for this node, registered
+     - Words of packets for this node, registered
    * - ``ep_node_tx_flit``
      - in
-     - head word of the endpoint's transmit queue
+     - Head word of the endpoint's transmit queue
    * - ``node_ep_tx_ready``
      - out
-     - pop of that word
+     - Pop of that word
 
-Requests That Meet
-------------------
+Protocol Findings and Decisions
+-------------------------------
 
-The outcome where two requests or events meet on one resource is listed below.
-
-.. list-table:: Meeting requests
-   :header-rows: 1
-
-   * - Case
-     - Outcome
-   * - channel ``d`` and channel 4 both have a request for domain ``d``
-     - round-robin over the channels decides. Both are applied in the order
-       sent, and each gets its own completion
-   * - several channels ready in the same cycle
-     - round-robin starting after the channel last served
-   * - resend waiting and a new request ready
-     - the resend goes first, for every destination
-   * - resends waiting on two destinations
-     - round-robin over the destinations
-   * - request for a destination with an outstanding SYNC
-     - waits until the SYNC retires
-   * - request for a destination with an outstanding READ
-     - waits until the READ's RDATA arrives
-   * - request while the destination needs SYNC
-     - the SYNC is sent first, when the window is empty, then the request
-   * - second channel 4 request while one is outstanding
-     - not taken until the first completes
-   * - NACK and response timeout in the same cycle
-     - one resend, starting at the NACK's ``seq``
-   * - NACK while a resend is in progress
-     - the resend restarts from the NACK's ``seq``
-   * - STATUS for entries and a resend of those entries in progress
-     - entries retire, the resend skips them
-   * - power loss while requests are outstanding or being sent
-     - all fail with ``link_error``, a packet being sent is finished
-   * - ``inject_arm`` while a resend to the same destination and op is due
-     - the first matching packet sent is corrupted, first send or resend
-   * - two completions for one channel in one cycle
-     - cannot occur
-   * - endpoint offers a response while a packet passes the node
-     - the response waits for the end of that packet
-   * - two responses waiting at one node
-     - the second waits until the FIFO has drained
-   * - duplicate RDATA after its READ retired
-     - ignored
-
-
-Scan Network Model Check
-------------------------
-
-The replay protocol of the scan network was model-checked in Murphi before its
-RTL was written. Two models are kept in ``model/``. ``make model`` runs both
-through ``model/run.sh``, which generates the checkers with rumur, compiles them
-with ``-O2 -mcx16`` and fails on any error.
-
-Models
-~~~~~~
-
-``snet_replay.m`` models the messages. It holds one host window to one
-destination, the endpoint with the receive rules of the Protocol Rules section,
-and an in-order link in each direction. The link can lose any request, deliver
-it with a bad CRC, or drop any response (a response with a bad CRC is dropped
-by the host). Requests are WRITE and READ, chosen freely. A WRITE stores its
-request number in the endpoint's one register and a READ returns the register.
-The host has the response timeout, the attempt limit and SYNC. Idle fields
-(empty window slots, empty link and queue slots) are undefined.
-
-``snet_host_pipe.m`` models the host's builder and one window cycle by cycle,
-with the same tables, pointers and checks as the RTL: selection in the idle or
-trailer cycle, the header cycle one cycle later, the window's slot table,
-head, tail and resend pointers, acknowledgement, retirement, give-up, flush and
-SYNC state. Responses, timeouts, channel requests and the power input are free
-inputs in every cycle, so the model covers any behaviour of the ring and the
-endpoint.
-
-The sizes and run times on 8 cores are listed below.
-
-.. list-table:: Model sizes
-   :header-rows: 1
-
-   * - Model
-     - Size
-     - States
-     - Time
-   * - ``snet_replay.m``, window 2
-     - 4 requests, seq modulo 16, attempt limit 3, 4 packets per link, queue 2
-     - 744,321
-     - 7 s
-   * - ``snet_replay.m``, window 3
-     - as above with a window of 3
-     - 1,488,897
-     - 15 s
-   * - ``snet_host_pipe.m``
-     - window 4, seq modulo 8, attempt limit 2
-     - 87,808
-     - 32 s
-
-Properties
-~~~~~~~~~~
-
-``snet_replay.m`` checks the properties below.
-
-* Every request is applied at most once, requests are applied in order, and a
-  request is applied only when every older request was applied or failed.
-* A request that completes without ``link_error`` was applied exactly once.
-* Completions come in request order, once each.
-* A READ completes only with its own RDATA, and with the register value of its
-  first execution.
-* A SYNC is alone in the window.
-* Any state that is not finished has an enabled rule, and from every state a
-  state with every request completed can be reached.
-
-``snet_host_pipe.m`` checks the properties below in every cycle.
-
-* No request is sent behind an outstanding READ or SYNC, before its SYNC, or
-  into a window that is failing its entries.
-* A SYNC is allocated only into an empty window and stays alone in it.
-* A resend takes an entry inside the window, never a retired one.
-* The resend pointer stays between the oldest and the next entry, and the
-  window never holds more than 4 entries.
-* A request taken without being sent never completes without ``link_error``.
-* A window that needs a SYNC is failing all its entries, and nothing is resent
-  from it.
-
-Findings
-~~~~~~~~
-
-The rules as first written failed in four ways. Each failure and the rule that
-fixes it is listed below. The fixes are in the Protocol Rules section.
+The replay protocol was model-checked in Murphi before its RTL was written. The models and what
+they leave out are described in the verification document, section Protocol Model Check. The
+rules as first written failed in the four cases below, and the rules of `Host Rules`_ and
+`Endpoint Link Rules`_ hold the fixes.
 
 .. list-table:: Model findings
    :header-rows: 1
+   :widths: 18 46 36
 
    * - Case
      - Trace
      - Fix
    * - M-1 READ sees a later WRITE
-     - READ (seq 1) and WRITE (seq 2) are sent back to back and both applied.
-       RDATA(1) is lost. STATUS(3) cannot retire past the READ. The timeout
-       resends both, and the duplicate READ executes after the WRITE, so the
-       READ completes with the WRITE's data.
-     - READ is a barrier: nothing more is sent to the destination until its
-       RDATA arrives.
+     - READ (seq 1) and WRITE (seq 2) are sent back to back and both applied. RDATA(1) is
+       lost. STATUS(3) cannot retire past the READ. The timeout resends both, and the duplicate
+       READ executes after the WRITE, so the READ completes with the WRITE's data.
+     - READ is a barrier. Nothing more is sent to the destination until its RDATA arrives.
    * - M-2 RDATA retires an older READ
-     - READ (seq 1) and READ (seq 2) are outstanding. RDATA(1) is lost.
-       RDATA(2) acknowledges everything older, so READ 1 completes without
-       data.
-     - RDATA answers only the READ with its own ``seq`` and retires nothing
-       else. The READ barrier also keeps two READs from being outstanding.
+     - READ (seq 1) and READ (seq 2) are outstanding. RDATA(1) is lost. RDATA(2) acknowledges
+       everything older, so READ 1 completes without data.
+     - RDATA answers only the READ with its own ``seq`` and retires nothing else. The READ
+       barrier also keeps two READs from being outstanding.
    * - M-3 endpoint queue overflow
-     - Two WRITEs arrive with bad CRCs and fill the NACK queue. The first NACK
-       makes the host resend both, they arrive corrupted again while the
-       second NACK still waits, and a third NACK has no room.
-     - A request that needs a NACK or RDATA entry when the queue is full is
-       dropped without any state change. The timeout recovers it.
+     - Two WRITEs arrive with bad CRCs and fill the NACK queue. The first NACK makes the host
+       resend both, they arrive corrupted again while the second NACK still waits, and a third
+       NACK has no room.
+     - A request that needs a NACK or RDATA entry when the queue is full is dropped without any
+       state change. The timeout recovers it.
    * - M-4 old STATUS after repeated SYNC failures
-     - The endpoint does not answer while the host's SYNCs keep failing and
-       their ``seq`` advances. An old STATUS still on the return link then
-       matches a new request's ``seq`` and retires it unapplied.
-     - ``response_timeout`` must exceed the longest round trip, and the model
-       fires timeouts only when nothing is in flight. A SYNC that runs out of
-       attempts fails the request waiting behind it, so a dead endpoint fails
-       requests instead of hanging the channel.
+     - The endpoint does not answer while the host's SYNCs keep failing and their ``seq``
+       advances. An old STATUS still on the return link then matches a new request's ``seq``
+       and retires it unapplied.
+     - ``response_timeout`` must exceed the longest round trip. A SYNC that runs out of
+       attempts fails the request waiting behind it, so a dead endpoint fails requests instead
+       of hanging the channel.
 
-Two more failures were first seen in simulation of the RTL. The pipeline model
-reproduces each with its fix removed, and checks the fix.
+Two more cases were found in simulation of the RTL. The pipeline model reproduces each with its
+fix removed, and passes with the fix.
 
-.. list-table:: Pipeline finding
+.. list-table:: Pipeline findings
    :header-rows: 1
+   :widths: 18 46 36
 
    * - Case
      - Trace
      - Fix
    * - P-1 request sent without its SYNC
-     - A request is selected while its window is failing its entries, to be
-       taken without a send. The flush ends before the header cycle, so the
-       request is sent with a fresh ``seq`` that the endpoint does not expect.
-       The endpoint drops it as out of sequence and it fails later with
-       ``link_error``.
-     - The header cycle checks the selection again: a request whose
-       destination now needs a SYNC is put back and the SYNC goes first.
+     - A request is selected while its window is failing its entries, to be taken without a
+       send. The flush ends before the header cycle, so the request is sent with a fresh ``seq``
+       that the endpoint does not expect. The endpoint drops it as out of sequence and it fails
+       later with ``link_error``.
+     - The header cycle checks the selection again. A request whose destination now needs a
+       SYNC is put back and the SYNC goes first.
    * - P-2 entries survive a short power loss
-     - ``dom_pwr_on`` is low for one cycle while 3 requests are outstanding.
-       One entry fails in that cycle, the others stay, and after power returns
-       they are resent to the reset endpoint without a SYNC.
+     - ``dom_pwr_on`` is low for one cycle while 3 requests are outstanding. One entry fails in
+       that cycle, the others stay, and after power returns they are resent to the reset
+       endpoint without a SYNC.
      - A power loss starts a flush that runs until the window is empty.
 
-Decisions
-~~~~~~~~~
+The decisions below were taken while writing the models, and each holds in the RTL.
 
-The decisions below were taken while writing the models. Each holds in the RTL.
-
-* Only STATUS retires WRITE and SYNC entries. The endpoint sends a waiting
-  NACK or RDATA before a waiting STATUS, so if RDATA or NACK retired older
-  writes, a refused write (a START answered with ``RESP_REFUSED``, say) would
-  complete with the code of the RDATA or NACK. The models pass either way.
-* NACK(a) resends from ``a`` rather than from the oldest entry, because the
-  endpoint has applied everything older. Resending from the oldest is also
-  correct, but in simulation at high error rates it spent the attempts of
-  requests that were already applied.
-* A request fails the destination when it is due for resending with its
-  attempts used up, whichever entry it is.
+* Only STATUS retires WRITE and SYNC entries. The endpoint sends a waiting NACK or RDATA before a
+  waiting STATUS, so if RDATA or NACK retired older writes, a refused write (a START answered
+  with ``RESP_REFUSED``, for example) would complete with the code of the RDATA or NACK. The
+  models pass either way.
+* NACK(a) resends from ``a`` rather than from the oldest entry, because the endpoint has applied
+  everything older. Resending from the oldest is also correct, but at high error rates it spends
+  the attempts of requests that were already applied.
+* A request fails the destination when it is due for resending with its attempts used up,
+  whichever entry it is.
 * A SYNC takes the next ``seq``. The first SYNC after reset has ``seq`` 0.
-* ``link_error`` means the request may have been applied. No protocol can
-  avoid this when the last response is lost.
-* Channel 4 has one request outstanding, which keeps its completions in order
-  across domains.
+* ``link_error`` means the request may have been applied. No protocol can avoid this when the
+  last response is lost.
+* Channel 4 has one request outstanding, which keeps its completions in order across domains.
 
-Coverage Limits
-~~~~~~~~~~~~~~~
-
-The models leave the items below out.
-
-* Power loss and the endpoint's reset. The message model starts with the
-  endpoint at any expected ``seq``, which covers the state after a power
-  return, but not a loss while requests are in flight.
-* More than one destination. Windows are independent, and the only shared
-  resources, the builder and the parser, are covered by simulation.
-* Corruption that changes ``dst``. It is modeled as a lost request, not as a
-  NACK from another endpoint.
-* Payload, response codes and status word contents.
-* The window of 4 in the message model, and seq modulo 16 in the pipeline
-  model. The message model runs windows of 2 and 3 with seq modulo 16. The
-  pipeline model runs the window of 4 with seq modulo 8.
-* Timeouts shorter than the round trip in the message model (M-4).
-* Ring timing, insertion delay and the replay buffer's word accounting.
-
-Testbench Cases
-~~~~~~~~~~~~~~~
-
-Each finding is a case for the ring testbench. The cases are listed below.
-
-.. list-table:: Cases from the model
-   :header-rows: 1
-
-   * - Case
-     - Stimulus
-     - Expected
-   * - M-1
-     - channel 0: READ of an address, then WRITE of a new value to it. Corrupt
-       the RDATA on the return link once.
-     - no packet to domain 0 between the READ and its RDATA. The READ
-       completes with the old value, the WRITE with ``RESP_OK``
-   * - M-2
-     - channel 0: two READs back to back. Corrupt the first RDATA.
-     - the second READ is not sent before the first RDATA. Both complete with
-       their own data, in order
-   * - M-3
-     - four WRITEs to one domain, every request corrupted twice, with the
-       return link loaded so that NACKs wait for insertion
-     - no endpoint queue overflow, every WRITE applied once and completed in
-       order
-   * - M-4
-     - every response from endpoint 1 is corrupted for a while, attempt limit
-       2, with requests waiting on channel 1, then the corruption stops
-     - every request on channel 1 completes with ``link_error``, none hangs.
-       After the endpoint answers again, SYNC is sent first and requests
-       complete normally
-   * - P-1
-     - attempt limit 1, inject a CRC error on a WRITE to domain 2 while
-       channel 2 has more requests waiting
-     - the outstanding requests fail with ``link_error``. The next packet to
-       domain 2 on the ring is a SYNC, and the requests after it complete
-       without error
-   * - P-2
-     - ``dom_pwr_on[1]`` low for one cycle with requests outstanding to
-       domain 1
-     - every outstanding request to domain 1 fails with ``link_error`` within
-       a few cycles, and the next packet to domain 1 is a SYNC
-
-
-Domain endpoint
+Domain Endpoint
 ===============
 
-Design
-------
+Endpoint Structure
+------------------
 
 The endpoint ``jlb_ep`` terminates the ring for one domain cluster. It contains three blocks:
 
-* the link layer ``jlb_ep_link``, which checks the CRC and sequence number of every request,
-  applies requests in order, and builds the responses;
+* the link layer ``jlb_ep_link``, which follows the rules of `Endpoint Link Rules`_;
 * the register file ``jlb_ep_regs``, which holds the session configuration, the static chain
   mask, the seed and golden buffers and the read port;
 * the session control ``jlb_ep_session``, which runs isolation, the sequencer and restore, and
   keeps the verdict, the counts and the status word.
 
 The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset combined with
-the domain's synchronized power flag). A power loss therefore returns every endpoint register to
-its reset value, and ``rst_n`` is not used inside the endpoint. The parameter ``DomainId`` sets
+the domain's synchronized power flag), and ``rst_n`` is not used inside it. A power loss
+therefore returns every endpoint register to its reset value. The parameter ``DomainId`` sets
 the node address used in responses and the value of ``EP_ID``.
 
-Ports
------
+Endpoint Ports
+--------------
 
-The ports of ``jlb_ep`` are those of the Interface specification, unit ports section, with one
-addition listed below.
+The datapath ports of ``jlb_ep`` (``ep_dp_*``, ``ep_seq_*``, ``ep_cmp_*``, ``seq_ep_*`` and
+``cmp_ep_*``) are the counterparts of the ports of ``jlb_dp`` in `Datapath Ports`_. The other
+ports are listed below.
 
-.. list-table:: Ports added to jlb_ep
+.. list-table:: Ports of jlb_ep
    :header-rows: 1
-   :widths: 25 10 15 50
+   :widths: 34 7 10 49
 
    * - Port
      - Dir
      - Width
      - Meaning
+   * - ``clk``, ``rst_n``, ``ep_rst_n``
+     - in
+     - 1
+     - Clock, controller reset and cluster reset
+   * - ``node_ep_rx_flit``
+     - in
+     - flit
+     - Words of packets for this node
+   * - ``ep_node_tx_flit``, ``node_ep_tx_ready``
+     - out, in
+     - flit, 1
+     - Head word of the transmit queue and its pop
+   * - ``sched_ep_abort``
+     - in
+     - 1
+     - Abort line from the scheduler, registered once inside
+   * - ``ep_sched_idle``
+     - out
+     - 1
+     - No active session (`Session States`_). Reset value 1.
    * - ``ep_iso_timeout``
      - out
      - 16
-     - Handshake timeout for ``jlb_iso`` in units of 16 cycles, from ``EP_CFG2``.
+     - Handshake timeout for ``jlb_iso`` in units of 16 cycles, from ``EP_CFG2``
+   * - ``ep_iso_isolate_req``, ``ep_iso_restore_req``
+     - out
+     - 1
+     - Isolation and restore requests to ``jlb_iso``
+   * - ``iso_ep_isolated``, ``iso_ep_restored``, ``iso_ep_error``, ``iso_ep_in_function``
+     - in
+     - 1
+     - Handshake state from ``jlb_iso`` (`Isolation Ports`_)
 
-The link layer ports are an internal interface. They are documented here because the ring
-testbench drives them from a register model.
+The link layer talks to the register file over the internal interface below. It is given here
+because the ring testbench drives it from a register model.
 
 .. list-table:: Link layer register interface
    :header-rows: 1
-   :widths: 28 8 64
+   :widths: 34 8 58
 
    * - Port
      - Dir
@@ -1157,96 +979,8 @@ testbench drives them from a register model.
      - in
      - Makes a STATUS pending.
 
-Link layer
-----------
-
-Receive
-~~~~~~~
-
-Every word delivered by the node is written to the receive buffer as it arrives, and the CRC is
-computed one word per cycle. The result is known at the trailer, so nothing is applied before it.
-The receive buffer holds the payload of two maximal packets (32 words) and a queue of four
-packet descriptors (header, payload count, CRC result). Only the payload of a packet with a good
-CRC is committed to the buffer. Requests are taken from the descriptor queue in order. A WRITE
-of ``n`` words occupies the register port for ``n`` cycles and every other request for one
-cycle, so the endpoint accepts packets back to back at one word per cycle and never needs to
-stall the node.
-
-A packet with a good CRC is well formed when its destination equals ``DomainId``, its opcode is
-WRITE, READ or SYNC, and its payload count equals ``len`` for WRITE and zero for READ and SYNC.
-A packet with more than 16 payload words, or one that finds the receive buffer full, is treated
-as a bad CRC. A ``sop`` inside a packet abandons the packet in progress.
-
-The expected sequence number is zero after reset. For a well formed request, the distance ``d``
-is ``(seq - expected) mod 16``. The table below gives the action for every case.
-
-.. list-table:: Receive rules
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Action
-   * - Bad CRC
-     - NACK queued. No register, sequence or session state changes.
-   * - Good CRC, not well formed
-     - Dropped, no response.
-   * - SYNC
-     - Expected becomes ``seq + 1``. STATUS pending.
-   * - WRITE, ``d = 0``
-     - Applied word by word, expected incremented. STATUS pending once the code is known.
-       A WRITE with ``len = 0`` applies nothing and is answered with ``RESP_BAD_LEN``.
-   * - READ, ``d = 0``
-     - Executed, expected incremented, RDATA queued. A ``len`` of 0 or above 4 gives an
-       RDATA of no words with ``RESP_BAD_LEN``.
-   * - WRITE, ``d`` in 8 to 15
-     - Duplicate. Not applied. STATUS pending with ``RESP_OK``.
-   * - READ, ``d`` in 8 to 15
-     - Duplicate. Executed again and RDATA queued. Expected unchanged.
-   * - Any request, ``d`` in 1 to 7
-     - Out of sequence. Dropped, no response.
-
-Acknowledgement
-~~~~~~~~~~~~~~~
-
-The acknowledgement carried by STATUS and NACK is the expected sequence number of the requests
-that have completed. A WRITE completes in the cycle its code arrives, a READ when its data is
-captured and a SYNC two cycles after its decision. Because the acknowledgement is taken when the
-header leaves, it never covers a WRITE whose code is not yet known. RDATA carries the sequence
-number of the READ it answers.
-
-Transmit queue
-~~~~~~~~~~~~~~
-
-The transmit queue has four slots for NACK and RDATA packets, one for each request the host can
-have outstanding, and one STATUS flag. Slots leave in the order they were allocated. A STATUS
-leaves only when no slot is waiting, so RDATA and NACK always pass a waiting STATUS. At most one
-STATUS waits. Further requests while it waits are merged into it.
-
-A packet is offered to the node only when it can be sent one word per cycle without a gap. RDATA
-is offered once its read data has been captured, NACK at once. STATUS words are produced from
-flops, and its status word and trailer code are taken when its header leaves. Each payload word
-is loaded into a register when the word before it leaves, so the words of a packet follow each
-other without a gap and the next header can follow a trailer at once. The offered header may
-change until the node pops it, because a slot that becomes ready takes precedence over a waiting
-STATUS. The CRC is computed one word per cycle as the words leave.
-
-The trailer code of a STATUS is the most severe code of the WRITEs that completed since the
-previous STATUS header left. Severity is the numeric order of the codes, ``RESP_BAD_LEN``
-highest. The trailer code of RDATA is its read code and that of NACK is ``RESP_OK``.
-
-If a NACK or RDATA finds all four slots occupied, the response is dropped and the request is
-treated as if the response had been lost on the ring. The host recovers through its response
-timeout. This happens only when more bad packets arrive than the host can have outstanding.
-
-No STATUS caused by a status change is sent between reset and the first SYNC, because the
-acknowledgement has no meaning for the host before then. A SYNC, WRITE or duplicate WRITE always
-makes a STATUS pending.
-
-Registers
----------
-
-Register map
-~~~~~~~~~~~~
+Endpoint Registers
+------------------
 
 Addresses are word addresses in the endpoint's register space. A WRITE of ``len`` words writes
 ``len`` consecutive addresses, and each word is checked on its own. The response code of the
@@ -1270,7 +1004,7 @@ given in the table below.
      - RO
      - ``0x4A4C0000`` or the domain identifier
      - ``0x4A4C000d``
-     - 
+     -
    * - 0x001
      - EP_CFG0
      - RW
@@ -1301,30 +1035,30 @@ given in the table below.
      - RW
      - PRPG seed bits 31:0, staging
      - 0
-     - 
+     -
    * - 0x021
      - EP_SEED_HI
      - RW
      - PRPG seed bits 63:32, staging
      - 0
-     - 
+     -
    * - 0x022
      - EP_SEED_PUSH
      - WO
      - Mask seed. Pushes ``{SEED_HI, SEED_LO, data}``. Reads zero.
-     - 
+     -
      - OVERFLOW when full
    * - 0x023
      - EP_GOLDEN_LO
      - RW
      - Golden bits 31:0, staging
      - 0
-     - 
+     -
    * - 0x024
      - EP_GOLDEN_PUSH
      - WO
      - Golden bits 63:32. Pushes ``{data, GOLDEN_LO}``. Reads zero.
-     - 
+     -
      - OVERFLOW when full
    * - 0x030
      - EP_CTRL
@@ -1335,65 +1069,65 @@ given in the table below.
    * - 0x031
      - EP_STATUS
      - RO
-     - Status word (section 6.5.3)
+     - Status word (`Status Word`_)
      - tag 0, IDLE, NONE
-     - 
+     -
    * - 0x032
      - EP_COUNTS0
      - RO
      - ``goldens_used[31:16]``, ``seeds_used[15:0]``
      - 0
-     - 
+     -
    * - 0x033
      - EP_COUNTS1
      - RO
      - ``windows_failed[31:16]``, ``patterns_done[15:0]``
      - 0
-     - 
+     -
    * - 0x034
      - EP_FAIL_REMOVE
      - WO
      - ``index[7:0]``. Removes the fail FIFO head if its index matches. Reads zero.
-     - 
-     - 
+     -
+     -
    * - 0x035
      - EP_BUFFERS
      - RO
      - ``seed_count[1:0]``, ``golden_count[9:8]``, ``seq_busy[16]``, ``seq_stall[17]``,
        ``cmp_idle[18]``
      - 0x40000
-     - 
+     -
    * - 0x038
      - EP_FAIL_HEAD0
      - RO
      - ``valid[31]``, ``overflow[30]``, ``index[23:16]``, ``window_index[15:0]``
      - 0
-     - 
+     -
    * - 0x039
      - EP_FAIL_HEAD1
      - RO
      - ``count[19:16]``, ``last_pattern[15:0]``
      - 0
-     - 
+     -
    * - 0x03A, 0x03B
      - EP_FAIL_HEAD2, 3
      - RO
      - Signature bits 31:0 and 63:32
      - 0
-     - 
+     -
    * - 0x03C, 0x03D
      - EP_SIGNATURE0, 1
      - RO
      - Last snapshot bits 31:0 and 63:32
      - 0
-     - 
+     -
 
 A session is active from an accepted START until ENDED, that is in ISOLATE, RUN, DRAIN and
 RESTORE. The fail FIFO fields, ``fail_count`` and ``fail_overflow`` read as zero from an accepted
 START until the sequencer is started, so nothing of the previous session shows under the new tag.
 
-Seed and golden buffers
-~~~~~~~~~~~~~~~~~~~~~~~
+Seed and Golden Buffers
+-----------------------
 
 Each buffer holds two entries. The head seed entry is offered to the sequencer and the head
 golden entry to the compare unit, and each is removed when taken. The rules are listed below.
@@ -1407,11 +1141,8 @@ golden entry to the compare unit, and each is removed when taken. The rules are 
   after a push. The seed and golden push registers are adjacent, so one 5-word WRITE at
   ``EP_SEED_LO`` pushes one seed entry and one golden entry.
 
-Session
--------
-
-States
-~~~~~~
+Session States
+--------------
 
 A session is started by a write of ``EP_CTRL`` with ``start`` set. The START is accepted only
 when no session is active, the abort line is low, and ``pattern_count``, ``window_len`` and
@@ -1450,14 +1181,13 @@ NONE, clears the four counts and enters ISOLATE. The states are listed below.
      - Verdict valid. Both isolation requests low. Left by an accepted START.
 
 A stop condition is the registered abort line, a refused push during the session, or
-``iso_ep_error``. Once the sequencer has been started, ``ep_seq_abort`` is raised in the cycle after a stop
-condition is seen in RUN, DRAIN or RESTORE, and stays high until ENDED. ENDED is reached whether or not the domain is back in
-function, and the ``in_function`` bit of the status word shows which.
-
-``ep_sched_idle`` is high in IDLE and ENDED while ``seq_ep_busy`` is low. Its reset value is 1.
+``iso_ep_error``. Once the sequencer has been started, ``ep_seq_abort`` is raised in the cycle
+after a stop condition is seen in RUN, DRAIN or RESTORE, and stays high until ENDED. ENDED is
+reached whether or not the domain is back in function, and the ``in_function`` bit of the status
+word shows which. ``ep_sched_idle`` is high in IDLE and ENDED while ``seq_ep_busy`` is low.
 
 Verdicts
-~~~~~~~~
+--------
 
 The verdict is fixed when RESTORE enters ENDED, by the first matching row of the table below.
 
@@ -1487,14 +1217,14 @@ The verdict is fixed when RESTORE enters ENDED, by the first matching row of the
 A power loss resets the endpoint, so the status word returns to tag 0, IDLE and NONE. The
 scheduler reports that session as ERROR itself.
 
-Status word
-~~~~~~~~~~~
+Status Word
+-----------
 
 The status word is sent in STATUS and read at ``EP_STATUS``. Its layout is given below.
 
 .. list-table:: Status word
    :header-rows: 1
-   :widths: 15 25 60
+   :widths: 10 22 68
 
    * - Bits
      - Field
@@ -1504,10 +1234,10 @@ The status word is sent in STATUS and read at ``EP_STATUS``. Its layout is given
      - Tag of the last accepted START
    * - 23:21
      - ``state``
-     - Session state (section 6.5.1)
+     - Session state (`Session States`_)
    * - 20:18
      - ``verdict``
-     - Verdict (section 6.5.2)
+     - Verdict (`Verdicts`_)
    * - 17
      - ``in_function``
      - ``iso_ep_in_function``, the domain is released to function
@@ -1527,11 +1257,8 @@ The status word is sent in STATUS and read at ``EP_STATUS``. Its layout is given
      - ``seeds_used_low``
      - Bits 3:0 of ``seeds_used``
 
-The counts are kept by the endpoint from the datapath pulses and cleared by START. A READ
-returns the live status word, so a READ that follows a WRITE sees the effect of that WRITE.
-
-When STATUS is sent
-~~~~~~~~~~~~~~~~~~~
+The counts are kept by the endpoint from the datapath pulses and cleared by START. A READ returns
+the live status word, so a READ that follows a WRITE sees the effect of that WRITE.
 
 A STATUS is made pending by every completed WRITE, duplicate WRITE and SYNC, and by every change
 of the status word. A change caused by a pattern boundary (``seq_ep_seed_pop_p`` or
@@ -1541,46 +1268,7 @@ window result. The hold ends after at most 15 cycles even when the compare is st
 its golden entry, so the seed credit is never delayed longer. A later change is reported by a
 later STATUS.
 
-Contention
-----------
-
-The table below gives the outcome wherever two requests meet on one resource.
-
-.. list-table:: Requests meeting on one resource
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Case
-     - Outcome
-   * - Push to a full seed or golden buffer
-     - ``RESP_OVERFLOW``, entry not applied. In an active session the session ends with ERROR.
-   * - Push and datapath pop of a full buffer in the same cycle
-     - The pop is applied and the push is refused with ``RESP_OVERFLOW``.
-   * - Push in the cycle the session ends, or while the abort line is high
-     - Answered ``RESP_OK`` and discarded by the flush.
-   * - START while a session is active
-     - ``RESP_BUSY``. Tag, verdict, counts and buffers are unchanged.
-   * - START while the abort line is high
-     - ``RESP_REFUSED``, also when a session is active.
-   * - Abort against a START in flight
-     - The abort line is registered once. A START applied while the registered line is high is
-       refused. A START applied before it is accepted, and the abort then stops the session
-       from ISOLATE (after isolation completes) or later, with verdict ABORT.
-   * - Configuration or mask write during a session
-     - ``RESP_BUSY``, not applied, buffers unchanged.
-   * - Configuration or mask write while idle or ended
-     - Applied, both buffers emptied, state and verdict unchanged.
-   * - READ and a session update of the same counter in one cycle
-     - The READ returns the value before the update. The update is seen by the next READ and
-       by the next STATUS.
-   * - Fail FIFO remove with an index other than the head's
-     - Ignored by the compare unit, answered ``RESP_OK``. A resent remove is therefore harmless.
-   * - STATUS request in the cycle a STATUS header leaves
-     - A second STATUS is made pending.
-   * - Slot becomes ready while a STATUS is offered and not yet popped
-     - The slot is offered instead. The STATUS waits.
-
-Domain cluster
+Domain Cluster
 --------------
 
 The wrapper ``jlb_domain`` contains the ring node, the endpoint, the datapath ``jlb_dp`` and the
@@ -1595,7 +1283,7 @@ resets and power flags of the cluster are listed below.
      - Source and use
    * - ``dom_pwr_on_async``
      - Synchronized by two flops, reset by ``rst_n``.
-   * - cluster reset
+   * - Cluster reset
      - ``rst_n`` and the synchronized power flag, asserted asynchronously and released
        synchronously through the reset synchronizer. Resets the endpoint and the datapath.
    * - ``dom_pwr_on_sync``
@@ -1607,15 +1295,14 @@ resets and power flags of the cluster are listed below.
    * - ``por_n``
      - Resets ``jlb_iso``, whose isolation state survives ``rst_n`` and power-down.
 
-``iso_seq_force_clk`` enters the sequencer ahead of its clock-enable register, so
-``dom_clk_en`` stays a register output and is high during reset and release.
+``iso_seq_force_clk`` enters the sequencer ahead of its clock-enable register, so ``dom_clk_en``
+stays a register output and is high during reset and release.
 
-
-Domain datapath
+Domain Datapath
 ===============
 
-Design
-------
+Datapath Structure
+------------------
 
 The datapath ``jlb_dp`` generates the patterns of one domain cluster, drives the domain's scan
 and clock enables, and compresses and checks the responses. It is a structural wrapper of four
@@ -1627,15 +1314,14 @@ units:
 * the compare unit ``jlb_cmp``, which samples the scan outputs, compacts them, keeps the MISR and
   the window snapshot, compares with the golden signatures and holds the fail log.
 
-Every unit runs on ``clk`` and is reset by the active-low asynchronous ``rst_n`` of the cluster.
-The endpoint holds the session configuration and the static mask stable while a session is
-active. The sequencer takes the limits it needs from ``ep_dp_cfg`` at START.
+Every unit runs on ``clk`` and is reset by the cluster reset. The endpoint holds the session
+configuration and the static mask stable while a session is active. The sequencer takes the
+limits it needs from ``ep_dp_cfg`` at START.
 
-Ports
------
+Datapath Ports
+--------------
 
-The ports of ``jlb_dp`` mirror the datapath ports of ``jlb_ep`` in the Interface specification,
-unit ports section, with the domain ports and one isolation input added. They are listed below.
+The ports of ``jlb_dp`` are listed below.
 
 .. list-table:: Ports of jlb_dp
    :header-rows: 1
@@ -1657,7 +1343,7 @@ unit ports section, with the domain ports and one isolation input added. They ar
    * - ``ep_seq_abort``
      - in
      - 1
-     - Level. Stops the session at once (section 7.3.6).
+     - Level. Stops the session at once (`Abort and Forced Clock`_).
    * - ``iso_seq_force_clk``
      - in
      - 1
@@ -1690,7 +1376,7 @@ unit ports section, with the domain ports and one isolation input added. They ar
    * - ``seq_ep_stall``
      - out
      - 1
-     - High in every wait cycle (section 7.3.4).
+     - High in every wait cycle (`Waits`_).
    * - ``ep_cmp_golden_valid``, ``ep_cmp_golden``
      - in
      - 1, 64
@@ -1698,7 +1384,8 @@ unit ports section, with the domain ports and one isolation input added. They ar
    * - ``cmp_ep_golden_pop_p``
      - out
      - 1
-     - The head golden is compared in this cycle. The endpoint removes it at the end of the cycle.
+     - The head golden is compared in this cycle. The endpoint removes it at the end of the
+       cycle.
    * - ``cmp_ep_compare_p``, ``cmp_ep_compare_fail``
      - out
      - 1, 1
@@ -1755,7 +1442,7 @@ The units talk to each other over the internal signals below. The ``seq_prpg_*``
 ``seq_mask_*`` controls run one cycle ahead of the domain. The ``seq_cmp_*`` signals are aligned
 with ``dom_clk_en``.
 
-.. list-table:: Internal interfaces
+.. list-table:: Internal datapath signals
    :header-rows: 1
    :widths: 30 70
 
@@ -1776,16 +1463,13 @@ with ``dom_clk_en``.
    * - ``mask_cmp_mask``
      - Mask of the sampled unload pulse, 1 = chain not observed.
 
-Pattern Sequence
-----------------
-
 Patterns and Phases
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 A session of ``P`` patterns runs ``P+1`` shift phases, numbered 0 to ``P``. Shift phase ``j``
-loads pattern ``j`` and unloads the response of pattern ``j-1``. Phase 0 only loads and its
-scan outputs are not compressed. Phase ``P`` only unloads. A capture phase follows every shift
-phase except the last.
+loads pattern ``j`` and unloads the response of pattern ``j-1``. Phase 0 only loads and its scan
+outputs are not compressed. Phase ``P`` only unloads. A capture phase follows every shift phase
+except the last.
 
 A shift phase has ``L`` shift pulses. Every pulse is one cycle with ``dom_clk_en`` high followed
 by ``D-1`` cycles with it low, and ``dom_scan_en`` is high throughout, so the phase lasts ``L*D``
@@ -1850,31 +1534,30 @@ The configuration fields map to the sequence as in the table below.
      - 1 to 65535. The value 0 acts as 65536, so the session is one window.
 
 Session Start and End
-~~~~~~~~~~~~~~~~~~~~~
+---------------------
 
 Two cycles after the cycle of an accepted ``ep_seq_start_p``, ``dom_clk_en`` falls,
 ``dom_scan_en`` rises and ``seq_ep_busy`` rises. This lead-in lasts ``S`` cycles, at least one.
-The seed of pattern 0 is popped in the cycle after START when it is present, and the first
-shift pulse of phase 0 follows the lead-in. A missing seed adds a wait.
+The seed of pattern 0 is popped in the cycle after START when it is present, and the first shift
+pulse of phase 0 follows the lead-in. A missing seed adds a wait.
 
 After the last pulse of phase ``P`` and its ``D-1`` trailing cycles, ``dom_scan_en`` falls and
 ``S`` cycles follow with ``dom_clk_en`` low. Then both return to their outside-test values,
 ``dom_clk_en`` high and ``dom_scan_en`` low, and ``seq_ep_busy`` falls in the same cycle.
 
 Reseed Points
-~~~~~~~~~~~~~
+-------------
 
 Pattern ``p`` is a reseed point when ``p mod R = 0``. Its seed entry is ``p/R`` in the order the
 entries are pushed, so a session takes exactly ``ceil(P/R)`` entries. The PRPG is loaded from the
-seed buffer head at the end of the cycle in which ``seq_ep_seed_pop_p`` is high. That cycle
-lies between the last cycle of shift phase ``p-1`` and the second-last cycle of the following
-capture phase (the lead-in for ``p = 0``). The pop is decided one cycle ahead, so a seed whose
+seed buffer head at the end of the cycle in which ``seq_ep_seed_pop_p`` is high. That cycle lies
+between the last cycle of shift phase ``p-1`` and the second-last cycle of the following capture
+phase (the lead-in for ``p = 0``). The pop is decided one cycle ahead, so a seed whose
 ``ep_dp_seed_valid`` is high three cycles before the first pulse of phase ``p`` is taken without
-a wait. Between reseed points the PRPG runs on across patterns, and it also steps in phase
-``P``.
+a wait. Between reseed points the PRPG runs on across patterns, and it also steps in phase ``P``.
 
 Waits
-~~~~~
+-----
 
 A wait holds the domain after a capture phase (or after the lead-in) with ``dom_clk_en`` low and
 ``dom_scan_en`` high, so the plant and the signature do not change. ``seq_ep_stall`` is high in
@@ -1890,9 +1573,6 @@ one waiting signature is compared before the new window can take the snapshot re
 that arrives during a wait is popped in the cycle after ``ep_dp_seed_valid`` rises, and the first
 shift pulse comes two cycles after the pop.
 
-Counters
-~~~~~~~~
-
 The sequencer counts the divider, the pulses of a phase, the capture steps, the phase number and
 the position of the pattern within its reseed interval and its window. No counter is wider than
 16 bits. The limits (``L-1``, ``D-1``, ``P-1``, ``R-1``, ``W-1`` and the capture step numbers)
@@ -1900,7 +1580,7 @@ are registered at START, and every decision that feeds ``dom_clk_en``, ``dom_sca
 and the compare pipeline is registered.
 
 Abort and Forced Clock
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 In the cycle after ``ep_seq_abort`` is first seen high, ``dom_clk_en`` is high, ``dom_scan_en``
 is low and ``seq_ep_busy`` is low. From the cycle in which ``ep_seq_abort`` is high, no unload
@@ -1915,19 +1595,10 @@ the cycle after it rises, whatever the sequencer does.
 PRPG and Phase Shifter
 ----------------------
 
-Ring Generator
-~~~~~~~~~~~~~~
-
 The PRPG is a 64-bit ring generator. With state bits ``r[0]`` to ``r[63]``, one step computes
 ``r[i] <= r[(i+63) mod 64]`` for every ``i``, XORed with ``r[j]`` for every feedback pair
-``(i, j)`` in ``PrpgFeedback`` of ``jlb_tables_pkg``. Its characteristic polynomial is
-x^64 + x^4 + x^3 + x + 1, which is primitive. It is the reciprocal of the 64-bit entry (taps 64,
-63, 61, 60) of the maximum-length tap table in Xilinx application note XAPP052, "Efficient Shift
-Registers, LFSR Counters, and Long Pseudo-Random Sequence Generators". The table generator
-checks the polynomial and the feedback against each other.
-
-Phase Shifter and Scan-In Timing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``(i, j)`` in ``PrpgFeedback`` of ``jlb_tables_pkg``. Its characteristic polynomial and the
+derivation of the feedback are given in `PRPG Ring Generator`_.
 
 Chain ``c`` receives the XOR of the three PRPG stages ``PhaseShifterTaps[c]``. The phase-shifted
 state is registered into ``dom_scan_in`` at the same clock edge that raises ``dom_clk_en`` for
@@ -1937,7 +1608,7 @@ phase and ``t`` the cycle in which ``dom_clk_en`` is high for the pulse.
 
 .. list-table:: Scan-in timing
    :header-rows: 1
-   :widths: 12 88
+   :widths: 16 84
 
    * - Cycle
      - Event
@@ -1956,22 +1627,16 @@ reset to zero, and they keep their values outside a session.
 Masking
 -------
 
-Static and Dynamic Mask
-~~~~~~~~~~~~~~~~~~~~~~~
-
 Chain ``c`` is observed in an unload pulse only when its static mask bit
 (``ep_dp_static_mask[c]``) and its expander bit are both zero. The expander bit of chain ``c`` is
 the XOR of the three mask PRPG stages ``MaskExpanderTaps[c]``. The mask register takes the OR of
-the static mask and the expander bits in the cycle of each unload pulse, so it is aligned with the
-sampled scan outputs.
-
-Mask PRPG
-~~~~~~~~~
+the static mask and the expander bits in the cycle of each unload pulse, so it is aligned with
+the sampled scan outputs.
 
 The mask PRPG is a 32-bit Galois LFSR. One step computes
 ``m <= {m[30:0], 0} ^ (m[31] ? 0x0040_0007 : 0)``, the polynomial x^32 + x^22 + x^2 + x + 1.
-It is the reciprocal of the 32-bit entry (taps 32, 22, 2, 1) of the XAPP052 tap table. A zero
-state stays zero, so a zero mask seed masks nothing.
+It is the reciprocal of the 32-bit entry (taps 32, 22, 2, 1) of the maximum-length tap table
+cited in `PRPG Ring Generator`_. A zero state stays zero, so a zero mask seed masks nothing.
 
 The mask seed of seed entry ``e`` is held from the PRPG load of pattern ``e*R``. It is loaded
 into the mask PRPG at the end of the last cycle of shift phase ``e*R``, so it is in place before
@@ -1979,15 +1644,12 @@ shift phase ``e*R+1`` unloads that pattern. This also holds for the final unload
 PRPG steps once per unload pulse, after that pulse's mask bits have been taken. When the mask
 load and the step of the last pulse fall in one cycle (``D = 1``), the load wins.
 
-Compaction, Signature and Windows
----------------------------------
+Compare Pipeline
+----------------
 
-Pipeline
-~~~~~~~~
-
-The scan outputs of every unload pulse pass through three register stages. The table below
-gives the cycle of each step, with ``t`` the cycle in which ``dom_clk_en`` is high for the
-unload pulse.
+The scan outputs of every unload pulse pass through three register stages. The table below gives
+the cycle of each step, with ``t`` the cycle in which ``dom_clk_en`` is high for the unload
+pulse.
 
 .. list-table:: Compare pipeline
    :header-rows: 1
@@ -2007,22 +1669,21 @@ unload pulse.
    * - ``t+4``
      - Earliest ``cmp_ep_compare_p``.
 
-Compactor
-~~~~~~~~~
-
 Compactor output ``j`` is the XOR of the masked scan-out bits of the 24 chains whose column
 ``CompactorColumns[c]`` contains ``j``. Every chain drives three outputs and all columns are
 distinct, so every single- and double-chain error in one shift changes the output.
 
-MISR
-~~~~
-
 The MISR takes one step per unload pulse, in the update slot of that pulse, and never in any
-other cycle: ``misr <= {misr[62:0], 0} ^ (misr[63] ? 0x1B : 0) ^ comp``. The polynomial is
-x^64 + x^4 + x^3 + x + 1 (section 7.4.1). The MISR is cleared at START.
+other cycle: ``misr <= {misr[62:0], 0} ^ (misr[63] ? 0x1B : 0) ^ comp``. Its polynomial is that
+of the PRPG, x^64 + x^4 + x^3 + x + 1. The MISR is cleared at START.
+
+``cmp_ep_idle`` is registered. It is low from the cycle after an unload pulse until the pulse has
+left the pipeline, and while a snapshot waits or is being compared, up to and including the cycle
+of ``cmp_ep_compare_p``. It is not low in the cycle of the unload pulse itself, so a consumer
+that sees ``seq_ep_done_p`` must look at ``cmp_ep_idle`` from the following cycle on.
 
 Windows and Compare
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 Window ``w`` covers patterns ``w*W`` to ``min((w+1)*W, P) - 1``, so the last window ends at the
 session's last pattern. At the MISR update that completes the unload of a window's last pattern,
@@ -2032,11 +1693,8 @@ next window, and in cumulative mode it runs on.
 
 A snapshot waits until ``ep_cmp_golden_valid`` is high. The datapath then raises
 ``cmp_ep_golden_pop_p`` for one cycle and compares the snapshot with ``ep_cmp_golden`` in that
-cycle. ``cmp_ep_compare_p`` follows one cycle later, with ``cmp_ep_compare_fail`` high if the
-two differ. ``cmp_ep_windows_done`` and ``cmp_ep_windows_failed`` count at the pop.
-
-Fail Log
-~~~~~~~~
+cycle. ``cmp_ep_compare_p`` follows one cycle later, with ``cmp_ep_compare_fail`` high if the two
+differ. ``cmp_ep_windows_done`` and ``cmp_ep_windows_failed`` count at the pop.
 
 A failing window is pushed to the 8-entry fail log as its window index, last pattern and
 snapshot signature. Entries get running indices from 0 at START, and the head's index is shown on
@@ -2049,47 +1707,11 @@ push and a remove in the same cycle are both applied, but the push sees the coun
 remove, so a window that fails while the log is full overflows even if an entry leaves in that
 cycle.
 
-Idle
-~~~~
-
-``cmp_ep_idle`` is registered. It is low from the cycle after an unload pulse until the pulse has
-left the pipeline, and while a snapshot waits or is being compared, up to and including the cycle
-of ``cmp_ep_compare_p``. It is not low in the cycle of the unload pulse itself, so a consumer
-that sees ``seq_ep_done_p`` must look at ``cmp_ep_idle`` from the following cycle on.
-
-Assertions
-----------
-
-The bound checkers in ``rtl/chk`` hold the properties below in every simulation.
-
-.. list-table:: Datapath assertions
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Checker
-     - Properties
-   * - ``jlb_seq_chk``
-     - Pattern time equals ``L*D + 2 + 2*S`` between phases without a wait. No clock-enable
-       pulse while waiting. With ``S`` above 0, scan enable changes only with clock enable low.
-       Outside-test values while not busy. PRPG loads only at reseed points with a seed present,
-       and ``ceil(P/R)`` loads per completed session. PRPG steps and unload slots fall on shift
-       pulses.
-   * - ``jlb_prpg_chk``
-     - Load and step never in one cycle. The state holds without either.
-   * - ``jlb_cmp_chk``
-     - MISR updates only in the slot of an unload pulse and never after abort. The snapshot is
-       never overwritten before its compare. Golden pops only with a golden and a snapshot.
-       The fail log is never pushed when full. Idle only with no compare pending.
-   * - ``jlb_cmp_fail_fifo_chk``
-     - Count within depth and equal to the index distance, no pop when empty, empty after
-       START.
-
-
-Domain isolation
+Domain Isolation
 ================
 
-Design
-------
+Handshakes
+----------
 
 ``jlb_iso`` sits between the endpoint and the scan domain. It isolates the domain before a test,
 and it resets and releases the domain afterwards, through two four-phase handshakes with the
@@ -2101,9 +1723,9 @@ earlier handshake is never taken for a new one.
 In a session the steps are as follows:
 
 1. Isolation. ``dom_iso_req`` rises and the controller waits for ``dom_iso_ack``.
-2. Reset. When the endpoint asks for the restore, ``dom_rst_req`` rises and the controller
-   waits for ``dom_rst_ack``. ``dom_rst_req`` then falls and the controller waits for
-   ``dom_rst_ack`` to fall, which completes the reset.
+2. Reset. When the endpoint asks for the restore, ``dom_rst_req`` rises and the controller waits
+   for ``dom_rst_ack``. ``dom_rst_req`` then falls and the controller waits for ``dom_rst_ack``
+   to fall, which completes the reset.
 3. Release. ``dom_iso_req`` falls and the controller waits for ``dom_iso_ack`` to fall. The
    domain is then back in function.
 
@@ -2111,9 +1733,17 @@ In a session the steps are as follows:
 during steps 2 and 3 so that the sequencer holds ``dom_clk_en`` high while the domain is reset
 and released.
 
-The ports are listed below.
+A new isolation starts when ``ep_iso_isolate_req`` is high and ``ep_iso_restore_req`` is low
+while the domain is in function. A restore request that arrives while isolation is still being
+waited for is kept, and the reset follows the isolation acknowledge. The status outputs are
+registered and follow the state by one cycle.
 
-.. list-table:: ``jlb_iso`` ports
+Isolation Ports
+---------------
+
+The ports of ``jlb_iso`` are listed below.
+
+.. list-table:: jlb_iso ports
    :header-rows: 1
    :widths: 24 8 68
 
@@ -2137,11 +1767,11 @@ The ports are listed below.
      - Handshake timeout in units of 16 cycles, 0 disables it
    * - ``ep_iso_isolate_req``
      - in
-     - Level: the session wants the domain isolated
+     - Level. The session wants the domain isolated.
    * - ``ep_iso_restore_req``
      - in
-     - Level: the session wants the domain reset and released. It is remembered until the domain
-       is back in function.
+     - Level. The session wants the domain reset and released. It is remembered until the
+       domain is back in function.
    * - ``iso_ep_isolated``
      - out
      - Isolation acknowledged or timed out, held through the reset step
@@ -2150,7 +1780,7 @@ The ports are listed below.
      - The restore has ended, in function or with an error
    * - ``iso_ep_error``
      - out
-     - A handshake timed out (see Timeouts)
+     - A handshake timed out (`Handshake Timeouts`_)
    * - ``iso_ep_in_function``
      - out
      - The domain is released and ``dom_iso_ack`` is seen low
@@ -2164,13 +1794,8 @@ The ports are listed below.
      - in
      - Acknowledges from the domain, asynchronous
 
-A new isolation starts when ``ep_iso_isolate_req`` is high and ``ep_iso_restore_req`` is low
-while the domain is in function. A restore request that arrives while isolation is still being
-waited for is kept, and the reset follows the isolation acknowledge. The status outputs are
-registered and follow the state by one cycle.
-
-States
-------
+Controller States
+-----------------
 
 The controller states are listed below. A state that waits for the domain has a timeout.
 
@@ -2185,7 +1810,7 @@ The controller states are listed below. A state that waits for the domain has a 
    * - ``FUNC``
      - 0
      - 0
-     - an isolation is requested and ``dom_iso_ack`` is low
+     - An isolation is requested and ``dom_iso_ack`` is low
    * - ``ISO_WAIT``
      - 1
      - 0
@@ -2197,7 +1822,7 @@ The controller states are listed below. A state that waits for the domain has a 
    * - ``ISOLATED``
      - 1
      - 0
-     - a restore is requested or pending (to ``RST_START``)
+     - A restore is requested or pending (to ``RST_START``)
    * - ``RST_START``
      - 1
      - 0
@@ -2221,24 +1846,24 @@ The controller states are listed below. A state that waits for the domain has a 
    * - ``RST_FAIL``
      - 1
      - 0
-     - only by a controller reset or power-down
+     - Only by a controller reset or power-down
 
 ``BOOT`` is the state after a controller reset. It goes to ``ISO_WAIT`` with a restore pending
 when the domain is isolated, to ``REL_WAIT`` when ``dom_iso_ack`` is still high, and to ``FUNC``
 otherwise.
 
-Timeouts
---------
+Handshake Timeouts
+------------------
 
 Every waiting state restarts a timer on entry. The timer counts 16-cycle units and expires when
 the count equals ``ep_iso_timeout``, so a timeout of T is taken 16T + 1 cycles after the state
-was entered. An acknowledge that changes less than two cycles before that point
-is seen too late. A value of 0 disables every timeout, and a domain that never answers then
-keeps the controller waiting.
+was entered. An acknowledge that changes less than two cycles before that point is seen too
+late. A value of 0 disables every timeout, and a domain that never answers then keeps the
+controller waiting.
 
-A timeout raises ``iso_ep_error``, which stays high until the domain is back in function and
-the endpoint has lowered both requests, or until a controller reset. The actions taken are
-listed below.
+A timeout raises ``iso_ep_error``, which stays high until the domain is back in function and the
+endpoint has lowered both requests, or until a controller reset. The actions taken are listed
+below.
 
 .. list-table:: Timeout actions
    :header-rows: 1
@@ -2258,8 +1883,8 @@ listed below.
      - The controller keeps waiting for ``dom_iso_ack`` to fall. ``iso_ep_restored`` is raised
        with the error, and ``iso_ep_in_function`` rises when the acknowledge falls.
 
-Resets
-------
+Isolation Resets
+----------------
 
 The isolation state survives the controller reset and a power-down of the domain, so a domain
 that was isolated stays isolated until it has been reset. The table below shows what each reset
@@ -2286,91 +1911,27 @@ clears.
      - kept
      - kept
 
-``rst_n`` and ``dom_pwr_on`` reach the handshake logic only through a synchronizer, so both
-their assertion and their release are synchronous to ``clk`` and arrive two to three cycles
-late. The update enable of ``dom_iso_req`` is registered and falls one cycle before the state
-machine is cleared. An update under way when ``rst_n`` falls or the power goes down is therefore
-either completed or not made, and ``dom_iso_req`` is never corrupted. ``por_n`` clears
-everything asynchronously.
+``rst_n`` and ``dom_pwr_on`` reach the handshake logic only through a synchronizer, so both their
+assertion and their release are synchronous to ``clk`` and arrive two to three cycles late. The
+update enable of ``dom_iso_req`` is registered and falls one cycle before the state machine is
+cleared, and it stays low until the state machine has restarted. An update under way when
+``rst_n`` falls or the power goes down is therefore either completed or not made, and
+``dom_iso_req`` is never corrupted. ``por_n`` clears everything asynchronously.
 
 When ``rst_n`` is released or ``dom_pwr_on`` rises while ``dom_iso_req`` is high, the controller
 runs the recovery without any endpoint request. It waits for ``dom_iso_ack``, because a domain
 that has just been powered up acknowledges isolation again, then resets and releases the domain
 with the timeout that the endpoint gives after its own reset. A controller reset during the reset
 handshake drops ``dom_rst_req``. The recovery then waits for ``dom_rst_ack`` to fall and runs a
-complete reset handshake again. The handshake logic runs four to five cycles after the release
-of ``rst_n`` or the rise of ``dom_pwr_on``, and an isolation request made before then is served
-once it runs.
-
-Verification
-------------
-
-The bound checker ``jlb_iso_chk`` asserts the four-phase rules, that ``dom_rst_req`` rises only
-while isolation is acknowledged and is only high while ``dom_iso_req`` is high, that
-``dom_iso_req`` falls only after a completed reset, that the surviving state is frozen one cycle
-before the state machine is cleared and holds while it is cleared, that the clock is forced
-during reset, and the power-on reset values.
-
-The testbench ``dv/tb/iso/tb_iso.sv`` contains a domain responder with programmable delays per
-acknowledge edge. It checks the handshakes from the domain side, independently of the design
-state. Its scenarios are listed below.
-
-.. list-table:: Isolation tests
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Scenario
-     - Stimulus and check
-   * - ``prompt``
-     - 40 sessions with acknowledges after 1 to 6 cycles. Every session resets and releases the
-       domain with no error.
-   * - ``late_iso_ack``
-     - Timeout 2, isolation acknowledge after 150 cycles. The error appears 32 to 48 cycles
-       after the request, ``dom_iso_req`` stays high and no reset is requested before the
-       acknowledge. The next isolation, acknowledged after 60 cycles, is not reported earlier.
-   * - ``rst_ack_stuck``
-     - ``dom_rst_ack`` never rises. The error appears 48 to 64 cycles after ``dom_rst_req``
-       rose. For 2000 cycles the domain stays isolated with ``dom_rst_req`` low. A later
-       ``rst_n`` pulse runs one reset and releases the domain.
-   * - ``rst_ack_high``
-     - ``dom_rst_ack`` is already high when the reset starts and never falls. The error appears
-       48 to 64 cycles after the restore request, and no reset is requested. After the domain
-       lets go, an ``rst_n`` pulse runs one reset and releases the domain.
-   * - ``rst_ack_no_fall``
-     - Timeout 3, ``dom_rst_ack`` stays high after ``dom_rst_req`` falls. The error and
-       ``iso_ep_restored`` appear 48 to 64 cycles after ``dom_rst_req`` fell. For 2000 cycles
-       the domain stays isolated with no new reset request. After the domain lets go, an
-       ``rst_n`` pulse runs exactly one reset and releases the domain.
-   * - ``late_release``
-     - Timeout 2, ``dom_iso_ack`` falls 150 cycles after ``dom_iso_req``. The error appears 32
-       to 48 cycles after ``dom_iso_req`` fell, with ``iso_ep_restored`` and with
-       ``iso_ep_in_function`` low. The domain returns to function once the acknowledge falls.
-       The error holds while the endpoint requests stay high and clears once both are low.
-   * - ``boot_release``
-     - Timeout 16, ``dom_iso_ack`` falls 120 cycles after ``dom_iso_req``. An ``rst_n`` pulse
-       during the release leaves ``dom_iso_req`` low, ``iso_ep_in_function`` stays low until the
-       acknowledge falls, and the domain returns to function with no reset request and no
-       error.
-   * - ``rst_n_pulse``
-     - 20 ``rst_n`` pulses while isolated, half of them during the reset handshake.
-       ``dom_iso_req`` holds, and the recovery runs exactly one reset and then releases.
-   * - ``pwr_glitch``
-     - 20 power-downs of 1 to 30 cycles while isolated. ``dom_iso_req`` stays high until a reset
-       has completed after the power returned.
-   * - ``first_cycle``
-     - An isolation request in the first cycle after ``por_n``, after ``rst_n`` and after
-       power-up. Each is served and ends with a completed reset and release.
-
-All scenarios pass with assertions on in the simulator. In the Verilator build for coverage,
-``rst_n_pulse`` stops on the checker assertion ``a_frozen_in_reset`` with seed 4, and the
-other scenarios pass.
-
+complete reset handshake again. The handshake logic runs four to five cycles after the release of
+``rst_n`` or the rise of ``dom_pwr_on``, and an isolation request made before then is served once
+it runs.
 
 Scheduler
 =========
 
-Design
-------
+Scheduler Structure
+-------------------
 
 The scheduler ``jlb_sched`` reads a test program from memory over a read-only AXI4 manager,
 admits its sessions in program order under the power budget, and runs each admitted session on
@@ -2386,15 +1947,16 @@ the end of every program. It contains the following blocks:
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
   ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
 
-Every register is reset by ``rst_n``. Triggers ``key_on``, ``key_off`` and ``abort_req`` must be
-synchronized to ``clk`` outside the scheduler.
+Every register is reset by ``rst_n``. The triggers ``key_on``, ``key_off`` and ``abort_req``
+must be synchronized to ``clk`` outside the scheduler. The scheduler has no reseed stall count,
+because it sees the seed credits but not the endpoint's stalls.
 
-Ports
------
+Scheduler Ports
+---------------
 
-The AXI4 ports are those of ``jlb_top`` and are not repeated here. The channel ports are the
-domain channels 0 to 3 of the ring host. The remaining ports are listed below. Types are those
-of ``jlb_pkg`` and ``jlb_sched_pkg``.
+The AXI4 ports are those of ``jlb_top``. The channel ports are the domain channels 0 to 3 of the
+ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` and
+``jlb_sched_pkg``.
 
 .. list-table:: Scheduler ports
    :header-rows: 1
@@ -2424,7 +1986,8 @@ of ``jlb_pkg`` and ``jlb_sched_pkg``.
    * - ``host_sched_idle``
      - in
      - 4
-     - Nothing queued or outstanding to the domain.
+     - Nothing outstanding to the domain and the builder not sending to it. Requests waiting
+       at the channel are not included.
    * - ``sched_ep_abort``
      - out
      - 4
@@ -2478,7 +2041,7 @@ of ``jlb_pkg`` and ``jlb_sched_pkg``.
      - 1, 2, 3
      - Fault collector event, one cycle per session, registered.
 
-The parameter ``QuietCycles`` (default 1024) sets the quiet period of section 9.5.4.
+The parameter ``QuietCycles`` (default 1024) sets the quiet period of `Data Left Over`_.
 
 Test Program
 ------------
@@ -2599,16 +2162,16 @@ its own base register. The triggers are listed below.
    * - Trigger
      - Base register
      - Event
-   * - software
+   * - Software
      - ``BASE_SW``
      - Write of 1 to ``CTRL.SW_START``.
-   * - key-on
+   * - Key-on
      - ``BASE_KEY_ON``
      - Rising edge of ``key_on``.
-   * - key-off
+   * - Key-off
      - ``BASE_KEY_OFF``
      - Rising edge of ``key_off``.
-   * - timer
+   * - Timer
      - ``BASE_TIMER``
      - Every ``TIMER_PERIOD`` x 1024 cycles while the timer is enabled and the period is not
        zero. The timer counts from the moment it is enabled and runs while programs run.
@@ -2617,8 +2180,8 @@ A trigger starts a program only when no program runs and ``abort_req`` is low. W
 triggers arrive in one cycle, key-on is taken first, then key-off, the timer and the software
 start. The base register is sampled when the program starts.
 
-Sequence
-~~~~~~~~
+Program States
+~~~~~~~~~~~~~~
 
 A program passes through the following states.
 
@@ -2633,7 +2196,7 @@ A program passes through the following states.
    * - CLEAN
      - Raises the abort line of every domain whose endpoint is not idle or whose channel has
        requests outstanding, and lowers each line when both are idle. Waits for every line to
-       fall and for the quiet period after reset (section 9.5.4) to end.
+       fall and for the quiet period after reset (`Data Left Over`_) to end.
    * - RUN
      - Fetches descriptors and admits or skips them in order. Leaves when the descriptor with
        the last flag has been admitted or skipped, or when a descriptor with a read error
@@ -2642,12 +2205,12 @@ A program passes through the following states.
      - Admits nothing more and waits until every session has been reported and no descriptor
        read is outstanding.
    * - ABORT
-     - Entered from CLEAN, RUN or DRAIN on an abort. Section 9.8.
+     - Entered from CLEAN, RUN or DRAIN on an abort (`Program Abort`_).
    * - END
      - Reports the program status for one cycle, then returns to IDLE, or to CLEAN for a
        pending key-on program.
 
-The program status is given in ``STATUS.PROG_RESULT`` with the following values.
+The program status is given in ``STATUS.PROG_RESULT`` with the values below.
 
 .. list-table:: Program results
    :header-rows: 1
@@ -2675,14 +2238,14 @@ The program status is given in ``STATUS.PROG_RESULT`` with the following values.
 
 At program end the ``PROG_END`` interrupt is set. A result other than PASS also sets
 ``ALARM_STATUS.PROGRAM``, which raises ``fc_alarm``. A program that ends before its last
-descriptor has been read and its sessions completed (ABORTED, DESC_ERROR) therefore always
-raises the alarm.
+descriptor has been read and its sessions completed (ABORTED, DESC_ERROR) therefore always raises
+the alarm.
 
 Memory Reads
 ------------
 
-Requests
-~~~~~~~~
+Read Requests
+~~~~~~~~~~~~~
 
 The manager issues INCR bursts of 8-byte beats with ARID 0, ARSIZE 3, ARLOCK 0, ARCACHE 0b0010,
 ARPROT 0b010 and ARQOS 0. Its requests are listed below.
@@ -2694,25 +2257,25 @@ ARPROT 0b010 and ARQOS 0. Its requests are listed below.
    * - Request
      - Beats
      - Rule
-   * - descriptor
+   * - Descriptor
      - 8
      - One at a time. The next descriptor is read only after the previous one has arrived
        without the last flag and without error, and while fewer than two wait in the queue.
-   * - static mask
+   * - Static mask
      - 8
      - Once per session, at admission.
-   * - seeds
+   * - Seeds
      - 2 per entry, up to 8
      - Up to 4 entries, when the queue has room for 4 and 4 entries remain to be read, or all
        remaining entries are known.
-   * - goldens
+   * - Goldens
      - 1 per entry, up to 4
      - As for seeds.
 
 A burst is shortened so that it ends at a 4 KB boundary, so ARLEN is never above 7 and no burst
-crosses 4 KB. Requesters are served round-robin. At most 16 bursts are outstanding, counted from
-the address handshake to the last beat. ARVALID is registered and held with stable fields until
-ARREADY.
+crosses 4 KB. Bursts longer than 8 beats are not used. Requesters are served round-robin. At
+most 16 bursts are outstanding, counted from the address handshake to the last beat. ARVALID is
+registered and held with stable fields until ARREADY.
 
 The count of table entries is found without a divider. A cursor starts at pattern 0 and advances
 by R (or W) per cycle, at most four entries ahead of the reads, until it reaches P. Each step is
@@ -2721,18 +2284,15 @@ one entry, so exactly ``ceil(P/R)`` seeds and ``ceil(P/W)`` goldens are read.
 Read Data
 ~~~~~~~~~
 
-RREADY is high from the second cycle after reset on, so the queues are sized by reservation: a burst is
-requested only when its entries fit. A tag FIFO of 16 entries holds the requester, the kind and
-the length of every outstanding burst, and routes each beat by counting beats against the head
-entry. RID and RLAST are not used. A beat that arrives when no burst is outstanding is discarded
-and counted in ``AXI_ERRORS.STRAY``.
-
-Errors
-~~~~~~
+RREADY is high from the second cycle after reset on, so the queues are sized by reservation and
+a burst is requested only when its entries fit. A tag FIFO of 16 entries holds the requester,
+the kind and the length of every outstanding burst, and routes each beat by counting beats
+against the head entry. RID and RLAST are not used. A beat that arrives when no burst is
+outstanding is discarded and counted in ``AXI_ERRORS.STRAY``.
 
 A beat with RRESP SLVERR or DECERR is counted in ``AXI_ERRORS.ERROR``. On a seed, golden or mask
-beat it ends the session that needed the data with ERROR through the abort path of section 9.8.2.
-On a descriptor beat the descriptor is marked bad, no further descriptor is read, and the program
+beat it ends the session that needed the data with ERROR through the `Session Abort Path`_. On a
+descriptor beat the descriptor is marked bad, no further descriptor is read, and the program
 ends with DESC_ERROR once the bad descriptor reaches the head of the queue and the sessions
 admitted before it have been reported.
 
@@ -2740,16 +2300,16 @@ Data Left Over
 ~~~~~~~~~~~~~~
 
 Beats of a burst whose session has ended early (abort, error) are still received and are
-discarded. Each context counts its own bursts outstanding and does not return to idle until
-that count is zero, so its domain is not admitted again and its queues are not reused before
-the old data has drained. Descriptor beats are handled the same way for the program.
+discarded. Each context counts its own bursts outstanding and does not return to idle until that
+count is zero, so its domain is not admitted again and its queues are not reused before the old
+data has drained. Descriptor beats are handled the same way for the program.
 
 ``rst_n`` resets the manager while the memory keeps running, so beats of bursts accepted before
 the reset can still arrive. After reset the manager issues no read until the read data channel
-has been idle for ``QuietCycles`` (1024) consecutive cycles, and every beat received before that
-is accepted and discarded. ``STATUS.FETCH_READY`` is set when the quiet period has ended. A
+has been idle for ``QuietCycles`` (1,024) consecutive cycles, and every beat received before
+that is accepted and discarded. ``STATUS.FETCH_READY`` is set when the quiet period has ended. A
 program triggered earlier waits in CLEAN. The memory system must therefore return the beats of a
-burst with gaps shorter than 1024 cycles.
+burst with gaps shorter than 1,024 cycles.
 
 Admission
 ---------
@@ -2764,21 +2324,21 @@ sum includes it). The checks are made in the order below.
 
    * - Condition
      - Outcome
-   * - read error
-     - The program leaves RUN (section 9.5.3).
+   * - Read error
+     - The program leaves RUN (`Program States`_).
    * - P, W or R is zero, or weight > ``BUDGET``
      - Skipped, reported ERROR.
    * - ``dom_pwr_on`` of the domain low
      - Skipped, reported NOT_RUN.
-   * - context idle, ``ep_sched_idle`` and ``host_sched_idle`` high, and held weight + weight
+   * - Context idle, ``ep_sched_idle`` and ``host_sched_idle`` high, and held weight + weight
        <= ``BUDGET``
      - Admitted with the next tag.
-   * - otherwise
+   * - Otherwise
      - Waits. Later descriptors wait behind it.
 
 A session holds its weight from admission until a tagged status word shows ENDED, or, on the
-abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission.
-Lowering it never stops a running session. Tags run from 1 to 255 and wrap to 1, one per
+abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission,
+and lowering it never stops a running session. Tags run from 1 to 255 and wrap to 1, one per
 admission over all domains, so 0 (the endpoint reset value) is never used.
 
 Session Context
@@ -2788,8 +2348,8 @@ Setup
 ~~~~~
 
 An admitted session sends the requests below in order. Each request is sent as soon as its data
-is present, without waiting for the completion of the previous one. The ring host keeps them in
-order.
+is present, without waiting for the completion of the previous one, and the ring host keeps them
+in order.
 
 .. list-table:: Session setup
    :header-rows: 1
@@ -2798,19 +2358,23 @@ order.
    * - Step
      - Request
      - Condition
-   * - configuration
+   * - Configuration
      - WRITE 3 words at ``EP_CFG0``
      - At admission. ``EP_CFG2`` carries ``HS_TIMEOUT`` as sampled at admission.
-   * - mask
-     - WRITE 16 words at ``EP_MASK_BASE``
+   * - Mask
+     - WRITE 16 words at ``EP_MASK0``
      - All 8 mask beats received.
-   * - preload
+   * - Preload
      - WRITE 5 words at ``EP_SEED_LO`` (seed and golden), 3 words at ``EP_SEED_LO`` (seed), or 2
        words at ``EP_GOLDEN_LO`` (golden)
      - Until 2 seeds or all seeds, and 2 goldens or all goldens, have been pushed.
-   * - start
+   * - Start
      - WRITE 1 word at ``EP_CTRL`` with the tag and START
      - Preload done, and no other domain has its configuration or mask write still to send.
+
+The START of a session is held while any other domain is in its configuration or mask step. The
+mask WRITE is 18 ring words, so a seed push of a domain that has started could otherwise wait
+behind three of them in the round-robin of the host and miss its two patterns of slack.
 
 Credits
 ~~~~~~~
@@ -2818,61 +2382,59 @@ Credits
 After START the context keeps both endpoint buffers full. The entries in a buffer are taken as
 ``(sent - used) mod 16``, where ``sent`` counts the pushes of the session including the preload,
 and ``used`` is ``seeds_used_low`` or ``goldens_used_low`` of the latest status word with the
-session tag (zero until the first one). A push is sent while this is below the buffer depth of
-2 and an entry is queued. A 5-word WRITE is used when both a seed and a golden can be pushed.
+session tag (zero until the first one). A push is sent while this is below the buffer depth of 2
+and an entry is queued. A 5-word WRITE is used when both a seed and a golden can be pushed.
 Pushes take precedence over status polls and fail drain requests.
 
-A seed credit can arrive in a STATUS that leaves before the compare of the same pattern boundary has
-freed the golden entry. When the session has at least 32 shift cycles per reseed interval (L x D x
-R), a seed can be pushed but the golden buffer is full, goldens remain to be sent, and the next
-golden covers a window that ends no later than the pattern of the next seed, the seed push is held
-for up to 20 cycles (parameter ``GoldenWaitCycles``) so that both entries go out in one 5-word
-WRITE. The seed is sent alone when the hold runs out. Nothing else is sent during the hold. The
-comparison uses two running sums, the first pattern of the next seed (advanced by R per seed) and
-the pattern after the last one of the next golden's window (advanced by W per golden). The hold
-covers the 15-cycle limit of the endpoint's STATUS hold and the transfer of the next STATUS. In
-normal operation it starts only on a seed credit that came ahead of the boundary STATUS, so the seed
-leaves at most a few cycles later than it would have with that STATUS alone, and the reseed slack of
-two patterns is kept. Shorter intervals leave no room for the hold, and their seeds are never held.
+A seed credit can arrive in a STATUS that leaves before the compare of the same pattern boundary
+has freed the golden entry. The seed push is then held for up to 20 cycles (parameter
+``GoldenWaitCycles``), so that both entries go out in one 5-word WRITE, when all of the
+following hold:
 
-The START of a session is held while any other domain is in its configuration or mask step. The
-mask WRITE is 18 ring words, so a seed push of a domain that has started could otherwise wait
-behind three of them in the round-robin of the host and miss its two patterns of slack.
+* the session has at least 32 shift cycles per reseed interval (L x D x R);
+* a seed can be pushed, the golden buffer is full and goldens remain to be sent;
+* the next golden covers a window that ends no later than the pattern of the next seed.
+
+The seed is sent alone when the hold runs out, and nothing else is sent during the hold. The
+comparison uses two running sums, the first pattern of the next seed (advanced by R per seed)
+and the pattern after the last one of the next golden's window (advanced by W per golden). The
+hold covers the 15-cycle limit of the endpoint's STATUS hold and the transfer of the next
+STATUS. In normal operation it starts only on a seed credit that came ahead of the boundary
+STATUS, so the seed leaves at most a few cycles later than it would have with that STATUS alone,
+and the reseed slack of two patterns is kept. Shorter intervals leave no room for the hold, and
+their seeds are never held.
 
 Status
 ~~~~~~
 
 Only status words whose tag equals the session tag are used, from the completion of the START
-write on. The STATUS that acknowledges START arrives a few cycles before that completion and
-can be the only one to report the first seeds consumed, so the newest status word of the domain
-is taken again with the completion. That word and every later one left the endpoint after START
-was applied, so a word from before START is never taken even if its tag repeats. Each of them
-restarts the status timer, updates the used counts and the fail count. A tagged word in state
+write on. The STATUS that acknowledges START arrives a few cycles before that completion and can
+be the only one to report the first seeds consumed, so the newest status word of the domain is
+taken again with the completion. That word and every later one left the endpoint after START was
+applied, so a word from before START is never taken even if its tag repeats. Each of them
+restarts the status timer and updates the used counts and the fail count. A tagged word in state
 ENDED gives the verdict (PASS, FAIL, ABORT or ERROR, any other value being taken as ERROR) and
 releases the weight.
 
 While the session waits for ENDED and no tagged word has arrived for ``STATUS_TIMEOUT`` cycles,
 the context sends a READ of 1 word at ``EP_STATUS``. Its completion is handled as a status word.
-The timer restarts with each poll and only one poll is outstanding at a time.
+The timer restarts with each poll, and only one poll is outstanding at a time.
 
 Fail Drain
 ~~~~~~~~~~
 
 When a tagged status word shows a fail count other than zero, the context reads 4 words at
-``EP_FAIL_HEAD``. A valid entry is pushed to the fail log in the register block and then removed
+``EP_FAIL_HEAD0``. A valid entry is pushed to the fail log in the register block and then removed
 by a WRITE of its index to ``EP_FAIL_REMOVE``. The context reads again while the count returned
 with the entry was above 1, and otherwise waits for the next tagged status word. After ENDED the
 context drains the remaining entries before it reports. A READ that returns no valid entry ends
 the drain.
 
-End
-~~~
-
-A session ends with one report (section 9.9). The context then waits until its bursts, its
+A session ends with one report (`Reporting`_). The context then waits until its bursts, its
 requests and its completions are all done before it returns to idle.
 
-Abort
------
+Aborts
+------
 
 Program Abort
 ~~~~~~~~~~~~~
@@ -2883,19 +2445,19 @@ drops the queued descriptors without a report, and moves every active session to
 with verdict ABORT. A session whose tagged ENDED has already been seen keeps its verdict and
 stops its fail drain. The program ends with ABORTED when every session has been reported, no
 descriptor read is outstanding and every clean-up abort line has fallen. ``abort_req`` is a
-level: while it is high no program starts.
+level, and while it is high no program starts.
 
 Session Abort Path
 ~~~~~~~~~~~~~~~~~~
 
 A session leaves for the abort path on a program abort, and with verdict ERROR on any of the
-following before its tagged ENDED: a completion with ``link_error`` or a response code other
-than OK, a read error on its seed, golden or mask data, or ``dom_pwr_on`` low. On the abort path
-the context finishes the request beat sequence it has started, sends nothing more, and raises
+following before its tagged ENDED: a completion with ``link_error`` or a response code other than
+OK, a read error on its seed, golden or mask data, or ``dom_pwr_on`` low. On the abort path the
+context finishes the request beat sequence it has started, sends nothing more, and raises
 ``sched_ep_abort`` of its domain. The line falls in the cycle after ``host_sched_idle`` and
-``ep_sched_idle`` are both high and every completion has arrived. The weight is then released
-and the session reported with ABORT or ERROR. A session on the abort path is never reported
-PASS, whatever the endpoint reports.
+``ep_sched_idle`` are both high and every completion has arrived. The weight is then released and
+the session reported with ABORT or ERROR. A session on the abort path is never reported PASS,
+whatever the endpoint reports.
 
 Reporting
 ---------
@@ -2903,90 +2465,37 @@ Reporting
 Every admitted or skipped session gives exactly one report: a one-cycle ``fc_event_valid`` with
 the domain and the verdict, and the same values on ``sched_regs_verdict_*``, which update the
 domain's ``VERDICT`` register. Reports of several sessions in one cycle are served one per cycle
-in the order domain 0 to 3, then skipped descriptors. Fail FIFO entries of several domains in
-one cycle are passed on one per cycle in the same order.
-
-Concurrent Requests
--------------------
-
-The outcome of every case where two requests meet is given below.
-
-.. list-table:: Concurrent requests
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Case
-     - Outcome
-   * - Software start while a program runs, while ``TRIG_EN.SW`` is 0, or while ``abort_req``
-       is high
-     - Refused. ``STATUS.START_REFUSED`` and the ``START_REFUSED`` interrupt are set.
-   * - Software start in the same cycle as another trigger while idle
-     - The other trigger starts its program. The software start is refused.
-   * - Key-on during a key-off program
-     - The key-off program is aborted (result ABORTED). When it has ended, the key-on program
-       starts if ``TRIG_EN.KEY_ON`` is set and ``abort_req`` is low.
-   * - Key-on during a software, timer or key-on program, key-off during any program
-     - Ignored.
-   * - Timer trigger while a program runs, while ``abort_req`` is high, or in the same cycle
-       as a key trigger while idle
-     - No program starts. ``OVERRUN`` is incremented and the ``OVERRUN`` interrupt is set.
-   * - Abort while no program runs
-     - No effect.
-   * - Abort against a START in flight
-     - The endpoint either applies START, then stops at the abort line, or refuses START with
-       RESP_REFUSED. In both cases the session is reported ABORT once both idle conditions hold.
-   * - Abort after a tagged ENDED, during the fail drain
-     - The tagged verdict is reported. The drain stops.
-   * - Tagged ENDED in the same cycle as a session error or a program abort
-     - The abort path is taken (ERROR or ABORT).
-   * - Power loss during a session
-     - ERROR through the abort path.
-   * - Write of ``BUDGET`` during a session
-     - Used from the next admission. A running session is never stopped.
-   * - Write of ``HS_TIMEOUT`` during a session
-     - Used by the next admitted session.
-   * - Write of ``STATUS_TIMEOUT`` or ``TIMER_PERIOD`` during a program
-     - Used from the next cycle.
-   * - Write of ``TRIG_EN`` or a base register during a program
-     - Used by the next trigger.
-   * - Two sessions end in the same cycle
-     - Reported in consecutive cycles, domain order first.
-
-Limits
-------
-
-The following items are not built.
-
-* A reseed stall count. The scheduler sees the seed credit but not the endpoint's stalls.
-* Bursts longer than 8 beats. The protocol limit of 16 is respected with margin.
-
+in the order domain 0 to 3, then skipped descriptors. Fail FIFO entries of several domains in one
+cycle are passed on one per cycle in the same order.
 
 Registers
 =========
 
-Design
-------
+APB Behaviour
+-------------
 
 The register block ``jlb_regs`` is an APB4 target with a 32-bit data bus and a 12-bit address.
 It holds the configuration of the scheduler and the ring host, the program status, the session
 verdicts, error counters, the fail log, the interrupt and alarm status, and the parity of every
-writable register. It drives ``irq`` and ``fc_alarm``. All of it is reset by ``rst_n``.
+writable register. It drives ``irq`` and ``fc_alarm``. All of it is reset by ``rst_n``. Software
+finds the offsets and fields below in the register header ``sw/jlb_regs.h``.
 
-``apb_pready`` is low while the block is in reset and high from the first cycle after the
-reset release, so every transfer outside reset completes with no wait state. Read data and
+``apb_pready`` is low while the block is in reset and high from the first cycle after the reset
+release, so every transfer outside reset completes with no wait state. Read data and
 ``apb_pslverr`` are registered in the setup phase and presented in the access phase, so a read
-returns the value held in the setup cycle. An access whose setup phase falls into reset waits
-in its access phase and completes one cycle after the release, with data registered then. Writes take effect at the end of the access phase.
-``apb_pprot`` is accepted and not checked, and ``apb_paddr`` bits 1:0 are ignored. A write
-changes only the bytes whose ``apb_pstrb`` bit is set. ``apb_pslverr`` is set for an address
-that is not in the map and for a write to a read-only register, and such a write changes
-nothing. A read of a write-only register returns zero without error.
+returns the value held in the setup cycle. An access whose setup phase falls into reset waits in
+its access phase and completes one cycle after the release, with data registered then. Writes
+take effect at the end of the access phase. ``apb_pprot`` is accepted and not checked, and
+``apb_paddr`` bits 1:0 are ignored. A write changes only the bytes whose ``apb_pstrb`` bit is
+set. ``apb_pslverr`` is set for an address that is not in the map and for a write to a read-only
+register, and such a write changes nothing. A read of a write-only register returns zero without
+error.
 
-Ports
------
+Register Block Ports
+--------------------
 
 The APB4 ports are those of ``jlb_top``. The scheduler ports are the counterparts of the
-scheduler's ``regs_sched_*`` and ``sched_regs_*`` ports (section 9.2). The remaining
+scheduler's ``regs_sched_*`` and ``sched_regs_*`` ports (`Scheduler Ports`_). The remaining
 ports are listed below.
 
 .. list-table:: Register block ports
@@ -3053,7 +2562,7 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - 0
      - [0] BUSY, [1] ABORTING, [2] FETCH_READY, [5:4] TRIGGER (0 software, 1 key-on,
        2 key-off, 3 timer) of the current or last program, [8] START_REFUSED (sticky, cleared
-       by CTRL.CLEAR_REFUSED), [14:12] PROG_RESULT of the last program (section 9.4.2).
+       by CTRL.CLEAR_REFUSED), [14:12] PROG_RESULT of the last program (`Program States`_).
    * - 0x00C
      - TRIG_EN
      - RW
@@ -3250,61 +2759,29 @@ registered OR of ``INT_STATUS & INT_ENABLE``. The events are listed below.
    * - LINK_ERROR
      - The ring host reported a link error on any domain.
 
-``ALARM_STATUS.PROGRAM`` is set at the end of a program whose result is not PASS.
-``fc_alarm`` is the registered OR of ``ALARM_STATUS`` and cannot be masked.
+``ALARM_STATUS.PROGRAM`` is set at the end of a program whose result is not PASS. ``fc_alarm`` is
+the registered OR of ``ALARM_STATUS`` and cannot be masked.
 
-Fail Log
---------
+Register Fail Log
+-----------------
 
 The fail log is a FIFO of 16 entries filled by the scheduler from the endpoints' fail FIFOs.
 ``FAIL_LOG0`` to ``FAIL_LOG3`` show the head entry and ``FAIL_POP`` removes it. An entry that
 arrives while the log is full is dropped, unless an entry is removed in the same cycle, and sets
 OVERFLOW, which stays set until the log has been emptied.
 
-Concurrent Updates
-------------------
-
-The outcome when an APB write and a hardware update meet in one cycle is given below.
-
-.. list-table:: Concurrent updates
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Case
-     - Outcome
-   * - APB write of ``INJECT`` byte 0 and ``host_regs_inject_done_p``
-     - The written value is kept.
-   * - APB write of ``INJECT`` other bytes and ``host_regs_inject_done_p``
-     - Both take effect.
-   * - ``INT_CLEAR`` or ``ALARM_CLEAR`` and an event of the same bit
-     - The bit stays set.
-   * - ``CTRL.CLEAR_REFUSED`` and a refused start
-     - ``START_REFUSED`` stays set.
-   * - ``FAIL_POP`` and a new entry
-     - Both take effect.
-   * - ``PARITY_TEST`` flip and a hardware update of the same register
-     - The flip applies to the new parity.
-   * - Scheduler or host write of a register value during a session
-     - As given in the scheduler chapter (section 9.10).
-
-Limits
-------
-
-A reseed stall counter is not built.
-
-
-Authentication and external access
+Authentication and External Access
 ==================================
 
-Design
-------
+Unlock Structure
+----------------
 
 ``jlb_auth`` gives a tester access to the scan network over JTAG once it has answered a
 challenge with the PRESENT-80 encryption of that challenge under the device key. It has two
 halves:
 
 * the TAP ``jlb_auth_tap``, an IEEE 1149.1 controller clocked by ``tck`` with a 4-bit
-  instruction register and the data registers listed in section 11.3;
+  instruction register and the data registers of `TAP Instructions`_;
 * the unlock engine ``jlb_auth_engine``, clocked by ``clk``, which takes challenges from the
   TRNG, runs the cipher ``jlb_present80``, keeps the lock state, the failure count and the
   lockout, and issues ring requests on the external channel of the ring host.
@@ -3318,8 +2795,8 @@ register, a status bit or a port.
 The parameter ``IdCode`` (default ``0x14A4_C001``) sets the IDCODE value. Its manufacturer field
 is zero and must be set by the integrator.
 
-Ports
------
+Unlock Ports
+------------
 
 The ports of ``jlb_auth`` are listed below. Types are those of ``jlb_pkg``.
 
@@ -3476,9 +2953,9 @@ The layout of the 8-bit UNLOCK_STATUS register is given below.
 RING_ACCESS
 ~~~~~~~~~~~
 
-A request is shifted into RING_ACCESS with the layout below. It is submitted at Update-DR when the
-submit bit is set and no earlier request is pending. A scan with submit low only reads the result
-of the last request, so the tester can poll without sending traffic.
+A request is shifted into RING_ACCESS with the layout below. It is submitted at Update-DR when
+the submit bit is set and no earlier request is pending. A scan with submit low only reads the
+result of the last request, so the tester can poll without sending traffic.
 
 .. list-table:: RING_ACCESS as shifted in
    :header-rows: 1
@@ -3552,15 +3029,15 @@ cycles in Run-Test/Idle before the next scan normally reads the result on the fi
 The engine loads the challenge and the key into ``jlb_present80``, runs 31 rounds and the final
 key addition at one step per ``clk`` cycle, and compares the result with the response in the next
 cycle. The comparison is made 34 cycles after the start, whatever the data. The rules of an
-attempt are:
+attempt are listed below.
 
-* each challenge allows one attempt, and a submitted response uses up the current challenge;
-* a challenge request ends the previous challenge, even before the new one has arrived;
-* a response with no challenge waiting is compared against a stale value and always counts as a
-  failure;
-* a response that matches the ciphertext of a waiting challenge unlocks access;
-* any other response counts one failure and relocks access if it was open;
-* after the third failure the engine is locked out until ``por_n``, and later responses are
+* Each challenge allows one attempt, and a submitted response uses up the current challenge.
+* A challenge request ends the previous challenge, even before the new one has arrived.
+* A response with no challenge waiting is compared against a stale value and always counts as a
+  failure.
+* A response that matches the ciphertext of a waiting challenge unlocks access.
+* Any other response counts one failure and relocks access if it was open.
+* After the third failure the engine is locked out until ``por_n``, and later responses are
   dropped without a computation.
 
 A successful unlock does not clear the failure count. A second response that arrives while a
@@ -3588,14 +3065,16 @@ An accepted request is sent on the external channel as the beats below, one requ
 The completion is returned with its ``link_error``, ``code`` and ``rdata[0]``. A request is
 refused, with no ring traffic, when access is locked, when ``sched_auth_busy`` is high in the
 cycle it reaches the engine, or while an earlier request is still out after a relock or a TAP
-reset. A request already on the channel always runs to its completion.
+reset. A request already on the channel always runs to its completion. A relock pulse is sent
+whenever access is relocked after an unlock, so the scheduler can abort sessions that the tester
+started.
 
-Resets
-------
+Unlock Resets
+-------------
 
 Each reset acts as listed below.
 
-.. list-table:: Resets
+.. list-table:: Resets of the unlock unit
    :header-rows: 1
    :widths: 22 78
 
@@ -3607,8 +3086,8 @@ Each reset acts as listed below.
      - Resets the engine and relocks access. It is sampled by a two-flop synchronizer, so the
        engine enters reset two ``clk`` edges after ``rst_n`` falls and leaves it two edges after
        it rises. ``trng_ready`` and the request valid of the external channel are gated by
-       ``rst_n`` itself, so no transfer is accepted in between. The failure count and the lockout
-       keep their values.
+       ``rst_n`` itself, so no transfer is accepted in between. The failure count and the
+       lockout keep their values.
    * - ``trst_n``
      - Resets the TAP and every ``tck`` register, and relocks access. The TAP controller leaves
        Test-Logic-Reset on the first rising edge of ``tck`` with TMS low after ``trst_n`` rises.
@@ -3618,14 +3097,12 @@ Each reset acts as listed below.
 
 Only ``por_n`` clears the failure count and the lockout. The count changes only on a ``clk``
 edge, and its input logic is reset through the synchronizer, so an ``rst_n`` edge never corrupts
-it.
-
-The tester sees the resets as follows:
+it. The tester sees the resets as follows.
 
 * After ``rst_n`` the status valid bit is low until the engine has restarted, and then shows
   access locked with the failure count unchanged. A challenge that was waiting is lost and must
-  be requested again, and a response submitted before the new challenge counts as a failure.
-  An attempt counts only if the engine is still out of reset in the cycle after its result (34
+  be requested again, and a response submitted before the new challenge counts as a failure. An
+  attempt counts only if the engine is still out of reset in the cycle after its result (34
   cycles after its start). Otherwise it is abandoned and counts nothing.
 * A ring request that was out when the engine entered reset completes with link_error set. It
   may or may not have been applied at its destination.
@@ -3638,30 +3115,207 @@ Note that ``trst_n`` reaches the TAP controller without a release synchronizer, 
 requires, so its release must meet the recovery time to ``tck``. The tester should hold TMS high
 around the release or release it between ``tck`` edges.
 
-Unlock During a Test Program
-----------------------------
+Requests that Meet
+==================
 
-An unlock attempt made while a program runs (``sched_auth_busy`` high) is processed as at any
-other time, and a match unlocks access. Every ring request is refused while ``sched_auth_busy``
-is high, so the tester cannot disturb the running sessions. Requests are accepted again once the
-program has ended. A relock pulse is sent whenever access is relocked after an unlock, so the
-scheduler can abort sessions that the tester started.
+This chapter gives the outcome, or states that the order is free, wherever two requests or
+events meet on one address, buffer, handshake or register. Resets that meet a transfer are
+covered in `Resets`_, `Isolation Resets`_, `Unlock Resets`_ and `Clock Crossing Resets`_.
 
+Across Units
+------------
 
-Common blocks and constant tables
-=================================
+The cases below involve more than one unit.
+
+.. list-table:: Requests that meet across units
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Abort against a START in flight
+     - The endpoint registers the abort line once. A START applied while the registered line
+       is high is refused with ``RESP_REFUSED``, and the domain is never isolated. A START
+       applied before it is accepted, and the abort then stops the session from ISOLATE (after
+       isolation completes) or later, with verdict ABORT. Which of the two happens depends on
+       ring timing. In both cases the scheduler reports ABORT once the endpoint and the channel
+       are idle, never PASS.
+   * - External ring access while a program runs
+     - Refused by ``jlb_auth`` with no ring traffic. The tester reads the refusal in the next
+       RING_ACCESS capture. Requests are accepted again once the program has ended.
+   * - Unlock attempt during a session
+     - Processed as at any other time, and a match unlocks access. Every ring request stays
+       refused until the program has ended, so the tester cannot disturb the running sessions.
+   * - Tester session found busy at program start, or left busy at relock
+     - The scheduler raises the abort line of that endpoint and admits no descriptor for it
+       until the endpoint and the host are idle.
+   * - Channel ``d`` and channel 4 both have a request for domain ``d``
+     - Round-robin over the channels decides. Both are applied in the order sent, and each gets
+       its own completion.
+
+Ring Host and Nodes
+-------------------
+
+The cases below meet in the ring host or at a node.
+
+.. list-table:: Requests that meet in the ring
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Case
+     - Outcome
+   * - Several channels ready in the same cycle
+     - Round-robin starting after the channel last served.
+   * - Resend waiting and a new request ready
+     - The resend goes first, for every destination.
+   * - Resends waiting on two destinations
+     - Round-robin over the destinations.
+   * - Request for a destination with an outstanding SYNC
+     - Waits until the SYNC retires.
+   * - Request for a destination with an outstanding READ
+     - Waits until the READ's RDATA arrives.
+   * - Request while the destination needs SYNC
+     - The SYNC is sent first, when the window is empty, then the request.
+   * - Second channel 4 request while one is outstanding
+     - Not taken until the first completes.
+   * - NACK and response timeout in the same cycle
+     - One resend, starting at the NACK's ``seq``.
+   * - NACK while a resend is in progress
+     - The resend restarts from the NACK's ``seq``.
+   * - STATUS for entries and a resend of those entries in progress
+     - The entries retire and the resend skips them.
+   * - Power loss while requests are outstanding or being sent
+     - All fail with ``link_error``. A packet being sent is finished.
+   * - ``inject_arm`` while a resend to the same destination and op is due
+     - The first matching packet sent is corrupted, first send or resend.
+   * - Two completions for one channel in one cycle
+     - Cannot occur.
+   * - Endpoint offers a response while a packet passes the node
+     - The response waits for the end of that packet.
+   * - Two responses waiting at one node
+     - The second waits until the FIFO has drained.
+   * - Duplicate RDATA after its READ retired
+     - Ignored.
+
+Endpoint
+--------
+
+The cases below meet on an endpoint register, buffer or the transmit queue.
+
+.. list-table:: Requests that meet at the endpoint
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Push to a full seed or golden buffer
+     - ``RESP_OVERFLOW``, entry not applied. In an active session the session ends with ERROR.
+   * - Push and datapath pop of a full buffer in the same cycle
+     - The pop is applied and the push is refused with ``RESP_OVERFLOW``.
+   * - Push in the cycle the session ends, or while the abort line is high
+     - Answered ``RESP_OK`` and discarded by the flush.
+   * - START while a session is active
+     - ``RESP_BUSY``. Tag, verdict, counts and buffers are unchanged, and the running session
+       is not affected.
+   * - START while the abort line is high
+     - ``RESP_REFUSED``, also when a session is active.
+   * - Configuration or mask write during a session
+     - ``RESP_BUSY``, not applied, buffers unchanged.
+   * - Configuration or mask write while idle or ended
+     - Applied, both buffers emptied, state and verdict unchanged.
+   * - READ and a session update of the same counter in one cycle
+     - The READ returns the value before the update. The update is seen by the next READ and by
+       the next STATUS.
+   * - Fail FIFO remove with an index other than the head's
+     - Ignored by the compare unit, answered ``RESP_OK``. A resent remove is therefore harmless.
+   * - Fail log push and remove in one cycle
+     - Both applied. The push sees the count before the remove.
+   * - STATUS request in the cycle a STATUS header leaves
+     - A second STATUS is made pending.
+   * - Slot becomes ready while a STATUS is offered and not yet popped
+     - The slot is offered instead. The STATUS waits.
+
+Programs and Sessions
+---------------------
+
+The cases below meet in the scheduler.
+
+.. list-table:: Requests that meet in the scheduler
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Software start while a program runs, while ``TRIG_EN.SW`` is 0, or while ``abort_req``
+       is high
+     - Refused. ``STATUS.START_REFUSED`` and the ``START_REFUSED`` interrupt are set. A running
+       program is not affected.
+   * - Software start in the same cycle as another trigger while idle
+     - The other trigger starts its program. The software start is refused.
+   * - Key-on during a key-off program
+     - The key-off program is aborted (result ABORTED). When it has ended, the key-on program
+       starts if ``TRIG_EN.KEY_ON`` is set and ``abort_req`` is low.
+   * - Key-on during a software, timer or key-on program, key-off during any program
+     - Ignored.
+   * - Timer trigger while a program runs, while ``abort_req`` is high, or in the same cycle as
+       a key trigger while idle
+     - No program starts. ``OVERRUN`` is incremented and the ``OVERRUN`` interrupt is set.
+   * - Abort while no program runs
+     - No effect.
+   * - Abort after a tagged ENDED, during the fail drain
+     - The tagged verdict is reported. The drain stops.
+   * - Tagged ENDED in the same cycle as a session error or a program abort
+     - The abort path is taken (ERROR or ABORT).
+   * - Power loss during a session
+     - ERROR through the abort path.
+   * - Write of ``BUDGET`` during a session
+     - Used from the next admission. A running session is never stopped.
+   * - Write of ``HS_TIMEOUT`` during a session
+     - Used by the next admitted session.
+   * - Write of ``STATUS_TIMEOUT`` or ``TIMER_PERIOD`` during a program
+     - Used from the next cycle.
+   * - Write of ``TRIG_EN`` or a base register during a program
+     - Used by the next trigger.
+   * - Two sessions end in the same cycle
+     - Reported in consecutive cycles, domain order first.
+
+Register Block
+--------------
+
+The outcome when an APB write and a hardware update meet in one cycle is given below.
+
+.. list-table:: Requests that meet in the register block
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - APB write of ``INJECT`` byte 0 and ``host_regs_inject_done_p``
+     - The written value is kept.
+   * - APB write of ``INJECT`` other bytes and ``host_regs_inject_done_p``
+     - Both take effect.
+   * - ``INT_CLEAR`` or ``ALARM_CLEAR`` and an event of the same bit
+     - The bit stays set.
+   * - ``CTRL.CLEAR_REFUSED`` and a refused start
+     - ``START_REFUSED`` stays set.
+   * - ``FAIL_POP`` and a new entry
+     - Both take effect. A new entry that finds the log full is kept when an entry is removed in
+       the same cycle.
+   * - ``PARITY_TEST`` flip and a hardware update of the same register
+     - The flip applies to the new parity.
+
+Common Blocks
+=============
 
 Synchronizers
 -------------
 
-Every signal that enters a clock domain asynchronously passes through ``jlb_sync2``, a
-two-flop synchronizer of parameterized width and reset value. Resets are synchronized by
+Every signal that enters a clock domain asynchronously passes through ``jlb_sync2``, a two-flop
+synchronizer of parameterized width and reset value. Resets are synchronized by
 ``jlb_rst_sync``, which asserts its output asynchronously with its input and releases it at the
 second rising clock edge after the input is released. Apart from bundled data that a handshake
 holds stable, these two blocks are the only places in the design where a flop samples an
-asynchronous signal.
-
-The parameters and ports of the two blocks are listed below.
+asynchronous signal. Their parameters and ports are listed below.
 
 .. list-table:: Synchronizer interfaces
    :header-rows: 1
@@ -3680,16 +3334,16 @@ The parameters and ports of the two blocks are listed below.
      - in
      - Destination clock and its asynchronous reset
    * - ``jlb_sync2``
-     - ``async_in`` / ``sync_out``
-     - in / out
+     - ``async_in``, ``sync_out``
+     - in, out
      - Input and its value two rising edges later
    * - ``jlb_rst_sync``
      - ``clk``
      - in
      - Clock of the domain that receives the reset
    * - ``jlb_rst_sync``
-     - ``rst_async_n`` / ``rst_sync_n``
-     - in / out
+     - ``rst_async_n``, ``rst_sync_n``
+     - in, out
      - Reset input and its synchronized version
 
 Each bit of ``jlb_sync2`` is synchronized on its own, so a multi-bit value is only coherent when
@@ -3698,19 +3352,19 @@ its bits change one at a time or are held stable for longer than the synchronize
 Handshake Clock Crossing
 ------------------------
 
-Operation
-~~~~~~~~~
+Crossing Operation
+~~~~~~~~~~~~~~~~~~
 
 ``jlb_cdc_hs`` carries one data word at a time from a source clock domain to a destination clock
 domain. The source offers a word with ``src_valid`` and hands it over when ``src_ready`` is high.
 The word is held in a source register, not reset, and the request line toggles. The toggle
-reaches the destination through ``jlb_sync2`` and two more flops. The destination copies the held
-word into its own register and presents it with ``dst_valid`` until ``dst_ready`` takes it. Only
-then does the acknowledge line toggle back to the source, which accepts the next word once it has
-seen the acknowledge. The source register therefore never changes while the destination may
-sample it.
+reaches the destination through ``jlb_sync2`` and two more flops. The destination copies the
+held word into its own register and presents it with ``dst_valid`` until ``dst_ready`` takes it.
+Only then does the acknowledge line toggle back to the source, which accepts the next word once
+it has seen the acknowledge. The source register therefore never changes while the destination
+may sample it. The ports are listed below.
 
-.. list-table:: ``jlb_cdc_hs`` ports
+.. list-table:: jlb_cdc_hs ports
    :header-rows: 1
    :widths: 22 10 68
 
@@ -3731,7 +3385,7 @@ sample it.
      - Word taken in this cycle when ``src_valid`` is high
    * - ``src_drop_p``
      - out
-     - One-cycle pulse: the word in flight was abandoned because the destination was reset
+     - One-cycle pulse. The word in flight was abandoned because the destination was reset.
    * - ``dst_clk``, ``dst_rst_n``
      - in
      - Destination clock and its reset
@@ -3744,16 +3398,16 @@ sample it.
 
 A word reaches ``dst_valid`` five destination cycles after the source takes it, and
 ``src_ready`` returns four source cycles after the destination takes it, each plus up to one
-cycle of synchronizer uncertainty. The block is meant for control traffic such as the TAP requests, not for
-streaming.
+cycle of synchronizer uncertainty. The block is meant for control traffic such as the TAP
+requests, not for streaming.
 
-Resets
-~~~~~~
+Clock Crossing Resets
+~~~~~~~~~~~~~~~~~~~~~
 
 The two sides have separate resets, and either may be reset alone. Each side sees the other
-side's reset through a ``jlb_rst_sync`` followed by a ``jlb_sync2``, so the far reset is
-asserted and released synchronously in the local clock and a reset pulse of any length is seen.
-No flop of either side is reset asynchronously by the other side's reset.
+side's reset through a ``jlb_rst_sync`` followed by a ``jlb_sync2``, so the far reset is asserted
+and released synchronously in the local clock and a reset pulse of any length is seen. No flop of
+either side is reset asynchronously by the other side's reset.
 
 The two sides run a session handshake on two level lines (``open``) beside the request and
 acknowledge toggles. A side that has been reset, or that sees the far side reset, closes its
@@ -3761,9 +3415,7 @@ session, returns its toggle to zero, and opens again only after the far side has
 close. The destination also waits until the request it sees is zero, and the source until the
 acknowledge it sees is zero, so both toggles start a new session from the same value. While a
 side is closed, ``src_ready`` or ``dst_valid`` is low, so no port accepts a transfer while the
-logic behind it is in reset.
-
-A transfer in flight when a reset arrives ends as follows.
+logic behind it is in reset. A transfer in flight when a reset arrives ends as listed below.
 
 .. list-table:: Transfer in flight at a reset
    :header-rows: 1
@@ -3788,17 +3440,20 @@ never taken for a transfer. A source offer made in the first cycle after either 
 until the new session is open and is then transferred normally. If the source had not yet seen a
 destination reset when it took the offer, the offer ends with ``src_drop_p``.
 
+The extra flops on the request and acknowledge paths and the zero-toggle condition for opening a
+session guard against metastability resolving differently on two synchronizers.
+
 FIFO
 ----
 
 ``jlb_fifo`` is a first-in first-out buffer built from flops, with valid/ready handshakes on both
 ends. A push is taken when ``push_valid`` and ``push_ready`` are both high, and a pop when
-``pop_valid`` and ``pop_ready`` are both high. ``push_ready`` is high exactly when the FIFO is not
-full, even if a pop happens in the same cycle, so no combinational path runs from ``pop_ready`` to
-``push_ready``. ``pop_data`` is the oldest entry and is valid while ``pop_valid`` is high.
-``count`` gives the number of entries.
+``pop_valid`` and ``pop_ready`` are both high. ``push_ready`` is high exactly when the FIFO is
+not full, even if a pop happens in the same cycle, so no combinational path runs from
+``pop_ready`` to ``push_ready``. ``pop_data`` is the oldest entry and is valid while
+``pop_valid`` is high. The ports are listed below.
 
-.. list-table:: ``jlb_fifo`` ports
+.. list-table:: jlb_fifo ports
    :header-rows: 1
    :widths: 22 10 68
 
@@ -3829,18 +3484,19 @@ Elaboration fails when ``Width * Depth`` exceeds 4096 bits, because larger stora
 wrapper.
 
 Constant Tables
----------------
+===============
 
-Generation
-~~~~~~~~~~
+Table Generation
+----------------
 
 The package ``jlb_tables_pkg`` (``rtl/common/jlb_tables_pkg.sv``) and the file
-``dv/model/jlb_tables.json`` are written by ``scripts/gen_tables.py`` from a fixed random seed
-and hold the same tables. The script checks every table before writing and exits with a non-zero
-status when a check fails. ``scripts/gen_tables.py --check`` writes nothing and fails when the
-committed files differ from what the script generates. The package holds only constants. The
-JSON file holds the same tables under the keys ``prpg_feedback``, ``phase_shifter_taps``,
-``compactor_columns`` and ``mask_expander_taps``, together with the polynomials and the seed.
+``dv/model/jlb_tables.json`` are written by ``scripts/gen_tables.py`` (``make tables``) from a
+fixed random seed and hold the same tables. The script checks every table before writing and
+exits with a non-zero status when a check fails. ``scripts/gen_tables.py --check`` writes nothing
+and fails when the committed files differ from what the script generates. The package holds only
+constants. The JSON file holds the same tables under the keys ``prpg_feedback``,
+``phase_shifter_taps``, ``compactor_columns`` and ``mask_expander_taps``, together with the
+polynomials and the seed. The contents are listed below.
 
 .. list-table:: Table contents
    :header-rows: 1
@@ -3864,34 +3520,33 @@ JSON file holds the same tables under the keys ``prpg_feedback``, ``phase_shifte
      - Mask PRPG stages XORed into the mask bit of each scan chain
 
 PRPG Ring Generator
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
-The PRPG has 64 stages in a ring. Stage i takes stage i-1 (stage 0 takes stage 63), and each
-pair {i, j} of ``PrpgFeedback`` adds stage j into stage i. The characteristic polynomial is
-x^64 + x^4 + x^3 + x + 1, the reciprocal of the n = 64 entry (taps 64, 63, 61, 60) in the
-maximum-length tap table of the application note "Efficient Shift Registers, LFSR Counters, and
-Long Pseudo-Random Sequence Generators" (Xilinx XAPP052).
+The PRPG has 64 stages in a ring. Stage i takes stage i-1 (stage 0 takes stage 63), and each pair
+{i, j} of ``PrpgFeedback`` adds stage j into stage i. The characteristic polynomial is
+x^64 + x^4 + x^3 + x + 1, which is primitive. It is the reciprocal of the n = 64 entry (taps 64,
+63, 61, 60) in the maximum-length tap table of the application note "Efficient Shift Registers,
+LFSR Counters, and Long Pseudo-Random Sequence Generators".
 
-The ring is derived by the tap-shifting transformation of Mrugalski, Rajski and Tyszer, "Ring
-generators - new devices for embedded test applications", IEEE Transactions on CAD 23(9), 2004.
-The starting point is the internal-XOR LFSR of the polynomial drawn as a ring, with taps {1, 63},
-{3, 63} and {4, 63}. A tap {i, j} closes a cycle that skips the stages between j and i and
-contributes x^skip to the characteristic polynomial, and two taps whose skipped stages do not
-overlap also close a joint cycle that contributes the product of their terms. For this
-polynomial the three taps cannot be spread apart with the polynomial unchanged. Shifting the
-skip-3 tap half way round the ring creates the joint cycle with the skip-1 tap, whose term x^4
-replaces the skip-4 tap, since (1 + x)(1 + x^3) = 1 + x + x^3 + x^4. The result has two taps,
-{1, 63} and {35, 31}, on opposite sides of the ring, and every stage has at most one extra XOR
-input.
+The ring is derived by the tap-shifting transformation of the paper "Ring generators - new
+devices for embedded test applications". The starting point is the internal-XOR LFSR of the
+polynomial drawn as a ring, with taps {1, 63}, {3, 63} and {4, 63}. A tap {i, j} closes a cycle
+that skips the stages between j and i and contributes x^skip to the characteristic polynomial,
+and two taps whose skipped stages do not overlap also close a joint cycle that contributes the
+product of their terms. For this polynomial the three taps cannot be spread apart with the
+polynomial unchanged. Shifting the skip-3 tap half way round the ring creates the joint cycle
+with the skip-1 tap, whose term x^4 replaces the skip-4 tap, since
+(1 + x)(1 + x^3) = 1 + x + x^3 + x^4. The result has two taps, {1, 63} and {35, 31}, on opposite
+sides of the ring, and every stage has at most one extra XOR input.
 
 The script checks the ring in two ways. Berlekamp-Massey on 256 output bits of stage 0 must give
 exactly the cited polynomial, and the transition matrix M must satisfy M^(2^64-1) = I and
-M^((2^64-1)/p) != I for each prime factor p of 2^64 - 1 (3, 5, 17, 257, 641, 65537 and 6700417),
-so the polynomial is primitive. Should the shifted ring fail, the script falls back to the
-internal-XOR ring and says so.
+M^((2^64-1)/p) != I for each prime factor p of 2^64 - 1 (3, 5, 17, 257, 641, 65537 and
+6700417), so the polynomial is primitive. Should the shifted ring fail, the script falls back to
+the internal-XOR ring and says so.
 
 Phase Shifter, Compactor and Mask Expander
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------------------------
 
 Each scan chain c receives the XOR of three distinct PRPG stages. With v_c the 64-bit row vector
 of these stages, the chain sees the sequence v_c M^k s_0 at shift k. The triples are drawn at
@@ -3900,65 +3555,13 @@ that kind of an earlier chain. The script then checks all 512 chains again: no v
 from 0 to 255 may equal v_d for another chain d, and all triples are distinct. No two chains
 therefore receive the same sequence shifted by less than 256 cycles.
 
-The compactor columns are weight-3 columns over the 64 outputs. They are built from eight
-cyclic base triples {0, d1, d2} modulo 64 whose differences are all distinct, each taken at 64
-offsets, and are then assigned to the chains in random order. The script checks that each column
-has three distinct outputs, that every output is used by exactly 24 chains, that every column is
+The compactor columns are weight-3 columns over the 64 outputs. They are built from eight cyclic
+base triples {0, d1, d2} modulo 64 whose differences are all distinct, each taken at 64 offsets,
+and are then assigned to the chains in random order. The script checks that each column has
+three distinct outputs, that every output is used by exactly 24 chains, that every column is
 nonzero and that all 512 columns are distinct. The last two checks guarantee that any single- or
 double-chain error in one shift cycle changes the compactor output. Two columns also share at
 most one output, which the script checks as well, so any three-chain error is detected too.
 
 The mask expander gives each chain three distinct stages of the 32-bit mask PRPG. The script
 checks that all 512 triples are distinct.
-
-Verification
-------------
-
-Each wrapper has a bound checker in ``rtl/chk`` (listed in ``rtl/chk/common_chk.f``), and the
-wrappers have unit testbenches in ``dv/tb/common_tb``.
-
-.. list-table:: Checkers
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Checker
-     - Properties
-   * - ``jlb_sync2_chk``
-     - Reset value in reset, output equal to the input two edges earlier
-   * - ``jlb_rst_sync_chk``
-     - Output low while the input is low, release exactly at the second edge after the input
-   * - ``jlb_cdc_hs_chk``
-     - Reset values, ``src_ready`` only in an open session, a new request only after the last
-       acknowledge, held data stable, ``dst_valid`` and ``dst_data`` held until taken, capture
-       only into an empty register, acknowledge toggles only on a take and then matches the
-       request
-   * - ``jlb_fifo_chk``
-     - Empty in reset, no push taken when full, no pop when empty, count within range and equal
-       to a shadow queue, pop data in push order
-
-.. list-table:: Unit tests
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Test
-     - Stimulus and check
-   * - ``tb_fifo``
-     - Depth 5, random push and pop in phases that fill, drain and run at full rate, reset in
-       mid-traffic, a push in the first cycle after each reset. Every output is compared with a
-       queue reference.
-   * - ``tb_cdc_hs``
-     - 3000 numbered transfers with random valid and ready, at 450 MHz to 50 MHz, 50 MHz to
-       450 MHz and two nearly equal clocks. Twelve resets of each side alone, mostly while a
-       transfer is in flight, each followed by an offer in the first source cycle after the
-       reset. Every word arrives at most once and in order, a completed transfer was delivered,
-       and every undelivered one ends with ``src_drop_p`` or a source reset.
-   * - ``tb_rst_sync``
-     - 400 reset pulses asserted anywhere in the cycle, a quarter shorter than a clock period.
-       Assertion within 1 ps, release at the second edge, and ``jlb_sync2`` (reset value
-       ``4'hA``) following its input two edges later.
-
-All tests pass with assertions on in the simulator and in Verilator. The extra flops on the
-request and acknowledge paths and the zero-toggle condition for opening a session guard against
-metastability resolving differently on two synchronizers. A simulation without metastability
-cannot exercise them, and removing them leaves the tests passing.
-

@@ -1,9 +1,11 @@
-=========
-Synthesis
-=========
+========================
+Japonica-LBIST Synthesis
+========================
 
-1 Flow
-======
+.. sectnum::
+
+Synthesis Flow
+==============
 
 ``make synth`` synthesizes the full-size block (``jlb_top``) and every unit that is also built
 alone. The cells are the RVT standard cells of the ASAP7 platform of OpenROAD-flow-scripts, at
@@ -44,8 +46,8 @@ path from the port. Each of them is read only by the first flop of its synchroni
 flops asynchronously and is released through a reset synchronizer. The constraint files give
 the reason for every exception.
 
-2 Results
-=========
+Synthesis Results
+=================
 
 All figures below were measured by ``make synth``. Area is the sum of the cell areas. The
 estimated slack includes the wires, the clock tree and the port buffers that layout will add.
@@ -153,8 +155,8 @@ constraints charge with 30% of the period, and inside ``jlb_top`` these ports ar
 flops of the neighbouring unit. ``jlb_dp`` is the worst, from ``ep_seq_start_p`` to the window
 position counter of the sequencer.
 
-3 Timing Margin
-===============
+Timing Margin
+=============
 
 The synthesis trades the slack of a met clock for area, so the worst paths of every run end
 close to zero slack whatever their depth. The margin was therefore measured by running

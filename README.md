@@ -70,7 +70,7 @@ are kept in `tools/`, whose `README.rst` says which tool runs each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The 30 drawn RTL mutants of `dv/mutants.tsv`, each on a copy against its test, or its equivalence proof |
+| `make mutants` | The 30 drawn RTL mutants of `dv/mutants.tsv`, each on a copy against its test, or its equivalence proof or waiver |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node and isolation handshakes |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
@@ -92,44 +92,49 @@ are kept in `tools/`, whose `README.rst` says which tool runs each step.
 
 ## Known issues
 
-Each line is a feature not built, a missed target or a failing test that stays in the suite.
+Each line is a feature not built, a missed target, a failing test that stays in the suite or a
+weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- Place and route, the equivalence check of routed netlists and the gate-level test (`make pnr`)
-  are not built. Timing figures come from synthesis estimates only.
-- Three cover points of the checkers are never hit: all four endpoint transmit slots in use, a
-  push to a full endpoint buffer, and a push and pop of the fail FIFO in one cycle.
+- Place and route, the equivalence check of routed netlists and the gate-level test are not built,
+  and the Makefile has no target for them. Timing figures come from synthesis estimates only.
+- Three cover points of the checkers are never hit in `make coverage`: all four endpoint transmit
+  slots in use (`c_slots_full`), a push to a full endpoint buffer (`c_push_full`), and a push and
+  pop of the fail FIFO in one cycle (`c_push_and_pop`).
+- The sequencer checker is left out of the coverage builds, so its assertions run only in `make
+  test`.
 - Units synthesized alone, with 30% of the period taken as port delay, show negative slack with
-  ideal clocks: `jlb_dp` -161 ps (start pulse to the window position counter), `jlb_sched`
-  -37 ps and `jlb_snet_host` -14 ps. Inside `jlb_top` these paths meet timing.
-- `jlb_top` has about 47,000 flops against the roughly 30,000 that the architecture expects. The
-  scheduler alone holds about 11,000.
+  ideal clocks in `make synth`: `jlb_dp` -161 ps (start pulse to the window position counter),
+  `jlb_sched` -37 ps and `jlb_snet_host` -14 ps. Inside `jlb_top` these paths meet timing.
+- `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the architecture
+  expects. The scheduler alone holds about 11,000.
 - A request that fails with a link error may still have been applied at its endpoint, when the
   STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
-- One STATUS carries the most severe response code of all writes applied since the previous
-  STATUS, so a write's own code is exact only when it was the only write in that interval.
+- One STATUS carries the most severe response code of all writes applied since the previous STATUS,
+  so a write's own code is exact only when it was the only write in that interval.
 - The ring host's idle flag to the scheduler does not include requests still waiting at the
   channels, and a power loss fails the outstanding requests without a pulse to the link error
   counter.
 - After `rst_n` the scheduler issues its first read only after 1,024 idle cycles of the read data
-  channel. A memory that pauses longer than that inside a burst of a read accepted before the
-  reset would break the rule.
-- The scheduler has no reseed stall counter register. Stalls are measured by the testbench from
-  the clock enables.
+  channel. A memory that pauses longer than that inside a burst of a read accepted before the reset
+  would break the rule.
+- The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
+  clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
-  third pattern (`top_short_preload`); no target is set for such sessions.
-- The formal proofs do not cover the endpoint's sequence rule or the scheduler's budget rule.
-  Both are checked by concurrent assertions in simulation only.
-- The Murphi model leaves out power loss, more than one destination and a corrupted destination
+  third pattern (`top_short_preload`). No target is set for such sessions.
+- The formal proofs do not cover the endpoint's sequence rule or the scheduler's budget rule. Both
+  are checked by concurrent assertions in simulation only.
+- The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
-- Simulation shows no metastability, so the extra synchronizer flops of the CDC handshake and the
-  freeze of the surviving isolation and lockout state are argued, not shown by a failing test.
-- Mutant M08 is waived because no port can observe it (argued, not proved); M17 and M24 are
-  proved equivalent.
+- Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
+  and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
+  test.
+- Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
+  equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-- Timing constraints declare `clk` and `tck` asynchronous, so the bundled-data path of the CDC
-  handshake has no bounded maximum delay yet.
+- The timing constraints declare `clk` and `tck` asynchronous, so the bundled-data path of the clock
+  crossing handshake has no bounded maximum delay yet.
 - The IDCODE manufacturer field is zero and must be set by the integrator.
-- A relock of external access while no program runs aborts a session left by the tester, but no
-  test drives that case. An early session end with seed bursts still in flight is handled by the
+- A relock of external access while no program runs aborts a session left by the tester, but no test
+  drives that case. An early session end with seed bursts still in flight is handled by the
   per-domain burst count, which no directed test drives either.
