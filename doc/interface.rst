@@ -287,8 +287,9 @@ The ports behave as follows during and after each reset alone.
        ring access that was under way completes with a link error.
      - An APB access in the first cycle is served. The scheduler issues its first AXI read only
        after the read data channel has been idle for 1,024 cycles, so beats of bursts accepted
-       before the reset are discarded. Every isolated domain is reset and then released. The
-       ring host sends SYNC ahead of the first request to each endpoint.
+       before the reset are discarded. No fault collector event is given for a session that the
+       reset cut short. Every isolated domain is reset and then released. The ring host sends
+       SYNC ahead of the first request to each endpoint.
    * - ``trst_n``
      - ``jtag_tdo_en`` is low. The ``clk`` ports are unaffected, but a ring access of the
        tester is refused from the relock on.
@@ -296,6 +297,7 @@ The ports behave as follows during and after each reset alone.
        IDCODE selected. The tester must request a new challenge and unlock again.
    * - ``por_n``
      - Every output has the reset value given in the port table, and ``dom_iso_req`` is low.
+       The TAP is in Test-Logic-Reset.
      - As after ``rst_n``. The failure count is zero and access is locked.
    * - ``dom_pwr_on[d]`` low
      - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
@@ -2284,8 +2286,10 @@ one entry, so exactly ``ceil(P/R)`` seeds and ``ceil(P/W)`` goldens are read.
 Read Data
 ~~~~~~~~~
 
-RREADY is high from the second cycle after reset on, so the queues are sized by reservation and
-a burst is requested only when its entries fit. A tag FIFO of 16 entries holds the requester,
+RREADY is high from the fourth rising edge of ``clk`` after the release of ``rst_n``, counting
+the first edge after the release as edge 1 (two edges of the reset synchronizer, then the
+registered RREADY), and stays high, so the queues are sized by reservation and a burst is
+requested only when its entries fit. A tag FIFO of 16 entries holds the requester,
 the kind and the length of every outstanding burst, and routes each beat by counting beats
 against the head entry. RID and RLAST are not used. A beat that arrives when no burst is
 outstanding is discarded and counted in ``AXI_ERRORS.STRAY``.
@@ -2307,7 +2311,7 @@ data has drained. Descriptor beats are handled the same way for the program.
 ``rst_n`` resets the manager while the memory keeps running, so beats of bursts accepted before
 the reset can still arrive. After reset the manager issues no read until the read data channel
 has been idle for ``QuietCycles`` (1,024) consecutive cycles, and every beat received before
-that is accepted and discarded. ``STATUS.FETCH_READY`` is set when the quiet period has ended. A
+that is accepted and discarded. Discarded beats are not counted in ``AXI_ERRORS``. ``STATUS.FETCH_READY`` is set when the quiet period has ended. A
 program triggered earlier waits in CLEAN. The memory system must therefore return the beats of a
 burst with gaps shorter than 1,024 cycles.
 
@@ -3113,7 +3117,10 @@ it. The tester sees the resets as follows.
 
 Note that ``trst_n`` reaches the TAP controller without a release synchronizer, as the standard
 requires, so its release must meet the recovery time to ``tck``. The tester should hold TMS high
-around the release or release it between ``tck`` edges.
+around the release or release it between ``tck`` edges. A scan cut by ``por_n`` or ``trst_n``
+is lost. The tester holds TMS high from the next falling edge of ``tck`` until the release, and
+its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
+TMS low.
 
 Requests that Meet
 ==================
@@ -3148,7 +3155,9 @@ The cases below involve more than one unit.
        refused until the program has ended, so the tester cannot disturb the running sessions.
    * - Tester session found busy at program start, or left busy at relock
      - The scheduler raises the abort line of that endpoint and admits no descriptor for it
-       until the endpoint and the host are idle.
+       until the endpoint and the host are idle. A relock while no program runs aborts the
+       session the same way. The endpoint ends it with the tester's tag and ABORT, the domain
+       is reset and released, and nothing is reported to the fault collector.
    * - Channel ``d`` and channel 4 both have a request for domain ``d``
      - Round-robin over the channels decides. Both are applied in the order sent, and each gets
        its own completion.

@@ -2138,6 +2138,9 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The timing constraints declare ``clk`` and ``tck`` asynchronous, so the bundled-data path of
   the clock crossing handshake has no bounded maximum delay yet.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
+* ``por_n`` does not reach the TAP, which only ``trst_n`` resets, so the TAP keeps its state and
+  ``jtag_tdo_en`` its value while ``por_n`` is low, against the reset values of the interface
+  specification (Resets).
 * A relock of external access while no program runs aborts a session left by the tester, but no
   test drives that case. An early session end with seed bursts still in flight is handled by
   the per-domain burst count, which no directed test drives either.
