@@ -1929,6 +1929,48 @@ complete reset handshake again. The handshake logic runs four to five cycles aft
 ``rst_n`` or the rise of ``dom_pwr_on``, and an isolation request made before then is served once
 it runs.
 
+In-Run Test Time
+----------------
+
+A timer-triggered program that tests one domain releases that domain ``T`` cycles after the
+timer expiry, with ``T = T_start + T_iso + T_scan + T_drain + 2 x T_edge``. The terms are listed
+below. ``a_iso`` is the time from the rise of ``dom_iso_req`` to the rise of ``dom_iso_ack`` at
+the pins, and ``a_rst`` the time from a change of ``dom_rst_req`` to the matching change of
+``dom_rst_ack``.
+
+.. list-table:: Terms of the in-run test time
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Term
+     - Cycles
+     - From and to
+   * - ``T_start``
+     - At least ``2 x (A + 8) + 36 + d``, where ``A`` is the memory latency of a burst and ``d``
+       the domain
+     - Expiry to the rise of ``dom_iso_req``
+   * - ``T_iso``
+     - ``a_iso + 6`` or ``a_iso + 7``
+     - Rise of ``dom_iso_req`` to the first cycle with ``dom_clk_en`` low
+   * - ``T_scan``
+     - ``max(S, 1) + (P + 1) x L x D + P x (2 + 2S) + S``, with no wait
+     - First cycle with ``dom_clk_en`` low to the first cycle with both enables back at their
+       outside-test values
+   * - ``T_drain``
+     - 2 to 16, when the last golden entry is already in the endpoint
+     - End of the scan to the rise of ``dom_rst_req``
+   * - ``T_edge``
+     - ``a_rst + 3``
+     - Each of the two reset handshake edges, ending with the fall of ``dom_iso_req``
+
+``T_iso`` is the synchronizer (2), the controller state (1), the status register (1), the
+endpoint start (0 or 1) and the sequencer lead-in start (2). ``T_edge`` is the synchronizer (2)
+and the controller state (1). ``T_start`` covers the descriptor and mask reads in series and the
+35 ring words of the mask write, the two preloads and START, plus the hops to node ``d``. No
+cycle count is given for program start and admission, so ``T_start`` has only a lower bound. A
+periodic test must release its domain within one timer period, so ``T`` must be at most
+``TIMER_PERIOD x 1024``. At L = 32, D = 1, S = 1 and P = 64, ``T_scan`` is 2,338 cycles.
+
 Scheduler
 =========
 
@@ -2181,6 +2223,13 @@ its own base register. The triggers are listed below.
 A trigger starts a program only when no program runs and ``abort_req`` is low. When several
 triggers arrive in one cycle, key-on is taken first, then key-off, the timer and the software
 start. The base register is sampled when the program starts.
+
+The timer is enabled at the end of the APB access phase of the ``TRIG_EN`` write that sets
+``TRIG_EN.TIMER`` while ``TIMER_PERIOD`` is not zero. Expiry k (k = 1, 2, and so on) falls
+k x ``TIMER_PERIOD`` x 1024 cycles later, whether or not a program ran in between. With no
+program running, no abort line up and the quiet period after reset over, the first descriptor
+read of a triggered program is accepted on the AXI read address channel within 16 cycles of the
+trigger.
 
 Program States
 ~~~~~~~~~~~~~~
@@ -3257,8 +3306,9 @@ The cases below meet in the scheduler.
      - Outcome
    * - Software start while a program runs, while ``TRIG_EN.SW`` is 0, or while ``abort_req``
        is high
-     - Refused. ``STATUS.START_REFUSED`` and the ``START_REFUSED`` interrupt are set. A running
-       program is not affected.
+     - Refused. ``STATUS.START_REFUSED`` and ``INT_STATUS.START_REFUSED`` read as set from 8
+       cycles after the end of the refused ``CTRL`` write. A running program is not affected.
+       No counter of refused starts is kept.
    * - Software start in the same cycle as another trigger while idle
      - The other trigger starts its program. The software start is refused.
    * - Key-on during a key-off program
