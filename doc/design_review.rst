@@ -119,13 +119,15 @@ stood, and the table gives the outcome.
      - high
      - At program start the scheduler raises the abort line to every busy endpoint that it did
        not start and waits until it is idle.
-     - ``top_tester_session``. Relock while idle aborts the same way, which no test drives yet.
+     - ``top_tester_session`` (busy at program start), ``top_relock_trst`` and
+       ``top_relock_wrong`` (relock while no program runs).
    * - SR-4 stale AXI read data
      - Read beats in flight at ``rst_n`` or at an early session end are taken by the next
        descriptor or session.
      - high
      - Outstanding beats are counted and discarded before their queues are reused.
-     - ``top_rst_stale`` for ``rst_n``. The early session end is handled by the per-domain burst count, which no directed top-level test drives.
+     - ``top_rst_stale`` and ``top_reset_drain`` for ``rst_n`` (the second listed as a known
+       issue), ``top_early_slverr`` and ``top_early_link`` for an early session end.
    * - SR-5 reset assertion inside an update
      - ``rst_n`` or a power-down asserting close to a clock edge clears the drivers of flops that
        survive it, which can capture a half-updated value.

@@ -285,9 +285,9 @@ The ports behave as follows during and after each reset alone.
        ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
        ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
-     - An APB access in the first cycle is served. The scheduler issues its first AXI read only
-       after the read data channel has been idle for 1,024 cycles, so beats of bursts accepted
-       before the reset are discarded. No fault collector event is given for a session that the
+     - An APB access in the first cycle is served. The scheduler accepts and discards the beats
+       of bursts accepted before the reset and issues its first AXI read once none is
+       outstanding (`Data Left Over`_). No fault collector event is given for a session that the
        reset cut short. Every isolated domain is reset and then released. The ring host sends
        SYNC ahead of the first request to each endpoint.
    * - ``trst_n``
@@ -298,7 +298,8 @@ The ports behave as follows during and after each reset alone.
    * - ``por_n``
      - Every output has the reset value given in the port table, and ``dom_iso_req`` is low.
        The TAP is in Test-Logic-Reset.
-     - As after ``rst_n``. The failure count is zero and access is locked.
+     - As after ``rst_n``, with no read counted as outstanding. The failure count is zero and
+       access is locked.
    * - ``dom_pwr_on[d]`` low
      - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
        value. The host fails every outstanding request to ``d``, and a session on ``d`` ends
@@ -666,12 +667,20 @@ Status, Power and Safety Test
 
 Every good STATUS from domain ``d`` pulses ``host_sched_status_valid[d]`` and updates
 ``host_sched_status[d]``, which holds the newest good status word until the next one.
-``host_sched_idle[d]`` is registered and is high when nothing is outstanding to domain ``d`` and
-the builder is not sending to it. It does not look at requests waiting at the channels.
+``host_sched_idle[d]`` is low in the cycle after any of the following, and high otherwise: a
+request to ``d`` is outstanding, the builder is sending a packet to ``d``, or a channel shows the
+command beat of a request to ``d`` with its valid high (channel ``d`` for its own requests, the
+external channel when the command's ``dst`` is ``d``). A request offered but not yet taken
+therefore keeps its destination busy. The flag is registered and is 1 during reset.
 
 When ``dom_pwr_on[d]`` is low for one cycle or more, the host fails every request outstanding to
 ``d`` with ``link_error``, one per cycle, and takes new requests to ``d`` without sending them,
-failing them the same way. No ``host_regs_link_error_p`` pulse is given for a power loss. When
+failing them the same way. No ``host_regs_link_error_p`` pulse is given for a power loss.
+Instead, ``host_regs_power_fail_p[d]`` pulses once for every request to ``d`` that completes with
+``link_error`` while ``dom_pwr_on[d]`` is low, or afterwards while the flush that the power loss
+started is still failing entries. The pulse is in the cycle after the completion leaves the
+window, which is the cycle of ``host_chan_cpl_valid``. SYNC entries have no completion and give
+no pulse. The register block counts the pulses in ``POWER_FAILS``. When
 ``dom_pwr_on[d]`` rises, the next request to ``d`` is preceded by SYNC.
 
 The safety-test control in ``host_cfg_t`` corrupts one request. While ``inject_arm`` is high,
@@ -706,6 +715,9 @@ The host ports are listed below.
    * - ``host_regs_link_error_p[d]``
      - out
      - Destination ``d`` ran out of attempts.
+   * - ``host_regs_power_fail_p[d]``
+     - out
+     - A request to ``d`` failed by a power loss, one pulse per request.
    * - ``dom_pwr_on[d]``
      - in
      - Synchronized power of domain ``d``
@@ -720,7 +732,7 @@ The host ports are listed below.
      - Newest good status word per domain
    * - ``host_sched_idle[d]``
      - out
-     - Nothing outstanding to ``d``
+     - Nothing outstanding, being sent or offered to ``d``
    * - ``host_ring_flit``
      - out
      - Ring output to node 0, registered
@@ -1991,7 +2003,7 @@ the end of every program. It contains the following blocks:
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
   ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
 
-Every register is reset by ``rst_n``. The triggers ``key_on``, ``key_off`` and ``abort_req``
+Every register except the count of outstanding read beats is reset by ``rst_n``. The triggers ``key_on``, ``key_off`` and ``abort_req``
 must be synchronized to ``clk`` outside the scheduler. The scheduler has no reseed stall count,
 because it sees the seed credits but not the endpoint's stalls.
 
@@ -2030,8 +2042,8 @@ ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` 
    * - ``host_sched_idle``
      - in
      - 4
-     - Nothing outstanding to the domain and the builder not sending to it. Requests waiting
-       at the channel are not included.
+     - Nothing outstanding, being sent or offered to the domain (`Status, Power and Safety
+       Test`_).
    * - ``sched_ep_abort``
      - out
      - 4
@@ -2048,6 +2060,10 @@ ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` 
      - in
      - 1 each
      - Triggers, synchronized levels.
+   * - ``por_n``
+     - in
+     - 1
+     - Power-on reset. The only reset of the count of outstanding read beats.
    * - ``regs_sched_cfg``
      - in
      - ``sched_cfg_t``
@@ -2084,8 +2100,6 @@ ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` 
      - out
      - 1, 2, 3
      - Fault collector event, one cycle per session, registered.
-
-The parameter ``QuietCycles`` (default 1024) sets the quiet period of `Data Left Over`_.
 
 Test Program
 ------------
@@ -2227,7 +2241,7 @@ start. The base register is sampled when the program starts.
 The timer is enabled at the end of the APB access phase of the ``TRIG_EN`` write that sets
 ``TRIG_EN.TIMER`` while ``TIMER_PERIOD`` is not zero. Expiry k (k = 1, 2, and so on) falls
 k x ``TIMER_PERIOD`` x 1024 cycles later, whether or not a program ran in between. With no
-program running, no abort line up and the quiet period after reset over, the first descriptor
+program running, no abort line up and no read beat owed from before a reset, the first descriptor
 read of a triggered program is accepted on the AXI read address channel within 16 cycles of the
 trigger.
 
@@ -2247,7 +2261,7 @@ A program passes through the following states.
    * - CLEAN
      - Raises the abort line of every domain whose endpoint is not idle or whose channel has
        requests outstanding, and lowers each line when both are idle. Waits for every line to
-       fall and for the quiet period after reset (`Data Left Over`_) to end.
+       fall and for the beats of reads accepted before reset to drain (`Data Left Over`_).
    * - RUN
      - Fetches descriptors and admits or skips them in order. Leaves when the descriptor with
        the last flag has been admitted or skipped, or when a descriptor with a read error
@@ -2358,11 +2372,28 @@ count is zero, so its domain is not admitted again and its queues are not reused
 data has drained. Descriptor beats are handled the same way for the program.
 
 ``rst_n`` resets the manager while the memory keeps running, so beats of bursts accepted before
-the reset can still arrive. After reset the manager issues no read until the read data channel
-has been idle for ``QuietCycles`` (1,024) consecutive cycles, and every beat received before
-that is accepted and discarded. Discarded beats are not counted in ``AXI_ERRORS``. ``STATUS.FETCH_READY`` is set when the quiet period has ended. A
-program triggered earlier waits in CLEAN. The memory system must therefore return the beats of a
-burst with gaps shorter than 1,024 cycles.
+the reset can still arrive. The manager therefore keeps a count of outstanding read beats that
+is reset by ``por_n`` only. The count rises by ARLEN + 1 at every address handshake and falls by
+one at every read data handshake, both taken from the port registers themselves. ``rst_n``
+clears ARVALID and RREADY at once, so the count stops with the last transfer that the memory has
+seen and holds its value while ``rst_n`` is low.
+
+After ``rst_n`` is released, RREADY rises as given in `Read Data`_. Every beat is accepted and
+discarded, and no read is issued, until the count has been seen at zero with ARVALID low. The
+first read can be issued in the cycle after that. ``STATUS.FETCH_READY`` is set one cycle after
+the count is seen at zero, and a program triggered earlier waits in CLEAN. There is no time
+limit, so the memory may pause for any time inside a burst. The count is 9 bits wide, enough for
+16 bursts of 16 beats.
+
+A beat that arrives while the count is zero belongs to no read and is discarded. It is counted in
+``AXI_ERRORS.STRAY`` only when the manager has already drained, and the beats discarded in the
+drain itself are not counted in ``AXI_ERRORS``.
+
+``por_n`` clears the count. Reads still outstanding when ``por_n`` is asserted are forgotten, so
+the system must reset the memory path together with ``por_n``, or assert ``por_n`` only with no
+read outstanding. If beats of such reads still arrive after ``por_n``, those that arrive before
+the first read is issued are counted as stray beats and discarded. Those that arrive later are
+taken as data of the new reads, and the program that uses them is corrupted.
 
 Admission
 ---------
@@ -2575,6 +2606,10 @@ ports are listed below.
      - in
      - 4
      - Link error per domain.
+   * - ``host_regs_power_fail_p``
+     - in
+     - 4
+     - Request failed by a power loss, per domain. Counted in ``POWER_FAILS``.
    * - ``irq``
      - out
      - 1
@@ -2613,7 +2648,8 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - STATUS
      - RO
      - 0
-     - [0] BUSY, [1] ABORTING, [2] FETCH_READY, [5:4] TRIGGER (0 software, 1 key-on,
+     - [0] BUSY, [1] ABORTING, [2] FETCH_READY (no read of the last controller run
+       outstanding), [5:4] TRIGGER (0 software, 1 key-on,
        2 key-off, 3 timer) of the current or last program, [8] START_REFUSED (sticky, cleared
        by CTRL.CLEAR_REFUSED), [14:12] PROG_RESULT of the last program (`Program States`_).
    * - 0x00C
@@ -2770,6 +2806,12 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - RO
      - 0
      - [0] UNLOCKED, [1] LOCKOUT, [3:2] FAIL_COUNT of the external access unlock.
+   * - 0x0B4
+     - POWER_FAILS
+     - RO
+     - 0
+     - [8d+7:8d] requests to domain d failed by a power loss, saturating. No interrupt, no
+       parity.
 
 The protected registers and their REG numbers for ``PARITY_TEST`` and ``PARITY_STATUS`` are
 TRIG_EN 0, BASE_SW 1, BASE_KEY_ON 2, BASE_KEY_OFF 3, BASE_TIMER 4, BUDGET 5, TIMER_PERIOD 6,
@@ -2823,6 +2865,13 @@ The fail log is a FIFO of 16 entries filled by the scheduler from the endpoints'
 arrives while the log is full is dropped, unless an entry is removed in the same cycle, and sets
 OVERFLOW, which stays set until the log has been emptied.
 
+The entries of one session reach the log in window order and are its first failing windows
+without a gap. A session with up to eight failing windows logs all of them. A session with more
+logs at least the first eight. It logs more only as far as the drain has removed entries from the
+endpoint before its fail FIFO filled, because the first window that finds that FIFO full ends the
+logging of the session. Entries of different domains can interleave, and every entry of a
+session is in the log before the session's report on ``fc_event_valid``.
+
 Authentication and External Access
 ==================================
 
@@ -2847,6 +2896,23 @@ register, a status bit or a port.
 
 The parameter ``IdCode`` (default ``0x14A4_C001``) sets the IDCODE value. Its manufacturer field
 is zero and must be set by the integrator.
+
+Two devices that receive the same inputs and differ only in ``otp_key`` drive the same value on
+every output in every cycle for as long as neither is unlocked. Once a response unlocks one of
+them, the outputs differ only in the bits listed below and in what the unlock allows.
+
+.. list-table:: Outputs that depend on the lock state
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Bits
+   * - ``jtag_tdo`` in UNLOCK_STATUS
+     - unlocked, lockout and fail_count (bits 3:0)
+   * - ``jtag_tdo`` in RING_ACCESS
+     - rdata, code and refused (bits 47:0 and 49)
+   * - ``apb_prdata`` of ``AUTH_STATUS``
+     - UNLOCKED, LOCKOUT and FAIL_COUNT (bits 3:0)
 
 Unlock Ports
 ------------
@@ -3332,7 +3398,8 @@ The cases below meet in the scheduler.
    * - Write of ``HS_TIMEOUT`` during a session
      - Used by the next admitted session.
    * - Write of ``STATUS_TIMEOUT`` or ``TIMER_PERIOD`` during a program
-     - Used from the next cycle.
+     - ``TIMER_PERIOD`` is used from the next cycle and ``STATUS_TIMEOUT`` from the second
+       cycle.
    * - Write of ``TRIG_EN`` or a base register during a program
      - Used by the next trigger.
    * - Two sessions end in the same cycle

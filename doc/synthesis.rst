@@ -31,13 +31,26 @@ flow as well. Times are in ps.
      - 450 MHz, controller, ring and scan
    * - ``tck``
      - 20000 ps
-     - 50 MHz, JTAG. Asynchronous to ``clk`` (clock groups).
+     - 50 MHz, JTAG. Unrelated to ``clk``.
    * - Input delay
      - max 30 %, min 0
      - Of the period of the port's clock, on every input
    * - Output delay
      - max 30 %, min 0
      - Of the period of the port's clock, on every output
+   * - Crossing bound
+     - max 2222 ps
+     - Every path between ``clk`` and ``tck``, clock latency not counted, no hold check
+
+The clocks ``clk`` and ``tck`` come from unrelated sources, so no hold check between them means
+anything, and the constraints take every path between them out of hold timing. The setup side is
+bounded instead of cut. Every crossing path must arrive within one ``clk`` period (2,222 ps),
+counted without clock latency. The bound is needed for the bundled data of the handshake crossing
+in the unlock unit. Its capture register loads only after the request toggle has passed the two
+synchronizer flops and two more delay flops, so the data must settle within the synchronizer's
+latency of two destination cycles, which is 4,444 ps with ``clk`` as destination and 40,000 ps
+with ``tck``. The same bound on the synchronizer and reset synchronizer inputs keeps the request
+no later than its data.
 
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. The asynchronous inputs (``por_n``, ``rst_n``, ``trst_n``, ``key_on``, ``key_off``,
@@ -49,7 +62,9 @@ the reason for every exception.
 Synthesis Results
 =================
 
-All figures below were measured by ``make synth``. Area is the sum of the cell areas. The
+All figures below were measured by ``make synth`` with the earlier constraints, which cut the
+paths between ``clk`` and ``tck`` instead of bounding them, and they have not been repeated with
+the crossing bound. Area is the sum of the cell areas. The
 estimated slack includes the wires, the clock tree and the port buffers that layout will add.
 The ideal-clock slack is timed with ideal clocks and wires by fan-out. Hold is not timed in
 synthesis. A dash means that the unit has no such clock.

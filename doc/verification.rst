@@ -6,8 +6,8 @@ Japonica-LBIST Verification
    :depth: 3
 
 Japonica-LBIST is verified against one transaction-level reference model in Python and NumPy
-and against independent implementations inside the testbenches (the ring reference, the PRESENT
-cipher of the JTAG driver, the register map of the register testbench). The model and the tests
+and against independent implementations inside the testbenches (the ring reference, the register
+map of the register testbench, the PRESENT cipher of the top-level JTAG driver). The model and the tests
 are written from the interface specification, and no expected value is taken from the RTL.
 Plant responses come from kyupy logic simulation of a synthesized plant netlist. Bound checker
 modules in ``rtl/chk`` hold the concurrent assertions and cover points. The top-level testbench
@@ -19,8 +19,8 @@ Flow
 Make Targets
 ------------
 
-The CI entry ``.ci/run`` runs the targets below, each ending with a line ``N passed, N failed``.
-Every figure in this document names the target that measured it.
+The CI entry ``.ci/run`` runs every target below except ``make model`` and ends with a line
+``N passed, N failed``. Every figure in this document names the target that measured it.
 
 .. list-table:: Verification targets
    :header-rows: 1
@@ -169,6 +169,42 @@ set and again on the generated tables. The checks are listed below.
      - ``L*D + 2 + 2*S`` and never above ``L*D + 6``
      - Every ``L``, ``D``, ``S`` of the test plan
 
+PRESENT-80 Reference
+--------------------
+
+The unlock responses of the unlock unit tests come from ``dv/model/jlb_present.py``, written
+from "PRESENT: An Ultra-Lightweight Block Cipher", Section 3 (S-box layer, permutation layer and
+the 80-bit key schedule, 31 rounds and a final key addition). ``dv/tb/auth/gen.sh`` writes a
+table of keys, TRNG words and ciphertexts, and the testbench looks every response up by
+challenge. ``dv/model/test_present.py`` checks the model on its own and runs in ``make test`` as
+``auth_present_model``. Its checks are listed below.
+
+.. list-table:: PRESENT-80 model checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - S-box, conditions 1 and 2 (Section 4.3)
+     - Every entry of the difference table for nonzero input and output differences is at most
+       4, and 0 where both differences have weight 1. The largest entry is 4 (probability 2^-2,
+       Section 5).
+   * - S-box, conditions 3 and 4 (Section 4.3)
+     - Every Walsh coefficient for nonzero masks is at most 8 in magnitude (largest bias 1/4),
+       and at most 4 where both masks have weight 1. The S-box is a bijection.
+   * - Permutation
+     - P(i) = 16i mod 63 for i below 63, bit 63 fixed, a permutation of 64 bits, and
+       ``p_layer`` moves every single bit to P(i).
+   * - Key schedule
+     - The key update against a bit-list transcription of the three update steps for 200
+       random keys and rounds, 32 round keys, K2 of the zero key is ``C000000000000000``.
+   * - Published test vectors
+     - Keys 0 and all ones with plaintexts 0 and all ones give ``5579C1387B228445``,
+       ``E72C46C0F5945049``, ``A112FFC72F68417B`` and ``3333DCD3213210D2``.
+
+The cited documents list no fixed-point rule for the S-box, so none is checked. Condition 4 is
+checked as at most 4, because for single-bit masks the coefficients are 0 or 4 in magnitude.
+
 Unit Testbenches
 ================
 
@@ -294,10 +330,13 @@ Unlock Unit
 -----------
 
 The testbench ``dv/tb/auth/tb_auth.sv`` drives ``jlb_auth`` through its JTAG pins with a 50 MHz
-``tck`` against a 450 MHz ``clk``. It contains a PRESENT-80 reference written from the cipher's
-specification and checked against the four published test vectors, a TRNG model that offers a
-new random word after a random gap, an OTP model whose key becomes valid some cycles after
-power-on, and a ring host model on the external channel that records every request and answers
+``tck`` against a 450 MHz ``clk``. The device key is one of 16 keys of the table written by
+``dv/tb/auth/gen.sh`` (`PRESENT-80 Reference`_), chosen by the test's seed, and the TRNG model
+offers the table's 64 words in turn, each after a random gap. Every ciphertext the tests submit,
+including those under a key one bit away from the device key and of the zero challenge, and the
+random cases of ``auth_present_vectors``, comes from that table, and a response that is not in
+the table fails the test. The testbench also holds an OTP model whose key becomes valid some
+cycles after power-on, and a ring host model on the external channel that records every request and answers
 from its own register values. In ``auth_ring_access`` 30% of its completions carry a link
 error or ``RESP_BUSY``.
 The tests are listed below.
@@ -874,7 +913,13 @@ models are listed below.
        RREADY. An address range can answer SLVERR. Every beat outside the tables of the running
        program is an error, as are ARID, ARSIZE or ARBURST other than 0, 3 and INCR, ARLEN above
        15, a burst that crosses 4 KB, AR fields that change before ARREADY, and ARVALID or RREADY
-       high while ``rst_n`` is low. The memory keeps running through ``rst_n``.
+       high while ``rst_n`` is low. The memory keeps running through ``rst_n``. A case can limit
+       the bursts outstanding (ARREADY held low at the limit), pause the read data once inside a
+       burst when the limit is reached, and hold the bursts of one address range at the head of
+       the queue for a number of cycles, released early by a read of a second range. The memory
+       counts the beats still owed when ``rst_n`` falls and flags a read address accepted before
+       all of them have been taken, and RREADY low from the fourth edge after the release while
+       any is owed.
    * - Isolation and reset responder
      - Follows ``iso_req`` and ``rst_req`` after a delay of 2 to 5 and 4 to 10 cycles, different
        per domain. ``rst_ack`` can be held low. It flags ``rst_req`` raised while the domain is not
@@ -914,17 +959,28 @@ models are listed below.
        sent before the preload of the session (two entries, or the whole table when it is
        shorter) has been pushed, and a READ of ``EP_FAIL_HEAD`` to a domain whose sessions all
        pass.
+   * - In-run monitor
+     - Concurrent assertions, enabled by the trigger cases, that a domain's ``dom_iso_req``
+       falls only after a reset handshake (request up, acknowledge up, request down,
+       acknowledge down) since it rose, that a domain not under test keeps ``dom_clk_en`` high,
+       is not isolated, has no traffic error and consumes a traffic word at least every 8
+       cycles, and, in the in-run cases, that every fault collector event is a PASS of the
+       domain under test.
    * - Budget monitor
      - Adds the descriptor weight of every domain with ``dom_iso_req`` high and flags a sum
        above ``BUDGET``. An isolated domain always holds its weight, so the sum is a lower
        bound of the admitted weight.
 
-Every run starts a key-off program: the testbench writes ``INT_ENABLE.PROG_END``, ``BUDGET``,
+Most runs start a key-off program. The testbench writes ``INT_ENABLE.PROG_END``, ``BUDGET``,
 ``ATTEMPT_LIMIT`` and the timeouts when the case sets them, ``BASE_KEY_OFF`` and
-``TRIG_EN.KEY_OFF``, then raises ``key_off`` for eight cycles. A case can start its program from software instead,
-with ``BASE_SW``, ``TRIG_EN.SW`` and a write of ``CTRL.SW_START``. The testbench polls ``STATUS.BUSY`` until the
-program has ended. Stimulus threads (aborts, power loss, error injection, JTAG) run beside the
-poll and share the APB driver through a semaphore.
+``TRIG_EN.KEY_OFF``, then raises ``key_off`` for eight cycles. A case can start its program from
+software instead, with ``BASE_SW``, ``TRIG_EN.SW`` and a write of ``CTRL.SW_START``. The trigger
+cases place several programs in one image, write every base register (an unmapped address for a
+trigger without a program), ``TIMER_PERIOD`` and their own ``TRIG_EN``, and drive ``key_on``,
+``key_off``, the software start and the timer as their row states. The timer expiry is placed
+at the ports from the ``TRIG_EN`` write that enables it. The testbench polls ``STATUS.BUSY``
+until the program has ended. Stimulus threads (aborts, power loss, error injection, JTAG) run
+beside the poll and share the APB driver through a semaphore.
 
 Test Programs
 -------------
@@ -947,7 +1003,9 @@ leave a shift cycle unchanged, so kyupy's verdict covers the whole session.
 The expectation file also gives the program result. Sessions that the specification ends early
 take their verdict from it (ABORT for a program abort, ERROR for a link error or a power loss),
 and a descriptor that is never admitted gives no report. The cases of the later tests are drawn
-from their own random generator, so the earlier cases do not change when one is added.
+from their own random generator, so the earlier cases do not change when one is added. The
+trigger cases are written by ``dv/model/top_gen_triggers.py``, called from ``top_gen.py``, with
+their own random generator.
 
 For per-pattern X-masking, the generator searches random mask seeds until the mask expander,
 stepped over the L unload pulses from that seed, masks the chosen X-prone chain in every pulse.
@@ -1123,6 +1181,165 @@ never isolated and carried traffic throughout.
        (P = 1 to 6, W = 1 to 255, R = 1 to 8), memory latency 0 to 150 cycles
      - Eight PASS verdicts, every START after the full preload, no read outside a table
 
+The trigger and in-run tests below drive the triggers, the timer and the periodic test of one
+domain, with the in-run monitor enabled.
+
+.. list-table:: Trigger and in-run tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_keyon_base``
+     - A key-on program is read from ``BASE_KEY_ON``.
+     - ``TRIG_EN`` with SW, KEY_ON and KEY_OFF, ``BASE_SW`` and ``BASE_KEY_OFF`` at an unmapped
+       address, ``key_on`` high for 8 cycles, sessions on domains 3 and 0
+     - Two PASS, ``STATUS.TRIGGER`` 1, no read outside the program's tables
+   * - ``top_keyon_abort``
+     - Key-on aborts a key-off program.
+     - Key-off program with 60-pattern sessions on domains 1 and 2 and a third one queued
+       behind them, ``key_on`` when both domains shift pattern 8 or later, a key-on program
+       with one session on each of the two domains
+     - ABORT then PASS on both domains, no report for the queued descriptor, ``fc_alarm`` and
+       ``STATUS.PROG_RESULT`` ABORTED with BUSY still set before any key-on session passes,
+       ``STATUS.TRIGGER`` 1 and PASS at the end, ``ALARM_STATUS.PROGRAM``. Domains 1 and 2 are
+       released only after a completed reset handshake, and domains 0 and 3 keep their clock
+       and traffic.
+   * - ``top_timer_overrun``
+     - A timer program and an expiry during it
+     - ``TIMER_PERIOD`` 2, ``TRIG_EN.TIMER``, one session on domain 2 (P = 80, L = 32, chain
+       model) that lasts past the second expiry, the timer switched off once ``OVERRUN`` reads
+       1, then ``TRIG_EN`` with KEY_ON and KEY_OFF (bases unmapped) and both keys pulsed during
+       the program
+     - First descriptor read 1 to 16 cycles after the first expiry, ``OVERRUN`` exactly 1,
+       ``INT_STATUS.OVERRUN``, BUSY and not ABORTING after the key pulses, ``STATUS.TRIGGER``
+       3, PASS, and no program in the two periods after the end
+   * - ``top_sw_refused``
+     - A software start while a program runs is refused.
+     - Key-off program on domain 2 (P = 40), ``CTRL.SW_START`` during pattern 4 with
+       ``TRIG_EN.SW`` set and ``BASE_SW`` at a program for domain 0, then
+       ``CTRL.CLEAR_REFUSED``
+     - ``STATUS.START_REFUSED`` and its interrupt set, the session still shifting, the bit
+       cleared by ``CLEAR_REFUSED``, PASS, ``STATUS.TRIGGER`` 2, domain 0 never isolated
+   * - ``top_trig_disabled``
+     - Disabled triggers start nothing.
+     - ``TRIG_EN`` 0 with every base at a valid program and ``TIMER_PERIOD`` 1, ``key_on``,
+       ``key_off`` and ``CTRL.SW_START``, then ``TRIG_EN`` with SW and KEY_OFF and ``key_on``
+       again, then ``key_off``
+     - For 3,072 and 1,024 cycles no BUSY, no read, no report and no isolation, ``OVERRUN`` 0,
+       ``START_REFUSED`` set by the disabled software start, then the key-off program PASS
+   * - ``top_inrun_periodic``
+     - The periodic in-run test of one domain and its time
+     - ``TIMER_PERIOD`` 4, one program per domain with one session (P = 64, L = 32, D = 1,
+       S = 1, W = 8, R = 4, chain model), each run on two consecutive expiries,
+       ``BASE_TIMER`` moved to the next domain's program during the second run, memory latency
+       8 with ARREADY and RVALID always high
+     - 16 PASS in order, every program ended within its period, ``OVERRUN`` 0, zero reseed
+       stalls, the trigger-to-release time and its terms against the in-run test time of the
+       interface specification (scan exact). The tested domain's ``dom_iso_req`` falls only
+       after a completed reset handshake, every untested domain keeps ``dom_clk_en`` high, is
+       never isolated, has no traffic error and consumes a word at least every 8 cycles, and
+       every report is a PASS of the tested domain.
+   * - ``top_inrun_unlock``
+     - An unlock attempt during an in-field session
+     - Timer program on domain 1 (P = 320, L = 32, W = 16, R = 8), a wrong response, a right
+       response and a ring WRITE of START to node 1 over JTAG while the domain shifts
+     - Failure count 1 after the wrong response, unlocked with count 1 after the right one
+       (UNLOCK_STATUS and ``AUTH_STATUS``), the ring write refused with no header on the ring,
+       the session in mid-shift after every step, zero reseed stalls, PASS, the monitor
+       assertions as in ``top_inrun_periodic``, and an ``EP_ID`` read over the ring accepted
+       after the program
+
+The reset tests lock the unlock engine out with three wrong responses, request a challenge and
+start a key-off program with one session on each domain (P = 96, W = 16, R = 8). A second scan
+of CHALLENGE is started, and at its bit 32, with one domain in mid-shift, the reset is asserted
+alone for 400 cycles. Every port of the reset's row in the interface specification (Resets) is
+checked at each ``clk`` edge of the reset. From the first cycle after the release an APB write
+and read back, a TAP access with an instruction load, and a new program start are made, each
+with its result checked. These and the clean-up tests are listed below.
+
+.. list-table:: Reset and clean-up tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_reset_por``
+     - ``por_n`` alone in mid-traffic, lockout ends
+     - ``por_n`` low in the shift of domain 0 and of the CHALLENGE scan
+     - Every output at its reset value and ``dom_iso_req`` low during the reset. After it:
+       ``BASE_KEY_OFF`` write and read in the first cycle, ``TRIG_EN`` and ``BUDGET`` at reset
+       values, ``STATUS`` idle with no result, ``AUTH_STATUS`` unlocked 0, lockout 0, count 0,
+       IDCODE selected, the instruction load captures 0001, a right response unlocks, SYNC
+       first to every endpoint, no report for the cut sessions, the new program passes on four
+       domains.
+   * - ``top_reset_rst``
+     - ``rst_n`` alone in mid-traffic, lockout kept
+     - ``rst_n`` low in the shift of domain 1 and of the CHALLENGE scan
+     - During the reset PREADY, ARVALID, RREADY, ``trng_ready``, ``fc_event_valid``,
+       ``fc_alarm``, ``irq``, ``dom_scan_en``, ``dom_rst_req`` and ``dom_scan_in`` low,
+       ``dom_clk_en`` high, ``dom_iso_req`` unchanged, and the CHALLENGE scan completes with
+       ``jtag_tdo_en`` high and the captured challenge. After it, as for ``por_n`` but with
+       lockout 1 and count 3 kept, a right response still refused, every isolated domain reset
+       before its release, no read while owed beats remain, the new program passes.
+   * - ``top_reset_trst``
+     - ``trst_n`` alone in mid-traffic, lockout kept
+     - ``trst_n`` low in the shift of domain 2 and of the CHALLENGE scan
+     - ``jtag_tdo_en`` low and an APB read of ``ID`` served during the reset. After it: IDCODE
+       selected, the instruction load captures 0001, lockout 1 and count 3, a right response
+       refused, ``TRIG_EN`` and ``BUDGET`` kept, a ``key_off`` pulse in the first cycle
+       ignored, the running program passes on four domains, then a second program passes.
+   * - ``top_reset_pwr``
+     - Power-down of one domain alone in mid-traffic
+     - ``dom_pwr_on[3]`` low for 400 cycles in the shift of domain 3 and of the CHALLENGE scan
+     - From the fourth edge ``dom_clk_en[3]`` high, ``dom_scan_en[3]`` low, ``dom_iso_req[3]``
+       unchanged. The CHALLENGE scan completes unchanged, lockout kept, ERROR for domain 3 and
+       PASS for the other three with traffic undisturbed, domain 3 reset before release, SYNC
+       first to endpoint 3, a ``key_off`` pulse in the first cycle ignored, then a second
+       program passes.
+   * - ``top_reset_drain``
+     - Read beats owed across ``rst_n`` are drained before the next read.
+     - Four domains, P = 24, W = 8, R = 2, at most four bursts outstanding, a pause of 5,000
+       cycles inside a burst once four are out, ``rst_n`` for 20 cycles 200 cycles into the
+       pause, then the program again
+     - No read address while owed beats remain, RREADY high while draining, four PASS verdicts
+       of the second program
+   * - ``top_relock_trst``, ``top_relock_wrong``
+     - A relock while no program runs aborts a tester session.
+     - Unlock, ring writes of ``EP_CFG0`` to ``EP_CFG2`` and START with tag 0x5A to node 0
+       with no seeds, 5,000 cycles with the session active, then a ``trst_n`` pulse or one
+       wrong response, then a program with one session on domain 0
+     - Domain 0 reset and released after the relock with no program and no report,
+       ``EP_STATUS`` read after a new unlock shows tag 0x5A, ENDED, ABORT, the program session
+       PASS
+   * - ``top_early_slverr``, ``top_early_link``
+     - Late beats of a session that ended early are not taken by the next session on its
+       domain.
+     - Two sessions on domain 1 (P = 16, W = 4, R = 2). The first ends early by SLVERR on its
+       seed entries 0 and 1, or by a link error on a WRITE after pattern 2 with
+       ``ATTEMPT_LIMIT`` 1. Its seed burst of entries 4 to 7 is held 3,000 cycles in the
+       memory.
+     - A held burst outstanding when the end is first seen at a port, no read of the second
+       session's tables while it is out, ERROR then PASS with the second session's own seeds
+
+The reset tests take the rules below where the interface specification is open.
+
+* A trigger in the first cycle after ``trst_n`` or a power-down, while a program runs, is
+  ignored like any key-off during a program. The tests pulse ``key_off`` in that cycle and check
+  that the program ends with exactly one report per session and that no second program follows.
+* In the early-end tests the memory holds the ended session's later seed bursts for 3,000
+  cycles, or until a read of the next session's tables arrives, whichever is first. Such a read
+  while a held burst is still out is an error. A memory that held the beats until the next
+  session is admitted would deadlock a correct design, because the domain is not admitted again
+  until the context's own bursts have drained.
+* A JTAG scan cut by ``por_n`` or ``trst_n`` is followed as the interface specification
+  (Unlock Resets) requires.
+* After a drain the tests expect ``AXI_ERRORS`` to be zero.
+
 Top-Level Results
 -----------------
 
@@ -1185,6 +1402,19 @@ generation step.
    * - Run time of the other top-level tests together
      - About 30 s
      - All but ``top_faults300``
+   * - Trigger to release of the tested domain, L = 32, D = 1, S = 1, P = 64, memory latency
+       8
+     - 2,465 to 2,485 cycles over eight runs (2,465 and 2,467 on domain 0). Terms on domain 0:
+       start 96 to 98, isolation 9, scan 2,338 (formula 2,338), drain 6, reset 8, release 8.
+     - ``top_inrun_periodic``
+   * - First descriptor read after a timer expiry
+     - 3 cycles in every run
+     - ``top_inrun_periodic``, ``top_timer_overrun``
+   * - Run times of the trigger tests
+     - ``top_keyon_base`` 3 s, ``top_keyon_abort`` 4 to 13 s, ``top_timer_overrun`` 13 to 26 s,
+       ``top_sw_refused`` 7 s, ``top_trig_disabled`` 5 s, ``top_inrun_periodic`` 25 to 45 s
+       (35,406 cycles), ``top_inrun_unlock`` 25 to 32 s (15,048 cycles)
+     - Trigger tests
    * - Case generation (synthesis, gate table, kyupy, 300 faults)
      - 2 to 3.5 minutes
      - ``dv/tb/top/gen.sh``
@@ -2140,7 +2370,16 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
 * ``por_n`` does not reach the TAP, which only ``trst_n`` resets, so the TAP keeps its state and
   ``jtag_tdo_en`` its value while ``por_n`` is low, against the reset values of the interface
-  specification (Resets).
+  specification (Resets). ``top_reset_por`` fails on it.
+* ``top_reset_drain`` fails on the read manager that waits for 1,024 idle cycles after ``rst_n``
+  instead of counting the beats owed. The counting read manager of the interface specification
+  (Data Left Over) has not been run against this test.
+* Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
+  ``por_n``, or late beats corrupt the first program.
+* When ``rst_n`` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
+  within the setup time of the next edge can be seen differently by the memory and the beat
+  count. The count is not frozen ahead of the reset as the isolation state is (argued, no
+  test).
 * A relock of external access while no program runs aborts a session left by the tester, but no
   test drives that case. An early session end with seed bursts still in flight is handled by
   the per-domain burst count, which no directed test drives either.

@@ -137,7 +137,15 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The IDCODE manufacturer field is zero and must be set by the integrator.
 - `por_n` does not reach the TAP, which only `trst_n` resets, so the TAP keeps its state and
   `jtag_tdo_en` its value while `por_n` is low, against the reset values of the interface
-  specification (Resets).
+  specification (Resets). `top_reset_por` fails on it.
+- `top_reset_drain` fails on the read manager that waits for 1,024 idle cycles after `rst_n` instead
+  of counting the beats owed. The counting read manager of the interface specification (Data Left
+  Over) has not been run against this test.
+- Reads outstanding when `por_n` is asserted are forgotten. The memory path must be reset with
+  `por_n`, or late beats corrupt the first program.
+- When `rst_n` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
+  within the setup time of the next edge can be seen differently by the memory and the beat count.
+  The count is not frozen ahead of the reset as the isolation state is (argued, no test).
 - A relock of external access while no program runs aborts a session left by the tester, but no test
   drives that case. An early session end with seed bursts still in flight is handled by the
   per-domain burst count, which no directed test drives either.
