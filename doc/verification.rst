@@ -443,6 +443,9 @@ the interface specification. The tests are listed below.
      - Error responses for unmapped addresses and read-only registers with no side effect,
        zero reads of write-only registers, reset values, field masks, byte strobes and ignored
        address bits, and the configuration outputs.
+   * - ``regs_power_fails``
+     - POWER_FAILS counts per domain and saturates, is read only (PSLVERR on a write) and
+       raises no interrupt.
    * - ``regs_inject_verdict``
      - VERDICT per domain with its wrapping session count, and INJECT.ARM cleared by the host
        alone and against an APB write.
@@ -644,6 +647,17 @@ under the names given in the table below.
      - Under random traffic on all channels, 24 channel 4 requests name a node from 4 to 15
      - Each is taken with all its beats, never reaches the ring, and completes with
        ``link_error`` within the progress bound
+   * - ``ring_idle_offer_1``, ``_2``
+     - ``host_sched_idle`` with requests waiting at the channels behind long writes
+     - Random traffic with long WRITEs, so that requests wait at the channels while the builder
+       is busy, with ``+gap_pct=40`` in ``ring_idle_offer_2``
+     - A command beat shown on any channel keeps its destination's idle flag low from the next
+       cycle on, whether or not the builder takes it
+   * - ``ring_power_report_1``, ``_2``
+     - Every request failed by a power loss is counted by its own
+       ``host_regs_power_fail_p`` pulse, and no other failure is.
+     - Power-downs in mid-traffic, of 3 cycles in ``ring_power_report_2`` (``+down=3``)
+     - One pulse per request failed by the power loss, at least one such request
    * - ``ring_throughput_1``
      - Words per cycle on every link with four destinations loaded, packets at one word per
        cycle through the host and every node
