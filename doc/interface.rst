@@ -1981,7 +1981,9 @@ and the controller state (1). ``T_start`` covers the descriptor and mask reads i
 35 ring words of the mask write, the two preloads and START, plus the hops to node ``d``. No
 cycle count is given for program start and admission, so ``T_start`` has only a lower bound. A
 periodic test must release its domain within one timer period, so ``T`` must be at most
-``TIMER_PERIOD x 1024``. At L = 32, D = 1, S = 1 and P = 64, ``T_scan`` is 2,338 cycles.
+``TIMER_PERIOD x 1024``. At L = 32, D = 1, S = 1 and P = 64, ``T_scan`` is 2,338 cycles. With
+``a_iso`` = 3, ``a_rst`` = 5 on domain 0, a memory latency of 8 cycles and ``TIMER_PERIOD`` 4,
+``T`` lies between 2,433 and 4,096 cycles.
 
 Scheduler
 =========

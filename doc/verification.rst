@@ -6,8 +6,9 @@ Japonica-LBIST Verification
    :depth: 3
 
 Japonica-LBIST is verified against one transaction-level reference model in Python and NumPy
-and against independent implementations inside the testbenches (the ring reference, the register
-map of the register testbench, the PRESENT cipher of the top-level JTAG driver). The model and the tests
+and against independent implementations inside the testbenches (the ring reference and the
+register map of the register testbench). No testbench contains a cipher, and every unlock
+response comes from the PRESENT-80 part of the model. The model and the tests
 are written from the interface specification, and no expected value is taken from the RTL.
 Plant responses come from kyupy logic simulation of a synthesized plant netlist. Bound checker
 modules in ``rtl/chk`` hold the concurrent assertions and cover points. The top-level testbench
@@ -172,10 +173,11 @@ set and again on the generated tables. The checks are listed below.
 PRESENT-80 Reference
 --------------------
 
-The unlock responses of the unlock unit tests come from ``dv/model/jlb_present.py``, written
+The unlock responses come from ``dv/model/jlb_present.py``, written
 from "PRESENT: An Ultra-Lightweight Block Cipher", Section 3 (S-box layer, permutation layer and
-the 80-bit key schedule, 31 rounds and a final key addition). ``dv/tb/auth/gen.sh`` writes a
-table of keys, TRNG words and ciphertexts, and the testbench looks every response up by
+the 80-bit key schedule, 31 rounds and a final key addition). The generators write tables of
+keys, TRNG words and ciphertexts (``dv/tb/auth/gen.sh`` for the unlock unit testbench,
+``dv/tb/top/gen.sh`` for the top level), and the testbenches look every response up by
 challenge. ``dv/model/test_present.py`` checks the model on its own and runs in ``make test`` as
 ``auth_present_model``. Its checks are listed below.
 
@@ -950,15 +952,14 @@ models are listed below.
        pulse after a shift pulse) and adds every cycle between two boundaries above
        ``L*D + 2 + 2S`` to the stall count. A shorter interval is an error.
    * - OTP and TRNG
-     - A random key drawn at time zero with ``otp_key_valid`` high, and a new random word
-       whenever ``trng_ready`` is high. Every word taken is recorded, so a challenge can be
-       traced to the TRNG.
+     - In a case with an unlock table the key and the TRNG words come from that table, and a
+       new word is offered whenever ``trng_ready`` is high. Elsewhere the key and the words are
+       random. Every word taken is recorded, so a challenge can be traced to the TRNG.
    * - JTAG driver
      - Drives TMS and TDI on the falling edge of the 50 MHz ``tck`` and samples TDO on the
        rising edge, with tasks for a TAP reset, an instruction scan and a data register scan.
-       ``jtag_tms`` is held high outside a scan. It contains a PRESENT-80 encryption written from
-       the cipher's paper, checked at the start of every JTAG test against the four published
-       test vectors (key 0 and plaintext 0 give ``5579C1387B228445``).
+       ``jtag_tms`` is held high outside a scan. Responses are taken from the case's unlock
+       table, which the generator fills from the PRESENT-80 model.
    * - Ring probes
      - Hierarchical references to the five ring links: ``u_host.host_ring_flit`` (host to
        node 0) and ``ring_out_flit`` of ``g_domain[k].u_domain.u_node`` (node k onwards, node 3
@@ -1020,6 +1021,15 @@ and a descriptor that is never admitted gives no report. The cases of the later 
 from their own random generator, so the earlier cases do not change when one is added. The
 trigger cases are written by ``dv/model/top_gen_triggers.py``, called from ``top_gen.py``, with
 their own random generator.
+
+The diagnosis case draws its faults from the sample of ``top_faults300``. Every sampled fault is
+simulated in a session of 16 patterns with one-pattern windows in reset mode, and sorted by its
+number of failing windows. The case takes 8 faults that fail one window, 6 that fail every
+window (all the sample holds), 12 that fail more than eight and 14 that fail two to eight, one
+session each, on domains 0 to 3 in turn. ``BUDGET`` 1 lets one session run at a time. Besides the
+usual files the case has a table of every failing window of every session. Cases that unlock
+over JTAG get an unlock table with the device key, 64 TRNG words and the model's ciphertext of
+each word.
 
 For per-pattern X-masking, the generator searches random mask seeds until the mask expander,
 stepped over the L unload pulses from that seed, masks the chosen X-prone chain in every pulse.
@@ -1156,7 +1166,9 @@ never isolated and carried traffic throughout.
      - Domain 0, P = 400. A right response while the program runs, a ring access (READ of
        ``EP_ID`` at node 1) during it and after it, three wrong responses, a right one in
        lockout, ``rst_n``, a right one, then ``por_n`` and a right one
-     - UNLOCK_STATUS and ``AUTH_STATUS`` after every step, the refused access sends no packet,
+     - UNLOCK_STATUS and ``AUTH_STATUS`` after every step, the right response is the model's
+       ciphertext of the challenge from the case's unlock table, the refused access sends no
+       packet,
        the access after the program reads ``0x4A4C0001``, no 32-bit slice of the key in any APB
        read, captured data register or read address
    * - ``top_tester_session``
@@ -1194,6 +1206,28 @@ never isolated and carried traffic throughout.
      - Eight sessions, two per domain, each with a golden or seed table of one entry
        (P = 1 to 6, W = 1 to 255, R = 1 to 8), memory latency 0 to 150 cycles
      - Eight PASS verdicts, every START after the full preload, no read outside a table
+   * - ``top_diag_faults``
+     - Diagnosis: the fail log of each of 40 sampled stuck-at faults equals the model's first
+       failing windows, including the end of logging after the endpoint's eighth entry
+     - 40 sessions of P = 16, L = 8, W = 1 in reset mode, R = 4, one fault each, one session at
+       a time. The log is read over APB (``FAIL_LOG0`` to ``FAIL_LOG3``, ``FAIL_POP``) while the
+       program runs.
+     - Every entry against the model (window, last pattern, signature), entries per session
+       (all failing windows up to eight, a prefix of at least eight above), no log overflow.
+       Each mismatch is printed with its fault. Entries are assigned to a session by domain and
+       order, the session is closed after its report, and the next session of that domain must
+       not have started by then.
+   * - ``top_secrecy``
+     - Key secrecy: two devices with different keys are identical at every port until one is
+       unlocked, and then differ only in the lock state bits.
+     - ``tb_secrecy``, two ``jlb_top`` with the same inputs and TRNG words and keys from the
+       model's table. Phase 1: a program of three sessions, reads of all 36 registers, a scan of
+       every instruction code but RESPONSE, a submitted RING_ACCESS, three responses wrong for
+       both. ``por_n``. Phase 2: the same with one response that is right for device B only.
+     - Every output compared at every ``clk`` cycle. Phase 1: no difference. Phase 2: only the
+       bits of the lock state table of the interface specification (Unlock Structure), device B
+       unlocked with count 0 and reading ``EP_ID`` over the ring, device A locked with count 1
+       and refused, and at least one difference seen.
 
 The trigger and in-run tests below drive the triggers, the timer and the periodic test of one
 domain, with the in-run monitor enabled.
@@ -1418,7 +1452,8 @@ generation step.
      - All but ``top_faults300``
    * - Trigger to release of the tested domain, L = 32, D = 1, S = 1, P = 64, memory latency
        8
-     - 2,465 to 2,485 cycles over eight runs (2,465 and 2,467 on domain 0). Terms on domain 0:
+     - 2,465 to 2,485 cycles over eight runs (2,465 and 2,467 on domain 0), against the
+       2,433 to 4,096 cycles of the in-run test time on domain 0. Terms on domain 0:
        start 96 to 98, isolation 9, scan 2,338 (formula 2,338), drain 6, reset 8, release 8.
      - ``top_inrun_periodic``
    * - First descriptor read after a timer expiry
@@ -1429,6 +1464,16 @@ generation step.
        ``top_sw_refused`` 7 s, ``top_trig_disabled`` 5 s, ``top_inrun_periodic`` 25 to 45 s
        (35,406 cycles), ``top_inrun_unlock`` 25 to 32 s (15,048 cycles)
      - Trigger tests
+   * - Fail log entries of 40 diagnosis sessions, and sessions whose log stopped before their
+       last failing window
+     - 289 entries, 11 sessions stopped (each after 8 or more entries), no mismatch
+     - ``top_diag_faults``
+   * - Cycles compared between two devices with different keys
+     - 39,012 with no difference, then 35,191 with 15,618 differing only in lock state bits
+     - ``top_secrecy``
+   * - Run times of the diagnosis and key secrecy tests
+     - About 40 s and 30 to 65 s
+     - ``top_diag_faults``, ``top_secrecy``
    * - Case generation (synthesis, gate table, kyupy, 300 faults)
      - 2 to 3.5 minutes
      - ``dv/tb/top/gen.sh``
@@ -2323,6 +2368,9 @@ The runs recorded for the table are listed below.
 
    * - Run
      - Result
+   * - ``make mutants`` over all 30 rows, on the revision of this document
+     - 30 passed, 0 failed: 27 killed by their tests, M08 waived, M17 and M24 proved
+       equivalent.
    * - ``dv/equiv/run_equiv.py M17 M24``
      - Both proved equivalent.
    * - The same two setups on observable faults (TDI inverted where it enters the selected
