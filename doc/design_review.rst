@@ -1,9 +1,11 @@
 ====================================
-Japonica-LBIST design review results
+Japonica-LBIST Design Review Results
 ====================================
 
-1 Findings
-==========
+.. sectnum::
+
+Findings
+========
 
 The plan was reviewed against the requirements before design work started. Each finding below
 is a case that broke the plan, with the fix that was taken into the architecture and the test or
@@ -50,8 +52,11 @@ run that covers it.
        beyond the reseed slack.
      - medium
      - A boundary STATUS is held until the boundary's window compare has finished, so two STATUS
-       per pattern remain.
-     - ``top_link_s0_w1``, ``top_link_s0_w16``, ``top_link_s2_w1``, ``top_link_s2_w16``; the first three miss the budget and are listed as known issues
+       per pattern remain. A seed push waits up to 20 cycles to leave with its golden entry in
+       one 5-word WRITE, and a START waits while another domain is in its configuration or mask
+       step.
+     - ``top_link_s0_w1``, ``top_link_s0_w16``, ``top_link_s2_w1``, ``top_link_s2_w16`` in
+       ``make test``, all four within the load budget with no reseed stall
    * - DR-6 power-down drops isolation
      - A domain under test loses power and its isolation falls with the cluster reset, so it
        returns to function with scan state.
@@ -79,8 +84,8 @@ run that covers it.
      - Up to 16 bursts outstanding and 8-entry queues refilled 4 entries at a time.
      - ``top_reseed_stall`` (memory latency 100, zero stalls)
 
-2 Second review
-===============
+Second Review
+=============
 
 A second reading of the plan produced the cases below. Each was checked against the design as it
 stood, and the table gives the outcome.
@@ -114,13 +119,15 @@ stood, and the table gives the outcome.
      - high
      - At program start the scheduler raises the abort line to every busy endpoint that it did
        not start and waits until it is idle.
-     - ``top_tester_session``. Relock while idle aborts the same way, which no test drives yet.
+     - ``top_tester_session`` (busy at program start), ``top_relock_trst`` and
+       ``top_relock_wrong`` (relock while no program runs).
    * - SR-4 stale AXI read data
      - Read beats in flight at ``rst_n`` or at an early session end are taken by the next
        descriptor or session.
      - high
      - Outstanding beats are counted and discarded before their queues are reused.
-     - ``top_rst_stale`` for ``rst_n``. The early session end is handled by the per-domain burst count, which no directed top-level test drives.
+     - ``top_rst_stale`` and ``top_reset_drain`` for ``rst_n`` (the second listed as a known
+       issue), ``top_early_slverr`` and ``top_early_link`` for an early session end.
    * - SR-5 reset assertion inside an update
      - ``rst_n`` or a power-down asserting close to a clock edge clears the drivers of flops that
        survive it, which can capture a half-updated value.
