@@ -230,6 +230,14 @@ module jlb_sched
 
   logic [NumDomains-1:0] ctx_setup_busy;
   logic [NumDomains-1:0] ctx_start_hold;
+  logic [  TimeoutW-1:0] status_timeout_q;
+
+  // The status timeout is taken a cycle late to keep the register port off
+  // the contexts' poll and request paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) status_timeout_q <= '1;
+    else status_timeout_q <= regs_sched_cfg.status_timeout;
+  end
 
   // START waits while another domain still has its configuration or mask to
   // send. A running domain's seed pushes would otherwise queue behind 18-word
@@ -254,7 +262,7 @@ module jlb_sched
         .ctx_admit_weight(ctx_admit_weight[d]),
         .prog_ctx_abort(prog_ctx_abort),
         .regs_ctx_handshake_timeout(regs_sched_cfg.handshake_timeout),
-        .regs_ctx_status_timeout(regs_sched_cfg.status_timeout),
+        .regs_ctx_status_timeout(status_timeout_q),
         .ctx_sched_setup_busy(ctx_setup_busy[d]),
         .sched_ctx_start_hold(ctx_start_hold[d]),
         .ctx_fetch_req_valid(req_fetch_valid[d]),

@@ -195,23 +195,16 @@ module jlb_sched_ctx
   status_word_t                status_in;
   logic                        status_tagged;
   logic         [TimeoutW-1:0] status_timer_q;
-  logic         [TimeoutW-1:0] status_timeout_q;
   logic                        poll_due;
   logic                        poll_outstanding_q;
   logic         [         3:0] fail_count_q;
   logic                        fail_fresh_q;
 
-  // The register value is taken a cycle late to keep the port off the poll path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) status_timeout_q <= '1;
-    else status_timeout_q <= regs_ctx_status_timeout;
-  end
-
   assign seeds_in_buffer   = seeds_sent_q - seeds_used_q;
   assign goldens_in_buffer = goldens_sent_q - goldens_used_q;
   assign seed_credit       = (seeds_in_buffer < UsedW'(SeedBufDepth));
   assign golden_credit     = (goldens_in_buffer < UsedW'(GoldenBufDepth));
-  assign poll_due          = (status_timer_q >= status_timeout_q) && !poll_outstanding_q;
+  assign poll_due          = (status_timer_q >= regs_ctx_status_timeout) && !poll_outstanding_q;
   assign status_trusted    = started_q || start_cpl;
   assign status_tagged     = status_in_valid && status_trusted && (status_in.tag == tag_q);
   assign ended_seen        = status_tagged && (status_in.state == SESS_ENDED);
