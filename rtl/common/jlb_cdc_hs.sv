@@ -21,6 +21,9 @@ module jlb_cdc_hs #(
     output logic [Width-1:0] dst_data
 );
 
+  localparam int unsigned SettleBeats = 4;
+  localparam int unsigned SettleW = $clog2(SettleBeats + 1);
+
   typedef enum logic [1:0] {
     SRC_CLOSE = 2'd0,
     SRC_OPEN  = 2'd1,
@@ -36,9 +39,11 @@ module jlb_cdc_hs #(
   // Cross-domain flops
   logic                   src_dst_open_q;
   logic                   src_dst_req_q;
+  logic                   src_dst_beat_q;
   logic       [Width-1:0] src_dst_data_q;
   logic                   dst_src_open_q;
   logic                   dst_src_ack_q;
+  logic                   dst_src_beat_q;
 
   // ==========================================================================
   // Source side
@@ -94,6 +99,39 @@ module jlb_cdc_hs #(
       .sync_out(src_ack_sync)
   );
 
+  logic               src_beat_sync;
+  logic [SettleW-1:0] src_settle_q;
+  logic               src_settled;
+
+  // After its own reset the source stays closed for SettleBeats round trips
+  // of a beat that the destination toggles once it sees its last value
+  // returned. Each trip takes at least two destination edges, so by then the
+  // destination has seen the reset, left the old session and flushed every
+  // request and open level from before it, and it can no longer capture the
+  // held word on a stale view while a new transfer rewrites it. A stopped
+  // destination clock keeps the source closed.
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_src_beat_sync (
+      .clk     (src_clk),
+      .rst_n   (src_rst_n),
+      .async_in(dst_src_beat_q),
+      .sync_out(src_beat_sync)
+  );
+
+  assign src_settled = (src_settle_q == SettleW'(SettleBeats));
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_dst_beat_q <= 1'b0;
+      src_settle_q   <= '0;
+    end else if (!src_settled && (src_beat_sync != src_dst_beat_q)) begin
+      src_dst_beat_q <= src_beat_sync;
+      src_settle_q   <= src_settle_q + 1'b1;
+    end
+  end
+
   // Two extra stages on the acknowledge so a far reset is always seen before
   // the acknowledge edge that the reset itself causes.
   always_ff @(posedge src_clk or negedge src_rst_n) begin
@@ -109,7 +147,7 @@ module jlb_cdc_hs #(
     src_state_d = src_state_q;
     unique case (src_state_q)
       SRC_CLOSE: begin
-        if (src_peer_up && !src_open_sync) begin
+        if (src_peer_up && !src_open_sync && src_settled) begin
           src_state_d = SRC_OPEN;
         end
       end
@@ -267,6 +305,27 @@ module jlb_cdc_hs #(
       dst_state_q <= DST_WAIT;
     end else begin
       dst_state_q <= dst_state_d;
+    end
+  end
+
+  // Beat that the source counts after its reset
+  logic dst_beat_sync;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_dst_beat_sync (
+      .clk     (dst_clk),
+      .rst_n   (dst_rst_n),
+      .async_in(src_dst_beat_q),
+      .sync_out(dst_beat_sync)
+  );
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_src_beat_q <= 1'b0;
+    end else if (dst_beat_sync == dst_src_beat_q) begin
+      dst_src_beat_q <= !dst_src_beat_q;
     end
   end
 
