@@ -65,6 +65,7 @@ module jlb_auth_engine
   ring_state_e    ring_state_q;
   ring_state_e    ring_state_d;
   logic           lockout;
+  logic           lockout_next;
 
   logic           cmd_take;
   logic           cmd_relock;
@@ -169,7 +170,7 @@ module jlb_auth_engine
   logic               attempt_fail_d;
 
   // Responses are dropped without a computation once locked out
-  assign attempt_start  = cmd_response && !lockout;
+  assign attempt_start  = cmd_response && !lockout_next;
   assign cipher_start_p = (attempt_state_q == ATTEMPT_KEY) && otp_key_valid;
 
   always_comb begin
@@ -266,6 +267,10 @@ module jlb_auth_engine
   end
 
   assign lockout = fail_q[FailThermoW-1];
+
+  // The third failure is counted a cycle after its result, so a response
+  // taken in that cycle is dropped as well
+  assign lockout_next = lockout || (attempt_fail_q && fail_q[FailThermoW-2]);
 
   // ==========================================================================
   // Unlock state
@@ -437,7 +442,7 @@ module jlb_auth_engine
       attempt_reply_q <= 1'b0;
     end else if (tap_engine_reset) begin
       attempt_reply_q <= 1'b0;
-    end else if (cmd_response && lockout) begin
+    end else if (cmd_response && lockout_next) begin
       attempt_reply_q <= 1'b1;
     end else if (cipher_done_p) begin
       attempt_reply_q <= !attempt_orphan_q;
