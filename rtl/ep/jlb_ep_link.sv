@@ -344,7 +344,7 @@ module jlb_ep_link
       expected_q <= '0;
     end else if (do_sync) begin
       expected_q <= head_hdr.seq + SeqW'(1);
-    end else if (do_write || (do_read && in_sequence)) begin
+    end else if (do_write || (do_read && in_sequence && slot_free)) begin
       expected_q <= expected_next;
     end
   end
@@ -439,7 +439,7 @@ module jlb_ep_link
       event_d.status = 1'b1;
     end else if (do_read) begin
       event_d.valid = 1'b1;
-      event_d.ack_update = in_sequence;
+      event_d.ack_update = in_sequence && slot_free;
       event_d.ack = expected_next;
       event_d.read = 1'b1;
       event_d.read_present = read_len_ok;
