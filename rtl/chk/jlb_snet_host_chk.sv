@@ -13,6 +13,7 @@ module jlb_snet_host_chk
     input logic       [NumChannels-1:0][31:0] chan_host_req_data,
     input logic       [NumChannels-1:0]       host_chan_req_ready,
     input logic       [NumChannels-1:0]       host_chan_cpl_valid,
+    input chan_cpl_t  [NumChannels-1:0]       host_chan_cpl,
     input ring_flit_t                         host_ring_flit,
     input logic       [ NumDomains-1:0]       dom_pwr_on
 );
@@ -116,6 +117,49 @@ module jlb_snet_host_chk
   else $error("external channel has more than one request outstanding");
 
   // ==========================================================================
+  // Ring delivery
+  // ==========================================================================
+
+  // Completions carry no tag, so each channel keeps the ops of its
+  // outstanding requests and every completion must match the oldest
+  localparam int unsigned OpQueueDepth = 1 << OutstandingW;
+
+  pkt_op_e [NumChannels-1:0][OpQueueDepth-1:0] op_queue_q;
+  logic    [NumChannels-1:0][OutstandingW-1:0] op_wr_ptr_q;
+  logic    [NumChannels-1:0][OutstandingW-1:0] op_rd_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_wr_ptr_q <= '0;
+      op_rd_ptr_q <= '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int e = 0; e < OpQueueDepth; e++) op_queue_q[c][e] <= OP_WRITE;
+      end
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (beat_fire[c] && !in_request_q[c]) begin
+          op_queue_q[c][op_wr_ptr_q[c]] <= cmd[c].op;
+          op_wr_ptr_q[c] <= op_wr_ptr_q[c] + 1'b1;
+        end
+        if (host_chan_cpl_valid[c]) op_rd_ptr_q[c] <= op_rd_ptr_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_delivery
+    a_cpl_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_chan_cpl_valid[c] |-> host_chan_cpl[c].op == op_queue_q[c][op_rd_ptr_q[c]])
+    else $error("channel %0d completion does not match its oldest request", c);
+
+    a_cpl_error_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_chan_cpl_valid[c] && host_chan_cpl[c].link_error |->
+        host_chan_cpl[c].code == RESP_OK && host_chan_cpl[c].rdata == '0)
+    else $error("channel %0d failed request carries a code or data", c);
+  end
+
+  // ==========================================================================
   // Ring output framing
   // ==========================================================================
 
@@ -215,6 +259,7 @@ bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
     .chan_host_req_data (chan_host_req_data),
     .host_chan_req_ready(host_chan_req_ready),
     .host_chan_cpl_valid(host_chan_cpl_valid),
+    .host_chan_cpl      (host_chan_cpl),
     .host_ring_flit     (host_ring_flit),
     .dom_pwr_on         (dom_pwr_on)
 );
