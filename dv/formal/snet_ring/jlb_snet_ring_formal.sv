@@ -7,27 +7,27 @@ module jlb_snet_ring_formal
   import jlb_pkg::*;
 #(
     parameter int unsigned ResponseTimeout = 24,
-    parameter int unsigned CompleteBound   = 14,
+    parameter int unsigned CompleteBound   = 15,
     parameter int unsigned ActivePort      = 1,
     parameter bit          CleanRing       = 1'b0,
     parameter int unsigned Ports           = 2,
     parameter int unsigned Links           = 3
 ) (
     input logic                  clk,
-    input logic [    Links-1:0]  corrupt,
+    input logic [     Links-1:0] corrupt,
     input logic [Links-1:0][4:0] corrupt_bit,
     input logic                  corrupt_stop,
-    input logic [          3:0]  attempt_limit
+    input logic [           3:0] attempt_limit
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned TagW = 3;
-  localparam int unsigned MaxTag = (1 << TagW) - 1;
+  localparam int unsigned ReqTagW = 3;
+  localparam int unsigned MaxReqTag = (1 << ReqTagW) - 1;
   localparam int unsigned AgeW = 8;
-  localparam int unsigned Tags = 1 << TagW;
+  localparam int unsigned Tags = 1 << ReqTagW;
 
   // Payload word of a request: destination in the top nibble, tag below
   localparam int unsigned PayDstLow = RingW - NodeW;
@@ -105,9 +105,9 @@ module jlb_snet_ring_formal
   // The active channel sends one-word WRITEs back to back, each payload
   // tagged with its destination and request number. ActivePort equal to
   // Ports makes both channels active.
-  logic [Ports-1:0]           drv_busy_q;
-  logic [Ports-1:0]           drv_payload_q;
-  logic [Ports-1:0][TagW-1:0] accepted_q;
+  logic [Ports-1:0]              drv_busy_q;
+  logic [Ports-1:0]              drv_payload_q;
+  logic [Ports-1:0][ReqTagW-1:0] accepted_q;
 
   for (genvar p = 0; p < Ports; p++) begin : g_drv
     chan_cmd_t cmd;
@@ -123,7 +123,7 @@ module jlb_snet_ring_formal
     assign chan_req_valid[p] = drv_busy_q[p];
     assign chan_req_last[p]  = drv_payload_q[p];
     assign chan_req_data[p]  = drv_payload_q[p] ?
-        {NodeW'(p), (RingW - NodeW - TagW)'(0), accepted_q[p]} : 32'(cmd);
+        {NodeW'(p), (RingW - NodeW - ReqTagW)'(0), accepted_q[p]} : 32'(cmd);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -131,7 +131,8 @@ module jlb_snet_ring_formal
         drv_payload_q[p] <= 1'b0;
         accepted_q[p]    <= '0;
       end else if (!drv_busy_q[p]) begin
-        drv_busy_q[p] <= ((p == ActivePort) || (ActivePort == Ports)) && (accepted_q[p] != TagW'(MaxTag));
+        drv_busy_q[p] <= ((p == ActivePort) || (ActivePort == Ports)) &&
+            (accepted_q[p] != ReqTagW'(MaxReqTag));
       end else if (chan_req_ready[p]) begin
         drv_payload_q[p] <= !drv_payload_q[p];
         drv_busy_q[p]    <= !drv_payload_q[p];
@@ -246,17 +247,17 @@ module jlb_snet_ring_formal
   // Delivery bookkeeping
   // ==========================================================================
 
-  logic [Ports-1:0][  TagW-1:0]      applied_next_q;
-  logic [Ports-1:0][Tags-1:0]      applied_q;
-  logic [Ports-1:0][  TagW-1:0]      completed_q;
-  logic [Ports-1:0][Tags-1:0][AgeW-1:0] age_q;
-  logic [Ports-1:0][  TagW-1:0]      wr_tag;
-  logic [Ports-1:0][ NodeW-1:0]      wr_dst;
-  logic [Ports-1:0]                  outstanding;
-  logic [Ports-1:0]                  failed_q;
+  logic [Ports-1:0][ReqTagW-1:0]           applied_next_q;
+  logic [Ports-1:0][   Tags-1:0]           applied_q;
+  logic [Ports-1:0][ReqTagW-1:0]           completed_q;
+  logic [Ports-1:0][   Tags-1:0][AgeW-1:0] age_q;
+  logic [Ports-1:0][ReqTagW-1:0]           wr_tag;
+  logic [Ports-1:0][  NodeW-1:0]           wr_dst;
+  logic [Ports-1:0]                        outstanding;
+  logic [Ports-1:0]                        failed_q;
 
   for (genvar p = 0; p < Ports; p++) begin : g_book
-    assign wr_tag[p]      = wr_data[p][TagW-1:0];
+    assign wr_tag[p]      = wr_data[p][ReqTagW-1:0];
     assign wr_dst[p]      = wr_data[p][RingW-1:PayDstLow];
     assign outstanding[p] = (completed_q[p] != accepted_q[p]);
 
@@ -282,7 +283,7 @@ module jlb_snet_ring_formal
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           age_q[p][t] <= '0;
-        end else if (chan_req_ready[p] && drv_payload_q[p] && accepted_q[p] == TagW'(t)) begin
+        end else if (chan_req_ready[p] && drv_payload_q[p] && accepted_q[p] == ReqTagW'(t)) begin
           age_q[p][t] <= '0;
         end else if (stopped_q && age_q[p][t] != '1) begin
           age_q[p][t] <= age_q[p][t] + 1'b1;
