@@ -162,6 +162,23 @@ module jlb_auth_chk
                    cmd_valid && !cmd_ready |-> cmd_kind == CMD_RESPONSE)
   else $error("jlb_auth: command crossing held for a command other than a response");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_unlock :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_pass);
+  c_wrong_response :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_fail);
+  c_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_fail && (fail == 3'b011));
+  c_attempt_in_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n) cipher_done_p && fail[FailThermoW-1]);
+  c_attempt_in_session :
+  cover property (@(posedge clk) disable iff (!rst_n) cipher_start_p && sched_auth_busy);
+  c_ring_access :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_accept);
+
 endmodule
 
 bind jlb_auth_engine jlb_auth_chk u_auth_chk (

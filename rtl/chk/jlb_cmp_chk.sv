@@ -18,7 +18,12 @@ module jlb_cmp_chk
     input logic pop_q,
     input logic fail_push,
     input logic fail_full,
-    input logic cmp_ep_idle
+    input logic cmp_ep_idle,
+    input logic ep_cmp_window_reset,
+    input logic mismatch,
+    input logic overflow_q,
+    input logic compare_q,
+    input logic compare_fail_q
 );
 
   logic in_reset_q;
@@ -65,6 +70,32 @@ module jlb_cmp_chk
     cmp_ep_idle |-> !snapshot_wait_q && !pop_q)
   else $error("jlb_cmp: idle with a compare pending");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Window modes and compare results
+  c_window_cumulative :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_take && !ep_cmp_window_reset);
+  c_window_reset :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_take && ep_cmp_window_reset);
+  c_window_pass :
+  cover property (@(posedge clk) disable iff (in_reset_q) compare_q && !compare_fail_q);
+  c_window_fail :
+  cover property (@(posedge clk) disable iff (in_reset_q) compare_q && compare_fail_q);
+  c_golden_late :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_wait_q && !ep_cmp_golden_valid);
+
+  // Fail log overflow
+  c_fail_overflow :
+  cover property (@(posedge clk) disable iff (in_reset_q) pop_q && mismatch && fail_full && !overflow_q);
+  c_fail_after_overflow :
+  cover property (@(posedge clk) disable iff (in_reset_q) pop_q && mismatch && overflow_q);
+
+  // Abort with a window signature still waiting for its golden entry
+  c_abort_drops_snapshot :
+  cover property (@(posedge clk) disable iff (in_reset_q) ep_seq_abort && snapshot_wait_q);
+
 endmodule
 
 bind jlb_cmp jlb_cmp_chk u_jlb_cmp_chk (
@@ -80,5 +111,10 @@ bind jlb_cmp jlb_cmp_chk u_jlb_cmp_chk (
     .pop_q              (pop_q),
     .fail_push          (fail_push),
     .fail_full          (fail_full),
-    .cmp_ep_idle        (cmp_ep_idle)
+    .cmp_ep_idle        (cmp_ep_idle),
+    .ep_cmp_window_reset(ep_cmp_window_reset),
+    .mismatch           (mismatch),
+    .overflow_q         (overflow_q),
+    .compare_q          (compare_q),
+    .compare_fail_q     (compare_fail_q)
 );

@@ -50,8 +50,16 @@ module jlb_cmp_fail_fifo_chk
     clear_p |=> (count_q == '0) && (write_index_q == '0) && (read_index_q == '0))
   else $error("jlb_cmp_fail_fifo: not empty after clear");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
   c_push_and_pop :
   cover property (@(posedge clk) disable iff (in_reset_q) push && pop);
+  c_full :
+  cover property (@(posedge clk) disable iff (in_reset_q) count_q == FailCountW'(FailFifoDepth));
+  c_clear_not_empty :
+  cover property (@(posedge clk) disable iff (in_reset_q) clear_p && (count_q != '0));
 
 endmodule
 

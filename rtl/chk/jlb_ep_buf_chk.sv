@@ -39,8 +39,16 @@ module jlb_ep_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) buf_flush |=> (count_q == 2'd0))
   else $error("flush left entries");
 
-  c_push_full :
-  cover property (@(posedge clk) disable iff (!rst_n) buf_push && buf_full);
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) buf_full && !buf_flush);
+  c_push_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) buf_push && buf_pop);
+  c_flush_not_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) buf_flush && (count_q != 2'd0));
 
 endmodule
 

@@ -107,8 +107,46 @@ module jlb_ep_chk
   assert property (@(posedge clk) disable iff (!rst_n) ep_sched_idle |-> !active)
   else $error("idle reported during a session");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic abort_prev_q;
+  logic abort_rise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_prev_q <= 1'b0;
+    end else begin
+      abort_prev_q <= abort_q;
+    end
+  end
+
+  assign abort_rise = abort_q && !abort_prev_q;
+
+  // Abort in each active session state
+  c_abort_in_isolate :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_rise && (state_q == SESS_ISOLATE));
   c_abort_in_run :
   cover property (@(posedge clk) disable iff (!rst_n) abort_q && (state_q == SESS_RUN));
+  c_abort_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_rise && (state_q == SESS_DRAIN));
+  c_abort_in_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_rise && (state_q == SESS_RESTORE));
+
+  // Verdicts
+  c_verdict_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (verdict_q == VERDICT_PASS));
+  c_verdict_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (verdict_q == VERDICT_FAIL));
+  c_verdict_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (verdict_q == VERDICT_ABORT));
+  c_verdict_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (verdict_q == VERDICT_ERROR));
 
 endmodule
 

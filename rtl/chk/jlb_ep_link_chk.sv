@@ -6,34 +6,39 @@
 module jlb_ep_link_chk
   import jlb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            rx_end,
-    input logic            desc_full,
-    input logic            rx_middle,
-    input logic            rx_write,
-    input logic [LenW-1:0] rx_words_q,
-    input logic [     5:0] rx_used,
-    input logic            decide,
-    input logic            crc_ok,
-    input logic [SeqW-1:0] expected_q,
-    input logic            write_word_valid,
-    input logic            event_o_valid,
-    input logic            slot_alloc,
-    input logic            do_nack,
-    input logic [     2:0] tx_count,
-    input logic            tx_empty,
-    input logic            head_ready,
-    input logic            status_hdr_pop,
-    input logic            offer_status,
-    input logic            offer_slot,
-    input logic            status_pend_q,
-    input logic            tx_valid,
-    input logic            tx_sop,
-    input logic            tx_eop,
-    input logic            node_ep_tx_ready,
-    input logic            link_ep_wr_valid,
-    input logic            link_ep_rd_valid
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  rx_end,
+    input logic                  desc_full,
+    input logic                  rx_middle,
+    input logic                  rx_write,
+    input logic       [LenW-1:0] rx_words_q,
+    input logic       [     5:0] rx_used,
+    input logic                  decide,
+    input logic                  crc_ok,
+    input logic       [SeqW-1:0] expected_q,
+    input logic                  write_word_valid,
+    input logic                  event_o_valid,
+    input logic                  slot_alloc,
+    input logic                  do_nack,
+    input logic       [     2:0] tx_count,
+    input logic                  tx_empty,
+    input logic                  head_ready,
+    input logic                  status_hdr_pop,
+    input logic                  offer_status,
+    input logic                  offer_slot,
+    input logic                  status_pend_q,
+    input logic                  tx_valid,
+    input logic                  tx_sop,
+    input logic                  tx_eop,
+    input logic                  node_ep_tx_ready,
+    input logic                  link_ep_wr_valid,
+    input logic                  link_ep_rd_valid,
+    input pkt_op_e               rx_op,
+    input pkt_op_e               tx_op,
+    input logic                  tx_pop,
+    input logic                  tx_trailer,
+    input resp_code_e            tx_code
 );
 
   // ==========================================================================
@@ -102,9 +107,59 @@ module jlb_ep_link_chk
       tx_valid && !tx_sop)
   else $error("bubble inside a transmitted packet");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic rx_good;
+  logic rx_bad;
+  logic tx_start;
+  logic tx_end;
+
+  assign rx_good  = decide && crc_ok;
+  assign rx_bad   = decide && !crc_ok;
+  assign tx_start = tx_pop && tx_sop;
+  assign tx_end   = tx_pop && tx_trailer;
+
+  // Requests taken and requests with a CRC error
+  c_rx_write :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_good && (rx_op == OP_WRITE));
+  c_rx_read :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_good && (rx_op == OP_READ));
+  c_rx_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_good && (rx_op == OP_SYNC));
+  c_rx_crc_write :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_bad && (rx_op == OP_WRITE));
+  c_rx_crc_read :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_bad && (rx_op == OP_READ));
+  c_rx_crc_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_bad && (rx_op == OP_SYNC));
+
+  // Responses sent
+  c_tx_status :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_start && (tx_op == OP_STATUS));
+  c_tx_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_start && (tx_op == OP_NACK));
+  c_tx_rdata :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_start && (tx_op == OP_RDATA));
+
+  // Response codes sent in a trailer
+  c_code_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_OK));
+  c_code_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_OVERFLOW));
+  c_code_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_BUSY));
+  c_code_bad_addr :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_BAD_ADDR));
+  c_code_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_REFUSED));
+  c_code_bad_len :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_BAD_LEN));
+
+  // Transmit queue
   c_slots_full :
   cover property (@(posedge clk) disable iff (!rst_n) tx_count == 3'd4);
-
   c_status_waits :
   cover property (@(posedge clk) disable iff (!rst_n) status_pend_q && head_ready);
 
@@ -138,5 +193,10 @@ bind jlb_ep_link jlb_ep_link_chk u_jlb_ep_link_chk (
     .tx_eop          (ep_node_tx_flit.eop),
     .node_ep_tx_ready(node_ep_tx_ready),
     .link_ep_wr_valid(link_ep_wr_valid),
-    .link_ep_rd_valid(link_ep_rd_valid)
+    .link_ep_rd_valid(link_ep_rd_valid),
+    .rx_op           (head_hdr.op),
+    .tx_op           (tx_hdr.op),
+    .tx_pop          (tx_pop),
+    .tx_trailer      (tx_trailer),
+    .tx_code         (tx_code)
 );

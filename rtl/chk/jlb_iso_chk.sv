@@ -25,7 +25,9 @@ module jlb_iso_chk #(
     input logic ctrl_run,
     input logic force_clk,
     input logic error,
-    input logic in_function
+    input logic in_function,
+    input logic [3:0] state_q,
+    input logic [3:0] state_d
 );
 
   // ==========================================================================
@@ -184,6 +186,45 @@ module jlb_iso_chk #(
   assert property (@(posedge clk) disable iff (in_por_q) prompt_q && !prompt_lost |-> !error)
   else $error("jlb_iso: handshake timed out with a prompt domain");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Controller states as encoded in jlb_iso
+  localparam logic [3:0] StateBoot = 4'd0;
+  localparam logic [3:0] StateIsoWait = 4'd2;
+  localparam logic [3:0] StateIsoLate = 4'd3;
+  localparam logic [3:0] StateRstStart = 4'd5;
+  localparam logic [3:0] StateRstAssert = 4'd6;
+  localparam logic [3:0] StateRstRelease = 4'd7;
+  localparam logic [3:0] StateRelWait = 4'd8;
+  localparam logic [3:0] StateRelLate = 4'd9;
+  localparam logic [3:0] StateRstFail = 4'd10;
+
+  // Each handshake timeout
+  c_timeout_iso_ack :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateIsoWait) && (state_d == StateIsoLate));
+  c_timeout_rst_ack_low :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateRstStart) && (state_d == StateRstFail));
+  c_timeout_rst_ack_high :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateRstAssert) && (state_d == StateRstFail));
+  c_timeout_rst_ack_fall :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateRstRelease) && (state_d == StateRstFail));
+  c_timeout_release :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateRelWait) && (state_d == StateRelLate));
+
+  // Recovery after a controller reset, and power loss while isolated
+  c_boot_isolated :
+  cover property (@(posedge clk) disable iff (in_por_q || !ctrl_run)
+      (state_q == StateBoot) && (state_d == StateIsoWait));
+  c_power_off_isolated :
+  cover property (@(posedge clk) disable iff (in_por_q) !dom_pwr_on && dom_iso_req);
+
 endmodule
 
 bind jlb_iso jlb_iso_chk u_iso_chk (
@@ -204,5 +245,7 @@ bind jlb_iso jlb_iso_chk u_iso_chk (
     .ctrl_run    (ctrl_run_q),
     .force_clk   (iso_seq_force_clk),
     .error       (iso_ep_error),
-    .in_function (iso_ep_in_function)
+    .in_function (iso_ep_in_function),
+    .state_q     (state_q),
+    .state_d     (state_d)
 );

@@ -92,6 +92,22 @@ module jlb_regs_chk
       apb_pwdata[0]
   )));
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready && apb_pslverr);
+  c_parity_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_parity_bad != '0);
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq);
+  c_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) fc_alarm);
+  c_inject_done :
+  cover property (@(posedge clk) disable iff (!rst_n) host_regs_inject_done_p);
+
   logic unused_inputs;
   assign unused_inputs = ^{apb_pslverr, cfg_q[CfgInject], apb_pstrb, regs_host_cfg};
 

@@ -39,7 +39,18 @@ module jlb_sched_chk
     input logic         [NumDomains-1:0]              ctx_admit_weight_held,
     input logic         [NumDomains-1:0][WeightW-1:0] ctx_admit_weight,
     input logic                                       report_admit_ready,
-    input logic         [NumDomains-1:0]              ctx_setup_busy
+    input logic         [NumDomains-1:0]              ctx_setup_busy,
+    input logic                                       prog_admit_start_p,
+    input sched_state_t                               sched_regs_state,
+    input logic                                       sched_regs_start_refused_p,
+    input logic                                       sched_regs_axi_error_p,
+    input logic                                       prog_keyon_abort,
+    input logic                                       admit_head_valid,
+    input logic                                       admit_head_error,
+    input logic                                       admit_head_invalid,
+    input logic                                       admit_head_too_heavy,
+    input logic                                       admit_head_unpowered,
+    input logic                                       admit_head_fits
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -256,9 +267,66 @@ module jlb_sched_chk
   a_all_reported_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) sched_regs_prog_end_p |-> (open_q == '0));
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic admit_examined;
+
+  assign admit_examined = admit_head_valid && !admit_head_error;
+
+  // Program started by each trigger
+  c_trigger_sw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prog_admit_start_p && (sched_regs_state.trigger == TRIG_SW));
+  c_trigger_key_on :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prog_admit_start_p && (sched_regs_state.trigger == TRIG_KEY_ON));
+  c_trigger_key_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prog_admit_start_p && (sched_regs_state.trigger == TRIG_KEY_OFF));
+  c_trigger_timer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prog_admit_start_p && (sched_regs_state.trigger == TRIG_TIMER));
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_regs_start_refused_p);
+  c_key_on_aborts_key_off :
+  cover property (@(posedge clk) disable iff (!rst_n) prog_keyon_abort);
+
+  // Program abort and read error
+  c_program_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_regs_state.aborting);
+  c_axi_error :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_regs_axi_error_p);
+
+  // Admission outcomes
+  c_budget_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && !admit_head_invalid && !admit_head_too_heavy &&
+      !admit_head_unpowered && !admit_head_fits);
+  c_skip_too_heavy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && !admit_head_invalid && admit_head_too_heavy);
+  c_skip_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) admit_examined && admit_head_invalid);
+  c_skip_unpowered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && !admit_head_invalid && !admit_head_too_heavy && admit_head_unpowered);
+  c_four_sessions :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_admit_weight_held == '1);
+
   logic unused_inputs;
   assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc};
 
 endmodule
 
-bind jlb_sched jlb_sched_chk u_jlb_sched_chk (.*);
+bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
+    .*,
+    .prog_keyon_abort    (u_prog.keyon_abort),
+    .admit_head_valid    (u_admit.head_valid),
+    .admit_head_error    (u_admit.head_error),
+    .admit_head_invalid  (u_admit.head_invalid),
+    .admit_head_too_heavy(u_admit.head_too_heavy),
+    .admit_head_unpowered(u_admit.head_unpowered),
+    .admit_head_fits     (u_admit.head_fits)
+);

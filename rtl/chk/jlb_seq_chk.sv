@@ -166,6 +166,85 @@ module jlb_seq_chk
     seq_cmp_unload_p |-> (dom_clk_en && dom_scan_en))
   else $error("jlb_seq: unload slot without a shift pulse");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateShift = 3'd3;
+  localparam logic [2:0] StateTrail = 3'd5;
+
+  logic        start_taken;
+  logic        abort_first;
+  logic        seed_missing;
+  int unsigned window_patterns;
+  logic        window_on_last_q;
+
+  assign start_taken = ep_seq_start_p && !ep_seq_abort && (state_q == StateIdle);
+  assign abort_first = ep_seq_abort && !abort_seen_q;
+  assign seed_missing = reseed_q && !seed_taken_q;
+  assign window_patterns = (ep_dp_cfg.window_len == '0) ? 65536 : int'(ep_dp_cfg.window_len);
+
+  // Session whose last pattern closes a full window, after at least one earlier window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_on_last_q <= 1'b0;
+    end else if (start_taken) begin
+      window_on_last_q <= (int'(ep_dp_cfg.pattern_count) > window_patterns) &&
+          (int'(ep_dp_cfg.pattern_count) % window_patterns == 0);
+    end
+  end
+
+  // Divider
+  c_divider_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd0));
+  c_divider_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd1));
+  c_divider_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd2));
+  c_divider_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd3));
+  c_divider_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd4));
+  c_divider_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd5));
+  c_divider_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd6));
+  c_divider_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.divider_m1 == 3'd7));
+
+  // Settle
+  c_settle_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.settle == 2'd0));
+  c_settle_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.settle == 2'd1));
+  c_settle_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && (ep_dp_cfg.settle == 2'd2));
+
+  // Waits
+  c_late_seed_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_ep_stall && seed_missing);
+  c_snapshot_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_ep_stall && !seed_missing);
+
+  // Window boundary on the last pattern of a completed session
+  c_window_on_last :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_ep_busy
+  ) && window_on_last_q && !abort_seen_q && !ep_seq_abort);
+
+  // Abort in each busy state
+  c_abort_lead :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateLead));
+  c_abort_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateWait));
+  c_abort_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateShift));
+  c_abort_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateCapture));
+  c_abort_trail :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateTrail));
+
 endmodule
 
 bind jlb_seq jlb_seq_chk u_jlb_seq_chk (

@@ -14,7 +14,15 @@ module jlb_snet_host_chk
     input logic       [NumChannels-1:0]       host_chan_req_ready,
     input logic       [NumChannels-1:0]       host_chan_cpl_valid,
     input ring_flit_t                         host_ring_flit,
-    input logic       [ NumDomains-1:0]       dom_pwr_on
+    input logic       [ NumDomains-1:0]       dom_pwr_on,
+    input logic       [ NumDomains-1:0]       host_regs_link_error_p,
+    input logic                               host_regs_undeliverable_p,
+    input logic                               rx_trailer,
+    input pkt_hdr_t                           rx_header,
+    input pkt_trl_t                           rx_trl,
+    input logic       [       CrcW-1:0]       rx_crc,
+    input logic       [ NumDomains-1:0]       win_timeout,
+    input logic       [ NumDomains-1:0][ 3:0] win_head_op
 );
 
   // ==========================================================================
@@ -205,16 +213,89 @@ module jlb_snet_host_chk
     else $error("resend to unpowered domain %0d", d);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic [NumDomains-1:0] dom_pwr_on_q;
+  logic                  rx_crc_bad;
+  logic                  timeout_write;
+  logic                  timeout_read;
+  logic                  timeout_sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dom_pwr_on_q <= '0;
+    end else begin
+      dom_pwr_on_q <= dom_pwr_on;
+    end
+  end
+
+  assign rx_crc_bad = rx_trailer && (rx_header.dst == HostNode) && (rx_crc != rx_trl.crc);
+
+  always_comb begin
+    timeout_write = 1'b0;
+    timeout_read  = 1'b0;
+    timeout_sync  = 1'b0;
+    for (int d = 0; d < NumDomains; d++) begin
+      timeout_write |= win_timeout[d] && (win_head_op[d] == OP_WRITE);
+      timeout_read |= win_timeout[d] && (win_head_op[d] == OP_READ);
+      timeout_sync |= win_timeout[d] && (win_head_op[d] == OP_SYNC);
+    end
+  end
+
+  // Responses with a CRC error
+  c_crc_status :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_crc_bad && (rx_header.op == OP_STATUS));
+  c_crc_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_crc_bad && (rx_header.op == OP_NACK));
+  c_crc_rdata :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_crc_bad && (rx_header.op == OP_RDATA));
+
+  // Response timeout with each request type oldest in its window
+  c_timeout_write :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_write);
+  c_timeout_read :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_read);
+  c_timeout_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_sync);
+
+  // Attempt limit, undeliverable packet and a powered-down domain
+  c_link_error :
+  cover property (@(posedge clk) disable iff (!rst_n) host_regs_link_error_p != '0);
+  c_undeliverable :
+  cover property (@(posedge clk) disable iff (!rst_n) host_regs_undeliverable_p);
+  c_power_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) (dom_pwr_on_q & ~dom_pwr_on) != '0);
+
 endmodule
 
 bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .chan_host_req_valid(chan_host_req_valid),
-    .chan_host_req_last (chan_host_req_last),
-    .chan_host_req_data (chan_host_req_data),
+    .chan_host_req_last(chan_host_req_last),
+    .chan_host_req_data(chan_host_req_data),
     .host_chan_req_ready(host_chan_req_ready),
     .host_chan_cpl_valid(host_chan_cpl_valid),
-    .host_ring_flit     (host_ring_flit),
-    .dom_pwr_on         (dom_pwr_on)
+    .host_ring_flit(host_ring_flit),
+    .dom_pwr_on(dom_pwr_on),
+    .host_regs_link_error_p(host_regs_link_error_p),
+    .host_regs_undeliverable_p(host_regs_undeliverable_p),
+    .rx_trailer(u_rx.word_trailer),
+    .rx_header(u_rx.header_q),
+    .rx_trl(u_rx.trailer),
+    .rx_crc(u_rx.crc_trailer),
+    .win_timeout({
+      g_win[3].u_win.timeout_hit,
+      g_win[2].u_win.timeout_hit,
+      g_win[1].u_win.timeout_hit,
+      g_win[0].u_win.timeout_hit
+    }),
+    .win_head_op({
+      g_win[3].u_win.slot_op_q[g_win[3].u_win.head_slot],
+      g_win[2].u_win.slot_op_q[g_win[2].u_win.head_slot],
+      g_win[1].u_win.slot_op_q[g_win[1].u_win.head_slot],
+      g_win[0].u_win.slot_op_q[g_win[0].u_win.head_slot]
+    })
 );

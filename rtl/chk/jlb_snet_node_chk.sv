@@ -226,6 +226,18 @@ module jlb_snet_node_chk
       ring_out_flit.valid && out_packet_q |-> out_inserted == out_inserted_q)
   else $error("packet split by a word of another packet");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_bypass_powered_down :
+  cover property (@(posedge clk) disable iff (!rst_n) !dom_pwr_on && ring_in_flit.valid);
+  c_insert_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dom_pwr_on && ep_node_tx_flit.valid && !node_ep_tx_ready);
+  c_fifo_used :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_push && (fifo_count != '0));
+
 endmodule
 
 bind jlb_snet_node jlb_snet_node_chk #(
