@@ -43,10 +43,15 @@ def parse_lines(text):
 def read_points(path):
     points = defaultdict(int)
     info = {}
-    for line in Path(path).read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
+    unparsed = []
+    for number, line in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if number == 1 and line.startswith("# SystemC::Coverage"):
             continue
-        body, count = line[3:].rsplit("' ", 1)
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            unparsed.append(f"{number}: {line[:80]}")
+            continue
+        body, count = match.groups()
         fields = {}
         for item in body.split("\x01")[1:]:
             name, _, value = item.partition("\x02")
@@ -59,7 +64,25 @@ def read_points(path):
         if key not in info:
             lines = parse_lines(fields["S"]) if fields.get("S") else {key[1]}
             info[key] = {"lines": lines, "hier": fields.get("h", "")}
-    return points, info
+    return points, info, unparsed
+
+
+# Cover point labels written in the checkers, each expected in the data
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\s+property\b.*)?$")
+
+
+def declared_covers():
+    covers = set()
+    for source in sorted((ROOT / "rtl/chk").glob("*.sv")):
+        text = source.read_text().splitlines()
+        for number, line in enumerate(text):
+            match = COVER_LABEL.match(line)
+            if not match:
+                continue
+            rest = match.group(2) or (text[number + 1] if number + 1 < len(text) else "")
+            if re.match(r"\s*cover\s+property\b", rest):
+                covers.add((str(source.relative_to(ROOT)), match.group(1)))
+    return covers
 
 
 # ----------------------------------------------------------------------------
@@ -131,12 +154,15 @@ def main():
     parser.add_argument("--summary", default="")
     args = parser.parse_args()
 
-    points, info = read_points(args.merged)
+    points, info, unparsed = read_points(args.merged)
     rules = read_exclusions(args.exclusions)
+    problems = 0
+    for line in unparsed:
+        print(f"unparsed line in the coverage data: {line}")
+        problems += 1
 
     # Excluded lines per file
     excluded = defaultdict(dict)
-    problems = 0
     for rule in rules:
         lines = excluded_lines(rule)
         if not lines:
@@ -149,11 +175,11 @@ def main():
     # Line and branch points of the RTL, testbenches and checkers left out
     files = defaultdict(lambda: {"lines": defaultdict(bool), "branches": {},
                                  "excluded_lines": set(), "excluded_branches": 0})
-    covers = []
+    covers = defaultdict(int)
     for key, count in points.items():
         name, line, column, kind, page, comment = key
         if page == "v_user":
-            covers.append((name, line, comment, count))
+            covers[(name, comment)] += count
             continue
         if not name.startswith("rtl/") or name.startswith("rtl/chk/"):
             continue
@@ -238,11 +264,27 @@ def main():
 
     # Cover points
     print()
+    # A cover point is one label of a checker, with the hits of all its
+    # instances added. Every label written in a checker must be in the data
+    # and hit at least once.
     print("Cover points (hits):")
-    for name, line, comment, count in sorted(covers):
-        print(f"  {'hit ' if count else 'MISS'} {count:9d}  {name}:{line} {comment}")
-    if not covers:
-        print("  none in the builds")
+    declared = declared_covers()
+    missed = 0
+    for name, label in sorted(declared | set(covers)):
+        if (name, label) not in covers:
+            print(f"  ABSENT {'':9s}  {name} {label}")
+            missed += 1
+        elif not covers[(name, label)]:
+            print(f"  MISS   {0:9d}  {name} {label}")
+            missed += 1
+        else:
+            print(f"  hit    {covers[(name, label)]:9d}  {name} {label}")
+    if not declared:
+        print("  no cover point found in the checkers")
+        missed += 1
+    hit = len(declared | set(covers)) - missed
+    print(f"Cover points: {hit} hit, {missed} missed or absent")
+    problems += missed
 
     Path(args.details).write_text("\n".join(detail) + "\n")
     print()

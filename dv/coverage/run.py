@@ -47,19 +47,16 @@ BENCH_MAKE_FLAGS = {
 EXTRA_CHECKERS = {
     "dv/tb/ring/tb.f": ["rtl/chk/snet_chk.f", "rtl/chk/jlb_ep_link_chk.sv"],
     "dv/tb/cluster/tb.f": ["rtl/chk/ep_chk.f", "rtl/chk/dp_chk.f",
-                           "rtl/chk/iso_chk.f", "rtl/chk/common_chk.f"],
+                           "rtl/chk/iso_chk.f", "rtl/chk/common_chk.f",
+                           "rtl/chk/snet_chk.f"],
 }
 
 # Shipped top, run once without stimulus, so that every RTL coverage point is
 # listed even where no testbench reaches it
 REFERENCE = ("rtl/top/top.f", "jlb_top")
 
-# The sequencer checker sets its reset flag only on a falling rst_n. The
-# simulator starts rst_n at zero without an edge, so the checker would run
-# its assertions before the first reset and fail at the first clock edge.
-DROPPED_CHECKERS = {
-    "rtl/chk/jlb_seq_chk.sv",
-}
+# Checkers left out of every build, each with its reason; none at present
+DROPPED_CHECKERS = set()
 
 
 # ----------------------------------------------------------------------------
