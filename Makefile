@@ -33,7 +33,8 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/auth/tests.txt \
 	dv/tb/cluster/tests.txt \
 	dv/tb/top/tests.txt \
-	dv/tb/sched_extra/tests.txt
+	dv/tb/sched_extra/tests.txt \
+	dv/tb/cov_extra/tests.txt
 
 .PHONY: all lint test elab synth model mutants formal coverage tables clean
 
