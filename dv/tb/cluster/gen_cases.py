@@ -33,6 +33,7 @@ FLAG_LATE_GOLDEN = 1 << 7
 FLAG_KEEP_FAILS = 1 << 8
 FLAG_DRAIN_LIVE = 1 << 9
 FLAG_ABORT = 1 << 10
+FLAG_ABORT_AFTER_ACK = 1 << 11
 
 VERDICT_PASS = 1
 VERDICT_FAIL = 2
@@ -94,7 +95,7 @@ class Session:
                  reseed=1, window_reset=False, exact_timing=False, xprone=0,
                  zero_mask_seed=False, stuck=None, late_seed=None,
                  late_golden=None, static_masked=0, keep_fails=False,
-                 drain=None, abort_at=None):
+                 drain=None, abort_at=None, abort_after_ack=False):
         self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
                                 divider=divider, settle=settle, window=window,
                                 reseed=reseed, window_reset=window_reset)
@@ -105,6 +106,7 @@ class Session:
         self.keep_fails = keep_fails
         self.drain = drain
         self.abort_at = abort_at
+        self.abort_after_ack = abort_after_ack
         self.xprone = xprone > 0
         self.seeds = [(int(rng.integers(0, 2**63)) << 1 | int(rng.integers(0, 2)),
                        0 if zero_mask_seed else int(rng.integers(1, 2**32)))
@@ -159,6 +161,7 @@ class Session:
             flags |= FLAG_DRAIN_LIVE
         if self.abort_at is not None:
             flags |= FLAG_ABORT
+            flags |= FLAG_ABORT_AFTER_ACK if self.abort_after_ack else 0
             late = (0, self.abort_at)
         out = [SESSION_MAGIC, cfg.patterns, cfg.chain_len, cfg.divider,
                cfg.settle, cfg.window, cfg.reseed, flags, stuck[0], stuck[1],
@@ -370,6 +373,18 @@ def build_cases():
     ]
     # the first faulty session is aborted in its seventh shift phase
     cases["abort"][4].abort_at = 6 * 31 + 5
+
+    # Aborts a growing number of cycles after the isolation acknowledge, so
+    # that one meets the sequencer in each of its states and the endpoint in
+    # each state after START. The patterns are short enough that seeds and
+    # goldens fall behind and the sequencer waits.
+    rng = rng_for("abort_states")
+    cases["abort_states"] = [
+        Session(rng, patterns=3, chain_len=1, divider=1, settle=2, window=1,
+                reseed=1, window_reset=True, abort_at=delay,
+                abort_after_ack=True)
+        for delay in range(52)
+    ]
 
     rng = rng_for("late_seed")
     cases["late_seed"] = [

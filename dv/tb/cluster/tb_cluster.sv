@@ -23,6 +23,7 @@ module tb_cluster;
   localparam int unsigned FlagKeepFails = 8;
   localparam int unsigned FlagDrainLive = 9;
   localparam int unsigned FlagAbort = 10;
+  localparam int unsigned FlagAbortAfterAck = 11;
   localparam int unsigned AbortLatency = 8;
 
   // ==========================================================================
@@ -373,6 +374,27 @@ module tb_cluster;
     mon_abort_cycle = 0;
   end
 
+  // Abort a fixed number of cycles after the isolation acknowledge, to meet
+  // the start of the run cycle by cycle
+  logic        abort_after_ack;
+  int unsigned abort_ack_delay;
+  int unsigned abort_ack_cycles;
+
+  initial abort_after_ack = 1'b0;
+
+  always @(negedge clk) begin
+    if (abort_after_ack && !sched_abort && dom_iso_req && dom_iso_ack) begin
+      if (abort_ack_cycles >= abort_ack_delay) begin
+        sched_abort = 1'b1;
+        mon_abort_cycle = cycle;
+        mon_aborted = 1'b1;
+        $display("[%0d] abort raised %0d cycles after the isolation acknowledge", cycle,
+                 abort_ack_cycles);
+      end
+      abort_ack_cycles++;
+    end
+  end
+
   function automatic int unsigned pattern_time();
     return mon_length * mon_divider + 2 + 2 * mon_settle;
   endfunction
@@ -697,6 +719,9 @@ module tb_cluster;
     last_drain = cycle;
     drained = 0;
     budget = 20000 + 3 * (patterns + 1) * pattern_time() + (flags[FlagAbort] ? 0 : late_delay);
+    abort_ack_delay = late_delay;
+    abort_ack_cycles = 0;
+    abort_after_ack = flags[FlagAbort] && flags[FlagAbortAfterAck];
 
     // keep the buffers full until the session ends
     while (!ended) begin
@@ -735,7 +760,8 @@ module tb_cluster;
         goldens_sent++;
       end
 
-      if (flags[FlagAbort] && !sched_abort && mon_pulses >= late_delay) begin
+      if (flags[FlagAbort] && !flags[FlagAbortAfterAck] && !sched_abort &&
+          mon_pulses >= late_delay) begin
         sched_abort = 1'b1;
         mon_abort_cycle = cycle;
         mon_aborted = 1'b1;
@@ -757,6 +783,7 @@ module tb_cluster;
         abandon($sformatf("session did not end in %0d cycles", budget));
     end
     while (end_due) @(negedge clk);
+    abort_after_ack = 1'b0;
     mon_armed = 1'b0;
     session_open = 1'b0;
 
