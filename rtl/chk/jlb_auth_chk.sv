@@ -172,8 +172,10 @@ module jlb_auth_chk
   cover property (@(posedge clk) disable iff (!rst_n) attempt_fail);
   c_lockout :
   cover property (@(posedge clk) disable iff (!rst_n) attempt_fail && (fail == 3'b011));
+  // Dropped without a computation
   c_attempt_in_lockout :
-  cover property (@(posedge clk) disable iff (!rst_n) cipher_done_p && fail[FailThermoW-1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && (cmd_kind == CMD_RESPONSE) && fail[FailThermoW-1]);
   c_attempt_in_session :
   cover property (@(posedge clk) disable iff (!rst_n) cipher_start_p && sched_auth_busy);
   c_ring_access :
