@@ -34,6 +34,7 @@ FLAG_KEEP_FAILS = 1 << 8
 FLAG_DRAIN_LIVE = 1 << 9
 FLAG_ABORT = 1 << 10
 FLAG_ABORT_AFTER_ACK = 1 << 11
+FLAG_CODES = 1 << 12
 
 VERDICT_PASS = 1
 VERDICT_FAIL = 2
@@ -95,7 +96,7 @@ class Session:
                  reseed=1, window_reset=False, exact_timing=False, xprone=0,
                  zero_mask_seed=False, stuck=None, late_seed=None,
                  late_golden=None, static_masked=0, keep_fails=False,
-                 drain=None, abort_at=None, abort_after_ack=False):
+                 drain=None, abort_at=None, abort_after_ack=False, codes=False):
         self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
                                 divider=divider, settle=settle, window=window,
                                 reseed=reseed, window_reset=window_reset)
@@ -107,6 +108,7 @@ class Session:
         self.drain = drain
         self.abort_at = abort_at
         self.abort_after_ack = abort_after_ack
+        self.codes = codes
         self.xprone = xprone > 0
         self.seeds = [(int(rng.integers(0, 2**63)) << 1 | int(rng.integers(0, 2)),
                        0 if zero_mask_seed else int(rng.integers(1, 2**32)))
@@ -159,6 +161,8 @@ class Session:
             flags |= FLAG_KEEP_FAILS
         if self.drain:
             flags |= FLAG_DRAIN_LIVE
+        if self.codes:
+            flags |= FLAG_CODES
         if self.abort_at is not None:
             flags |= FLAG_ABORT
             flags |= FLAG_ABORT_AFTER_ACK if self.abort_after_ack else 0
@@ -384,6 +388,15 @@ def build_cases():
                 reseed=1, window_reset=True, abort_at=delay,
                 abort_after_ack=True)
         for delay in range(52)
+    ]
+
+    # A push to a full seed buffer before START and a configuration write
+    # during the session, each answered with its refusal code
+    rng = rng_for("codes")
+    cases["codes"] = [
+        Session(rng, patterns=4, chain_len=8, divider=2, settle=1, window=2,
+                reseed=2, codes=True),
+        Session(rng, patterns=3, chain_len=8, window=1, reseed=1),
     ]
 
     rng = rng_for("late_seed")

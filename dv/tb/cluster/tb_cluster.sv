@@ -24,6 +24,7 @@ module tb_cluster;
   localparam int unsigned FlagDrainLive = 9;
   localparam int unsigned FlagAbort = 10;
   localparam int unsigned FlagAbortAfterAck = 11;
+  localparam int unsigned FlagCodes = 12;
   localparam int unsigned AbortLatency = 8;
 
   // ==========================================================================
@@ -664,6 +665,15 @@ module tb_cluster;
     cfg1.pattern_count = PatternW'(patterns);
     cfg2 = '0;
     cfg2.handshake_timeout = TimeoutW'(timeout);
+    // A third seed finds the buffer full and is refused. The configuration
+    // write below empties the buffers again.
+    if (flags[FlagCodes]) begin
+      for (int n = 0; n < 3; n++) begin
+        words = {32'(n), 32'(n), 32'(n + 1)};
+        send_request(OP_WRITE, EpSeedLo, 3, words, (n < 2) ? RESP_OK : RESP_OVERFLOW, index);
+      end
+    end
+
     words = {cfg0, cfg1, cfg2};
     write_words(EpCfg0, words);
     write_words(EpMaskBase, mask_words);
@@ -714,6 +724,12 @@ module tb_cluster;
     words = {ctrl};
     write_words(EpCtrl, words);
     end_watch = 1'b1;
+
+    // The configuration is locked while the session is active
+    if (flags[FlagCodes]) begin
+      words = {cfg0};
+      send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
+    end
     start_cycle = cycle;
     last_status_cycle = cycle;
     last_drain = cycle;
