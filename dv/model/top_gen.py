@@ -756,6 +756,13 @@ def make_review_cases(gate_plant, chain_plant, tables, rng):
     case.set("link_errors", 1 << 8)
     cases.append(case)
 
+    # descriptor heavier than the whole budget, skipped and reported ERROR
+    case = gate_case("skip_heavy")
+    session(case, 0, 6, weight=12).verdict = "ERROR"
+    session(case, 1, 6, weight=2)
+    case.set("budget", 9)
+    cases.append(case)
+
     # ring load per link, four domains reseeding every pattern
     for settle, limit in ((0, 85), (2, 75)):
         for window in (1, 16):
