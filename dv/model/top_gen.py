@@ -763,6 +763,14 @@ def make_review_cases(gate_plant, chain_plant, tables, rng):
     case.set("budget", 9)
     cases.append(case)
 
+    # descriptor for a domain that is powered down when it is examined,
+    # skipped and reported NOT_RUN (power held off by the testbench)
+    case = gate_case("skip_unpowered")
+    session(case, 0, 12)
+    session(case, 2, 6).verdict = "NOT_RUN"
+    session(case, 1, 6)
+    cases.append(case)
+
     # ring load per link, four domains reseeding every pattern
     for settle, limit in ((0, 85), (2, 75)):
         for window in (1, 16):

@@ -1,4 +1,5 @@
 -f rtl/top/top.f
++incdir+dv/tb/top
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
 rtl/chk/jlb_cdc_hs_chk.sv

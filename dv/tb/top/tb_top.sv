@@ -1803,4 +1803,6 @@ module tb_top;
     $fatal(1, "watchdog");
   end
 
+  `include "tb_top_cover.svh"
+
 endmodule

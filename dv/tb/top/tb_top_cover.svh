@@ -1,0 +1,26 @@
+// ============================================================================
+// tb_top_cover.svh
+// Top-level stimulus for otherwise unreached cover points
+// ============================================================================
+
+// ==========================================================================
+// Domain powered down at admission
+// ==========================================================================
+
+// +pwr_off_domain=D +pwr_off_cycles=N power domain D down from the release of
+// rst_n for N cycles, so that its descriptors are examined while it is off.
+initial begin
+  int unsigned off_domain;
+  int unsigned off_cycles;
+  if ($value$plusargs("pwr_off_domain=%d", off_domain) &&
+      $value$plusargs("pwr_off_cycles=%d", off_cycles)) begin
+    wait (rst_n);
+    @(negedge clk);
+    dom_pwr_on[off_domain] = 1'b0;
+    $display("pwr_off: domain %0d power off at cycle %0d", off_domain, cycle);
+    repeat (off_cycles) @(posedge clk);
+    @(negedge clk);
+    dom_pwr_on[off_domain] = 1'b1;
+    $display("pwr_off: domain %0d power on at cycle %0d", off_domain, cycle);
+  end
+end
