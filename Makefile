@@ -39,7 +39,8 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/cluster/tests.txt \
 	dv/tb/top/tests.txt \
 	dv/tb/sched_extra/tests.txt \
-	dv/tests_random_init.txt
+	dv/tests_random_init.txt \
+	dv/tb/cov_extra/tests.txt
 
 .PHONY: all lint test elab synth model mutants formal coverage tables clean \
 	pnr pnr-synth pnr-layout pnr-check pnr-eq pnr-gl

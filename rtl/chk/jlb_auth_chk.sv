@@ -162,7 +162,6 @@ module jlb_auth_chk
                    cmd_valid && !cmd_ready |-> cmd_kind == CMD_RESPONSE)
   else $error("jlb_auth: command crossing held for a command other than a response");
 
-
   // ==========================================================================
   // Formal properties in simulation
   // ==========================================================================
@@ -175,6 +174,25 @@ module jlb_auth_chk
   a_no_run_in_lockout :
   assert property (@(posedge clk) disable iff (!rst_n) cipher_start_p |-> !fail[FailThermoW-1])
   else $error("jlb_auth: cipher started while locked out");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_unlock :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_pass);
+  c_wrong_response :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_fail);
+  c_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_fail && (fail == 3'b011));
+  // Dropped without a computation
+  c_attempt_in_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && (cmd_kind == CMD_RESPONSE) && fail[FailThermoW-1]);
+  c_attempt_in_session :
+  cover property (@(posedge clk) disable iff (!rst_n) cipher_start_p && sched_auth_busy);
+  c_ring_access :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_accept);
 
 endmodule
 

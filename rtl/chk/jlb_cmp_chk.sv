@@ -26,7 +26,11 @@ module jlb_cmp_chk
     input logic compact_end_q,
     input logic [PatternW-1:0] compact_pattern_q,
     input logic ep_cmp_window_reset,
-    input fail_entry_t snapshot
+    input fail_entry_t snapshot,
+    input logic mismatch,
+    input logic overflow_q,
+    input logic compare_q,
+    input logic compare_fail_q
 );
 
   logic in_reset_q;
@@ -171,6 +175,30 @@ module jlb_cmp_chk
   assert property (@(posedge clk) disable iff (in_reset_q)
     (snapshot.signature ^ faulty_snapshot.signature) == error_snapshot.signature)
   else $error("jlb_cmp: signature of an error stream does not add linearly");
+  // Cover points
+  // ==========================================================================
+
+  // Window modes and compare results
+  c_window_cumulative :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_take && !ep_cmp_window_reset);
+  c_window_reset :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_take && ep_cmp_window_reset);
+  c_window_pass :
+  cover property (@(posedge clk) disable iff (in_reset_q) compare_q && !compare_fail_q);
+  c_window_fail :
+  cover property (@(posedge clk) disable iff (in_reset_q) compare_q && compare_fail_q);
+  c_golden_late :
+  cover property (@(posedge clk) disable iff (in_reset_q) snapshot_wait_q && !ep_cmp_golden_valid);
+
+  // Fail log overflow
+  c_fail_overflow :
+  cover property (@(posedge clk) disable iff (in_reset_q) pop_q && mismatch && fail_full && !overflow_q);
+  c_fail_after_overflow :
+  cover property (@(posedge clk) disable iff (in_reset_q) pop_q && mismatch && overflow_q);
+
+  // Abort with a window signature still waiting for its golden entry
+  c_abort_drops_snapshot :
+  cover property (@(posedge clk) disable iff (in_reset_q) ep_seq_abort && snapshot_wait_q);
 
 endmodule
 
@@ -195,5 +223,9 @@ bind jlb_cmp jlb_cmp_chk u_jlb_cmp_chk (
     .compact_end_q      (compact_end_q),
     .compact_pattern_q  (compact_pattern_q),
     .ep_cmp_window_reset(ep_cmp_window_reset),
-    .snapshot           (snapshot)
+    .snapshot           (snapshot),
+    .mismatch           (mismatch),
+    .overflow_q         (overflow_q),
+    .compare_q          (compare_q),
+    .compare_fail_q     (compare_fail_q)
 );
