@@ -16,6 +16,7 @@ mkdir -p "$1"
 build_dir=$(cd "$1" && pwd)
 passed=0
 failed=0
+limit=${FORMAL_LIMIT:-900}
 
 for sby_file in "$formal_dir"/*/*.sby; do
   name=$(basename "$sby_file" .sby)
@@ -34,7 +35,9 @@ for sby_file in "$formal_dir"/*/*.sby; do
   fi
 
   start=$(date +%s)
-  (cd "$(dirname "$sby_file")" && sby -f -d "$work_dir" "$(basename "$sby_file")") \
+  # A proof that runs past the limit is undecided and fails
+  (cd "$(dirname "$sby_file")" &&
+    timeout "$limit" sby -f -d "$work_dir" "$(basename "$sby_file")") \
     >"$build_dir/$name.log" 2>&1
   elapsed=$(($(date +%s) - start))
 
