@@ -126,8 +126,8 @@ stood, and the table gives the outcome.
        descriptor or session.
      - high
      - Outstanding beats are counted and discarded before their queues are reused.
-     - ``top_rst_stale`` and ``top_reset_drain`` for ``rst_n`` (the second listed as a known
-       issue), ``top_early_slverr`` and ``top_early_link`` for an early session end.
+     - ``top_rst_stale`` and ``top_reset_drain`` for ``rst_n``, ``top_early_slverr`` and
+       ``top_early_link`` for an early session end.
    * - SR-5 reset assertion inside an update
      - ``rst_n`` or a power-down asserting close to a clock edge clears the drivers of flops that
        survive it, which can capture a half-updated value.

@@ -3202,7 +3202,8 @@ Each reset acts as listed below.
    * - Reset
      - Effect
    * - ``por_n``
-     - Resets everything, including the failure count and the lockout.
+     - Resets everything, including the failure count and the lockout. The TAP is held in
+       Test-Logic-Reset and ``jtag_tdo_en`` is low while ``por_n`` is low, as with ``trst_n``.
    * - ``rst_n``
      - Resets the engine and relocks access. It is sampled by a two-flop synchronizer, so the
        engine enters reset two ``clk`` edges after ``rst_n`` falls and leaves it two edges after

@@ -62,113 +62,97 @@ the reason for every exception.
 Synthesis Results
 =================
 
-All figures below were measured by ``make synth`` with the earlier constraints, which cut the
-paths between ``clk`` and ``tck`` instead of bounding them, and they have not been repeated with
-the crossing bound. Area is the sum of the cell areas. The
-estimated slack includes the wires, the clock tree and the port buffers that layout will add.
-The ideal-clock slack is timed with ideal clocks and wires by fan-out. Hold is not timed in
-synthesis. A dash means that the unit has no such clock.
+The figures below were measured by ``make synth`` after the unit timing fixes (the sequencer
+clears its counters in every idle cycle, each session context registers ``STATUS_TIMEOUT``, the
+ring builder decodes its window strobes per destination and the register block decodes the fail
+log pop in the APB setup phase). That run used the earlier constraints, which cut the paths
+between ``clk`` and ``tck`` instead of bounding them, so its ``tck`` figures are left out. The slack
+is timed with ideal clocks and wires by fan-out, with 30% of the period as delay on every port
+of a unit built alone. Hold is not timed in synthesis.
 
 .. list-table:: Synthesis at the slow corner
    :header-rows: 1
-   :widths: 16 10 9 11 11 11 12 10
+   :widths: 30 22 22 26
 
    * - Top
      - Cells
      - Flops
-     - Area (um²)
-     - WNS clk, estimate (ps)
      - WNS clk, ideal (ps)
-     - WNS tck, ideal (ps)
-     - Run time (s)
    * - ``jlb_top``
-     - 190,944
-     - 47,126
-     - 29,271.2
-     - 74
-     - 79.3
-     - 3,902.1
-     - 28.4
+     - 191,911
+     - 47,182
+     - +153.4
    * - ``jlb_domain``
-     - 27,843
+     - 27,842
      - 6,584
-     - 4,262.8
-     - 26
-     - 155.5
-     - ``-``
-     - 5.5
+     - +239.2
    * - ``jlb_sched``
-     - 42,737
-     - 10,956
-     - 6,303.3
-     - 58
-     - -37.0
-     - ``-``
-     - 8.7
+     - 42,890
+     - 10,971
+     - +235.5
    * - ``jlb_regs``
-     - 8,309
-     - 2,079
-     - 1,248.6
-     - 168
-     - 22.8
-     - ``-``
-     - 1.6
+     - 8,416
+     - 2,112
+     - +131.7
    * - ``jlb_snet_host``
-     - 26,269
-     - 6,900
-     - 4,042.9
-     - 6
-     - -13.6
-     - ``-``
-     - 4.6
+     - 26,395
+     - 6,908
+     - +97.3
    * - ``jlb_snet_node``
      - 1,321
      - 363
-     - 197.0
-     - 651
-     - 723.4
-     - ``-``
-     - 0.3
+     - +723.4
    * - ``jlb_ep``
      - 13,693
      - 3,273
-     - 2,118.4
-     - 12
-     - 79.9
-     - ``-``
-     - 3.3
+     - +79.9
    * - ``jlb_dp``
-     - 12,934
+     - 12,933
      - 2,951
-     - 1,974.4
-     - 39
-     - -161.2
-     - ``-``
-     - 2.0
+     - +296.5
    * - ``jlb_iso``
-     - 219
+     - 221
      - 40
-     - 31.0
-     - 796
-     - 806.2
-     - ``-``
-     - 0.4
+     - +827.9
    * - ``jlb_auth``
-     - 3,971
+     - 3,978
      - 1,124
-     - 666.1
-     - 604
-     - 458.2
-     - 3,905.4
-     - 1.3
+     - +438.1
 
-``jlb_top`` meets 450 MHz on ``clk`` and 50 MHz on ``tck``. The run time is that of one top on
-eight threads. The ``tck`` figure is the path from the TDO flop, which is clocked on the falling
-edge, to ``jtag_tdo``. Three units built alone show negative slack with ideal clocks although
-their estimate meets the clock. Their worst paths start at an input port, which the unit
-constraints charge with 30% of the period, and inside ``jlb_top`` these ports are driven by
-flops of the neighbouring unit. ``jlb_dp`` is the worst, from ``ep_seq_start_p`` to the window
-position counter of the sequencer.
+Every top meets 450 MHz on ``clk``. Before the fixes, three units built alone missed it with
+ideal clocks, with their worst paths starting at an input port: ``jlb_dp`` by 161.2 ps (from
+``ep_seq_start_p`` to the window position counter), ``jlb_sched`` by 37.0 ps (from the
+``STATUS_TIMEOUT`` register to the channel request registers) and ``jlb_snet_host`` by 13.6 ps.
+The register block fell to -50.2 ps when the ``POWER_FAILS`` decode was added, and decoding the
+fail log pop in the setup phase took it to +131.7 ps.
+
+The crossing bound of `Synthesis Flow`_ was measured in a separate ``make synth`` run on four
+threads, on the revision before the read beat count, the ``POWER_FAILS`` counter and the unit
+timing fixes. With the crossings bounded, the worst path that ``tck`` captures is a crossing path
+timed against the 2,222 ps bound, no longer the path from the TDO flop to ``jtag_tdo``. That run
+gave the figures below for the two tops with both clocks.
+
+.. list-table:: Synthesis with the crossing bound
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``jlb_top``
+     - ``jlb_auth``
+   * - Worst slack of the paths captured by ``tck`` (ps)
+     - +1,946
+     - +1,979
+   * - Cells and flops
+     - 190,329 and 47,118
+     -
+   * - Area (um²)
+     - 29,237.8
+     -
+   * - WNS clk, estimate and ideal (ps)
+     - +33 and +148.1
+     -
+
+Neither run has been repeated on this revision with both changes together.
 
 Timing Margin
 =============
@@ -215,3 +199,149 @@ its estimated slack at 450 MHz.
      - Receive CRC step
      - 14
      - 43
+
+Layout and Sign-off
+===================
+
+Layout Flow
+-----------
+
+``make pnr`` lays out the whole ``jlb_top`` with the stock OpenROAD-flow-scripts flow on the
+ASAP7 platform, with no reduction in size. The flow takes the netlist of the synthesis step, the
+constraints of ``syn/jlb_top.sdc`` and the settings of ``syn/config.mk``. It times two corners,
+WC (slow, 0.63 V, 100 °C) and BC (fast, 0.77 V, 25 °C), at 450 MHz on ``clk`` and 50 MHz on
+``tck`` with the port delays and the crossing bound of `Synthesis Flow`_. The core is placed at
+50% utilization and 62% placement density, and every failing end is repaired with a margin of
+20 ps for setup and 10 ps for hold. The flow stops after its final report with extracted
+parasitics, so no GDS is written. The same settings take a single unit with
+``syn/jlb_unit.sdc`` when ``PNR_TOPS`` names it.
+
+The parts of ``make pnr`` can be run alone. Each part runs even when one before it fails, and the
+last line names the parts that failed.
+
+.. list-table:: Parts of make pnr
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Content
+   * - ``make pnr-synth``
+     - Synthesis of ``jlb_top`` and the tops of ``PNR_TOPS``
+   * - ``make pnr-layout``
+     - Floorplan, placement, clock tree, routing and the final report at both corners
+   * - ``make pnr-check``
+     - ``scripts/check_pnr.py`` on the sign-off report of each top
+   * - ``make pnr-eq``
+     - Equivalence proof of each routed netlist against its RTL
+   * - ``make pnr-gl``
+     - The reset check and one top-level test on the synthesized netlist
+
+``syn/signoff.tcl`` writes ``signoff.rpt`` after the final report. It holds the worst and total
+negative slack and the number of failing ends for setup and hold at each corner, the constrained
+clock periods, the routed and unrouted signal nets, the violations left by the router and the
+size of the die. ``scripts/check_pnr.py`` reads it and fails on a missing file, section or
+figure, an unparsed line, negative slack, a failing end, a clock period other than 2,222 ps and
+20,000 ps, an unrouted net or a router violation.
+
+The equivalence checker then proves the routed netlist equal to the RTL. The synthesized netlist
+is run in the simulator twice. The first run starts every flop unknown, holds the resets for 40
+cycles with every input at a known idle value, and requires every control output to be known
+from the release of the resets for 200 ``clk`` cycles. The second run is the top-level test
+``top_keyoff_one``, whose verdicts and measures must equal those of the same test on the RTL.
+
+Layout Results
+--------------
+
+The figures below come from one ``make pnr`` run into an empty build folder, which passed in
+1,761 s on four cores (synthesis 107 s, layout 1,288 s, equivalence proof 183 s, and the
+gate-level runs with their case generation the rest). The run was made on the revision before
+the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes, and has not been
+repeated on this revision. The timing at both corners is listed below (measured by
+``make pnr``).
+
+.. list-table:: Timing of the routed jlb_top
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack (ps)
+     - +190.0
+     - +928.7
+   * - Worst hold slack (ps)
+     - +46.1
+     - +17.5
+   * - Failing ends, setup and hold
+     - 0
+     - 0
+
+The size, routing and sign-off checks are listed below (measured by ``make pnr``).
+
+.. list-table:: Size and routing of jlb_top
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Die
+     - 245.8 um x 245.8 um
+   * - Standard cells, without fill and taps
+     - 245,987 (47,118 flops)
+   * - Cell area, utilization
+     - 34,524 um², 59%
+   * - Hold buffers inserted after the clock tree
+     - 30,524
+   * - Signal nets routed, unrouted
+     - 249,032, 0
+   * - Router DRC violations
+     - 0
+   * - Shortest ``clk`` period met at WC
+     - 2,032 ps (492 MHz)
+   * - Largest clock tree latency of ``clk``
+     - 293 ps
+   * - Equivalence proof of the routed netlist
+     - equivalent, 183 s
+   * - Control outputs unknown after reset
+     - none of 15 groups
+   * - ``top_keyoff_one`` on the synthesized netlist
+     - passed, verdicts equal to the RTL
+
+Most hold buffers sit on input paths. Every input has a minimum delay of 0, while the clock tree
+reaches the capturing flops some 250 ps to 290 ps later, so each such path is padded.
+
+The unit flow was run once on ``jlb_iso`` (``make pnr-layout pnr-check PNR_TOPS=jlb_iso``) and
+passed, with 860 ps of setup slack and 14.5 ps of hold slack at the worst corners. No other unit
+was laid out alone.
+
+Sign-off Limits
+---------------
+
+The equivalence proof shows that every power-up state of the routed netlist acts as some
+power-up state of the RTL at every output, with both clocks listed. It runs with the checker's
+control rule off because of the two clocks, so it does not look for glitches on clocks and
+resets or at the clock crossings. These are left to the constraints of `Synthesis Flow`_ and to
+the simulation checkers of the synchronizers.
+
+Only ``top_keyoff_one`` runs on the netlist, and it runs without timing. The netlist wrapper
+offers the host and node probe points of the top-level testbench as idle signals, so cases that
+use the link, channel or status-flip probes cannot run at gate level.
+
+The reset check releases the resets in one order only (power-on, controller, TAP) with every
+input idle. It catches only control flops that keep an unknown value through the reset. A copy
+with the reset of the ``irq`` flop removed still passed, because that flop reloads a known value
+while the reset is held.
+
+``signoff.rpt`` does not show that every port has a minimum and a maximum delay. Both constraint
+files set both on every port by construction (``jlb_unit.sdc`` from ``all_inputs`` and
+``all_outputs``), which was checked by reading.
+
+Synthesis reports 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
+reset through a register, in the endpoint and datapath units. One was read: in ``jlb_domain`` the
+cluster reset synchronizer is cleared by ``rst_n`` combined with a flop output (the synchronized
+power flag). Its pulse lasts at least one ``clk`` cycle and its release is timed as a removal
+check in layout, so it was judged harmless. The others were not read one by one.
+
+The fast corner's library carries a timing group on the A to Y arcs of XOR2 and XNOR2 that the
+slow library lacks, and the timer passes it by with a warning. Its effect on the BC hold figures
+was not measured. No DRC or LVS deck beyond the router's own checks was run.

@@ -20,8 +20,9 @@ Flow
 Make Targets
 ------------
 
-The CI entry ``.ci/run`` runs every target below except ``make model`` and ends with a line
-``N passed, N failed``. Every figure in this document names the target that measured it.
+The CI entry ``.ci/run`` runs every target below except ``make model`` and ``make pnr``, and
+ends with a line ``N passed, N failed``. Every figure in this document names the target that
+measured it.
 
 .. list-table:: Verification targets
    :header-rows: 1
@@ -38,20 +39,26 @@ The CI entry ``.ci/run`` runs every target below except ``make model`` and ends 
      - The whole design read by synthesis, refusing latches, combinational loops, undriven and
        multiply driven nets.
    * - ``make formal``
-     - SymbiYosys proofs of the FIFO, ring node and isolation handshakes (`Formal Proofs`_).
+     - SymbiYosys proofs of the FIFO, ring node, isolation handshakes, power-budget admission,
+       compactor, MISR, handshake crossing and unlock engine (`Formal Proofs`_).
    * - ``make coverage``
      - Line, branch and cover point coverage in Verilator over the test lists (`RTL Coverage`_).
    * - ``make mutants``
      - The 30 drawn RTL mutants of ``dv/mutants.tsv`` (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
+   * - ``make pnr``
+     - Synthesis, layout of the whole ``jlb_top`` at the slow and fast corners, the sign-off
+       report check, the equivalence proof of the routed netlist and the gate-level runs, outside
+       CI. The synthesis document (Layout and Sign-off) describes it and its results.
 
 Test Runner
 -----------
 
-``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt`` and
+``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt``,
 ``dv/tb/<area>/tests.txt`` for the areas ``common_tb``, ``iso``, ``ring``, ``auth``,
-``cluster``, ``top`` and ``sched_extra``. A list line is ``<name> <file list> <top> <seed>
+``cluster``, ``top`` and ``sched_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
+State`_). A list line is ``<name> <file list> <top> <seed>
 [plusargs]``, or ``<name> cmd <command>`` for a check that is not a simulation
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
 model checks). The cases of an area are generated once by its ``gen.sh`` before its tests run.
@@ -1025,8 +1032,8 @@ their own random generator.
 The diagnosis case draws its faults from the sample of ``top_faults300``. Every sampled fault is
 simulated in a session of 16 patterns with one-pattern windows in reset mode, and sorted by its
 number of failing windows. The case takes 8 faults that fail one window, 6 that fail every
-window (all the sample holds), 12 that fail more than eight and 14 that fail two to eight, one
-session each, on domains 0 to 3 in turn. ``BUDGET`` 1 lets one session run at a time. Besides the
+window (all the sample holds), 14 that fail nine to fifteen and 12 that fail two to eight, one
+session each, in a shuffled order on domains 0 to 3 in turn. ``BUDGET`` 1 lets one session run at a time. Besides the
 usual files the case has a table of every failing window of every session. Cases that unlock
 over JTAG get an unlock table with the device key, 64 TRNG words and the model's ciphertext of
 each word.
@@ -1213,7 +1220,8 @@ never isolated and carried traffic throughout.
        a time. The log is read over APB (``FAIL_LOG0`` to ``FAIL_LOG3``, ``FAIL_POP``) while the
        program runs.
      - Every entry against the model (window, last pattern, signature), entries per session
-       (all failing windows up to eight, a prefix of at least eight above), no log overflow.
+       (all failing windows up to eight, a prefix of at least eight above), at least one log
+       cut short after its eighth entry, no overflow of the 16-entry log.
        Each mismatch is printed with its fault. Entries are assigned to a session by domain and
        order, the session is closed after its report, and the next session of that domain must
        not have started by then.
@@ -1230,7 +1238,11 @@ never isolated and carried traffic throughout.
        and refused, and at least one difference seen.
 
 The trigger and in-run tests below drive the triggers, the timer and the periodic test of one
-domain, with the in-run monitor enabled.
+domain, with the in-run monitor enabled. The cycle in which the scheduler sees a ``key_off`` edge
+or a ``CTRL.SW_START`` pulse is not visible at the ports, so ``top_trig_collide`` cannot tell a
+trigger in the cycle of the expiry from one just before it. It checks the outcome that holds in
+every order: exactly one program runs, a key-off or software program leaves the expiry counted
+in ``OVERRUN``, and a timer program ignores the key-off and refuses the software start.
 
 .. list-table:: Trigger and in-run tests
    :header-rows: 1
@@ -1278,6 +1290,14 @@ domain, with the in-run monitor enabled.
        again, then ``key_off``
      - For 3,072 and 1,024 cycles no BUSY, no read, no report and no isolation, ``OVERRUN`` 0,
        ``START_REFUSED`` set by the disabled software start, then the key-off program PASS
+   * - ``top_trig_collide``
+     - Key-off and software starts that meet a timer expiry
+     - ``TIMER_PERIOD`` 1 with TIMER, KEY_OFF and SW enabled and three programs sharing one
+       session on domain 1, a ``key_off`` rise at offsets -8 to +4 cycles from 13 successive
+       expiries, then the end of a ``CTRL.SW_START`` write at offsets -8 to +4 from the next 13
+     - One report per round, either a timer program with no overrun (and the software start
+       refused) or the other trigger's program with exactly one overrun and no refusal, and
+       both outcomes seen in each sweep
    * - ``top_inrun_periodic``
      - The periodic in-run test of one domain and its time
      - ``TIMER_PERIOD`` 4, one program per domain with one session (P = 64, L = 32, D = 1,
@@ -1447,9 +1467,6 @@ generation step.
    * - Run time of the JTAG unlock test (55 scans)
      - About 43 s
      - ``top_auth_unlock``
-   * - Run time of the other top-level tests together
-     - About 30 s
-     - All but ``top_faults300``
    * - Trigger to release of the tested domain, L = 32, D = 1, S = 1, P = 64, memory latency
        8
      - 2,465 to 2,485 cycles over eight runs (2,465 and 2,467 on domain 0), against the
@@ -1459,10 +1476,15 @@ generation step.
    * - First descriptor read after a timer expiry
      - 3 cycles in every run
      - ``top_inrun_periodic``, ``top_timer_overrun``
+   * - Latest trigger before a timer expiry that still starts its own program
+     - A ``key_off`` rise 3 cycles before the expiry, or a ``CTRL.SW_START`` write whose access
+       phase ends 2 cycles before it. Later ones lose to the timer.
+     - ``top_trig_collide``
    * - Run times of the trigger tests
-     - ``top_keyon_base`` 3 s, ``top_keyon_abort`` 4 to 13 s, ``top_timer_overrun`` 13 to 26 s,
-       ``top_sw_refused`` 7 s, ``top_trig_disabled`` 5 s, ``top_inrun_periodic`` 25 to 45 s
-       (35,406 cycles), ``top_inrun_unlock`` 25 to 32 s (15,048 cycles)
+     - ``top_keyon_base`` 2 to 3 s, ``top_keyon_abort`` 2 to 13 s, ``top_timer_overrun`` 7 to
+       26 s, ``top_sw_refused`` 3 to 7 s, ``top_trig_disabled`` 3 to 5 s, ``top_trig_collide``
+       13 to 19 s, ``top_inrun_periodic`` 24 to 48 s (35,406 cycles), ``top_inrun_unlock`` 9 to
+       32 s (15,048 cycles)
      - Trigger tests
    * - Fail log entries of 40 diagnosis sessions, and sessions whose log stopped before their
        last failing window
@@ -1474,8 +1496,26 @@ generation step.
    * - Run times of the diagnosis and key secrecy tests
      - About 40 s and 30 to 65 s
      - ``top_diag_faults``, ``top_secrecy``
-   * - Case generation (synthesis, gate table, kyupy, 300 faults)
-     - 2 to 3.5 minutes
+   * - Read beats owed at ``rst_n`` during the memory pause
+     - 26
+     - ``top_reset_drain``
+   * - Wait states of the first APB write after ``rst_n`` and after ``por_n``
+     - 2 and 2
+     - ``top_reset_rst``, ``top_reset_por``
+   * - Cycles from a ``trst_n`` relock to the release of the tester's domain
+     - 30
+     - ``top_relock_trst``
+   * - Run times of the reset tests (about 11,000 to 11,800 cycles each)
+     - 25 to 75 s
+     - ``top_reset_por``, ``top_reset_rst``, ``top_reset_trst``, ``top_reset_pwr``
+   * - Run times of the relock tests (17,800 and 19,600 cycles)
+     - 5 to 18 s
+     - ``top_relock_trst``, ``top_relock_wrong``
+   * - Run times of the early end tests (4,600 and 4,900 cycles)
+     - 4 to 11 s
+     - ``top_early_slverr``, ``top_early_link``
+   * - Case generation (synthesis, gate table, kyupy, 300 faults, diagnosis case)
+     - 3 min 48 s, of which the diagnosis case takes about 24 s
      - ``dv/tb/top/gen.sh``
 
 The link loads are averages over the cycles in which every domain is between its third and its
@@ -1503,6 +1543,116 @@ between admission and isolation. The bound checker in the design covers that int
 is never isolated), and ``top_abort_start_late`` after it (the domain is isolated and reset).
 Which branch is taken depends on ring timing, and each test reports the isolation count.
 
+The in-run monitor is enabled only by the trigger cases, because the other cases start sessions
+on domains that they do not name as tested. The trigger-to-release formula bounds the program
+start from below only, because the interface specification gives no cycle count for CLEAN,
+admission and the session set-up. The timer expiry is placed from the ``TRIG_EN`` write and
+confirmed by the first descriptor read, so a timer that fired up to 13 cycles late would go
+unseen. No test drives a key-on edge during a key-off program while ``TRIG_EN.KEY_ON`` is clear.
+
+The diagnosis test cannot predict how many entries a session with more than eight failing
+windows logs, because that depends on the drain rate. It checks the rule of the interface
+specification (Register Fail Log) and reports the count. Its sessions of one-pattern windows at
+L = 8 stall about 5 cycles per pattern (``MEASURE`` lines of ``top_diag_faults``), as listed in
+`Known Issues`_ for short patterns, and no target is checked there.
+
+``tb_secrecy`` drives both devices from models that follow device A, which is valid only while
+the outputs agree. In the second phase they differ only on TDO and read data, which feed no
+model. The outputs are compared once per ``clk`` cycle, at the falling edge.
+
+No top-level test drives a tester ring access that is under way at ``rst_n``. Whether read beats
+are owed at the ``rst_n`` of ``top_reset_rst`` depends on timing, so the owed-beat rule is driven
+by ``top_reset_drain`` and ``top_rst_stale``. The early end tests hold one seed burst (entries 4
+to 7). The relock tests observe the release of the tester's domain, not ``sched_ep_abort``
+itself.
+
+
+Random Initial State
+====================
+
+Every test starts the design from unknown values in four-state simulation. The entries of
+``dv/tests_random_init.txt`` run the same testbenches a second time with the flops of the named
+modules started from random two-state values. Each entry has the option
+``random_init=<seed>:<module>[,<module>]``, and the test runner takes the simulator options for
+it from ``JLB_SIM_RANDOM_INIT_OPT`` and ``JLB_SIM_RANDOM_MODULE_OPT``, which the make include
+sets. An entry whose options are not set fails. The entries are listed below.
+
+.. list-table:: Tests from a random initial state
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Test
+     - Modules started at random
+     - Seed
+   * - ``common_fifo_rinit``
+     - ``jlb_fifo``
+     - 101
+   * - ``common_rst_sync_rinit``
+     - ``jlb_rst_sync``
+     - 102
+   * - ``common_cdc_fast_to_slow_rinit``
+     - ``jlb_cdc_hs``
+     - 103
+   * - ``iso_first_cycle_rinit``
+     - ``jlb_iso``
+     - 104
+   * - ``iso_rst_n_pulse_rinit``
+     - ``jlb_iso``
+     - 105
+   * - ``regs_counters_rinit``
+     - ``jlb_regs``
+     - 106
+   * - ``regs_apb_rules_rinit``
+     - ``jlb_regs``
+     - 107
+   * - ``ring_random_clean_1_rinit``
+     - ``jlb_snet_host``, ``jlb_snet_node``, ``jlb_ep_link``
+     - 108
+   * - ``ring_reset_1_rinit``
+     - ``jlb_snet_host``, ``jlb_snet_node``, ``jlb_ep_link``
+     - 109
+   * - ``ring_power_report_1_rinit``
+     - ``jlb_snet_host``, ``jlb_snet_node``, ``jlb_ep_link``
+     - 110
+   * - ``auth_unlock_1_rinit``
+     - ``jlb_auth``
+     - 111
+   * - ``auth_reset_first_access_rinit``
+     - ``jlb_auth``
+     - 112
+   * - ``cluster_single_rinit``
+     - ``jlb_snet_host``, ``jlb_domain``
+     - 113
+   * - ``cluster_abort_rinit``
+     - ``jlb_snet_host``, ``jlb_domain``
+     - 114
+   * - ``top_keyoff_one_rinit``
+     - ``jlb_top``
+     - 121
+   * - ``top_keyoff_all_rinit``
+     - ``jlb_top``
+     - 122
+   * - ``top_abort_shift_rinit``
+     - ``jlb_top``
+     - 123
+   * - ``top_rst_mid_rinit``
+     - ``jlb_top``
+     - 124
+
+The testbenches drive every reset high at time zero and assert it 1 ps later, so that flops
+started from two-state values see a falling reset edge, because the simulator models an
+asynchronous reset by its edge. A reset made inside the design by a synchronizer can start low
+in a two-state run and then never fall, so the flops behind it keep their random values until
+the first clock edge, where hardware holds them by the reset level. The top-level and unlock
+testbenches therefore turn assertions on only after the first edge of each clock, and the memory
+model checks ARVALID and RREADY during ``rst_n`` from the second ``clk`` edge on. No other check
+is relaxed.
+
+The entries took 55 s of simulation time in total in ``make test`` (the sum of their run times,
+with the test runner at four jobs), and the longest took 6.3 s. A one-time run of all 109 unit
+tests (every simulation entry of the common, isolation, ring, unlock, cluster and register lists)
+with random starts passed once the testbench changes above were made. No result depended on the
+start values of a design flop. That run is not part of ``make test``.
 
 Protocol Model Check
 ====================
@@ -1645,29 +1795,34 @@ Formal Proofs
 Proof Method
 ------------
 
-Three units are proved with SymbiYosys at small sizes: the flop FIFO, the ring node and the
-isolation controller. Each proof reads the unit's RTL unchanged together with a harness module
-in ``dv/formal/<unit>/``. The harness drives the unit's inputs, constrains them to the
-environment of `Proof Environment`_, keeps the history registers that the properties need and
-holds the properties as immediate assertions. Each ``.sby`` file is one proof, and
-``dv/formal/run.sh`` runs them all for ``make formal``. It prints one line per proof with its
-result and kind, then the totals, and it exits non-zero unless every proof passed. A proof
-passes only when the engine reports PASS, so a failed, unknown or unfinished proof is counted
-as failed.
+Seven units are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the
+isolation controller, the admission stage of the scheduler, the compactor and MISR of the compare
+unit, the handshake clock crossing and the unlock engine. Each proof reads the unit's RTL
+unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the unit's
+inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
+section, keeps the history registers that the properties need and holds the properties as
+immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
+for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
+it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
+so a failed, unknown or unfinished proof is counted as failed.
 
-Every proof in this document is unbounded. It uses ``abc pdr``, which either finds an
-inductive invariant or a counterexample, so no depth applies. Each property also exists as a
-concurrent assertion in the unit's bound checker (``rtl/chk/``), which runs in the simulator
-in the tests named in the table of `Proof Results`_.
+Every proof in this document is unbounded. The FIFO, node, isolation and crossing proofs use
+``abc pdr``, which either finds an inductive invariant or a counterexample, so no depth applies.
+The admission, compaction, MISR and unlock proofs use k-induction with the depth given in their
+sections. Each property also exists as a concurrent assertion in the unit's bound checker
+(``rtl/chk/``), which runs in the simulator in the tests named in the table of
+`Proof Results`_.
 
 Proof Results
 -------------
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
-wall-clock times of one ``make formal`` on a shared and heavily loaded 8-core machine, and are
-given as a guide only.
-The proofs run one after another. The node proof dominates, with about 165 s of processor
-time.
+wall-clock times on a shared and heavily loaded 8-core machine, and are given as a guide only.
+The proofs run one after another. In the latest full run ``make formal`` took 12 min 5 s, of
+which the node proof took 628 s and the six proofs of the admission, compaction, MISR, crossing
+and unlock units 48 s together. The times of the FIFO and isolation proofs come from an earlier
+run. ``cdc_hs`` and ``auth_unlock`` fail on the current design and stay in ``make formal``, so
+the target fails until the design is fixed.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -1730,6 +1885,52 @@ time.
      - 19 s
      - ``a_isolate_bound``, ``a_restore_bound``, ``a_no_timeout``, in ``iso_prompt`` and the
        other ``iso_*`` tests
+   * - ``jlb_sched_admit``
+     - ``sched_admit``
+     - Descriptors are admitted or skipped in program order, an admitted one fitted under the
+       ``BUDGET`` of its decision cycle, and a waiting one that fits is admitted within five
+       cycles (`Power-Budget Admission`_).
+     - Pass
+     - 19 s
+     - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
+       ``a_admit_in_time``, in the top-level tests
+   * - ``jlb_cmp_compactor``
+     - ``cmp_compactor``
+     - An error on one or two unmasked chains changes the compactor output, with an all-zero
+       good response (`Compaction and MISR`_).
+     - Pass
+     - 7 s
+     - ``a_chain_error_seen``, in the top-level tests
+   * - ``jlb_cmp_misr``
+     - ``cmp_misr``
+     - The signature and window snapshots are linear in the compacted stream
+       (`Compaction and MISR`_).
+     - Pass
+     - 5 s
+     - ``a_misr_linear``, in the top-level tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs``
+     - The source holds its word while the destination may capture it, and each request is
+       captured once with its own data (`Handshake Crossing`_).
+     - Fail (`Open Counterexamples`_)
+     - 10 s
+     - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
+       tests
+   * - ``jlb_auth_engine``
+     - ``auth_unlock_tap``
+     - Access is unlocked only by a matching response, failures are counted and lock out at
+       three until ``por_n``, and ring requests need an unlock and no running program
+       (`Unlock Engine`_).
+     - Pass
+     - 4 s
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, in the ``auth_*`` tests and the
+       top-level tests
+   * - ``jlb_auth_engine``
+     - ``auth_unlock``
+     - As ``auth_unlock_tap``, without the assumption taken from the TAP
+     - Fail, status UNKNOWN (`Open Counterexamples`_)
+     - 3 s
+     - As above
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
 
@@ -1756,6 +1957,188 @@ The harnesses constrain the inputs as follows. Everything else is free in every 
   cycles, and ``rst_n`` and ``dom_pwr_on`` may toggle only until both are first seen high.
   The bounds are counted from that cycle, and they are tight: 18 and 37 cycles fail.
 
+Power-Budget Admission
+----------------------
+
+``sched_admit`` proves ``jlb_sched_admit`` alone, unbounded by k-induction at depth 8. The harness
+plays the program sequencer, the fetch unit and the four session contexts. The sequencer starts
+a program only while the admission side is idle, leaves RUN at the last descriptor, at a read
+error or at any time by abort, and returns to idle only when the admission side is idle. The
+fetch unit reads one descriptor at a time, granted only while requested, in eight beats with any
+gaps and a read error on any beat. A context holds its weight from the cycle after its start
+pulse until the session ends at any time, and returns to idle at any later time. ``BUDGET``,
+``dom_pwr_on``, the endpoint and host idle flags and the report handshake are free in every
+cycle. Every descriptor carries its number in the program in the low bits of its mask table
+address, and the harness keeps its own copy of the descriptors of the running program. The
+properties are listed below.
+
+.. list-table:: Admission properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_admit_head``
+     - An admitted descriptor is the oldest descriptor of the running program that has not been
+       admitted or skipped, it has no read error, and only its domain gets the start pulse.
+   * - ``a_skip_head``
+     - A skipped descriptor is that oldest descriptor, and the report names its domain.
+   * - ``a_admit_fits``
+     - In the decision cycle the domain's context, endpoint and host were idle, the domain was
+       powered, the descriptor was valid, and the held weight plus its weight was at most the
+       ``BUDGET`` of that cycle.
+   * - ``a_skip_error``, ``a_skip_not_run``, ``a_skip_verdict``
+     - ERROR only for an invalid descriptor or a weight above ``BUDGET``, NOT_RUN only for an
+       unpowered domain, and no other verdict.
+   * - ``a_admit_in_time``
+     - A descriptor at the head that is valid and powered, whose context, endpoint and host are
+       idle and that fits under an unchanged ``BUDGET`` is admitted (start pulse) no later than
+       the fifth consecutive cycle in which this holds.
+   * - ``a_queue_bound``
+     - At most two fetched descriptors wait.
+
+Because ``BUDGET`` is read in every decision cycle, a budget lowered below the running total
+stops no session and admits nothing until the held weight plus the head's weight fits the new
+value. ``a_admit_fits`` proves this rule, and ``a_admit_in_time`` counts from the write. The
+standing form, that the weights held at any time never exceed the budget in force when the
+youngest of them was admitted, follows because a session's weight only leaves the held sum. It
+was also written as a proof of its own over the subset sums of every admission order, and
+neither ``abc pdr`` (10 minutes) nor k-induction (5 minutes) decided it, so it is not part of
+``make formal``.
+
+The proof leaves out the real contexts, whose held flag is checked against the harness's model
+by ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` in the scheduler
+checker. It also leaves out the descriptor fields other than the domain, weight, last flag,
+pattern count, reseed interval and window length, the tag counter, and the fetch unit's
+arbitration. A bounded run with a collision of two admissions reached it at step 21, so the
+proof is not vacuous. That run is not committed.
+
+Compaction and MISR
+-------------------
+
+``cmp_compactor`` proves on ``jlb_cmp_compactor`` that an error pattern on one chain, or on two
+different chains, with those chains unmasked and any mask on the others, gives a nonzero
+compactor output. The chains are free 9-bit indices, and the good response is zero. With a free
+good response the same property, and the linearity of the compactor in its sample, were not
+decided by any of the solvers tried (10, 6 and 3 minutes), because they have no parity
+reasoning. Linearity in the sample follows from the structure of the compactor, whose sample is
+masked and then enters XOR trees only, and the checker tests the property with the real sample
+in every shift cycle (``a_chain_error_seen``).
+
+``cmp_misr`` proves on ``jlb_cmp_misr`` that three copies under the same control (clear, update,
+window end and window reset, all free), fed a good stream, the good stream XOR an error stream,
+and the error stream alone, always hold signatures and window snapshots whose XOR is zero, and
+the same window index and pattern number. Both proofs are unbounded, by k-induction at depth 2.
+
+Handshake Crossing
+------------------
+
+``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 3 with both clocks and both resets free
+(multiclock, ``abc pdr``). Each request carries its own number, counted over every reset, and the
+destination notes the number of each word it captures. A source reset clears the note, and a
+request may be lost to a reset of either side or end with ``src_drop_p``. The capture properties
+apply to a request fired after the last source reset, because a reset that coincides with the
+source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
+listed below.
+
+.. list-table:: Crossing properties
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Statement
+   * - ``a_source_quiet_under_capture``
+     - The source takes no word while the destination's capture condition is true, so the held
+       word never changes while it may be sampled.
+   * - ``a_capture_once``
+     - A capture happens only while the latest request is not yet captured.
+   * - ``a_capture_data``, ``a_data_stable``
+     - The held word is the latest request's word from the request until its capture.
+   * - ``a_no_overwrite``
+     - No new request is taken before the last one was captured, unless a reset of either side
+       or a drop came in between.
+
+The proof fails on the current design (`Open Counterexamples`_), so capture once is not shown
+either. The proof leaves out metastability, which the extra synchronizer flops address.
+
+Unlock Engine
+-------------
+
+``auth_unlock`` and ``auth_unlock_tap`` prove ``jlb_auth_engine`` with ``jlb_present80`` in
+place, unbounded by k-induction at depth 4. Commands, replies, TRNG words, the key, the external
+channel, ``sched_auth_busy``, the TAP reset and the engine reset are free. ``por_n`` is low in
+the first cycle only, and the key is constant after it. The harness tracks the challenge and
+each attempt itself and compares the cipher state in its compare cycle with the submitted
+response. The properties are listed below.
+
+.. list-table:: Unlock properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_unlock_after_match``
+     - Access is unlocked only in the cycle after a result that matched the response of a
+       waiting challenge, with no relock or TAP reset since the response.
+   * - ``a_match_unlocks``
+     - Such a result unlocks access unless a relock or reset comes in that cycle.
+   * - ``a_cipher_input``
+     - The cipher starts on the waiting challenge and the device key.
+   * - ``a_no_run_without_attempt``
+     - The cipher runs only for a response taken while not locked out.
+   * - ``a_fail_count``, ``a_lockout``
+     - The failure count is the number of failed attempts, saturated at three, one step per
+       failure, and lockout is set exactly at three. A failed attempt counts only if the engine
+       is still out of reset in the cycle after its result.
+   * - ``a_lockout_holds``, ``a_no_unlock_in_lockout``
+     - Lockout holds through every ``rst_n`` and TAP reset until ``por_n``, and access is never
+       unlocked while locked out.
+   * - ``a_ring_only_unlocked``
+     - A ring request is issued only for a command taken while access was unlocked, no program
+       ran (``sched_auth_busy`` low) and no relock came.
+
+``auth_unlock_tap`` adds one assumption taken from the TAP: no response reaches the engine in
+the cycle after a cipher result, because shifting in a response takes at least 64 ``tck``
+cycles. Without it (``auth_unlock``) the proof fails (`Open Counterexamples`_). An unlock while a
+program runs is allowed by the interface specification (Requests that Meet), so the proof shows
+instead that no ring request is issued while ``sched_auth_busy`` is high. The proof leaves out
+the TAP, the two crossings and the cipher's own correctness, which the PRESENT-80 test vectors
+check in simulation. A bounded run with a constant key reached an unlock at step 40 in the
+``auth_unlock_tap`` harness, so the proof is not vacuous. That run is not committed.
+
+Properties in Simulation
+------------------------
+
+The checkers below hold the proofs' properties in concurrent form, in a section of their own.
+
+.. list-table:: Proof properties in the checkers
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Assertions
+   * - ``jlb_sched_chk``
+     - ``a_admit_budget_in_force`` (held weight and ``BUDGET`` of the decision cycle),
+       ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` (the context model
+       of the proof), ``a_admit_in_program_order`` and ``a_skip_in_program_order`` against a
+       copy of the fetched descriptors, and ``a_admit_in_time`` (five cycles under an unchanged
+       budget)
+   * - ``jlb_cmp_chk``
+     - ``a_chain_error_seen``: a second compactor sees the sample with one or two chains
+       inverted, walking over every chain and distance, and must differ when those chains are
+       unmasked. ``a_misr_linear``: two more signature registers take the compacted stream XOR
+       a xorshift64 error stream and the error stream alone, and the window snapshots must add
+       up.
+   * - ``jlb_cdc_hs_chk``
+     - ``a_src_quiet_under_capture``
+   * - ``jlb_auth_chk``
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``
+
+The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
+start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
+can make it fire on a correct design. No test writes ``BUDGET`` in that cycle.
+``a_admit_budget_in_force`` uses the decision cycle.
+
 Proof Counterexample
 --------------------
 
@@ -1781,19 +2164,35 @@ and the proof passes.
        in the cycle in which the controller reset takes effect, although the isolation
        acknowledge was seen low in the cycle before. The next cycle clears it.
 
+Open Counterexamples
+--------------------
+
+The two proofs below fail on the current design. The cases are listed below.
+
+.. list-table:: Open counterexamples of the formal proofs
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Case
+   * - ``cdc_hs``
+     - A source reset while the destination, clocked at least three times slower, is reopening
+       its session lets the source reopen on the destination's stale open level before the
+       destination has seen the reset. The destination enters RUN with the old request pending,
+       and the source takes a new word while the destination's capture condition is true. The
+       same desynchronized session can also make the destination present one word twice.
+   * - ``auth_unlock``
+     - A response taken in the cycle after the third failing result starts a fourth
+       computation, because the lockout flag follows the result by two cycles. A match would
+       unlock access while locked out. Through the TAP the response cannot arrive that early at
+       the specified clocks.
+
 Not Proved
 ----------
 
-The sequence rule of ``jlb_ep_link`` (a request is applied once, in order, only with a good CRC
-and the expected sequence number) has no formal proof. It is checked in simulation by the ring
-tests' application-order check.
-
-The power-budget rule of ``jlb_sched_admit`` has no formal proof either. The module admits a
-descriptor against the registered sum of the weights that the contexts report as held, and it
-relies on the contexts raising their held flag within the admission holdoff. Proved alone, the
-module would need a model of ``jlb_sched_ctx`` in its harness, so the rule is checked by
-``a_admit_within_budget`` and ``a_held_within_budget`` in the scheduler checker instead.
-
+The sequence rule of ``jlb_ep_link`` and ring delivery (every request applied once, in order,
+only at its destination, one completion each, completion within a bound once corruption stops)
+have no formal proof. They are checked in simulation by the ring tests' application-order check.
 
 
 RTL Coverage
@@ -2387,61 +2786,65 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* Place and route, the equivalence check of routed netlists and the gate-level test are not
-  built, and the Makefile has no target for them. Timing figures come from synthesis estimates
-  only.
-* Three cover points of the checkers are never hit in ``make coverage``: all four endpoint
-  transmit slots in use (``c_slots_full``), a push to a full endpoint buffer (``c_push_full``),
-  and a push and pop of the fail FIFO in one cycle (``c_push_and_pop``).
-* The sequencer checker is left out of the coverage builds, so its assertions run only in
-  ``make test``.
-* Units synthesized alone, with 30% of the period taken as port delay, show negative slack with
-  ideal clocks in ``make synth``: ``jlb_dp`` -161 ps (start pulse to the window position
-  counter), ``jlb_sched`` -37 ps and ``jlb_snet_host`` -14 ps. Inside ``jlb_top`` these paths
-  meet timing.
+* Three cover points of the checkers are never hit in ``make coverage``: all four endpoint transmit
+  slots in use (``c_slots_full``), a push to a full endpoint buffer (``c_push_full``), and a push
+  and pop of the fail FIFO in one cycle (``c_push_and_pop``).
+* The sequencer checker is left out of the coverage builds, so its assertions run only in ``make
+  test``.
+* ``make formal`` fails on ``cdc_hs``. After its own reset the source of the handshake crossing can
+  reopen before the destination has seen the reset, and then replaces the held word while the
+  destination may capture it.
+* ``make formal`` fails on ``auth_unlock``. A response taken in the cycle after the third failing
+  result is still computed, so a match would unlock access in lockout. Through the TAP it cannot
+  arrive that early at the specified clocks.
+* The formal proofs do not cover the endpoint's sequence rule or ring delivery, which are checked in
+  simulation only. The budget rule is proved in its form at admission, and its standing form was not
+  decided.
+* The compactor proof uses an all-zero good response. With a free response the solvers do not decide
+  it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
+* The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
+  admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
+  design.
+* An in-sequence READ that finds the endpoint transmit queue full advances the expected sequence
+  number and the acknowledgement instead of being dropped with no state change (found by reading, no
+  test reaches it). The host recovers by timeout and its resend is executed as a duplicate.
+* The figures of ``make pnr`` and the ``make synth`` figures under the crossing bound were measured
+  before the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes joined the
+  block, and the unit figures of ``make synth`` before the crossing bound. Neither target has been
+  run on this revision.
+* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. The netlist wrapper
+  offers the host and node probe points of the top-level testbench as idle signals, so cases that
+  use the link, channel or status-flip probes cannot run at gate level.
+* The equivalence proof of the routed netlist runs with the control rule off because of the two
+  clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
+* Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
+  paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
+* The layout flow stops before the GDS, and no DRC or LVS deck beyond the router's own checks is
+  run.
+* Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset
+  through a register. One case was read and judged harmless, and the others were not read.
 * ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
   architecture expects. The scheduler alone holds about 11,000.
 * A request that fails with a link error may still have been applied at its endpoint, when the
-  STATUS of its last attempt was lost. The scheduler then ends the session through the abort
-  path.
-* One STATUS carries the most severe response code of all writes applied since the previous
-  STATUS, so a write's own code is exact only when it was the only write in that interval.
-* The ring host's idle flag to the scheduler does not include requests still waiting at the
-  channels, and a power loss fails the outstanding requests without a pulse to the link error
-  counter.
-* After ``rst_n`` the scheduler issues its first read only after 1,024 idle cycles of the read
-  data channel. A memory that pauses longer than that inside a burst of a read accepted before
-  the reset would break the rule.
-* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from
-  the clock enables.
-* Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at
-  the third pattern (``top_short_preload``). No target is set for such sessions.
-* The formal proofs do not cover the endpoint's sequence rule or the scheduler's budget rule.
-  Both are checked by concurrent assertions in simulation only.
+  STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
+* One STATUS carries the most severe response code of all writes applied since the previous STATUS,
+  so a write's own code is exact only when it was the only write in that interval.
+* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
+  clock enables.
+* Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
+  third pattern (``top_short_preload``). No target is set for such sessions.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
-* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
-  handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
-  a failing test.
-* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
-  proved equivalent.
+* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
+  and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
+  test.
+* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
+  equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* The timing constraints declare ``clk`` and ``tck`` asynchronous, so the bundled-data path of
-  the clock crossing handshake has no bounded maximum delay yet.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
-* ``por_n`` does not reach the TAP, which only ``trst_n`` resets, so the TAP keeps its state and
-  ``jtag_tdo_en`` its value while ``por_n`` is low, against the reset values of the interface
-  specification (Resets). ``top_reset_por`` fails on it.
-* ``top_reset_drain`` fails on the read manager that waits for 1,024 idle cycles after ``rst_n``
-  instead of counting the beats owed. The counting read manager of the interface specification
-  (Data Left Over) has not been run against this test.
 * Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
   ``por_n``, or late beats corrupt the first program.
 * When ``rst_n`` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
-  within the setup time of the next edge can be seen differently by the memory and the beat
-  count. The count is not frozen ahead of the reset as the isolation state is (argued, no
-  test).
-* A relock of external access while no program runs aborts a session left by the tester, but no
-  test drives that case. An early session end with seed bursts still in flight is handled by
-  the per-domain burst count, which no directed test drives either.
+  within the setup time of the next edge can be seen differently by the memory and the beat count.
+  The count is not frozen ahead of the reset as the isolation state is (argued, no test).

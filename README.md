@@ -28,7 +28,8 @@ External scan-network access is locked behind a PRESENT-80 challenge-response un
 ## Features
 
 - Test programs of 64-byte descriptors fetched by a read-only AXI4 manager (INCR bursts that
-  never cross 4 KB, up to 16 bursts outstanding), with per-domain seed and golden queues.
+  never cross 4 KB, up to 16 bursts outstanding), with per-domain seed and golden queues. Read
+  beats still owed after a controller reset are counted and drained before the next read.
 - Admission in program order under a power budget register; key-on, key-off, timer and software
   triggers; abort from the safety manager, software or key-on.
 - 32-bit packet ring with CRC-16, per-destination go-back-N replay (window 4), retries on CRC
@@ -41,42 +42,48 @@ External scan-network access is locked behind a PRESENT-80 challenge-response un
   and a power-down of the domain.
 - IEEE 1149.1 TAP with a PRESENT-80 challenge-response unlock, lockout after three failures until
   power-on reset, and single-word ring access once unlocked.
-- APB4 registers with byte parity, interrupts and fault collector alarms; C register header in
-  `sw/jlb_regs.h`.
+- APB4 registers with byte parity, interrupts, fault collector alarms and counters of link
+  errors and of requests failed by a domain power loss; C register header in `sw/jlb_regs.h`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, with `.f` file lists; `rtl/top/top.f` is the whole block; `rtl/chk/` holds the bound checkers |
-| `dv/` | Testbenches (`dv/tb/<area>`), the NumPy reference model (`dv/model`), the plant (`dv/plant`), the mutant table |
-| `doc/` | Interface specification, verification plan and results, synthesis results, design review |
+| `dv/` | Testbenches (`dv/tb/<area>`, the gate-level bench in `dv/tb/gl`), the NumPy reference model (`dv/model`), the plant (`dv/plant`), formal proofs (`dv/formal`), coverage scripts (`dv/coverage`), mutant table and equivalence proofs (`dv/equiv`), test lists |
+| `doc/` | Interface specification, verification plan and results, synthesis and layout results, design review |
 | `sw/` | C register header |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints, layout settings and the sign-off report hook |
 | `model/` | Murphi models of the ring replay protocol |
-| `scripts/` | Test runner, lint, mutants and the constant-table generator |
+| `scripts/` | Test runner, lint, mutants, the sign-off report check and the constant-table generator |
 | `tools/` | Everything specific to the team's EDA tools (see `tools/README.rst`) |
 
 ## Use
 
 The CI entry is `bash .ci/run`. It creates a Python environment with the packages of
 `dv/requirements.txt` (NumPy, kyupy and numba) and runs `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. Tests listed in
-`dv/known_failing.txt` run and are reported but not counted. Tool-specific commands and options
-are kept in `tools/`, whose `README.rst` says which tool runs each step.
+`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. Tests
+listed in `dv/known_failing.txt` run and are reported but not counted (the list is empty).
+Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
+each step.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
-| `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on |
+| `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The 30 drawn RTL mutants of `dv/mutants.tsv`, each on a copy against its test, or its equivalence proof or waiver |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node and isolation handshakes |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
+| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI, about 30 minutes on four cores). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
 ## Measured results
+
+The `make synth` figures of `clk` and of the units were measured after the unit timing fixes,
+the `tck` figure and the `make pnr` figures on the revision before them, and neither target has
+been run on this revision (see Known issues). The synthesis document gives the details.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -85,44 +92,73 @@ are kept in `tools/`, whose `README.rst` says which tool runs each step.
 | Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
 | Host link load with back-to-back 3-word WRITEs | 1.00 words per cycle | 20 per 38 cycles needed | `make test` (`ring_throughput_1`) |
 | Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
+| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,485 cycles | within one timer period (4,096 cycles) | `make test` (`top_inrun_periodic`) |
+| Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 289 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
+| Outputs of two devices with different keys, compared every cycle | no difference while both are locked | no difference | `make test` (`top_secrecy`) |
 | RTL line and branch coverage, all units | 97.7% of lines, 97.2% of branches, every unit at least 93.8% | 90% per unit | `make coverage` |
-| Worst setup slack of `jlb_top`, slow corner, 450 MHz `clk` | +74 ps with estimated wires, +79 ps with ideal clocks | no negative slack | `make synth` |
-| Worst setup slack of `jlb_top`, 50 MHz `tck` | +3,902 ps | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 190,944 cells, 47,126 flops | none | `make synth` |
+| Worst setup slack of `jlb_top`, slow corner, 450 MHz `clk`, ideal clocks | +153.4 ps, every unit alone at least +79.9 ps | no negative slack | `make synth` |
+| Worst setup slack of `jlb_top`, 50 MHz `tck` and clock crossings | +1,946 ps | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 191,911 cells, 47,182 flops | none | `make synth` |
+| Worst setup and hold slack of `jlb_top` after routing, WC | +190.0 ps, +46.1 ps | no negative slack | `make pnr` |
+| Worst setup and hold slack of `jlb_top` after routing, BC | +928.7 ps, +17.5 ps | no negative slack | `make pnr` |
+| Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
+| Die and cells of `jlb_top` after layout | 245.8 um square, 245,987 cells, 59% utilization | none | `make pnr` |
+| Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
+| `top_keyoff_one` on the synthesized `jlb_top` | passed, verdicts equal to the RTL | same verdicts | `make pnr` |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- Place and route, the equivalence check of routed netlists and the gate-level test are not built,
-  and the Makefile has no target for them. Timing figures come from synthesis estimates only.
 - Three cover points of the checkers are never hit in `make coverage`: all four endpoint transmit
   slots in use (`c_slots_full`), a push to a full endpoint buffer (`c_push_full`), and a push and
   pop of the fail FIFO in one cycle (`c_push_and_pop`).
 - The sequencer checker is left out of the coverage builds, so its assertions run only in `make
   test`.
-- Units synthesized alone, with 30% of the period taken as port delay, show negative slack with
-  ideal clocks in `make synth`: `jlb_dp` -161 ps (start pulse to the window position counter),
-  `jlb_sched` -37 ps and `jlb_snet_host` -14 ps. Inside `jlb_top` these paths meet timing.
+- `make formal` fails on `cdc_hs`. After its own reset the source of the handshake crossing can
+  reopen before the destination has seen the reset, and then replaces the held word while the
+  destination may capture it.
+- `make formal` fails on `auth_unlock`. A response taken in the cycle after the third failing result
+  is still computed, so a match would unlock access in lockout. Through the TAP it cannot arrive
+  that early at the specified clocks.
+- The formal proofs do not cover the endpoint's sequence rule or ring delivery, which are checked in
+  simulation only. The budget rule is proved in its form at admission, and its standing form was not
+  decided.
+- The compactor proof uses an all-zero good response. With a free response the solvers do not decide
+  it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
+- The scheduler checker's `a_admit_within_budget` compares against `BUDGET` one cycle after the
+  admission decision, so a write of `BUDGET` in the decision cycle can make it fire on a correct
+  design.
+- An in-sequence READ that finds the endpoint transmit queue full advances the expected sequence
+  number and the acknowledgement instead of being dropped with no state change (found by reading, no
+  test reaches it). The host recovers by timeout and its resend is executed as a duplicate.
+- The figures of `make pnr` and the `make synth` figures under the crossing bound were measured
+  before the read beat count, the `POWER_FAILS` counter and the unit timing fixes joined the block,
+  and the unit figures of `make synth` before the crossing bound. Neither target has been run on
+  this revision.
+- Only `top_keyoff_one` runs on the synthesized netlist, without timing. The netlist wrapper offers
+  the host and node probe points of the top-level testbench as idle signals, so cases that use the
+  link, channel or status-flip probes cannot run at gate level.
+- The equivalence proof of the routed netlist runs with the control rule off because of the two
+  clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
+- Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
+  paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
+- The layout flow stops before the GDS, and no DRC or LVS deck beyond the router's own checks is
+  run.
+- Synthesis warns 130 times that a `clk` edge can start and end a pulse on an asynchronous reset
+  through a register. One case was read and judged harmless, and the others were not read.
 - `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the architecture
   expects. The scheduler alone holds about 11,000.
 - A request that fails with a link error may still have been applied at its endpoint, when the
   STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
 - One STATUS carries the most severe response code of all writes applied since the previous STATUS,
   so a write's own code is exact only when it was the only write in that interval.
-- The ring host's idle flag to the scheduler does not include requests still waiting at the
-  channels, and a power loss fails the outstanding requests without a pulse to the link error
-  counter.
-- After `rst_n` the scheduler issues its first read only after 1,024 idle cycles of the read data
-  channel. A memory that pauses longer than that inside a burst of a read accepted before the reset
-  would break the rule.
 - The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
   clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (`top_short_preload`). No target is set for such sessions.
-- The formal proofs do not cover the endpoint's sequence rule or the scheduler's budget rule. Both
-  are checked by concurrent assertions in simulation only.
 - The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
@@ -132,20 +168,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-- The timing constraints declare `clk` and `tck` asynchronous, so the bundled-data path of the clock
-  crossing handshake has no bounded maximum delay yet.
 - The IDCODE manufacturer field is zero and must be set by the integrator.
-- `por_n` does not reach the TAP, which only `trst_n` resets, so the TAP keeps its state and
-  `jtag_tdo_en` its value while `por_n` is low, against the reset values of the interface
-  specification (Resets). `top_reset_por` fails on it.
-- `top_reset_drain` fails on the read manager that waits for 1,024 idle cycles after `rst_n` instead
-  of counting the beats owed. The counting read manager of the interface specification (Data Left
-  Over) has not been run against this test.
 - Reads outstanding when `por_n` is asserted are forgotten. The memory path must be reset with
   `por_n`, or late beats corrupt the first program.
 - When `rst_n` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
   within the setup time of the next edge can be seen differently by the memory and the beat count.
   The count is not frozen ahead of the reset as the isolation state is (argued, no test).
-- A relock of external access while no program runs aborts a session left by the tester, but no test
-  drives that case. An early session end with seed bursts still in flight is handled by the
-  per-domain burst count, which no directed test drives either.
