@@ -44,7 +44,7 @@ measured it.
    * - ``make coverage``
      - Line, branch and cover point coverage in Verilator over the test lists (`RTL Coverage`_).
    * - ``make mutants``
-     - The 30 drawn RTL mutants of ``dv/mutants.tsv`` (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 29 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make pnr``
@@ -2536,11 +2536,15 @@ The table follows these rules:
 * At most two rows in the whole table may be waived. A waiver is a line ``<id> <reason>`` in
   ``dv/mutants_waived.txt``. M08 is the only waived row.
 
+Row M21 (the quiet-period counter of the read manager) has left the table because its line is
+gone with the quiet period, which the count of outstanding read beats replaced. The table holds
+29 rows, and no replacement line has been drawn yet.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 29 rows) against
 the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
@@ -2704,8 +2708,9 @@ the register block are killed by the register block tests of `Register Block`_. 
      - ``top_short_preload``
      - Survives and is waived in ``dv/mutants_waived.txt``. With the fault the request is high
        only while the controller is in reset and falls in the first cycle after the release,
-       because the context is idle. The read manager grants nothing in the first 1,024 cycles
-       after the release, so no port can change. Argued from the RTL, not proved.
+       because the context is idle. The read manager grants nothing before its count of
+       outstanding read beats has been seen at zero, at the earliest in the second cycle, so no
+       port can change. Argued from the RTL, not proved.
    * - M12
      - ``jlb_sched_ctx.sv`` poll completion
      - ``top_poll_single``
@@ -2722,10 +2727,6 @@ the register block are killed by the register block tests of `Register Block`_. 
      - ``jlb_sched_admit.sv`` descriptor check
      - ``top_keyoff_one``
      - Killed, a valid session is refused.
-   * - M21
-     - ``jlb_sched_fetch.sv`` quiet counter
-     - ``top_keyoff_one``
-     - Killed, the program never ends.
    * - M22
      - ``jlb_regs.sv`` alarm reset
      - ``top_keyoff_one``
@@ -2745,7 +2746,10 @@ the register block are killed by the register block tests of `Register Block`_. 
    * - M28
      - ``jlb_sched_ctx_fetch.sv`` golden table end
      - ``top_short_preload``
-     - Killed, START is sent before the only golden entry has been pushed.
+     - Killed, START is sent before the only golden entry has been pushed, in the run with the
+       quiet period. A run with the exact read drain showed that ``top_short_preload`` no
+       longer reaches the state in which the fault starts a session before its golden entries
+       arrive, so the row is not killed by its named test on this revision.
    * - M29
      - ``jlb_sched_ctx.sv`` fail drain flag, admission branch (line 619)
      - ``top_sw_start``
@@ -2767,9 +2771,10 @@ The runs recorded for the table are listed below.
 
    * - Run
      - Result
-   * - ``make mutants`` over all 30 rows, on the revision of this document
+   * - ``make mutants`` over all 30 rows, on the revision before the read beat count replaced
+       the quiet period
      - 30 passed, 0 failed: 27 killed by their tests, M08 waived, M17 and M24 proved
-       equivalent.
+       equivalent. ``make mutants`` has not been run over the 29 rows of this revision.
    * - ``dv/equiv/run_equiv.py M17 M24``
      - Both proved equivalent.
    * - The same two setups on observable faults (TDI inverted where it enters the selected
@@ -2838,6 +2843,11 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
   and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
   test.
+* The mutant table holds 29 rows. The row of the removed quiet-period counter (M21) left it, and no
+  replacement line has been drawn yet. ``make mutants`` has not been run over the 29 rows.
+* M28 is not killed by its named test ``top_short_preload`` with the exact read drain, which no
+  longer reaches the state in which the fault starts a session before its golden entries arrive. No
+  test that kills it is in the suite yet.
 * Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
   equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model

@@ -72,7 +72,7 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The 30 drawn RTL mutants of `dv/mutants.tsv`, each on a copy against its test, or its equivalence proof or waiver |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (29 rows), each on a copy against its test, or its equivalence proof or waiver |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
@@ -164,6 +164,11 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
   and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
   test.
+- The mutant table holds 29 rows. The row of the removed quiet-period counter (M21) left it, and no
+  replacement line has been drawn yet. `make mutants` has not been run over the 29 rows.
+- M28 is not killed by its named test `top_short_preload` with the exact read drain, which no longer
+  reaches the state in which the fault starts a session before its golden entries arrive. No test
+  that kills it is in the suite yet.
 - Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
   equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
