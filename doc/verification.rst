@@ -1937,7 +1937,8 @@ The node checker is also in the ring file list, so its assertions run in every r
 Proof Environment
 -----------------
 
-The harnesses constrain the inputs as follows. Everything else is free in every cycle.
+The harnesses of the FIFO, node and isolation proofs constrain the inputs as follows. Everything
+else is free in every cycle. The other harnesses are described in their own sections.
 
 * Every harness asserts its unit's reset in the first cycle and, unless stated below, never
   again.
