@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import mmap
 import re
 import sys
 from pathlib import Path
@@ -119,6 +120,79 @@ def check(values, periods):
 
 
 # ----------------------------------------------------------------------------
+# GDS
+# ----------------------------------------------------------------------------
+
+# GDSII record types
+HEADER = 0x0002
+ENDLIB = 0x0400
+STRNAME = 0x0606
+ENDSTR = 0x0700
+ELEMENTS = (0x0800, 0x0900, 0x0A00, 0x0B00, 0x0C00, 0x2D00)
+
+
+def top_of(path):
+    return path.parent.parent.name if path.parent.name == "base" else path.parent.name
+
+
+# Walks every record header, so a cut-off stream fails as well as an empty one
+def check_gds(path, top):
+    figures = {}
+    misses = []
+    if not path.is_file():
+        return figures, [f"GDS {path} missing"]
+    size = path.stat().st_size
+    figures["gds_bytes"] = size
+    if size == 0:
+        return figures, [f"GDS {path} is empty"]
+
+    structures = 0
+    top_elements = None
+    current = None
+    ended = False
+    with path.open("rb") as stream, mmap.mmap(stream.fileno(), 0, access=mmap.ACCESS_READ) as data:
+        position = 0
+        first = True
+        while position < size:
+            if position + 4 > size:
+                misses.append(f"GDS {path}: record cut off at byte {position}")
+                break
+            length = (data[position] << 8) | data[position + 1]
+            kind = (data[position + 2] << 8) | data[position + 3]
+            if length < 4 or position + length > size:
+                misses.append(f"GDS {path}: bad record length {length} at byte {position}")
+                break
+            if first and kind != HEADER:
+                misses.append(f"GDS {path}: no HEADER record, not a GDSII stream")
+                break
+            first = False
+            if kind == STRNAME:
+                structures += 1
+                current = bytes(data[position + 4:position + length]).rstrip(b"\0").decode("ascii", "replace")
+                if current == top:
+                    top_elements = 0
+            elif kind == ENDSTR:
+                current = None
+            elif kind in ELEMENTS and current == top:
+                top_elements += 1
+            elif kind == ENDLIB:
+                ended = True
+                break
+            position += length
+
+    figures["gds_structures"] = structures
+    if not ended and not misses:
+        misses.append(f"GDS {path}: no ENDLIB record, the stream is cut off")
+    if top_elements is None:
+        misses.append(f"GDS {path}: no structure named {top}")
+    else:
+        figures["gds_top_elements"] = top_elements
+        if top_elements == 0:
+            misses.append(f"GDS {path}: structure {top} is empty")
+    return figures, misses
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 
@@ -127,6 +201,8 @@ def main():
     parser.add_argument("reports", nargs="+", type=Path)
     parser.add_argument("--period", action="append", default=[],
                         help="clock=ps, the period that the constraints must keep")
+    parser.add_argument("--gds", action="append", default=[], type=Path,
+                        help="merged GDS of a top; once given, every top needs one")
     args = parser.parse_args()
 
     periods = {}
@@ -134,18 +210,28 @@ def main():
         clock, _, value = item.partition("=")
         periods[clock] = float(value)
 
+    streams = {top_of(path): path for path in args.gds}
+
     failed = False
     for path in args.reports:
-        top = path.parent.parent.name if path.parent.name == "base" else path.parent.name
+        top = top_of(path)
         if not path.is_file():
             print(f"check: {path} missing")
             failed = True
             continue
         values, errors = read_report(path)
         misses = errors + check(values, periods)
+        if streams:
+            if top in streams:
+                gds_figures, gds_misses = check_gds(streams[top], top)
+                values.update(gds_figures)
+                misses += gds_misses
+            else:
+                misses.append("no GDS given")
         figures = " ".join(f"{name}={values[name]}" for name in (
             "setup_wns_WC", "hold_wns_WC", "setup_wns_BC", "hold_wns_BC",
-            "nets_unrouted", "drc_violations", "instances", "die_um") if name in values)
+            "nets_unrouted", "drc_violations", "instances", "die_um",
+            "gds_bytes", "gds_structures", "gds_top_elements") if name in values)
         print(f"check: {top}: {figures}")
         for miss in misses:
             print(f"check: {top}: {miss}")

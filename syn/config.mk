@@ -53,3 +53,10 @@ export HOLD_SLACK_MARGIN   = 10
 # ----------------------------------------------------------------------------
 
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/signoff.tcl)
+
+# ----------------------------------------------------------------------------
+# GDS merge
+# ----------------------------------------------------------------------------
+
+# Only the platform's fake macros may stream out without a layout
+export GDS_ALLOW_EMPTY     = fake.*
