@@ -16,7 +16,7 @@ PNR_TOPS          ?= jlb_top
 PNR_CORES         ?= 4
 
 # Each top runs in $(BUILD)/pnr/<top>, which is the flow's WORK_HOME. The
-# flow stops after its final report, so no GDS is streamed out.
+# flow ends with its own GDS merge in KLayout, after the final report.
 pnr-layout-run:
 	@status=0; \
 	for top in $(PNR_TOPS); do \
@@ -29,9 +29,13 @@ pnr-layout-run:
 	  if ( cd $$dir && env MAKEFLAGS= make -f $(PNR_FLOW_MAKEFILE) \
 	         DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$$top WORK_HOME=$$dir \
 	         SYNTH_NETLIST_FILES=$$netlist OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	         $$dir/logs/asap7/$$top/base/6_report.log $$dir/results/asap7/$$top/base/6_final.v ) \
+	         $$dir/logs/asap7/$$top/base/6_report.log $$dir/results/asap7/$$top/base/6_final.v \
+	         $$dir/results/asap7/$$top/base/6_final.gds ) \
 	       > $$dir/flow.log 2>&1; then \
 	    echo "pnr: $$top layout done in $$(( $$(date +%s) - start )) s"; \
+	    gds=$$dir/results/asap7/$$top/base/6_final.gds; \
+	    merge=$$(grep -o "Elapsed time: [0-9:.]*" $$dir/logs/asap7/$$top/base/6_1_merge.log | tail -n 1); \
+	    echo "pnr: $$top GDS $$(stat -c %s $$gds) bytes, merge $${merge:-time not found}"; \
 	  else \
 	    tail -n 30 $$dir/flow.log; echo "pnr: $$top layout failed"; status=1; \
 	  fi; \
@@ -46,6 +50,7 @@ PNR_CLOCKS        ?= clk=2222 tck=20000
 
 pnr-check-run:
 	@python3 scripts/check_pnr.py $(foreach clock,$(PNR_CLOCKS),--period $(clock)) \
+	  $(foreach top,$(PNR_TOPS),--gds $(abspath $(BUILD))/pnr/$(top)/results/asap7/$(top)/base/6_final.gds) \
 	  $(foreach top,$(PNR_TOPS),$(abspath $(BUILD))/pnr/$(top)/reports/asap7/$(top)/base/signoff.rpt)
 
 # ----------------------------------------------------------------------------
