@@ -6,9 +6,12 @@
 module jlb_sched_chk
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-(
+#(
+    parameter int unsigned PendingW = $clog2(MaxOutstanding * (2 ** BeatsW) + 1)
+) (
     input logic                                       clk,
     input logic                                       rst_n,
+    input logic                                       por_n,
     input logic                                       axi_arvalid,
     input logic                                       axi_arready,
     input logic         [    AxiIdW-1:0]              axi_arid,
@@ -19,6 +22,7 @@ module jlb_sched_chk
     input logic                                       axi_rvalid,
     input logic                                       axi_rready,
     input logic                                       axi_rlast,
+    input logic         [PendingW-1:0]                fetch_pending_beats,
     input logic         [NumDomains-1:0]              chan_host_req_valid,
     input logic         [NumDomains-1:0]              chan_host_req_last,
     input logic         [NumDomains-1:0][  RingW-1:0] chan_host_req_data,
@@ -63,6 +67,7 @@ module jlb_sched_chk
 
   localparam int unsigned SumW = BudgetW + 1;
   localparam int unsigned OutstandingW = 6;
+  localparam int unsigned ShadowW = 12;
 
   // ==========================================================================
   // Power budget
@@ -101,16 +106,17 @@ module jlb_sched_chk
   // AXI read address channel
   // ==========================================================================
 
+  // The address channel keeps its rules through rst_n, which must neither
+  // withdraw nor change an address that the memory has not taken
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!por_n)
     (axi_arvalid && !axi_arready) |=> axi_arvalid);
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (axi_arvalid && !axi_arready) |=> ($stable(
-      axi_araddr
-  ) && $stable(
-      axi_arlen
-  )));
+  assert property (@(posedge clk) disable iff (!por_n)
+    (axi_arvalid && !axi_arready) |=>
+      ($stable(axi_araddr) && $stable(axi_arlen) && $stable(axi_arid) &&
+       $stable(axi_arsize) && $stable(axi_arburst)));
 
   a_ar_len :
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> (axi_arlen <= 8'd15));
@@ -134,6 +140,61 @@ module jlb_sched_chk
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OutstandingW'(16));
+
+  // ==========================================================================
+  // Read beats owed across rst_n
+  // ==========================================================================
+
+  logic               ar_fire;
+  logic               r_fire;
+  logic [ShadowW-1:0] shadow_beats_q;
+  logic               draining_q;
+  logic               held_read_q;
+
+  assign ar_fire = axi_arvalid && axi_arready;
+  assign r_fire  = axi_rvalid && axi_rready;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      shadow_beats_q <= '0;
+    end else begin
+      shadow_beats_q <= shadow_beats_q
+                      + (ar_fire ? ShadowW'(axi_arlen) + ShadowW'(1) : '0)
+                      - ShadowW'(r_fire && (shadow_beats_q != '0));
+    end
+  end
+
+  // Draining runs from rst_n until the count is zero with no address shown.
+  // The one address that may be shown meanwhile is the one held across the
+  // assertion of rst_n.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      draining_q  <= 1'b0;
+      held_read_q <= 1'b0;
+    end else begin
+      if (!rst_n) draining_q <= 1'b1;
+      else if ((shadow_beats_q == '0) && !axi_arvalid) draining_q <= 1'b0;
+
+      if (ar_fire || !axi_arvalid) held_read_q <= 1'b0;
+      else if (!rst_n && !draining_q) held_read_q <= 1'b1;
+    end
+  end
+
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (!por_n)
+    ShadowW'(fetch_pending_beats) == shadow_beats_q);
+
+  a_no_read_while_draining :
+  assert property (@(posedge clk) disable iff (!por_n)
+    (draining_q && ar_fire) |-> held_read_q);
+
+  a_no_address_while_draining :
+  assert property (@(posedge clk) disable iff (!por_n)
+    (draining_q && axi_arvalid) |-> held_read_q);
+
+  a_rready_while_owed :
+  assert property (@(posedge clk) disable iff (!por_n)
+    (shadow_beats_q != '0) |-> axi_rready);
 
   // ==========================================================================
   // Abort lines
@@ -479,6 +540,7 @@ endmodule
 
 bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
     .*,
+    .fetch_pending_beats (u_fetch.pending_beats_q),
     .prog_keyon_abort    (u_prog.keyon_abort),
     .admit_head_valid    (u_admit.head_valid),
     .admit_head_error    (u_admit.head_error),

@@ -8,7 +8,10 @@ module jlb_sched
   import jlb_sched_pkg::*;
 (
     input  logic                                        clk,
+    // The read manager samples the controller reset to keep its port flops on clock edges
+    // verilator lint_off SYNCASYNCNET
     input  logic                                        rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic                                        por_n,
     // AXI4 read manager
     output logic                                        axi_arvalid,

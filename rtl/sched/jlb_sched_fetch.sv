@@ -62,9 +62,9 @@ module jlb_sched_fetch
   assign r_fire       = axi_rvalid && axi_rready;
   assign pending_none = (pending_beats_q == '0);
 
-  // The count survives rst_n, which clears ARVALID and RREADY at once, so it
-  // stops with the last transfer that the memory has seen. A beat with nothing
-  // outstanding is a stray beat and is not counted.
+  // The count and the port flops below are reset by por_n only, so every
+  // transfer that the memory sees is counted, also while rst_n is low. A beat
+  // with nothing outstanding is a stray beat and is not counted.
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       pending_beats_q <= '0;
@@ -178,8 +178,10 @@ module jlb_sched_fetch
   // Read address channel
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // An address shown when rst_n falls stays until ARREADY, because tag_push
+  // is low from the reset on
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       axi_arvalid <= 1'b0;
       axi_araddr  <= '0;
       axi_arlen   <= '0;
@@ -207,11 +209,6 @@ module jlb_sched_fetch
   logic                r_valid_q;
   logic [AxiDataW-1:0] r_data_q;
   logic                r_error_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) axi_rready <= 1'b0;
-    else axi_rready <= 1'b1;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,6 +261,29 @@ module jlb_sched_fetch
       fetch_req_beat_q.last      <= route_last;
       fetch_req_beat_q.data      <= r_data_q;
     end
+  end
+
+  // ==========================================================================
+  // Read ready
+  // ==========================================================================
+
+  // rst_n reaches RREADY only through the synchronizer, and RREADY stays
+  // high in reset while a beat is owed or an address is still shown
+  logic ctrl_run_sync;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_run_sync (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .async_in(rst_n),
+      .sync_out(ctrl_run_sync)
+  );
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) axi_rready <= 1'b0;
+    else axi_rready <= ctrl_run_sync || !pending_none || axi_arvalid;
   end
 
   // Ordering is by the single ID, so RID and RLAST carry nothing new; the
