@@ -70,6 +70,12 @@ module jlb_tb_axi_mem #(
   longint             first_read_after_reset;
   int unsigned        rready_delay;
 
+  // Beats accepted and not yet returned, and whether a rst_n has been seen
+  // since the last read that found none owed
+  int unsigned        owed_beats;
+  bit                 draining;
+  bit                 held_address;
+
   // Pause and hold state
   bit                 paused;
   longint             pause_start;
@@ -155,12 +161,20 @@ module jlb_tb_axi_mem #(
         burst.ready_cycle = cycle + longint'($urandom_range(latency_max, latency_min));
         queue.push_back(burst);
         bursts++;
-        if (stale_beats != 0)
-          fail($sformatf(
-               "read of 0x%08h issued while %0d beats of bursts accepted before rst_n are owed",
-               axi_araddr,
-               stale_beats
-               ));
+        // The address held across rst_n is the only one accepted in reset, and
+        // every read after the release waits for all beats owed before it
+        if (held_address) begin
+          held_address = 1'b0;
+        end else if (rst_n && draining) begin
+          if (owed_beats != 0)
+            fail($sformatf(
+                 "read of 0x%08h issued while %0d beats of bursts accepted before rst_n are owed",
+                 axi_araddr,
+                 owed_beats
+                 ));
+          draining = 1'b0;
+        end
+        owed_beats += burst.length;
         if (stale_reset_cycle != 0 && first_read_after_reset == 0) first_read_after_reset = cycle;
         if (hold_enable && axi_araddr >= release_low && axi_araddr <= release_high) begin
           if (held_pending() != 0 && !released)
@@ -194,9 +208,13 @@ module jlb_tb_axi_mem #(
       // Bursts lost with the memory's own reset are not owed
       bursts_done = bursts;
       stale_beats = 0;
+      owed_beats  = 0;
+      draining    = 1'b0;
+      held_address = 1'b0;
     end else begin
       if (axi_rvalid && axi_rready) begin
         beats++;
+        if (owed_beats != 0) owed_beats--;
         if (!rst_n) reset_beats++;
         if (axi_rlast) bursts_done++;
         if (stale_beats != 0) begin
@@ -213,6 +231,8 @@ module jlb_tb_axi_mem #(
         if (axi_rvalid && !axi_rready) stale_beats++;
         stale_total = stale_beats;
         stale_reset_cycle = cycle;
+        draining = 1'b1;
+        held_address = axi_arvalid && !axi_arready;
         stale_drained_cycle = 0;
         first_read_after_reset = 0;
         rready_delay = 0;
@@ -282,14 +302,18 @@ module jlb_tb_axi_mem #(
     arready_q <= axi_arready;
     araddr_q  <= axi_araddr;
     arlen_q   <= axi_arlen;
-    if (arvalid_q && !arready_q && rst_n) begin
+    if (arvalid_q && !arready_q && por_n) begin
       if (!axi_arvalid) fail("ARVALID dropped before ARREADY");
       else if (axi_araddr != araddr_q || axi_arlen != arlen_q)
         fail("AR fields changed before ARREADY");
     end
-    // Not at the first edge, which clears a two-state start behind the reset
-    if (edge_seen && !rst_n && axi_arvalid) fail("ARVALID high while rst_n is low");
-    if (edge_seen && !rst_n && axi_rready) fail("RREADY high while rst_n is low");
+    // The read port is kept out of rst_n. In reset only an address presented
+    // before it may stay, and every owed beat is taken. Not at the first edge,
+    // which clears a two-state start behind the reset.
+    if (edge_seen && por_n && !rst_n && axi_arvalid && !(arvalid_q && !arready_q))
+      fail("new read address while rst_n is low");
+    if (edge_seen && por_n && !rst_n && owed_beats != 0 && !axi_rready)
+      fail($sformatf("RREADY low while rst_n is low and %0d beats are owed", owed_beats));
     edge_seen <= 1'b1;
   end
 

@@ -128,7 +128,7 @@ always @(posedge clk) begin
     case (resets_kind)
       ResetsRst: begin
         if (apb_pready) resets_port_fail("rst_n: PREADY high");
-        if (axi_arvalid || axi_rready) resets_port_fail("rst_n: ARVALID or RREADY high");
+        // The read port survives rst_n, and the memory model checks its rule
         if (fc_event_valid || fc_alarm || irq)
           resets_port_fail("rst_n: fault collector or irq high");
         if (dom_clk_en != '1) resets_port_fail($sformatf("rst_n: dom_clk_en %04b", dom_clk_en));
