@@ -103,7 +103,9 @@ set_false_path -from [get_ports {dom_pwr_on[*]}]
 # least two cycles after release, because their updates wait for keep_en_q and
 # ctrl_run_q, which only rise through u_run_sync. The unlock unit's failure
 # count, also cleared by por_n, changes only on a failed attempt, so never
-# before its engine reset is released.
+# before its engine reset is released. The scheduler's read port flops and
+# beat count, cleared by por_n, change only after a handshake or once rst_n
+# has passed their synchronizer (u_run_sync), so two cycles after release.
 set_false_path -from [get_ports {por_n rst_n}]
 
 # trst_n clears the TAP controller directly, as IEEE 1149.1 expects. Its
