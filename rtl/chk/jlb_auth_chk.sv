@@ -23,6 +23,7 @@ module jlb_auth_chk
     input logic                        cipher_done,
     input logic      [       KeyW-1:0] cipher_key,
     input logic      [     BlockW-1:0] cipher_state,
+    input logic                        attempt_idle,
     input logic                        attempt_fresh,
     input logic                        attempt_pass,
     input logic                        attempt_fail,
@@ -175,6 +176,11 @@ module jlb_auth_chk
   assert property (@(posedge clk) disable iff (!rst_n) cipher_start_p |-> !fail[FailThermoW-1])
   else $error("jlb_auth: cipher started while locked out");
 
+  // Also covers a response taken in the cycle in which the third failure counts
+  a_idle_in_lockout :
+  assert property (@(posedge clk) disable iff (!rst_n) fail[FailThermoW-1] |-> attempt_idle)
+  else $error("jlb_auth: attempt under way while locked out");
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -213,6 +219,7 @@ bind jlb_auth_engine jlb_auth_chk u_auth_chk (
     .cipher_done     (u_cipher.done_q),
     .cipher_key      (u_cipher.key_q),
     .cipher_state    (u_cipher.state_q),
+    .attempt_idle    (attempt_state_q == ATTEMPT_IDLE),
     .attempt_fresh   (attempt_fresh_q),
     .attempt_pass    (attempt_pass_q),
     .attempt_fail    (attempt_fail_q),

@@ -112,6 +112,9 @@ module jlb_auth_unlock_formal
   logic              attempt_cancel_q;
   logic [BlockW-1:0] attempt_challenge_q;
   logic [BlockW-1:0] attempt_response_q;
+  logic              fail_due_q;
+  logic [       1:0] failures_q;
+  logic              locked_out;
 
   assign cmd_take       = cmd_valid && cmd_ready;
   assign take_relock    = cmd_take && (cmd.kind == CMD_RELOCK);
@@ -144,14 +147,15 @@ module jlb_auth_unlock_formal
     if (trng_take && challenge_wait_q) challenge_q <= trng_data;
   end
 
-  // An attempt runs from an accepted response, unless locked out, until its
-  // cipher result. A relock or TAP reset in between cancels its unlock.
+  // An attempt runs from an accepted response until its cipher result. A
+  // relock or TAP reset in between cancels its unlock. A response taken after
+  // the third failure is dropped without one (locked_out below).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       attempt_q        <= 1'b0;
       attempt_fresh_q  <= 1'b0;
       attempt_cancel_q <= 1'b0;
-    end else if (take_response && !lockout) begin
+    end else if (take_response && !locked_out) begin
       attempt_q        <= 1'b1;
       attempt_fresh_q  <= challenge_ready_q;
       attempt_cancel_q <= relocking;
@@ -162,7 +166,7 @@ module jlb_auth_unlock_formal
   end
 
   always_ff @(posedge clk) begin
-    if (take_response && !lockout) begin
+    if (take_response && !locked_out) begin
       attempt_challenge_q <= challenge_q;
       attempt_response_q  <= cmd.payload;
     end
@@ -178,7 +182,6 @@ module jlb_auth_unlock_formal
   logic result_pass;
   logic result_fail;
   logic pass_q;
-  logic fail_due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ciphertext_match_q <= 1'b0;
@@ -212,12 +215,14 @@ module jlb_auth_unlock_formal
   // Failure count, kept through every reset but por_n
   // ==========================================================================
 
-  logic [1:0] failures_q;
-
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) failures_q <= '0;
     else if (fail_due_q && (failures_q != 2'd3)) failures_q <= failures_q + 1'b1;
   end
+
+  // The third failure counts one cycle after its result, so a response taken
+  // in that cycle already comes after it
+  assign locked_out = lockout || (fail_due_q && (failures_q == 2'd2));
 
   // ==========================================================================
   // History
@@ -301,7 +306,7 @@ module jlb_auth_unlock_formal
       h_ready_or_wait : assert (!(challenge_ready_q && challenge_wait_q));
       h_after_result :
       assert (!(u_engine.attempt_pass_q || u_engine.attempt_fail_q) || cipher_quiet);
-      if (TapPaced && lockout) h_lockout_idle : assert (!attempt_q && !pass_q);
+      if (lockout) h_lockout_idle : assert (!attempt_q && !pass_q);
       h_thermo : assert (u_engine.fail_q == thermo);
       h_pass : assert (pass_q == u_engine.attempt_pass_q);
       h_fail : assert (fail_due_q == u_engine.attempt_fail_q);
