@@ -6,7 +6,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang --top jlb_cdc_hs_formal -DFORMAL jlb_sync2.sv jlb_rst_sync.sv jlb_cdc_hs.sv jlb_cdc_hs_formal.sv
+read_slang --top jlb_cdc_hs_formal -G Width=2 -DFORMAL jlb_sync2.sv jlb_rst_sync.sv jlb_cdc_hs.sv jlb_cdc_hs_formal.sv
 prep -top jlb_cdc_hs_formal
 
 [files]

@@ -60,6 +60,9 @@ module jlb_cdc_hs_formal #(
   // A request is open from its fire until its capture. The destination
   // notes the number of every word it captures. A source reset clears the
   // note, because the numbers before it may repeat after a lost request.
+  // The note is also cleared at the first destination edge that sees a newer
+  // request, so numbers that wrap over lost requests never match it. A
+  // repeated capture of the latest request always finds the note.
   logic             src_fire;
   logic             dst_capture;
   logic             fired_q = 1'b0;
@@ -96,6 +99,7 @@ module jlb_cdc_hs_formal #(
   always_ff @(posedge dst_clk or negedge src_rst_n) begin
     if (!src_rst_n) captured_valid_q <= 1'b0;
     else if (dst_capture) captured_valid_q <= 1'b1;
+    else if (captured_number_q != latest_number) captured_valid_q <= 1'b0;
   end
 
   always_ff @(posedge dst_clk) begin
