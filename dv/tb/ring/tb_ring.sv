@@ -18,6 +18,9 @@ module tb_ring;
   localparam int DrainLimit = 200000;
   localparam int IdleSlack = 8;
   localparam int StatusBound = 300;  // cycles from an applied WRITE to its STATUS header
+  localparam int QueueSlots = 4;
+  localparam int DecideSlack = 8;  // cycles from a request trailer to its decision, at most
+  localparam int ClaimLimit = 40;  // cycles from a request trailer to its register read, at most
 
   // ===========================================================================
   // Clock and reset
@@ -291,6 +294,31 @@ module tb_ring;
   longint                 status_due            [ NumDomains];
   logic       [ SeqW-1:0] read_seq              [ NumDomains];
   logic       [ SeqW-1:0] send_top              [ NumDomains];
+
+  // Transmit queue of one endpoint, counted from its link traffic
+  typedef struct {
+    longint          time_eop;
+    logic [SeqW-1:0] seq;
+    int              addr;
+    bit              in_seq;
+    bit              full;
+  } copy_t;
+
+  bit                     queue_watch;
+  int                     queue_dst;
+  int                     queue_used;
+  int                     queue_runs;
+  int                     queue_peak;
+  logic       [ SeqW-1:0] queue_expected;
+  logic       [ SeqW-1:0] queue_exec_seq        [         $];
+  bit                     queue_rx_in;
+  logic       [ CrcW-1:0] queue_rx_crc;
+  pkt_hdr_t               queue_rx_hdr;
+  copy_t                  queue_copies_open     [         $];
+  int                     queue_copies;
+  int                     queue_drops;
+  int                     queue_drops_in_seq;
+  int                     queue_execs;
 
   // ===========================================================================
   // Error reporting
@@ -864,6 +892,104 @@ module tb_ring;
     end
   endfunction
 
+  // A slot is taken by every executed READ and freed when its RDATA header
+  // leaves. A read at the register port belongs to the oldest copy waiting
+  // with its address, and a copy that no read claims was dropped.
+  function automatic void watch_queue();
+    int       d;
+    int       hit;
+    pkt_hdr_t hdr;
+    copy_t    copy;
+    bit       good;
+    d = queue_dst;
+    if (!queue_watch) return;
+
+    // Copies at the endpoint
+    if (node_ep_rx_flit[d].valid) begin
+      if (node_ep_rx_flit[d].sop) begin
+        queue_rx_in  = 1;
+        queue_rx_crc = CrcInit;
+        queue_rx_hdr = pkt_hdr_t'(node_ep_rx_flit[d].data);
+      end
+      if (!node_ep_rx_flit[d].eop) begin
+        queue_rx_crc = crc16_step(queue_rx_crc, node_ep_rx_flit[d].data, RingW);
+      end else if (queue_rx_in) begin
+        queue_rx_in = 0;
+        good = crc16_step(queue_rx_crc, node_ep_rx_flit[d].data, CrcW) ==
+            node_ep_rx_flit[d].data[CrcW-1:0];
+        if (!good || queue_rx_hdr.op != OP_READ) begin
+          fail($sformatf("queue case: %s with CRC %s reached endpoint %0d", op_name(
+                         queue_rx_hdr.op), good ? "good" : "bad", d));
+        end
+        copy.time_eop = cycle;
+        copy.seq = queue_rx_hdr.seq;
+        copy.addr = int'(queue_rx_hdr.addr);
+        copy.in_seq = queue_rx_hdr.seq == queue_expected;
+        copy.full = 1;
+        queue_copies_open.push_back(copy);
+        queue_copies++;
+      end
+    end
+
+    // RDATA leaves in the order its reads were executed
+    hdr = pkt_hdr_t'(ep_node_tx_flit[d].data);
+    if (node_ep_tx_ready[d] && ep_node_tx_flit[d].valid && ep_node_tx_flit[d].sop &&
+        hdr.op != OP_STATUS) begin
+      if (hdr.op != OP_RDATA || queue_exec_seq.size() == 0) begin
+        fail($sformatf("queue case: %s seq %0d sent by endpoint %0d", op_name(hdr.op), hdr.seq, d
+                       ));
+      end else begin
+        if (hdr.seq != queue_exec_seq[0]) begin
+          fail($sformatf("RDATA seq %0d sent for the READ of seq %0d", hdr.seq, queue_exec_seq[0]));
+        end
+        void'(queue_exec_seq.pop_front());
+        queue_used--;
+      end
+    end
+
+    // Reads at the register port
+    if (link_ep_rd_valid[d]) begin
+      queue_execs++;
+      queue_used++;
+      hit = -1;
+      for (int i = 0; i < queue_copies_open.size() && hit < 0; i++) begin
+        if (queue_copies_open[i].addr == int'(link_ep_rd_addr[d])) hit = i;
+      end
+      if (hit < 0) begin
+        fail($sformatf("endpoint %0d read %0h with no READ copy waiting", d, link_ep_rd_addr[d]));
+      end else begin
+        copy = queue_copies_open[hit];
+        queue_copies_open.delete(hit);
+        queue_exec_seq.push_back(copy.seq);
+        if (copy.seq == queue_expected) queue_expected = copy.seq + 1'b1;
+        else if (4'(copy.seq - queue_expected) < 4'd8) begin
+          fail($sformatf("READ seq %0d executed with %0d expected", copy.seq, queue_expected));
+        end
+      end
+    end
+
+    if (queue_used == QueueSlots) queue_runs++;
+    if (queue_used > queue_peak) queue_peak = queue_used;
+    if (queue_used > QueueSlots) fail($sformatf("%0d RDATA waiting at endpoint %0d", queue_used, d));
+
+    // A copy counts as dropped on a full queue when the queue was full over
+    // every cycle in which it could be decided and no read claimed it
+    for (int i = 0; i < queue_copies_open.size(); i++) begin
+      if (cycle - queue_copies_open[i].time_eop < longint'(DecideSlack) &&
+          queue_used != QueueSlots) begin
+        queue_copies_open[i].full = 0;
+      end
+    end
+    while (queue_copies_open.size() > 0 &&
+           cycle - queue_copies_open[0].time_eop > longint'(ClaimLimit)) begin
+      copy = queue_copies_open.pop_front();
+      if (copy.full) begin
+        queue_drops++;
+        if (copy.in_seq) queue_drops_in_seq++;
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Link monitors
   // ===========================================================================
@@ -1260,6 +1386,7 @@ module tb_ring;
       check_deadlines();
       check_idle();
       check_status_due();
+      watch_queue();
     end
     drive_channels(running);
     dom_pwr_on_q <= dom_pwr_on;
@@ -2034,6 +2161,59 @@ module tb_ring;
     end
   endtask
 
+  // READs to one endpoint resent on a short timeout while RDATA of the other
+  // domains fills the link into its node, so duplicate RDATA fills the queue.
+  // Consecutive READs use different addresses so that reads can be matched to copies.
+  task automatic test_queue_full();
+    int d;
+    int nread;
+    int timeout;
+    d = 3;
+    nread = 40;
+    timeout = 24;
+    void'($value$plusargs("dst=%d", d));
+    void'($value$plusargs("nread=%d", nread));
+    void'($value$plusargs("read_timeout=%d", timeout));
+    status_period = 0;
+    host_cfg.attempt_limit <= 4'd15;
+    push_directed(d, OP_WRITE, d, 1, 4);
+    wait_quiet();
+
+    // Return link loaded by RDATA of the other domains
+    wr_pct = 0;
+    rlen_min = MaxReadLen;
+    gap_pct = 0;
+    ext_enable = 0;
+    starve_bound = 40000;
+    for (int c = 0; c < NumDomains; c++) chan_quota[c] = (c == d) ? 0 : 100000;
+    wait_cycles(300);
+
+    host_cfg.response_timeout <= 16'(timeout);
+    queue_dst = d;
+    queue_used = 0;
+    queue_expected = send_top[d] + 1'b1;
+    queue_watch = 1;
+    for (int i = 0; i < nread; i++) push_directed(d, OP_READ, d, MaxReadLen, 8 + 4 * (i % 8));
+    while (chan_directed[d].size() > 0 || chan_cur[d] >= 0 || chan_out[d].size() > 0) @(posedge clk);
+
+    // Load off, normal timeout, queue emptied
+    host_cfg.response_timeout <= 16'd400;
+    set_all_quota(0);
+    drain();
+    queue_watch = 0;
+
+    $display("queue_full: %0d copies, %0d reads, %0d dropped on a full queue (%0d in sequence), %0d cycles full, peak %0d",
+             queue_copies, queue_execs, queue_drops, queue_drops_in_seq, queue_runs, queue_peak);
+    if (queue_copies_open.size() != 0) fail("READ copies left unclaimed");
+    if (queue_runs == 0) fail("transmit queue never counted full");
+    if (queue_drops_in_seq == 0) fail("no in-sequence READ arrived while the queue was full");
+    if (queue_used != 0) fail($sformatf("%0d RDATA never sent", queue_used));
+
+    // Link still in sequence
+    push_directed(d, OP_WRITE, d, 1, 5);
+    wait_quiet();
+  endtask
+
   // Response codes of refused accesses, one request at a time
   task automatic test_codes();
     status_period = 0;
@@ -2177,6 +2357,17 @@ module tb_ring;
       min_gap[k] = 1000000;
     end
     foreach (fault_hits_op[i]) fault_hits_op[i] = 0;
+    queue_watch = 0;
+    queue_dst = 0;
+    queue_used = 0;
+    queue_runs = 0;
+    queue_peak = 0;
+    queue_expected = '0;
+    queue_rx_in = 0;
+    queue_copies = 0;
+    queue_drops = 0;
+    queue_drops_in_seq = 0;
+    queue_execs = 0;
 
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     #1ps;
@@ -2202,6 +2393,7 @@ module tb_ring;
       "reset": test_reset();
       "throughput": test_throughput();
       "codes": test_codes();
+      "queue_full": test_queue_full();
       "code_lost": test_code_lost();
       "sync_fail": test_sync_fail();
       "model_cases": test_model_cases();
