@@ -765,6 +765,16 @@ def make_review_cases(gate_plant, chain_plant, tables, rng):
     case.set("budget", 9)
     cases.append(case)
 
+    # descriptor with a pattern count of zero between two good ones, skipped
+    # and reported ERROR. It has no tables, so the model is not run for it.
+    case = gate_case("skip_invalid")
+    session(case, 0, 6)
+    invalid = session(case, 1, 0)
+    invalid.verdict = "ERROR"
+    invalid.goldens = []
+    session(case, 2, 6)
+    cases.append(case)
+
     # descriptor for a domain that is powered down when it is examined,
     # skipped and reported NOT_RUN (power held off by the testbench)
     case = gate_case("skip_unpowered")
