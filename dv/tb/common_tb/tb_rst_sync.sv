@@ -69,10 +69,16 @@ module tb_rst_sync;
     if (errors < 10) $display("%t error: %s", $realtime, reason);
   endtask
 
-  // Assertion is immediate
+  // Assertion is immediate. At the first assertion after time zero a
+  // two-state simulator may start the synchronizer output low already, so
+  // jlb_sync2 sees no reset edge and takes its reset value at the first clock.
   always @(negedge rst_async_n) begin
     #1ps;
     if (rst_sync_n !== 1'b0) fail("output not asserted with the input");
+    if (cycle == 0 && sync_out !== ResetValue) begin
+      @(posedge clk);
+      #1ps;
+    end
     if (sync_out !== ResetValue) fail("jlb_sync2 not at its reset value");
   end
 
