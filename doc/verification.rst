@@ -39,12 +39,14 @@ measured it.
      - The whole design read by synthesis, refusing latches, combinational loops, undriven and
        multiply driven nets.
    * - ``make formal``
-     - SymbiYosys proofs of the FIFO, ring node, isolation handshakes, power-budget admission,
-       compactor, MISR, handshake crossing and unlock engine (`Formal Proofs`_).
+     - SymbiYosys proofs of the FIFO, ring node, ring delivery, endpoint buffers, isolation
+       handshakes, power-budget admission, compactor, MISR, handshake crossing and unlock engine
+       (`Formal Proofs`_).
    * - ``make coverage``
-     - Line, branch and cover point coverage in Verilator over the test lists (`RTL Coverage`_).
+     - Line and branch coverage in Verilator over the test lists, and the hits of every cover
+       point of the checkers (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 29 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make pnr``
@@ -57,11 +59,12 @@ Test Runner
 
 ``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt``,
 ``dv/tb/<area>/tests.txt`` for the areas ``common_tb``, ``iso``, ``ring``, ``auth``,
-``cluster``, ``top`` and ``sched_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
+``cluster``, ``top``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
 State`_). A list line is ``<name> <file list> <top> <seed>
 [plusargs]``, or ``<name> cmd <command>`` for a check that is not a simulation
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
-model checks). The cases of an area are generated once by its ``gen.sh`` before its tests run.
+model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
+the background while the tests of the other areas run, and a test of that area waits for it.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -1795,34 +1798,36 @@ Formal Proofs
 Proof Method
 ------------
 
-Seven units are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the
-isolation controller, the admission stage of the scheduler, the compactor and MISR of the compare
-unit, the handshake clock crossing and the unlock engine. Each proof reads the unit's RTL
-unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the unit's
+Nine blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring of
+host, nodes and endpoint link layers, the endpoint register block with its buffers, the
+isolation controller, the admission stage of the scheduler, the compactor and MISR of the
+compare unit, the handshake clock crossing and the unlock engine. Each proof reads the RTL
+unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
 for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
-so a failed, unknown or unfinished proof is counted as failed.
+so a failed, unknown or unfinished proof is counted as failed. A proof still running after
+900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof in this document is unbounded. The FIFO, node, isolation and crossing proofs use
-``abc pdr``, which either finds an inductive invariant or a counterexample, so no depth applies.
-The admission, compaction, MISR and unlock proofs use k-induction with the depth given in their
-sections. Each property also exists as a concurrent assertion in the unit's bound checker
-(``rtl/chk/``), which runs in the simulator in the tests named in the table of
-`Proof Results`_.
+Every proof is unbounded except the three ring delivery proofs, which are bounded model checks
+(``abc bmc3``) to the depth given in `Ring Delivery`_. The FIFO, node, endpoint buffer,
+isolation and crossing proofs use ``abc pdr``, which either finds an inductive invariant or a
+counterexample, so no depth applies. The admission, compaction, MISR and unlock proofs use
+k-induction with the depth given in their sections. Each property of the other proofs also
+exists as a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator
+in the tests named in the table of `Proof Results`_. The ring delivery and endpoint buffer
+proofs are the exceptions, and their sections say what the checkers hold instead.
 
 Proof Results
 -------------
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
-wall-clock times on a shared and heavily loaded 8-core machine, and are given as a guide only.
-The proofs run one after another. In the latest full run ``make formal`` took 12 min 5 s, of
-which the node proof took 628 s and the six proofs of the admission, compaction, MISR, crossing
-and unlock units 48 s together. The times of the FIFO and isolation proofs come from an earlier
-run. ``cdc_hs`` and ``auth_unlock`` fail on the current design and stay in ``make formal``, so
-the target fails until the design is fixed.
+wall-clock times of one full run on a shared 8-core machine whose load average lay between
+about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
+the three ring delivery proofs 175 s and the crossing proof 114 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -1841,7 +1846,7 @@ the target fails until the design is fixed.
        count. Two arbitrary tagged words leave with their data, in push order and exactly
        once.
      - Pass
-     - 2 to 4 s
+     - 1 to 3 s
      - ``a_count_matches_shadow``, ``a_count_range``, ``a_no_push_when_full``,
        ``a_push_ready_when_not_full``, ``a_no_pop_when_empty``, ``a_order_kept``, in
        ``common_fifo`` and ``common_fifo_s2``
@@ -1854,10 +1859,28 @@ the target fails until the design is fixed.
        once. The output never nests a packet in another or splits one, and the zero end word
        appears only after the endpoint dropped a packet.
      - Pass
-     - 223 s
+     - 186 s
      - ``a_pass_order``, ``a_pass_in_flight``, ``a_rx_exact``, ``a_tx_word``,
        ``a_closing_word``, ``a_out_framing``, ``a_out_not_split``,
-       ``a_bypass_inserts_nothing``, in the top-level tests (``tb_top``)
+       ``a_bypass_inserts_nothing``, in the ring and top-level tests
+   * - Ring of ``jlb_snet_host``, two ``jlb_snet_node`` and two ``jlb_ep_link``
+     - ``snet_ring_far``, ``snet_ring_near`` (depth 37), ``snet_ring_clean`` (depth 60)
+     - A write is applied only at its destination, at most once and in order, and exactly
+       once while no request has failed. Every completion belongs to an outstanding request,
+       comes in order, and without ``link_error`` follows the request's application. On the
+       clean ring every request completes within 15 cycles (`Ring Delivery`_).
+     - Pass, bounded
+     - 91 s, 62 s, 22 s
+     - ``a_apply_own_node``, ``a_apply_once_in_order``, ``a_apply_when_due``,
+       ``a_expected_seq`` of ``jlb_snet_ring_chk`` and ``a_cpl_in_order``,
+       ``a_cpl_error_clean`` of ``jlb_snet_host_chk``, in the ring and top-level tests
+   * - ``jlb_ep_regs``
+     - ``ep_buf_push_full``
+     - Neither the seed nor the golden buffer is ever pushed while full (`Endpoint Buffers`_).
+     - Pass
+     - 1 s
+     - None. ``a_push_full_not_applied`` and ``a_push_full_with_pop`` of ``jlb_ep_buf_chk``
+       check that such a push changes nothing, in the top-level tests
    * - ``jlb_iso``
      - ``iso_safety_powered``
      - ``dom_rst_req`` is high only while ``dom_iso_req`` is high, and rises only after the
@@ -1866,7 +1889,7 @@ the target fails until the design is fixed.
        completed reset handshake. ``iso_seq_force_clk`` is high during the reset and
        ``iso_ep_in_function`` only while ``dom_iso_req`` is low.
      - Pass
-     - 2 s
+     - 1 s
      - ``a_reset_only_isolated``, ``a_reset_after_iso_ack``, ``a_reset_four_phase``,
        ``a_isolate_four_phase``, ``a_release_after_reset``, ``a_clock_forced_in_reset``,
        ``a_function_released``, in ``iso_prompt`` and the other ``iso_*`` tests
@@ -1874,7 +1897,7 @@ the target fails until the design is fixed.
      - ``iso_safety``
      - As ``iso_safety_powered``, with a domain that drops its acknowledges when powered down
      - Pass (`Proof Counterexample`_)
-     - 3 s
+     - 1 s
      - As above
    * - ``jlb_iso``
      - ``iso_progress``
@@ -1882,7 +1905,7 @@ the target fails until the design is fixed.
        acknowledged on ``iso_ep_isolated`` within 19 cycles, a restore request ends with
        ``iso_ep_in_function`` within 38 cycles, and no timeout is reported.
      - Pass
-     - 19 s
+     - 15 s
      - ``a_isolate_bound``, ``a_restore_bound``, ``a_no_timeout``, in ``iso_prompt`` and the
        other ``iso_*`` tests
    * - ``jlb_sched_admit``
@@ -1891,7 +1914,7 @@ the target fails until the design is fixed.
        ``BUDGET`` of its decision cycle, and a waiting one that fits is admitted within five
        cycles (`Power-Budget Admission`_).
      - Pass
-     - 19 s
+     - 8 s
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
        ``a_admit_in_time``, in the top-level tests
    * - ``jlb_cmp_compactor``
@@ -1899,21 +1922,21 @@ the target fails until the design is fixed.
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
        good response (`Compaction and MISR`_).
      - Pass
-     - 7 s
+     - 4 s
      - ``a_chain_error_seen``, in the top-level tests
    * - ``jlb_cmp_misr``
      - ``cmp_misr``
      - The signature and window snapshots are linear in the compacted stream
        (`Compaction and MISR`_).
      - Pass
-     - 5 s
+     - 2 s
      - ``a_misr_linear``, in the top-level tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
      - The source holds its word while the destination may capture it, and each request is
        captured once with its own data (`Handshake Crossing`_).
-     - Fail (`Open Counterexamples`_)
-     - 10 s
+     - Pass
+     - 114 s
      - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
        tests
    * - ``jlb_auth_engine``
@@ -1922,14 +1945,14 @@ the target fails until the design is fixed.
        three until ``por_n``, and ring requests need an unlock and no running program
        (`Unlock Engine`_).
      - Pass
-     - 4 s
-     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, in the ``auth_*`` tests and the
-       top-level tests
+     - 1 s
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout``, in the
+       ``auth_*`` tests and the top-level tests
    * - ``jlb_auth_engine``
      - ``auth_unlock``
      - As ``auth_unlock_tap``, without the assumption taken from the TAP
-     - Fail, status UNKNOWN (`Open Counterexamples`_)
-     - 3 s
+     - Pass
+     - 2 s
      - As above
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
@@ -2031,13 +2054,119 @@ window end and window reset, all free), fed a good stream, the good stream XOR a
 and the error stream alone, always hold signatures and window snapshots whose XOR is zero, and
 the same window index and pattern number. Both proofs are unbounded, by k-induction at depth 2.
 
+
+Ring Delivery
+-------------
+
+The ring delivery proofs join the shipped ``jlb_snet_host`` (window of 4, 32-word replay
+buffers), nodes 0 and 1 and two endpoint link layers in one ring, host to node 0 to node 1 and
+back (``dv/formal/snet_ring``). Domains 2 and 3 are powered down and channels 2 to 4 are idle.
+The register side of each endpoint is replaced by constants (write code ``RESP_OK``, status
+word 0, no STATUS request of its own, read data 0). The reset is asserted in the first cycle
+only. The attempt limit is free and constant, and the response timeout is 24 cycles, longer than
+the fault-free round trip of 14 cycles. A channel sends one-word WRITEs back to back, at most
+seven, each carrying its destination in bits 31:28 and its request number in bits 2:0.
+
+Each of the three links of the ring can flip one free data bit of any word, at most once per
+packet and link, until a free stop input is raised. Valid, sop and eop are never corrupted. A
+packet crosses at most three links, and CRC-16 with polynomial 0x1021 detects every error of up
+to three bits at these lengths, so every corruption is detectable. The three proofs differ in
+stimulus and depth, as listed below.
+
+.. list-table:: Ring delivery proofs
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Proof
+     - Stimulus
+     - Depth
+   * - ``snet_ring_far``
+     - Channel 1 to node 1, the far node, with corruption
+     - 37
+   * - ``snet_ring_near``
+     - Channel 0 to node 0, with corruption
+     - 37
+   * - ``snet_ring_clean``
+     - Channels 0 and 1 together, no corruption
+     - 60
+
+The properties are listed below.
+
+.. list-table:: Ring delivery properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_apply_own_node``
+     - An applied write carries the endpoint's own node number.
+   * - ``a_apply_once_in_order``
+     - Applied request numbers rise strictly and were sent.
+   * - ``a_apply_no_skip``
+     - While no ``link_error`` has been seen, the applied number is the next one.
+   * - ``a_apply_single_word``
+     - A one-word request applies one word.
+   * - ``a_cpl_has_request``, ``a_cpl_op``
+     - A completion has an outstanding request and carries its op.
+   * - ``a_cpl_applied``
+     - A completion without ``link_error`` is for a request that was applied.
+   * - ``a_cpl_idle_channels``
+     - An idle channel gets no completion.
+   * - ``a_cpl_bound``
+     - ``snet_ring_clean`` only: every request completes within 15 cycles of its payload beat.
+
+A depth of 37 covers the SYNC round trip, the first four requests sent, three applied and the
+first completion, with corruption of any word in that time, including a header corrupted so
+that the request goes to the other endpoint or back to the host, and the resends that NACKs
+start. It does not reach a resend by timeout, which comes about 24 cycles after a loss.
+"Exactly once" is therefore proved as at most once, in order, without a gap while nothing
+failed, and applied before a good completion. A request that is neither applied nor completed
+within the depth is not a failure.
+
+Each property was shown to fail in a copy of the design with a planted fault (a window that
+completes SYNC entries or retires an entry without an acknowledge, a link that applies every
+WRITE or takes a duplicate as in sequence or does not advance its read pointer, a host that
+routes completions to the external channel). ``a_cpl_bound`` was shown failing only with a bound
+of 14, below the real latency of 15 cycles with two channels. None of these runs is committed.
+
+The proofs leave out READ, multi-word WRITEs, free request timing, both channels under
+corruption, STATUS requests of the endpoint, power loss, endpoint reset, the safety-test
+injection and the external channel. They run the shipped window and replay buffer sizes,
+because these are package constants of the host, the window and the endpoint. Completion within
+a bound after corruption stops is written but checked only on the clean ring. After corruption
+the worst case is about 60 cycles past the stop, and a bounded run with corruption took about
+150 s at depth 38. A longer run of ``snet_ring_far`` outside ``make formal`` reached depth 47
+in 510 s without a failure and was then stopped. ``abc pdr`` ran for 15 minutes on the clean
+ring without a result.
+
+In simulation the delivery rules are checked by ``jlb_snet_ring_chk``, bound into every
+endpoint link layer, and by the ring delivery section of ``jlb_snet_host_chk``. The endpoint
+checker keeps its own CRC check, packet queue and expected sequence number per the endpoint
+receive rules. The link between a channel's request and the endpoint's write, and the
+completion bound, are checked only by the proofs.
+
+Endpoint Buffers
+----------------
+
+``ep_buf_push_full`` proves on ``jlb_ep_regs`` with free inputs that neither ``jlb_ep_buf``
+instance (seed and golden buffer) is pushed while full. A checker bound to both buffers holds the
+property ``!(buf_push && buf_full)``. The proof is unbounded (``abc pdr``). The register block
+refuses a write to a full buffer itself with ``RESP_OVERFLOW``, so the push never reaches the
+buffer. A weaker assertion (no push at all) was seen to fail, so the bound checker is part of
+the proof. The property has no concurrent form in ``jlb_ep_buf_chk``, whose assertions check
+only that a push to a full buffer changes nothing.
+
+
 Handshake Crossing
 ------------------
 
-``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 3 with both clocks and both resets free
-(multiclock, ``abc pdr``). Each request carries its own number, counted over every reset, and the
-destination notes the number of each word it captures. A source reset clears the note, and a
-request may be lost to a reset of either side or end with ``src_drop_p``. The capture properties
+``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both resets free
+(multiclock, ``abc pdr``). No control logic reads the data, and each data bit is one flop per
+side, so the width does not change the rule. Each request carries its own number, counted over
+every reset, and the destination notes the number of each word it captures. A source reset
+clears the note, and so does the first destination edge that sees a newer request, so that
+numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
+of either side or end with ``src_drop_p``. The capture properties
 apply to a request fired after the last source reset, because a reset that coincides with the
 source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
 listed below.
@@ -2059,8 +2188,10 @@ listed below.
      - No new request is taken before the last one was captured, unless a reset of either side
        or a drop came in between.
 
-The proof fails on the current design (`Open Counterexamples`_), so capture once is not shown
-either. The proof leaves out metastability, which the extra synchronizer flops address.
+The proof leaves out metastability, which the extra synchronizer flops and the four settle
+beats after a source reset address. With the source from before the settle beats, the proof
+fails ``a_source_quiet_under_capture`` within seconds, so it is not vacuous. That run is not
+committed.
 
 Unlock Engine
 -------------
@@ -2086,7 +2217,7 @@ response. The properties are listed below.
    * - ``a_cipher_input``
      - The cipher starts on the waiting challenge and the device key.
    * - ``a_no_run_without_attempt``
-     - The cipher runs only for a response taken while not locked out.
+     - The cipher runs only for a response taken before the third failure counted.
    * - ``a_fail_count``, ``a_lockout``
      - The failure count is the number of failed attempts, saturated at three, one step per
        failure, and lockout is set exactly at three. A failed attempt counts only if the engine
@@ -2100,12 +2231,17 @@ response. The properties are listed below.
 
 ``auth_unlock_tap`` adds one assumption taken from the TAP: no response reaches the engine in
 the cycle after a cipher result, because shifting in a response takes at least 64 ``tck``
-cycles. Without it (``auth_unlock``) the proof fails (`Open Counterexamples`_). An unlock while a
-program runs is allowed by the interface specification (Requests that Meet), so the proof shows
-instead that no ring request is issued while ``sched_auth_busy`` is high. The proof leaves out
-the TAP, the two crossings and the cipher's own correctness, which the PRESENT-80 test vectors
-check in simulation. A bounded run with a constant key reached an unlock at step 40 in the
-``auth_unlock_tap`` harness, so the proof is not vacuous. That run is not committed.
+cycles. ``auth_unlock`` proves the same properties without it. The third failure counts one
+cycle after its result, and a response taken in that cycle comes after the third failure, so
+the harness starts no attempt for it and the engine must drop it. Both proofs use helper
+invariants that tie the harness's attempt, challenge, pass and failure registers to the
+engine's, and ``h_lockout_idle``: while locked out no attempt runs and no pass is pending. An
+unlock while a program runs is allowed by the interface specification (Requests that Meet), so
+the proof shows instead that no ring request is issued while ``sched_auth_busy`` is high. The
+proof leaves out the TAP, the two crossings and the cipher's own correctness, which the
+PRESENT-80 test vectors check in simulation. A bounded run with a constant key reached an unlock
+at step 40 in the ``auth_unlock_tap`` harness, and ``auth_unlock`` fails on the engine from
+before the lockout fix, so the proof is not vacuous. Neither run is committed.
 
 Properties in Simulation
 ------------------------
@@ -2133,7 +2269,18 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
    * - ``jlb_cdc_hs_chk``
      - ``a_src_quiet_under_capture``
    * - ``jlb_auth_chk``
-     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, and ``a_idle_in_lockout`` (no
+       attempt runs while locked out)
+   * - ``jlb_snet_ring_chk``
+     - ``a_apply_own_node`` (a write starts only for a packet with the endpoint's own ``dst``,
+       op WRITE and a good CRC), ``a_apply_once_in_order`` (the applied write's ``seq`` is the
+       expected one), ``a_apply_when_due`` (a good in-sequence write is applied),
+       ``a_expected_seq`` (the link's expected sequence number equals the checker's own) and
+       ``a_ring_queue_depth``
+   * - ``jlb_snet_host_chk``
+     - ``a_cpl_in_order`` (a completion carries the op of the oldest outstanding request of its
+       channel) and ``a_cpl_error_clean`` (a failed request completes with ``RESP_OK`` and no
+       data), in its ring delivery section
 
 The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
 start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
@@ -2165,35 +2312,14 @@ and the proof passes.
        in the cycle in which the controller reset takes effect, although the isolation
        acknowledge was seen low in the cycle before. The next cycle clears it.
 
-Open Counterexamples
---------------------
-
-The two proofs below fail on the current design. The cases are listed below.
-
-.. list-table:: Open counterexamples of the formal proofs
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Proof
-     - Case
-   * - ``cdc_hs``
-     - A source reset while the destination, clocked at least three times slower, is reopening
-       its session lets the source reopen on the destination's stale open level before the
-       destination has seen the reset. The destination enters RUN with the old request pending,
-       and the source takes a new word while the destination's capture condition is true. The
-       same desynchronized session can also make the destination present one word twice.
-   * - ``auth_unlock``
-     - A response taken in the cycle after the third failing result starts a fourth
-       computation, because the lockout flag follows the result by two cycles. A match would
-       unlock access while locked out. Through the TAP the response cannot arrive that early at
-       the specified clocks.
 
 Not Proved
 ----------
 
-The sequence rule of ``jlb_ep_link`` and ring delivery (every request applied once, in order,
-only at its destination, one completion each, completion within a bound once corruption stops)
-have no formal proof. They are checked in simulation by the ring tests' application-order check.
+Ring delivery is proved only to the depths of `Ring Delivery`_ and only for one-word WRITEs, and
+completion within a bound after corruption stops is not proved. The standing form of the budget
+rule was not decided (`Power-Budget Admission`_). The compactor is proved with an all-zero good
+response only (`Compaction and MISR`_).
 
 
 RTL Coverage
