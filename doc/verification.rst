@@ -462,6 +462,25 @@ the interface specification. The tests are listed below.
      - VERDICT per domain with its wrapping session count, and INJECT.ARM cleared by the host
        alone and against an APB write.
 
+Fail Log
+--------
+
+The testbench ``dv/tb/cov_extra/tb_fail_fifo.sv`` drives ``jlb_cmp_fail_fifo`` alone against a
+reference queue of its own. It reaches a push and a removal in one cycle at every count, which
+the larger testbenches meet only by chance. Its tests are listed in
+``dv/tb/cov_extra/tests.txt``, shown below.
+
+.. list-table:: Fail log tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``cov_fail_fifo_1``, ``cov_fail_fifo_2``
+     - Push with removal in one cycle at every count, stale and wrong removal index, clear
+       with entries held, and random traffic on seeds 1 and 2. Every removed entry and count
+       must equal the reference queue.
+
 Ring Testbench
 ==============
 
@@ -867,6 +886,16 @@ Every test runs several sessions back to back on the same domain. The tests are 
      - Abort raised in shift phases 0, 2 and 6, one with logged failures, each followed by a
        normal session
      - Scan monitor, model goldens and fail log
+   * - ``cluster_abort_states``
+     - Verdict ABORT and the domain back in function for an abort in every session and
+       sequencer state
+     - 52 sessions, each aborted 0 to 51 cycles after the isolation acknowledge
+     - Scan monitor, verdicts
+   * - ``cluster_codes``
+     - The completion code of a third seed WRITE to a full buffer is OVERFLOW, and of a CFG0
+       WRITE during a session BUSY, then a normal session passes
+     - Seed pushes and a configuration write during a session
+     - Completion codes, model goldens
    * - ``cluster_random0`` to ``3``
      - Mixed configurations
      - Random ``P``, ``L``, ``D``, ``S``, ``W``, ``R``, modes and masks
@@ -938,14 +967,17 @@ models are listed below.
        is high in 70% of cycles and RVALID is offered in 80%. RVALID and the data are held until
        RREADY. An address range can answer SLVERR. Every beat outside the tables of the running
        program is an error, as are ARID, ARSIZE or ARBURST other than 0, 3 and INCR, ARLEN above
-       15, a burst that crosses 4 KB, AR fields that change before ARREADY, and ARVALID or RREADY
-       high while ``rst_n`` is low. The memory keeps running through ``rst_n``. A case can limit
-       the bursts outstanding (ARREADY held low at the limit), pause the read data once inside a
-       burst when the limit is reached, and hold the bursts of one address range at the head of
-       the queue for a number of cycles, released early by a read of a second range. The memory
-       counts the beats still owed when ``rst_n`` falls and flags a read address accepted before
-       all of them have been taken, and RREADY low from the fourth edge after the release while
-       any is owed.
+       15, a burst that crosses 4 KB and AR fields that change before ARREADY. The memory keeps
+       running through ``rst_n``. A case can limit the bursts outstanding (ARREADY held low at
+       the limit), pause the read data once inside a burst when the limit is reached, and hold
+       the bursts of one address range at the head of the queue for a number of cycles,
+       released early by a read of a second range. The memory counts the beats still owed when
+       ``rst_n`` falls, with the burst of an address presented at that moment, and checks the
+       read port rule of the interface specification (Memory Reads after rst_n) in every test.
+       While ``rst_n`` is low only the address presented before the reset may stay on ARVALID,
+       and RREADY must be high while any beat is owed. After the release a read address
+       accepted before every owed beat has arrived is an error, and so is RREADY low from the
+       fourth edge after the release while any is owed.
    * - Isolation and reset responder
      - Follows ``iso_req`` and ``rst_req`` after a delay of 2 to 5 and 4 to 10 cycles, different
        per domain. ``rst_ack`` can be held low. It flags ``rst_req`` raised while the domain is not
@@ -1155,6 +1187,15 @@ never isolated and carried traffic throughout.
      - ERROR for the interrupted session, ``iso_req`` high through the power loss with the clock
        enable high and scan enable low, reset before release, the next session on domain 1 PASS,
        traffic of domains 2 and 3 undisturbed
+   * - ``top_skip_heavy``
+     - A descriptor heavier than ``BUDGET`` is skipped
+     - Weight 12 under ``BUDGET`` 9, then a descriptor that fits
+     - The heavy descriptor reported ERROR and never started, the next one runs and passes
+   * - ``top_skip_unpowered``
+     - A descriptor for a powered-down domain is skipped
+     - Domain 2 held powered down from the release of ``rst_n`` (``+pwr_off_domain``,
+       ``+pwr_off_cycles``), three descriptors
+     - Domain 2 reported NOT_RUN, the other two PASS
    * - ``top_status_flip``
      - A lost final STATUS is recovered by a poll
      - Domain 2, every STATUS from node 2 that shows ENDED with a tag gets payload bit 9
@@ -1216,6 +1257,11 @@ never isolated and carried traffic throughout.
      - Eight sessions, two per domain, each with a golden or seed table of one entry
        (P = 1 to 6, W = 1 to 255, R = 1 to 8), memory latency 0 to 150 cycles
      - Eight PASS verdicts, every START after the full preload, no read outside a table
+   * - ``top_short_preload_2``
+     - As ``top_short_preload`` on seed 35, which reaches a session whose START must wait for
+       its only golden entry
+     - As ``top_short_preload``
+     - As ``top_short_preload``
    * - ``top_diag_faults``
      - Diagnosis: the fail log of each of 40 sampled stuck-at faults equals the model's first
        failing windows, including the end of logging after the endpoint's eighth entry
@@ -1351,8 +1397,9 @@ with its result checked. These and the clean-up tests are listed below.
    * - ``top_reset_rst``
      - ``rst_n`` alone in mid-traffic, lockout kept
      - ``rst_n`` low in the shift of domain 1 and of the CHALLENGE scan
-     - During the reset PREADY, ARVALID, RREADY, ``trng_ready``, ``fc_event_valid``,
-       ``fc_alarm``, ``irq``, ``dom_scan_en``, ``dom_rst_req`` and ``dom_scan_in`` low,
+     - During the reset PREADY, ``trng_ready``, ``fc_event_valid``, ``fc_alarm``, ``irq``,
+       ``dom_scan_en``, ``dom_rst_req`` and ``dom_scan_in`` low, ARVALID high only for the
+       address presented at the assertion, RREADY high while beats are owed,
        ``dom_clk_en`` high, ``dom_iso_req`` unchanged, and the CHALLENGE scan completes with
        ``jtag_tdo_en`` high and the captured challenge. After it, as for ``por_n`` but with
        lockout 1 and count 3 kept, a right response still refused, every isolated domain reset
@@ -1377,8 +1424,9 @@ with its result checked. These and the clean-up tests are listed below.
      - Four domains, P = 24, W = 8, R = 2, at most four bursts outstanding, a pause of 5,000
        cycles inside a burst once four are out, ``rst_n`` for 20 cycles 200 cycles into the
        pause, then the program again
-     - No read address while owed beats remain, RREADY high while draining, four PASS verdicts
-       of the second program
+     - During the reset no new read address and RREADY high while beats are owed. After it no
+       read address until every owed beat has arrived, the burst of an address held across the
+       assertion included, and four PASS verdicts of the second program
    * - ``top_relock_trst``, ``top_relock_wrong``
      - A relock while no program runs aborts a tester session.
      - Unlock, ring writes of ``EP_CFG0`` to ``EP_CFG2`` and START with tag 0x5A to node 0
@@ -2366,8 +2414,8 @@ A point is counted once for its place in the source, with the hits of all instan
        procedural block. It is covered when taken at least once. Verilator counts the items of
        a ``case`` as lines, so an item that is never taken shows as an uncovered line.
    * - Cover point
-     - A ``cover property`` in a checker, or a covergroup bin in a testbench. It is hit when
-       its count is above zero.
+     - A labelled ``cover property`` in the Cover points section of a checker. The hits of all
+       instances of one label are added. It is hit when its count is above zero.
 
 A unit is a folder of ``rtl/``. It passes when at least 90% of its lines and at least 90% of
 its branches are covered after the exclusions of
@@ -2375,7 +2423,9 @@ its branches are covered after the exclusions of
 every file and unit, a line ``N passed, N failed`` over the units, and writes
 ``<passed> <failed> 0`` to ``summary`` in the build folder. It exits non-zero when a unit is
 below target, when an exclusion matches nothing, or when a case generation, a build or a run
-fails.
+fails. ``dv/coverage/report.py`` also fails the target when a cover point written in a checker
+is absent from the merged data or has no hit, or when a line of the merged data cannot be
+parsed.
 
 Coverage Build
 --------------
@@ -2409,17 +2459,11 @@ The builds use the options in the table below. No warning is switched off beyond
      - Its main ``initial`` block becomes one coroutine of about 100,000 lines, which the C++
        compiler does not finish within ten minutes at ``-O1``
 
-Checkers that a testbench's own list leaves out are added for coverage, so that their
-assertions run and their cover properties are counted. The ring testbench gets the ring host,
-node and endpoint link checkers, and the domain cluster testbench gets the endpoint, datapath,
-isolation and common block checkers.
-
-The sequencer checker (``jlb_seq_chk``) is left out of every coverage build, so its assertions
-and cover points run only in ``make test``. The reason given in ``dv/coverage/run.py`` is that
-the checker set its reset flag only on a falling ``rst_n``, which Verilator does not produce
-when it starts ``rst_n`` at zero, so the checker failed at the first clock edge
-(``a_outside_test``). The checker now also disables its assertions while ``rst_n`` is low, and
-it has not been tried in the coverage build since.
+Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
+run and its cover points are counted. Checkers that a testbench's own list leaves out are added
+for coverage. The ring testbench gets the ring host, node and endpoint link checkers, and the
+domain cluster testbench gets the endpoint, datapath, isolation, ring and common block
+checkers. The sequencer checker is part of the cluster and top-level builds.
 
 The cluster testbench spends about eight minutes in Verilator elaboration
 (``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
