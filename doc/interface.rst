@@ -280,14 +280,18 @@ The ports behave as follows during and after each reset alone.
      - During
      - After release
    * - ``rst_n``
-     - ``apb_pready`` is low, so no APB transfer completes. ``axi_arvalid`` and ``axi_rready``
-       are low. ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
+     - ``apb_pready`` is low, so no APB transfer completes. ``axi_arvalid`` stays high until
+       ARREADY if an address was presented at the assertion, and no new address is presented.
+       ``axi_rready`` stays high for at least two edges after the assertion and then while any
+       read beat is owed or an address is presented, and falls on a clock edge once the count
+       is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
        ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
        ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
-     - An APB access in the first cycle is served. The scheduler accepts and discards the beats
-       of bursts accepted before the reset and issues its first AXI read once none is
-       outstanding (`Data Left Over`_). No fault collector event is given for a session that the
+     - An APB access in the first cycle is served. ``axi_rready`` is high from the third edge
+       after the release of the controller reset. The scheduler accepts and discards the beats
+       still owed and issues its first AXI read once none is outstanding and no address is
+       presented (`Memory Reads after rst_n`_). No fault collector event is given for a session that the
        reset cut short. Every isolated domain is reset and then released. The ring host sends
        SYNC ahead of the first request to each endpoint.
    * - ``trst_n``
@@ -2005,7 +2009,9 @@ the end of every program. It contains the following blocks:
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
   ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
 
-Every register except the count of outstanding read beats is reset by ``rst_n``. The triggers ``key_on``, ``key_off`` and ``abort_req``
+Every register is reset by ``rst_n`` except the read port flops (ARVALID, ARADDR, ARLEN and
+RREADY) and the count of outstanding read beats, which are reset by ``por_n`` and see ``rst_n``
+only through a two-flop synchronizer. The triggers ``key_on``, ``key_off`` and ``abort_req``
 must be synchronized to ``clk`` outside the scheduler. The scheduler has no reseed stall count,
 because it sees the seed credits but not the endpoint's stalls.
 
@@ -2263,7 +2269,7 @@ A program passes through the following states.
    * - CLEAN
      - Raises the abort line of every domain whose endpoint is not idle or whose channel has
        requests outstanding, and lowers each line when both are idle. Waits for every line to
-       fall and for the beats of reads accepted before reset to drain (`Data Left Over`_).
+       fall and for the beats of reads accepted before reset to drain (`Memory Reads after rst_n`_).
    * - RUN
      - Fetches descriptors and admits or skips them in order. Leaves when the descriptor with
        the last flag has been admitted or skipped, or when a descriptor with a read error
@@ -2351,10 +2357,10 @@ one entry, so exactly ``ceil(P/R)`` seeds and ``ceil(P/W)`` goldens are read.
 Read Data
 ~~~~~~~~~
 
-RREADY is high from the fourth rising edge of ``clk`` after the release of ``rst_n``, counting
-the first edge after the release as edge 1 (two edges of the reset synchronizer, then the
-registered RREADY), and stays high, so the queues are sized by reservation and a burst is
-requested only when its entries fit. A tag FIFO of 16 entries holds the requester,
+RREADY is registered and changes only on a rising edge of ``clk``. It is high whenever the
+controller runs and whenever a read beat is owed, so the queues are sized by reservation and a
+burst is requested only when its entries fit. Its behaviour around ``rst_n`` is given in
+`Memory Reads after rst_n`_. A tag FIFO of 16 entries holds the requester,
 the kind and the length of every outstanding burst, and routes each beat by counting beats
 against the head entry. RID and RLAST are not used. A beat that arrives when no burst is
 outstanding is discarded and counted in ``AXI_ERRORS.STRAY``.
@@ -2373,29 +2379,67 @@ discarded. Each context counts its own bursts outstanding and does not return to
 count is zero, so its domain is not admitted again and its queues are not reused before the old
 data has drained. Descriptor beats are handled the same way for the program.
 
-``rst_n`` resets the manager while the memory keeps running, so beats of bursts accepted before
-the reset can still arrive. The manager therefore keeps a count of outstanding read beats that
-is reset by ``por_n`` only. The count rises by ARLEN + 1 at every address handshake and falls by
-one at every read data handshake, both taken from the port registers themselves. ``rst_n``
-clears ARVALID and RREADY at once, so the count stops with the last transfer that the memory has
-seen and holds its value while ``rst_n`` is low.
+Memory Reads after rst_n
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-After ``rst_n`` is released, RREADY rises as given in `Read Data`_. Every beat is accepted and
-discarded, and no read is issued, until the count has been seen at zero with ARVALID low. The
-first read can be issued in the cycle after that. ``STATUS.FETCH_READY`` is set one cycle after
-the count is seen at zero, and a program triggered earlier waits in CLEAN. There is no time
-limit, so the memory may pause for any time inside a burst. The count is 9 bits wide, enough for
+``rst_n`` resets the manager while the memory keeps running, so the read port is kept out of
+the controller reset. ARVALID with its address fields, RREADY and the count of outstanding read
+beats are reset by ``por_n`` only, and ``rst_n`` reaches them through a two-flop synchronizer.
+ARVALID and RREADY therefore change only on rising edges of ``clk``, and the memory and the
+count see the same transfers. The count rises by ARLEN + 1 at every address handshake and falls
+by one at every read data handshake, also while ``rst_n`` is low. It is 9 bits wide, enough for
 16 bursts of 16 beats.
 
-A beat that arrives while the count is zero belongs to no read and is discarded. It is counted in
-``AXI_ERRORS.STRAY`` only when the manager has already drained, and the beats discarded in the
-drain itself are not counted in ``AXI_ERRORS``.
+From the assertion of ``rst_n`` no new read address is presented. An address that is presented
+when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as AXI requires,
+and its burst is counted. RREADY stays high while any beat is owed or an address is presented,
+so every beat owed at the assertion, and every beat of the held address, is accepted and
+discarded during the reset.
 
-``por_n`` clears the count. Reads still outstanding when ``por_n`` is asserted are forgotten, so
-the system must reset the memory path together with ``por_n``, or assert ``por_n`` only with no
-read outstanding. If beats of such reads still arrive after ``por_n``, those that arrive before
-the first read is issued are counted as stray beats and discarded. Those that arrive later are
-taken as data of the new reads, and the program that uses them is corrupted.
+Edges are counted from the assertion of ``rst_n``, edge 1 being the first rising edge of
+``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later. The
+read port during ``rst_n`` is given below.
+
+.. list-table:: Read port during rst_n
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Signal
+     - Behaviour
+   * - ``axi_arvalid``
+     - Falls at the edge of the ARREADY handshake of the address presented at the assertion,
+       or stays low if none was presented. No new address is presented.
+   * - ``axi_araddr``, ``axi_arlen``
+     - Unchanged while ``axi_arvalid`` is high.
+   * - ``axi_rready``
+     - High at edges 1 and 2. Falls at the first edge from edge 3 on at which the count, as
+       registered before that edge, is zero and ``axi_arvalid`` is low. It may therefore stay
+       high for one edge after the last owed beat, and a beat taken then is a stray beat and is
+       discarded.
+
+After the release of ``rst_n``, RREADY rises on the third rising edge of ``clk`` after the
+release, if it has fallen (two edges of the synchronizer, then the registered RREADY). Every
+beat is discarded, and no read is issued, until the count has been seen at zero with ARVALID
+low. The first read can be issued in the cycle after that. ``STATUS.FETCH_READY`` is set one
+cycle after the count is seen at zero, and a program triggered earlier waits in CLEAN. There is
+no time limit, so the memory may pause for any time inside a burst.
+
+A beat that arrives while the count is zero belongs to no read and is discarded. It is counted
+in ``AXI_ERRORS.STRAY`` only when the manager has already drained, and the beats discarded in
+the drain itself are not counted in ``AXI_ERRORS``.
+
+The selection of a new read samples the requesters, which are reset by ``rst_n``. An assertion
+of ``rst_n`` within the setup time of edge 1 can meet a read that is being selected at that
+edge. The port flops then settle within the cycle to either no read or a read, and the memory
+and the count see the same outcome. A read issued so is counted and drained like any other, and
+its data is discarded.
+
+``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
+asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
+assert ``por_n`` only with no read outstanding. If beats of such reads still arrive after
+``por_n``, those that arrive before the first read is issued are counted as stray beats and
+discarded. Those that arrive later are taken as data of the new reads, and the program that uses
+them is corrupted.
 
 Admission
 ---------
@@ -3562,6 +3606,14 @@ logic behind it is in reset. A transfer in flight when a reset arrives ends as l
        It was delivered once and is never delivered again.
    * - Both
      - Both sides start a new session. Nothing from before the resets is delivered afterwards.
+
+After its own reset the source stays closed until it has exchanged four beats with the
+destination. The destination toggles its beat each time it sees its last beat returned, and the
+source returns each new beat, so the exchange takes at least six destination clock edges after
+the release. By then the destination has seen the reset and dropped every request and open
+level from before it, so the source register never changes while the destination may still
+sample it for an old request. While the destination clock is stopped, a source that has been
+reset stays closed. The exchange stops once the source has counted its four beats.
 
 The request and acknowledge paths are two flops longer than the path of the far reset. A reset
 that moves a toggle back to zero is therefore always seen before that toggle edge, and it is

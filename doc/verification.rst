@@ -2708,14 +2708,15 @@ The table follows these rules:
   ``dv/mutants_waived.txt``. M08 is the only waived row.
 
 Row M21 (the quiet-period counter of the read manager) has left the table because its line is
-gone with the quiet period, which the count of outstanding read beats replaced. The table holds
-29 rows, and no replacement line has been drawn yet.
+gone with the quiet period, which the count of outstanding read beats replaced. Row M31 was then
+drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
+(``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 29 rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
 the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
@@ -2916,11 +2917,11 @@ the register block are killed by the register block tests of `Register Block`_. 
      - Killed, a CTRL write answers PSLVERR.
    * - M28
      - ``jlb_sched_ctx_fetch.sv`` golden table end
-     - ``top_short_preload``
-     - Killed, START is sent before the only golden entry has been pushed, in the run with the
-       quiet period. A run with the exact read drain showed that ``top_short_preload`` no
-       longer reaches the state in which the fault starts a session before its golden entries
-       arrive, so the row is not killed by its named test on this revision.
+     - ``top_short_preload_2``
+     - Killed, START is sent before the only golden entry has been pushed. With the exact read
+       drain ``top_short_preload`` on seed 32 no longer reaches the state in which the fault
+       starts a session before its golden entries arrive, so the same case runs on seed 35 as
+       ``top_short_preload_2``, which does.
    * - M29
      - ``jlb_sched_ctx.sv`` fail drain flag, admission branch (line 619)
      - ``top_sw_start``
@@ -2930,6 +2931,10 @@ the register block are killed by the register block tests of `Register Block`_. 
        clears it. The row was moved to the admission branch when the ``sched`` rows were
        assigned to their tests. The table rules let a row follow only its own line, so this
        move departs from them.
+   * - M31
+     - ``jlb_sched_ctx.sv`` golden wait count compare (line 384)
+     - ``top_link_s2_w1``
+     - Killed.
 
 Mutant Results
 --------------
@@ -2945,7 +2950,7 @@ The runs recorded for the table are listed below.
    * - ``make mutants`` over all 30 rows, on the revision before the read beat count replaced
        the quiet period
      - 30 passed, 0 failed: 27 killed by their tests, M08 waived, M17 and M24 proved
-       equivalent. ``make mutants`` has not been run over the 29 rows of this revision.
+       equivalent.
    * - ``dv/equiv/run_equiv.py M17 M24``
      - Both proved equivalent.
    * - The same two setups on observable faults (TDI inverted where it enters the selected
@@ -2954,6 +2959,10 @@ The runs recorded for the table are listed below.
    * - The ``sched`` rows against the register block and top-level tests
      - 14 killed. M08 survives and is waived. M29 survives on the ``rst_n`` branch and is
        killed by ``top_sw_start`` on the admission branch.
+   * - M28 against ``top_short_preload_2`` and M31 against ``top_link_s2_w1``, with the exact
+       read drain
+     - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
+       document.
 
 Known Issues
 ============
