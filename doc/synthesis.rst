@@ -212,8 +212,10 @@ constraints of ``syn/jlb_top.sdc`` and the settings of ``syn/config.mk``. It tim
 WC (slow, 0.63 V, 100 °C) and BC (fast, 0.77 V, 25 °C), at 450 MHz on ``clk`` and 50 MHz on
 ``tck`` with the port delays and the crossing bound of `Synthesis Flow`_. The core is placed at
 50% utilization and 62% placement density, and every failing end is repaired with a margin of
-20 ps for setup and 10 ps for hold. The flow stops after its final report with extracted
-parasitics, so no GDS is written. The same settings take a single unit with
+20 ps for setup and 10 ps for hold. The flow ends with its own last stage, which merges the
+routed DEF with the layouts of the standard cells in KLayout and writes ``6_final.gds``. Only the
+platform's fake macros may be left without a layout (``GDS_ALLOW_EMPTY``), and the block uses
+none. The same settings take a single unit with
 ``syn/jlb_unit.sdc`` when ``PNR_TOPS`` names it.
 
 The parts of ``make pnr`` can be run alone. Each part runs even when one before it fails, and the
@@ -228,9 +230,10 @@ last line names the parts that failed.
    * - ``make pnr-synth``
      - Synthesis of ``jlb_top`` and the tops of ``PNR_TOPS``
    * - ``make pnr-layout``
-     - Floorplan, placement, clock tree, routing and the final report at both corners
+     - Floorplan, placement, clock tree, routing, the final report at both corners and the
+       merged GDS
    * - ``make pnr-check``
-     - ``scripts/check_pnr.py`` on the sign-off report of each top
+     - ``scripts/check_pnr.py`` on the sign-off report and the GDS of each top
    * - ``make pnr-eq``
      - Equivalence proof of each routed netlist against its RTL
    * - ``make pnr-gl``
@@ -241,7 +244,9 @@ negative slack and the number of failing ends for setup and hold at each corner,
 clock periods, the routed and unrouted signal nets, the violations left by the router and the
 size of the die. ``scripts/check_pnr.py`` reads it and fails on a missing file, section or
 figure, an unparsed line, negative slack, a failing end, a clock period other than 2,222 ps and
-20,000 ps, an unrouted net or a router violation.
+20,000 ps, an unrouted net or a router violation. The check also reads the GDS of each top and
+fails when it is missing or empty, when its records do not run from a header to the end of the
+library, or when it has no structure named after the top or that structure holds nothing.
 
 The equivalence checker then proves the routed netlist equal to the RTL. The synthesized netlist
 is run in the simulator twice. The first run starts every flop unknown, holds the resets for 40
@@ -310,6 +315,13 @@ The size, routing and sign-off checks are listed below (measured by ``make pnr``
 Most hold buffers sit on input paths. Every input has a minimum delay of 0, while the clock tree
 reaches the capturing flops some 250 ps to 290 ps later, so each such path is padded.
 
+The GDS merge joined the flow after that run. One ``make pnr`` run on a later revision, which
+holds the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes, wrote a
+``6_final.gds`` of 277,864,916 bytes with 117 structures, in a merge of 53.5 s with a peak of
+1.48 GB, and its GDS check passed. That run failed at ``make pnr-gl``, because the gate-level
+file list lacked the in-run monitor of the top-level testbench. The list was fixed and ``make
+pnr-gl`` alone then passed on the same build. The whole ``make pnr`` was not repeated.
+
 The unit flow was run once on ``jlb_iso`` (``make pnr-layout pnr-check PNR_TOPS=jlb_iso``) and
 passed, with 860 ps of setup slack and 14.5 ps of hold slack at the worst corners. No other unit
 was laid out alone.
@@ -344,4 +356,7 @@ check in layout, so it was judged harmless. The others were not read one by one.
 
 The fast corner's library carries a timing group on the A to Y arcs of XOR2 and XNOR2 that the
 slow library lacks, and the timer passes it by with a warning. Its effect on the BC hold figures
-was not measured. No DRC or LVS deck beyond the router's own checks was run.
+was not measured.
+
+The GDS check shows that the stream is whole and that the top is not empty. It does not compare
+the GDS with the DEF, and no DRC or LVS deck beyond the router's own checks is run on it.
