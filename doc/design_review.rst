@@ -125,9 +125,13 @@ stood, and the table gives the outcome.
      - Read beats in flight at ``rst_n`` or at an early session end are taken by the next
        descriptor or session.
      - high
-     - Outstanding beats are counted and discarded before their queues are reused.
-     - ``top_rst_stale`` and ``top_reset_drain`` for ``rst_n``, ``top_early_slverr`` and
-       ``top_early_link`` for an early session end.
+     - Outstanding beats are counted and discarded before their queues are reused. The read
+       port and the beat count are reset by ``por_n`` only and see ``rst_n`` through a
+       synchronizer, so an address presented at ``rst_n`` completes its handshake and its burst
+       is counted and drained.
+     - ``top_rst_stale``, ``top_reset_drain`` and ``top_reset_rst`` for ``rst_n``, with the
+       read port rule checked by the memory model in every top-level test,
+       ``top_early_slverr`` and ``top_early_link`` for an early session end.
    * - SR-5 reset assertion inside an update
      - ``rst_n`` or a power-down asserting close to a clock edge clears the drivers of flops that
        survive it, which can capture a half-updated value.
