@@ -496,7 +496,8 @@ to the host). It chooses a packet by opcode, by node (the destination of a reque
 of a response), by length and by rate, and flips one data bit of the header, of a payload word,
 of the trailer or of any word. The testbench also drives each domain's ``dom_pwr_on`` and the
 controller reset. Each endpoint link is reset by the controller reset combined with its domain's
-power flag.
+power flag. The ring host, node and delivery checkers are bound in every ring test
+(`Ring Delivery`_).
 
 Five channel drivers present requests at random intervals. A domain channel sends to its own
 destination with noise in the command's dst field, and the external channel sends to a random

@@ -72,12 +72,12 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (29 rows), each on a copy against its test, or its equivalence proof or waiver |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine |
-| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, each stopped and failed after 900 s |
+| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
-| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI, about 30 minutes on four cores). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
+| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI, about 30 minutes on four cores). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
 ## Measured results
 
@@ -102,6 +102,7 @@ been run on this revision (see Known issues). The synthesis document gives the d
 | Worst setup and hold slack of `jlb_top` after routing, WC | +190.0 ps, +46.1 ps | no negative slack | `make pnr` |
 | Worst setup and hold slack of `jlb_top` after routing, BC | +928.7 ps, +17.5 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
+| Merged GDS of `jlb_top`, on a later revision than the rows above | 277,864,916 bytes, written | written, not empty | `make pnr` |
 | Die and cells of `jlb_top` after layout | 245.8 um square, 245,987 cells, 59% utilization | none | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
