@@ -2504,9 +2504,13 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied. Every simulation run passed in that build,
-which took 501 s on an eight-core machine that was busy with other jobs.
+The figures below were measured by ``make coverage`` on this revision over every test list named
+in `Coverage Measurement`_, with the exclusions applied. Of 169 simulation runs 168 passed. The
+common block test ``common_rst_sync`` failed in the Verilator build: its check that the
+synchronizer output is at its reset value 1 ps after the reset input first falls, at 1 ps, saw
+another value. The same test passes in ``make test``. Its data are left out of the merge, and the
+target fails on it (`Known Issues`_). The build took 1,177 s on an eight-core machine that was
+busy with other jobs.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``)
    :header-rows: 1
@@ -2526,20 +2530,20 @@ which took 501 s on an eight-core machine that was busy with other jobs.
      - unlock, top
    * - ``common``
      - Common blocks
-     - 96.2% (50/52)
-     - 100% (54/54)
+     - 96.6% (57/59)
+     - 100% (58/58)
      - pass
      - common, all others
    * - ``dp``
      - Datapath
-     - 100% (140/140)
+     - 100% (150/150)
      - 100% (100/100)
      - pass
      - cluster, top
    * - ``ep``
      - Domain endpoint
      - 95.9% (395/412)
-     - 96.0% (190/198)
+     - 96.5% (191/198)
      - pass
      - ring, cluster, top
    * - ``iso``
@@ -2550,64 +2554,248 @@ which took 501 s on an eight-core machine that was busy with other jobs.
      - isolation, cluster, top
    * - ``sched``
      - Scheduler and registers
-     - 95.5% (490/513)
-     - 96.6% (313/324)
+     - 99.8% (519/520)
+     - 98.2% (324/330)
      - pass
      - register block, top
    * - ``snet``
      - Ring host and node
-     - 100% (295/295)
-     - 99.5% (181/182)
+     - 100% (307/307)
+     - 99.5% (183/184)
      - pass
      - ring, cluster, top
    * - Total
      -
-     - 97.7% (1839/1883)
-     - 97.2% (1003/1032)
+     - 98.9% (1897/1919)
+     - 97.8% (1021/1044)
      -
      -
 
-The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
-of its own and does not appear as a unit. The model check ``cluster_model_checks`` is not a
-simulation and is not run by the coverage build.
+Every unit meets the 90% target for lines and branches. In the same run 98 of the 101 cover
+points of the checkers were hit, and ``c_code_bad_len``, ``c_slots_full`` and ``c_skip_invalid``
+were missed, so the target fails on them as well (`Cover Points`_). The ``top`` folder holds
+only instances and continuous assignments, so it has no line or branch of its own and does not
+appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are not
+simulations and are not run by the coverage build.
 
 Cover Points
 ------------
 
-The test plan's cover points are the ``cover property`` statements of the checkers. The
-testbenches hold no covergroup. The table below gives the hits of each point in the merged data of ``make coverage``.
+The test plan's cover points are the labelled ``cover property`` statements in the Cover points
+section of each checker. There are 101, one for each feature, mode and corner case of the
+requirements and the interface specification that a checker can observe. The testbenches hold
+no covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's
+in-run monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken from the merged data
+of ``make coverage``. The hit counts of a run are printed by ``make coverage``.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 26 44 14 16
+   :widths: 30 18 30 22
 
-   * - Checker
-     - Point
-     - Hits
-     - Result
-   * - ``jlb_ep_link_chk``
-     - ``c_status_waits``: a STATUS waits while the head slot is ready
-     - 31,493
-     - hit
-   * - ``jlb_ep_link_chk``
-     - ``c_slots_full``: all four transmit slots in use
-     - 0
-     - missed
-   * - ``jlb_ep_chk``
-     - ``c_abort_in_run``: abort while the session runs
-     - 6
-     - hit
-   * - ``jlb_ep_buf_chk``
-     - ``c_push_full``: push while the buffer is full
-     - 0
-     - missed
-   * - ``jlb_cmp_fail_fifo_chk``
-     - ``c_push_and_pop``: push and pop of the fail FIFO in one cycle
-     - 0
-     - missed
+   * - Point
+     - Checker
+     - Covers
+     - Hit by
+   * - ``c_unlock``
+     - ``jlb_auth_chk``
+     - Passing unlock attempt
+     - ``auth_unlock_1``, ``top_auth_unlock``
+   * - ``c_wrong_response``
+     - ``jlb_auth_chk``
+     - Failing attempt
+     - ``auth_wrong_response``
+   * - ``c_lockout``
+     - ``jlb_auth_chk``
+     - Third failure, lockout
+     - ``auth_lockout``
+   * - ``c_attempt_in_lockout``
+     - ``jlb_auth_chk``
+     - Response arriving in lockout (dropped without a computation)
+     - ``auth_lockout``
+   * - ``c_attempt_in_session``
+     - ``jlb_auth_chk``
+     - Unlock computation while a program runs
+     - ``auth_unlock_busy``, ``top_auth_unlock``
+   * - ``c_ring_access``
+     - ``jlb_auth_chk``
+     - External ring request accepted
+     - ``auth_ring_access``, ``top_tester_session``
+   * - ``c_window_cumulative``, ``c_window_reset``
+     - ``jlb_cmp_chk``
+     - Window snapshot in each window mode
+     - ``cluster_reseed``, ``cluster_timing_*``, top-level tests
+   * - ``c_window_pass``, ``c_window_fail``
+     - ``jlb_cmp_chk``
+     - Window compare equal and different
+     - ``cluster_timing_l1``, ``cluster_fault_fail``
+   * - ``c_golden_late``
+     - ``jlb_cmp_chk``
+     - Window signature waiting for its golden entry
+     - ``cluster_late_seed``
+   * - ``c_fail_overflow``, ``c_fail_after_overflow``
+     - ``jlb_cmp_chk``
+     - First failing window finding the fail log full, and later ones
+     - ``cluster_fault_overflow``, ``cluster_fault_drain``
+   * - ``c_abort_drops_snapshot``
+     - ``jlb_cmp_chk``
+     - Abort with a signature waiting for its golden entry
+     - ``cluster_abort_states``
+   * - ``c_push_and_pop``
+     - ``jlb_cmp_fail_fifo_chk``
+     - Push and remove of the fail log in one cycle
+     - ``cov_fail_fifo_1``, ``cov_fail_fifo_2``
+   * - ``c_full``, ``c_clear_not_empty``
+     - ``jlb_cmp_fail_fifo_chk``
+     - Fail log full, START with entries left
+     - ``cluster_fault_overflow``, ``cluster_abort``
+   * - ``c_full``, ``c_push_and_pop``, ``c_flush_not_empty``
+     - ``jlb_ep_buf_chk``
+     - Buffer full, push and pop in one cycle, flush with entries
+     - ``cluster_timing_*``, ``top_link_s0_w1``, ``cluster_abort``
+   * - ``c_abort_in_isolate``, ``c_abort_in_run``, ``c_abort_in_drain``,
+       ``c_abort_in_restore``
+     - ``jlb_ep_chk``
+     - Abort in each session state after START
+     - ``cluster_abort_states`` (all four), ``top_abort_start_late``, ``cluster_abort``
+   * - ``c_verdict_pass``, ``c_verdict_fail``, ``c_verdict_abort``, ``c_verdict_error``
+     - ``jlb_ep_chk``
+     - Each verdict
+     - ``cluster_timing_l1``, ``cluster_fault_fail``, ``cluster_abort``, ``top_rst_stuck``
+   * - ``c_rx_write``, ``c_rx_read``, ``c_rx_sync``
+     - ``jlb_ep_link_chk``
+     - Each request op taken
+     - Ring tests
+   * - ``c_rx_crc_write``, ``c_rx_crc_read``, ``c_rx_crc_sync``
+     - ``jlb_ep_link_chk``
+     - CRC error on each request op
+     - ``ring_random_crc_*``, ``ring_random_storm_*``
+   * - ``c_tx_status``, ``c_tx_nack``, ``c_tx_rdata``
+     - ``jlb_ep_link_chk``
+     - Each response op sent
+     - Ring tests, ``ring_random_storm_1``
+   * - ``c_code_ok``, ``c_code_bad_addr``, ``c_code_refused``
+     - ``jlb_ep_link_chk``
+     - Response codes sent
+     - Ring tests, ``ring_codes_1``, ``top_abort_start``
+   * - ``c_code_overflow``, ``c_code_busy``
+     - ``jlb_ep_link_chk``
+     - Response codes sent
+     - ``cluster_codes``
+   * - ``c_code_bad_len``
+     - ``jlb_ep_link_chk``
+     - ``RESP_BAD_LEN`` sent
+     - Missed
+   * - ``c_slots_full``
+     - ``jlb_ep_link_chk``
+     - All four transmit slots in use
+     - Missed
+   * - ``c_status_waits``
+     - ``jlb_ep_link_chk``
+     - STATUS waiting behind a ready slot
+     - Ring tests
+   * - ``c_timeout_iso_ack``, ``c_timeout_rst_ack_low``, ``c_timeout_rst_ack_high``,
+       ``c_timeout_rst_ack_fall``, ``c_timeout_release``
+     - ``jlb_iso_chk``
+     - Each handshake timeout (``ISO_WAIT``, ``RST_START``, ``RST_ASSERT``,
+       ``RST_RELEASE``, ``REL_WAIT``)
+     - ``iso_late_iso_ack``, ``iso_rst_ack_high``, ``iso_rst_ack_stuck``,
+       ``iso_rst_ack_no_fall``, ``iso_late_release``
+   * - ``c_boot_isolated``, ``c_power_off_isolated``
+     - ``jlb_iso_chk``
+     - Controller reset while isolated, power loss while isolated
+     - ``iso_rst_n_pulse``, ``iso_pwr_glitch``
+   * - ``c_apb_error``, ``c_parity_error``, ``c_irq``, ``c_alarm``, ``c_inject_done``
+     - ``jlb_regs_chk``
+     - APB error response, parity error, interrupt, alarm, error injection
+     - ``regs_apb_rules``, ``regs_parity``, ``regs_inject_verdict``
+   * - ``c_trigger_sw``, ``c_trigger_key_off``
+     - ``jlb_sched_chk``
+     - Program started by software and by key-off
+     - ``top_sw_start``, ``top_keyoff_one``
+   * - ``c_trigger_key_on``, ``c_trigger_timer``, ``c_key_on_aborts_key_off``,
+       ``c_start_refused``
+     - ``jlb_sched_chk``
+     - Program started by key-on and by the timer, key-on aborting a key-off program, a start
+       refused
+     - ``top_keyon_base``, ``top_keyon_abort``, ``top_timer_overrun``, ``top_sw_refused``
+   * - ``c_program_abort``, ``c_axi_error``
+     - ``jlb_sched_chk``
+     - Program abort, AXI read error
+     - ``top_abort_start``, ``top_slverr_desc``
+   * - ``c_budget_wait``
+     - ``jlb_sched_chk``
+     - Descriptor held back by the budget until weight is released
+     - ``top_budget_four``, ``top_pwr_glitch``
+   * - ``c_skip_too_heavy``
+     - ``jlb_sched_chk``
+     - Descriptor heavier than the budget, skipped
+     - ``top_skip_heavy``
+   * - ``c_skip_unpowered``
+     - ``jlb_sched_chk``
+     - Descriptor for a powered-down domain, skipped
+     - ``top_skip_unpowered``
+   * - ``c_skip_invalid``
+     - ``jlb_sched_chk``
+     - Descriptor with P, W or R zero, skipped
+     - Missed
+   * - ``c_four_sessions``
+     - ``jlb_sched_chk``
+     - All four domains holding weight
+     - ``top_keyoff_all``, ``top_credit_stall``
+   * - ``c_divider_1`` to ``c_divider_8``, ``c_settle_0`` to ``c_settle_2``
+     - ``jlb_seq_chk``
+     - Session started with each divider and settle value
+     - ``cluster_timing_*``
+   * - ``c_late_seed_stall``, ``c_snapshot_stall``
+     - ``jlb_seq_chk``
+     - Wait for a late seed, wait for a golden entry
+     - ``cluster_late_seed``, ``top_reseed_stall``
+   * - ``c_window_on_last``
+     - ``jlb_seq_chk``
+     - Completed session whose last pattern closes a full window after earlier windows
+     - ``cluster_timing_*``
+   * - ``c_abort_lead``, ``c_abort_wait``, ``c_abort_shift``, ``c_abort_capture``,
+       ``c_abort_trail``
+     - ``jlb_seq_chk``
+     - Abort first seen in each busy sequencer state
+     - ``cluster_abort_states`` (all five), ``cluster_abort``, ``top_abort_shift``
+   * - ``c_crc_status``, ``c_crc_nack``, ``c_crc_rdata``
+     - ``jlb_snet_host_chk``
+     - CRC error on each response op at the host
+     - ``ring_dr2_*``, ``ring_random_storm_*``
+   * - ``c_timeout_write``, ``c_timeout_read``, ``c_timeout_sync``
+     - ``jlb_snet_host_chk``
+     - Response timeout with each request op oldest in its window
+     - ``ring_random_storm_*``, ``ring_random_resend_1``, ``ring_model_m4_1``
+   * - ``c_link_error``, ``c_undeliverable``, ``c_power_loss``
+     - ``jlb_snet_host_chk``
+     - Attempt limit reached, packet to no node, domain power loss
+     - ``ring_attempt_limit_*``, ``ring_undeliverable_1``, ``ring_power_*``
+   * - ``c_bypass_powered_down``, ``c_insert_held``, ``c_fifo_used``
+     - ``jlb_snet_node_chk``
+     - Traffic through a powered-down node, insertion held by passing traffic, insertion FIFO
+       in use
+     - ``ring_power_*``, ``ring_throughput_1``
 
-Every unit meets the 90% target for lines and branches. The three cover points that are never
-hit are listed in `Known Issues`_, and no test drives them yet.
+A push to a full endpoint buffer is not a cover point. The register block refuses such a write
+with ``RESP_OVERFLOW`` before it reaches the buffer, and ``ep_buf_push_full`` proves that
+neither buffer is ever pushed while full (`Endpoint Buffers`_).
+
+Some points count cycles rather than events. The verdict points hold for every cycle a session
+sits in ENDED, and ``c_four_sessions`` counts cycles with all four weights held.
+``c_window_on_last`` is checked at the end of a completed session from its settings (P a
+multiple of W, more than one window), not at the boundary cycle itself. ``cluster_abort_states``
+places its aborts by cycle count from the isolation acknowledge, so a change of the design's
+latencies can move an abort into a neighbouring state and leave a point missed, which ``make
+coverage`` then reports.
+
+Three points are missed in ``make coverage`` on this revision. ``c_slots_full`` needs four RDATA
+or NACK queued at one endpoint. A node starts an insertion only with its insertion FIFO empty,
+and every word of a request for its own endpoint leaves the ring there, so the ring tests never
+fill the fourth slot. ``c_code_bad_len`` needs a WRITE of length 0 or a READ of length 0 or above
+4, which no channel builds (`Known Issues`_). ``c_skip_invalid`` needs a descriptor with P, W or
+R zero, which the top-level case generator does not write, and the register block tests do not
+run the scheduler.
 
 Mutation Tests
 ==============
@@ -2972,28 +3160,31 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* Three cover points of the checkers are never hit in ``make coverage``: all four endpoint transmit
-  slots in use (``c_slots_full``), a push to a full endpoint buffer (``c_push_full``), and a push
-  and pop of the fail FIFO in one cycle (``c_push_and_pop``).
-* The sequencer checker is left out of the coverage builds, so its assertions run only in ``make
-  test``.
-* ``make formal`` fails on ``cdc_hs``. After its own reset the source of the handshake crossing can
-  reopen before the destination has seen the reset, and then replaces the held word while the
-  destination may capture it.
-* ``make formal`` fails on ``auth_unlock``. A response taken in the cycle after the third failing
-  result is still computed, so a match would unlock access in lockout. Through the TAP it cannot
-  arrive that early at the specified clocks.
-* The formal proofs do not cover the endpoint's sequence rule or ring delivery, which are checked in
-  simulation only. The budget rule is proved in its form at admission, and its standing form was not
-  decided.
+* Three of the 101 cover points of the checkers are never hit, so ``make coverage`` fails: all four
+  endpoint transmit slots in use (``c_slots_full``), ``RESP_BAD_LEN`` sent by an endpoint
+  (``c_code_bad_len``) and a descriptor with a zero field (``c_skip_invalid``).
+* ``common_rst_sync`` fails in the Verilator build of ``make coverage``, which fails on it: the
+  synchronizer output is not at its reset value 1 ps after the reset input first falls. It passes in
+  ``make test``, and the cause has not been looked into.
+* ``RESP_BAD_LEN`` is reached only by a request that no channel builds, because the channels send
+  WRITEs and READs of fixed legal lengths and the ring host copies the length unchanged. This was
+  read from the interface specification and is not proved, so ``c_code_bad_len`` stays a cover
+  point.
+* No test reaches an in-sequence READ that finds the endpoint transmit queue full. The rule that
+  such a READ is dropped with no state change was fixed in the endpoint link layer and checked by
+  reading only.
+* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
+  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
+  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
+  nor of the completion bound.
+* The proof that the endpoint buffers are never pushed while full has no concurrent form in the
+  buffer checker, which checks only that such a push changes nothing.
+* The budget rule is proved in its form at admission, and its standing form was not decided.
 * The compactor proof uses an all-zero good response. With a free response the solvers do not decide
   it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
 * The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
   admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
   design.
-* An in-sequence READ that finds the endpoint transmit queue full advances the expected sequence
-  number and the acknowledgement instead of being dropped with no state change (found by reading, no
-  test reaches it). The host recovers by timeout and its resend is executed as a duplicate.
 * The figures of ``make pnr`` and the ``make synth`` figures under the crossing bound were measured
   before the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes joined the
   block, and the unit figures of ``make synth`` before the crossing bound. Neither target has been
@@ -3005,8 +3196,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
   paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
-* The layout flow stops before the GDS, and no DRC or LVS deck beyond the router's own checks is
-  run.
+* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
+  it.
 * Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset
   through a register. One case was read and judged harmless, and the others were not read.
 * ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
@@ -3024,11 +3215,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
   and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
   test.
-* The mutant table holds 29 rows. The row of the removed quiet-period counter (M21) left it, and no
-  replacement line has been drawn yet. ``make mutants`` has not been run over the 29 rows.
-* M28 is not killed by its named test ``top_short_preload`` with the exact read drain, which no
-  longer reaches the state in which the fault starts a session before its golden entries arrive. No
-  test that kills it is in the suite yet.
 * Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
   equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
@@ -3036,6 +3222,3 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
 * Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
   ``por_n``, or late beats corrupt the first program.
-* When ``rst_n`` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
-  within the setup time of the next edge can be seen differently by the memory and the beat count.
-  The count is not frozen ahead of the reset as the isolation state is (argued, no test).

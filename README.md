@@ -83,7 +83,8 @@ each step.
 
 The `make synth` figures of `clk` and of the units were measured after the unit timing fixes,
 the `tck` figure and the `make pnr` figures on the revision before them, and neither target has
-been run on this revision (see Known issues). The synthesis document gives the details.
+been run on this revision (see Known issues). The synthesis document gives the details. The
+`make coverage` figures are of this revision.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -95,7 +96,8 @@ been run on this revision (see Known issues). The synthesis document gives the d
 | Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,485 cycles | within one timer period (4,096 cycles) | `make test` (`top_inrun_periodic`) |
 | Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 289 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
 | Outputs of two devices with different keys, compared every cycle | no difference while both are locked | no difference | `make test` (`top_secrecy`) |
-| RTL line and branch coverage, all units | 97.7% of lines, 97.2% of branches, every unit at least 93.8% | 90% per unit | `make coverage` |
+| RTL line and branch coverage, all units | 98.9% of lines, 97.8% of branches, every unit at least 93.8% | 90% per unit | `make coverage` |
+| Cover points of the checkers hit | 98 of 101 | all | `make coverage` |
 | Worst setup slack of `jlb_top`, slow corner, 450 MHz `clk`, ideal clocks | +153.4 ps, every unit alone at least +79.9 ps | no negative slack | `make synth` |
 | Worst setup slack of `jlb_top`, 50 MHz `tck` and clock crossings | +1,946 ps | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 191,911 cells, 47,182 flops | none | `make synth` |
@@ -113,28 +115,30 @@ been run on this revision (see Known issues). The synthesis document gives the d
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- Three cover points of the checkers are never hit in `make coverage`: all four endpoint transmit
-  slots in use (`c_slots_full`), a push to a full endpoint buffer (`c_push_full`), and a push and
-  pop of the fail FIFO in one cycle (`c_push_and_pop`).
-- The sequencer checker is left out of the coverage builds, so its assertions run only in `make
-  test`.
-- `make formal` fails on `cdc_hs`. After its own reset the source of the handshake crossing can
-  reopen before the destination has seen the reset, and then replaces the held word while the
-  destination may capture it.
-- `make formal` fails on `auth_unlock`. A response taken in the cycle after the third failing result
-  is still computed, so a match would unlock access in lockout. Through the TAP it cannot arrive
-  that early at the specified clocks.
-- The formal proofs do not cover the endpoint's sequence rule or ring delivery, which are checked in
-  simulation only. The budget rule is proved in its form at admission, and its standing form was not
-  decided.
+- Three of the 101 cover points of the checkers are never hit, so `make coverage` fails: all four
+  endpoint transmit slots in use (`c_slots_full`), `RESP_BAD_LEN` sent by an endpoint
+  (`c_code_bad_len`) and a descriptor with a zero field (`c_skip_invalid`).
+- `common_rst_sync` fails in the Verilator build of `make coverage`, which fails on it: the
+  synchronizer output is not at its reset value 1 ps after the reset input first falls. It passes in
+  `make test`, and the cause has not been looked into.
+- `RESP_BAD_LEN` is reached only by a request that no channel builds, because the channels send
+  WRITEs and READs of fixed legal lengths and the ring host copies the length unchanged. This was
+  read from the interface specification and is not proved, so `c_code_bad_len` stays a cover point.
+- No test reaches an in-sequence READ that finds the endpoint transmit queue full. The rule that
+  such a READ is dropped with no state change was fixed in the endpoint link layer and checked by
+  reading only.
+- Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
+  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
+  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
+  nor of the completion bound.
+- The proof that the endpoint buffers are never pushed while full has no concurrent form in the
+  buffer checker, which checks only that such a push changes nothing.
+- The budget rule is proved in its form at admission, and its standing form was not decided.
 - The compactor proof uses an all-zero good response. With a free response the solvers do not decide
   it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
 - The scheduler checker's `a_admit_within_budget` compares against `BUDGET` one cycle after the
   admission decision, so a write of `BUDGET` in the decision cycle can make it fire on a correct
   design.
-- An in-sequence READ that finds the endpoint transmit queue full advances the expected sequence
-  number and the acknowledgement instead of being dropped with no state change (found by reading, no
-  test reaches it). The host recovers by timeout and its resend is executed as a duplicate.
 - The figures of `make pnr` and the `make synth` figures under the crossing bound were measured
   before the read beat count, the `POWER_FAILS` counter and the unit timing fixes joined the block,
   and the unit figures of `make synth` before the crossing bound. Neither target has been run on
@@ -146,8 +150,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
   paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
-- The layout flow stops before the GDS, and no DRC or LVS deck beyond the router's own checks is
-  run.
+- The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
+  it.
 - Synthesis warns 130 times that a `clk` edge can start and end a pulse on an asynchronous reset
   through a register. One case was read and judged harmless, and the others were not read.
 - `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the architecture
@@ -165,11 +169,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
   and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
   test.
-- The mutant table holds 29 rows. The row of the removed quiet-period counter (M21) left it, and no
-  replacement line has been drawn yet. `make mutants` has not been run over the 29 rows.
-- M28 is not killed by its named test `top_short_preload` with the exact read drain, which no longer
-  reaches the state in which the fault starts a session before its golden entries arrive. No test
-  that kills it is in the suite yet.
 - Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
   equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
@@ -177,6 +176,3 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The IDCODE manufacturer field is zero and must be set by the integrator.
 - Reads outstanding when `por_n` is asserted are forgotten. The memory path must be reset with
   `por_n`, or late beats corrupt the first program.
-- When `rst_n` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
-  within the setup time of the next edge can be seen differently by the memory and the beat count.
-  The count is not frozen ahead of the reset as the isolation state is (argued, no test).
