@@ -2383,7 +2383,7 @@ counts no line or branch coverage, so every testbench is also built with Verilat
 target.
 
 Each testbench named in a ``tests.txt`` of ``dv/tb`` (common blocks, isolation control, ring,
-unlock, domain cluster, top level and register block) is built once, and
+unlock, domain cluster, top level, register block and fail log) is built once, and
 every simulation line of its list is run with its own seed (``+verilator+seed+N``), plusargs
 and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as the
 test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not

@@ -28,8 +28,9 @@ External scan-network access is locked behind a PRESENT-80 challenge-response un
 ## Features
 
 - Test programs of 64-byte descriptors fetched by a read-only AXI4 manager (INCR bursts that
-  never cross 4 KB, up to 16 bursts outstanding), with per-domain seed and golden queues. Read
-  beats still owed after a controller reset are counted and drained before the next read.
+  never cross 4 KB, up to 16 bursts outstanding), with per-domain seed and golden queues. The
+  read port and its count of owed beats are kept out of the controller reset, so beats still owed
+  at a controller reset are drained before the next read.
 - Admission in program order under a power budget register; key-on, key-off, timer and software
   triggers; abort from the safety manager, software or key-on.
 - 32-bit packet ring with CRC-16, per-destination go-back-N replay (window 4), retries on CRC
