@@ -39,12 +39,14 @@ measured it.
      - The whole design read by synthesis, refusing latches, combinational loops, undriven and
        multiply driven nets.
    * - ``make formal``
-     - SymbiYosys proofs of the FIFO, ring node, isolation handshakes, power-budget admission,
-       compactor, MISR, handshake crossing and unlock engine (`Formal Proofs`_).
+     - SymbiYosys proofs of the FIFO, ring node, ring delivery, endpoint buffers, isolation
+       handshakes, power-budget admission, compactor, MISR, handshake crossing and unlock engine
+       (`Formal Proofs`_).
    * - ``make coverage``
-     - Line, branch and cover point coverage in Verilator over the test lists (`RTL Coverage`_).
+     - Line and branch coverage in Verilator over the test lists, and the hits of every cover
+       point of the checkers (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 29 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make pnr``
@@ -57,11 +59,12 @@ Test Runner
 
 ``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt``,
 ``dv/tb/<area>/tests.txt`` for the areas ``common_tb``, ``iso``, ``ring``, ``auth``,
-``cluster``, ``top`` and ``sched_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
+``cluster``, ``top``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
 State`_). A list line is ``<name> <file list> <top> <seed>
 [plusargs]``, or ``<name> cmd <command>`` for a check that is not a simulation
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
-model checks). The cases of an area are generated once by its ``gen.sh`` before its tests run.
+model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
+the background while the tests of the other areas run, and a test of that area waits for it.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -459,6 +462,25 @@ the interface specification. The tests are listed below.
      - VERDICT per domain with its wrapping session count, and INJECT.ARM cleared by the host
        alone and against an APB write.
 
+Fail Log
+--------
+
+The testbench ``dv/tb/cov_extra/tb_fail_fifo.sv`` drives ``jlb_cmp_fail_fifo`` alone against a
+reference queue of its own. It reaches a push and a removal in one cycle at every count, which
+the larger testbenches meet only by chance. Its tests are listed in
+``dv/tb/cov_extra/tests.txt``, shown below.
+
+.. list-table:: Fail log tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``cov_fail_fifo_1``, ``cov_fail_fifo_2``
+     - Push with removal in one cycle at every count, stale and wrong removal index, clear
+       with entries held, and random traffic on seeds 1 and 2. Every removed entry and count
+       must equal the reference queue.
+
 Ring Testbench
 ==============
 
@@ -474,7 +496,8 @@ to the host). It chooses a packet by opcode, by node (the destination of a reque
 of a response), by length and by rate, and flips one data bit of the header, of a payload word,
 of the trailer or of any word. The testbench also drives each domain's ``dom_pwr_on`` and the
 controller reset. Each endpoint link is reset by the controller reset combined with its domain's
-power flag.
+power flag. The ring host, node and delivery checkers are bound in every ring test
+(`Ring Delivery`_).
 
 Five channel drivers present requests at random intervals. A domain channel sends to its own
 destination with noise in the command's dst field, and the external channel sends to a random
@@ -864,6 +887,16 @@ Every test runs several sessions back to back on the same domain. The tests are 
      - Abort raised in shift phases 0, 2 and 6, one with logged failures, each followed by a
        normal session
      - Scan monitor, model goldens and fail log
+   * - ``cluster_abort_states``
+     - Verdict ABORT and the domain back in function for an abort in every session and
+       sequencer state
+     - 52 sessions, each aborted 0 to 51 cycles after the isolation acknowledge
+     - Scan monitor, verdicts
+   * - ``cluster_codes``
+     - The completion code of a third seed WRITE to a full buffer is OVERFLOW, and of a CFG0
+       WRITE during a session BUSY, then a normal session passes
+     - Seed pushes and a configuration write during a session
+     - Completion codes, model goldens
    * - ``cluster_random0`` to ``3``
      - Mixed configurations
      - Random ``P``, ``L``, ``D``, ``S``, ``W``, ``R``, modes and masks
@@ -935,14 +968,17 @@ models are listed below.
        is high in 70% of cycles and RVALID is offered in 80%. RVALID and the data are held until
        RREADY. An address range can answer SLVERR. Every beat outside the tables of the running
        program is an error, as are ARID, ARSIZE or ARBURST other than 0, 3 and INCR, ARLEN above
-       15, a burst that crosses 4 KB, AR fields that change before ARREADY, and ARVALID or RREADY
-       high while ``rst_n`` is low. The memory keeps running through ``rst_n``. A case can limit
-       the bursts outstanding (ARREADY held low at the limit), pause the read data once inside a
-       burst when the limit is reached, and hold the bursts of one address range at the head of
-       the queue for a number of cycles, released early by a read of a second range. The memory
-       counts the beats still owed when ``rst_n`` falls and flags a read address accepted before
-       all of them have been taken, and RREADY low from the fourth edge after the release while
-       any is owed.
+       15, a burst that crosses 4 KB and AR fields that change before ARREADY. The memory keeps
+       running through ``rst_n``. A case can limit the bursts outstanding (ARREADY held low at
+       the limit), pause the read data once inside a burst when the limit is reached, and hold
+       the bursts of one address range at the head of the queue for a number of cycles,
+       released early by a read of a second range. The memory counts the beats still owed when
+       ``rst_n`` falls, with the burst of an address presented at that moment, and checks the
+       read port rule of the interface specification (Memory Reads after rst_n) in every test.
+       While ``rst_n`` is low only the address presented before the reset may stay on ARVALID,
+       and RREADY must be high while any beat is owed. After the release a read address
+       accepted before every owed beat has arrived is an error, and so is RREADY low from the
+       fourth edge after the release while any is owed.
    * - Isolation and reset responder
      - Follows ``iso_req`` and ``rst_req`` after a delay of 2 to 5 and 4 to 10 cycles, different
        per domain. ``rst_ack`` can be held low. It flags ``rst_req`` raised while the domain is not
@@ -1152,6 +1188,15 @@ never isolated and carried traffic throughout.
      - ERROR for the interrupted session, ``iso_req`` high through the power loss with the clock
        enable high and scan enable low, reset before release, the next session on domain 1 PASS,
        traffic of domains 2 and 3 undisturbed
+   * - ``top_skip_heavy``
+     - A descriptor heavier than ``BUDGET`` is skipped
+     - Weight 12 under ``BUDGET`` 9, then a descriptor that fits
+     - The heavy descriptor reported ERROR and never started, the next one runs and passes
+   * - ``top_skip_unpowered``
+     - A descriptor for a powered-down domain is skipped
+     - Domain 2 held powered down from the release of ``rst_n`` (``+pwr_off_domain``,
+       ``+pwr_off_cycles``), three descriptors
+     - Domain 2 reported NOT_RUN, the other two PASS
    * - ``top_status_flip``
      - A lost final STATUS is recovered by a poll
      - Domain 2, every STATUS from node 2 that shows ENDED with a tag gets payload bit 9
@@ -1213,6 +1258,11 @@ never isolated and carried traffic throughout.
      - Eight sessions, two per domain, each with a golden or seed table of one entry
        (P = 1 to 6, W = 1 to 255, R = 1 to 8), memory latency 0 to 150 cycles
      - Eight PASS verdicts, every START after the full preload, no read outside a table
+   * - ``top_short_preload_2``
+     - As ``top_short_preload`` on seed 35, which reaches a session whose START must wait for
+       its only golden entry
+     - As ``top_short_preload``
+     - As ``top_short_preload``
    * - ``top_diag_faults``
      - Diagnosis: the fail log of each of 40 sampled stuck-at faults equals the model's first
        failing windows, including the end of logging after the endpoint's eighth entry
@@ -1348,8 +1398,9 @@ with its result checked. These and the clean-up tests are listed below.
    * - ``top_reset_rst``
      - ``rst_n`` alone in mid-traffic, lockout kept
      - ``rst_n`` low in the shift of domain 1 and of the CHALLENGE scan
-     - During the reset PREADY, ARVALID, RREADY, ``trng_ready``, ``fc_event_valid``,
-       ``fc_alarm``, ``irq``, ``dom_scan_en``, ``dom_rst_req`` and ``dom_scan_in`` low,
+     - During the reset PREADY, ``trng_ready``, ``fc_event_valid``, ``fc_alarm``, ``irq``,
+       ``dom_scan_en``, ``dom_rst_req`` and ``dom_scan_in`` low, ARVALID high only for the
+       address presented at the assertion, RREADY high while beats are owed,
        ``dom_clk_en`` high, ``dom_iso_req`` unchanged, and the CHALLENGE scan completes with
        ``jtag_tdo_en`` high and the captured challenge. After it, as for ``por_n`` but with
        lockout 1 and count 3 kept, a right response still refused, every isolated domain reset
@@ -1374,8 +1425,9 @@ with its result checked. These and the clean-up tests are listed below.
      - Four domains, P = 24, W = 8, R = 2, at most four bursts outstanding, a pause of 5,000
        cycles inside a burst once four are out, ``rst_n`` for 20 cycles 200 cycles into the
        pause, then the program again
-     - No read address while owed beats remain, RREADY high while draining, four PASS verdicts
-       of the second program
+     - During the reset no new read address and RREADY high while beats are owed. After it no
+       read address until every owed beat has arrived, the burst of an address held across the
+       assertion included, and four PASS verdicts of the second program
    * - ``top_relock_trst``, ``top_relock_wrong``
      - A relock while no program runs aborts a tester session.
      - Unlock, ring writes of ``EP_CFG0`` to ``EP_CFG2`` and START with tag 0x5A to node 0
@@ -1795,34 +1847,36 @@ Formal Proofs
 Proof Method
 ------------
 
-Seven units are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the
-isolation controller, the admission stage of the scheduler, the compactor and MISR of the compare
-unit, the handshake clock crossing and the unlock engine. Each proof reads the unit's RTL
-unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the unit's
+Nine blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring of
+host, nodes and endpoint link layers, the endpoint register block with its buffers, the
+isolation controller, the admission stage of the scheduler, the compactor and MISR of the
+compare unit, the handshake clock crossing and the unlock engine. Each proof reads the RTL
+unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
 for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
-so a failed, unknown or unfinished proof is counted as failed.
+so a failed, unknown or unfinished proof is counted as failed. A proof still running after
+900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof in this document is unbounded. The FIFO, node, isolation and crossing proofs use
-``abc pdr``, which either finds an inductive invariant or a counterexample, so no depth applies.
-The admission, compaction, MISR and unlock proofs use k-induction with the depth given in their
-sections. Each property also exists as a concurrent assertion in the unit's bound checker
-(``rtl/chk/``), which runs in the simulator in the tests named in the table of
-`Proof Results`_.
+Every proof is unbounded except the three ring delivery proofs, which are bounded model checks
+(``abc bmc3``) to the depth given in `Ring Delivery`_. The FIFO, node, endpoint buffer,
+isolation and crossing proofs use ``abc pdr``, which either finds an inductive invariant or a
+counterexample, so no depth applies. The admission, compaction, MISR and unlock proofs use
+k-induction with the depth given in their sections. Each property of the other proofs also
+exists as a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator
+in the tests named in the table of `Proof Results`_. The ring delivery and endpoint buffer
+proofs are the exceptions, and their sections say what the checkers hold instead.
 
 Proof Results
 -------------
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
-wall-clock times on a shared and heavily loaded 8-core machine, and are given as a guide only.
-The proofs run one after another. In the latest full run ``make formal`` took 12 min 5 s, of
-which the node proof took 628 s and the six proofs of the admission, compaction, MISR, crossing
-and unlock units 48 s together. The times of the FIFO and isolation proofs come from an earlier
-run. ``cdc_hs`` and ``auth_unlock`` fail on the current design and stay in ``make formal``, so
-the target fails until the design is fixed.
+wall-clock times of one full run on a shared 8-core machine whose load average lay between
+about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
+the three ring delivery proofs 175 s and the crossing proof 114 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -1841,7 +1895,7 @@ the target fails until the design is fixed.
        count. Two arbitrary tagged words leave with their data, in push order and exactly
        once.
      - Pass
-     - 2 to 4 s
+     - 1 to 3 s
      - ``a_count_matches_shadow``, ``a_count_range``, ``a_no_push_when_full``,
        ``a_push_ready_when_not_full``, ``a_no_pop_when_empty``, ``a_order_kept``, in
        ``common_fifo`` and ``common_fifo_s2``
@@ -1854,10 +1908,28 @@ the target fails until the design is fixed.
        once. The output never nests a packet in another or splits one, and the zero end word
        appears only after the endpoint dropped a packet.
      - Pass
-     - 223 s
+     - 186 s
      - ``a_pass_order``, ``a_pass_in_flight``, ``a_rx_exact``, ``a_tx_word``,
        ``a_closing_word``, ``a_out_framing``, ``a_out_not_split``,
-       ``a_bypass_inserts_nothing``, in the top-level tests (``tb_top``)
+       ``a_bypass_inserts_nothing``, in the ring and top-level tests
+   * - Ring of ``jlb_snet_host``, two ``jlb_snet_node`` and two ``jlb_ep_link``
+     - ``snet_ring_far``, ``snet_ring_near`` (depth 37), ``snet_ring_clean`` (depth 60)
+     - A write is applied only at its destination, at most once and in order, and exactly
+       once while no request has failed. Every completion belongs to an outstanding request,
+       comes in order, and without ``link_error`` follows the request's application. On the
+       clean ring every request completes within 15 cycles (`Ring Delivery`_).
+     - Pass, bounded
+     - 91 s, 62 s, 22 s
+     - ``a_apply_own_node``, ``a_apply_once_in_order``, ``a_apply_when_due``,
+       ``a_expected_seq`` of ``jlb_snet_ring_chk`` and ``a_cpl_in_order``,
+       ``a_cpl_error_clean`` of ``jlb_snet_host_chk``, in the ring and top-level tests
+   * - ``jlb_ep_regs``
+     - ``ep_buf_push_full``
+     - Neither the seed nor the golden buffer is ever pushed while full (`Endpoint Buffers`_).
+     - Pass
+     - 1 s
+     - None. ``a_push_full_not_applied`` and ``a_push_full_with_pop`` of ``jlb_ep_buf_chk``
+       check that such a push changes nothing, in the top-level tests
    * - ``jlb_iso``
      - ``iso_safety_powered``
      - ``dom_rst_req`` is high only while ``dom_iso_req`` is high, and rises only after the
@@ -1866,7 +1938,7 @@ the target fails until the design is fixed.
        completed reset handshake. ``iso_seq_force_clk`` is high during the reset and
        ``iso_ep_in_function`` only while ``dom_iso_req`` is low.
      - Pass
-     - 2 s
+     - 1 s
      - ``a_reset_only_isolated``, ``a_reset_after_iso_ack``, ``a_reset_four_phase``,
        ``a_isolate_four_phase``, ``a_release_after_reset``, ``a_clock_forced_in_reset``,
        ``a_function_released``, in ``iso_prompt`` and the other ``iso_*`` tests
@@ -1874,7 +1946,7 @@ the target fails until the design is fixed.
      - ``iso_safety``
      - As ``iso_safety_powered``, with a domain that drops its acknowledges when powered down
      - Pass (`Proof Counterexample`_)
-     - 3 s
+     - 1 s
      - As above
    * - ``jlb_iso``
      - ``iso_progress``
@@ -1882,7 +1954,7 @@ the target fails until the design is fixed.
        acknowledged on ``iso_ep_isolated`` within 19 cycles, a restore request ends with
        ``iso_ep_in_function`` within 38 cycles, and no timeout is reported.
      - Pass
-     - 19 s
+     - 15 s
      - ``a_isolate_bound``, ``a_restore_bound``, ``a_no_timeout``, in ``iso_prompt`` and the
        other ``iso_*`` tests
    * - ``jlb_sched_admit``
@@ -1891,7 +1963,7 @@ the target fails until the design is fixed.
        ``BUDGET`` of its decision cycle, and a waiting one that fits is admitted within five
        cycles (`Power-Budget Admission`_).
      - Pass
-     - 19 s
+     - 8 s
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
        ``a_admit_in_time``, in the top-level tests
    * - ``jlb_cmp_compactor``
@@ -1899,21 +1971,21 @@ the target fails until the design is fixed.
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
        good response (`Compaction and MISR`_).
      - Pass
-     - 7 s
+     - 4 s
      - ``a_chain_error_seen``, in the top-level tests
    * - ``jlb_cmp_misr``
      - ``cmp_misr``
      - The signature and window snapshots are linear in the compacted stream
        (`Compaction and MISR`_).
      - Pass
-     - 5 s
+     - 2 s
      - ``a_misr_linear``, in the top-level tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
      - The source holds its word while the destination may capture it, and each request is
        captured once with its own data (`Handshake Crossing`_).
-     - Fail (`Open Counterexamples`_)
-     - 10 s
+     - Pass
+     - 114 s
      - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
        tests
    * - ``jlb_auth_engine``
@@ -1922,14 +1994,14 @@ the target fails until the design is fixed.
        three until ``por_n``, and ring requests need an unlock and no running program
        (`Unlock Engine`_).
      - Pass
-     - 4 s
-     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, in the ``auth_*`` tests and the
-       top-level tests
+     - 1 s
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout``, in the
+       ``auth_*`` tests and the top-level tests
    * - ``jlb_auth_engine``
      - ``auth_unlock``
      - As ``auth_unlock_tap``, without the assumption taken from the TAP
-     - Fail, status UNKNOWN (`Open Counterexamples`_)
-     - 3 s
+     - Pass
+     - 2 s
      - As above
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
@@ -2031,13 +2103,119 @@ window end and window reset, all free), fed a good stream, the good stream XOR a
 and the error stream alone, always hold signatures and window snapshots whose XOR is zero, and
 the same window index and pattern number. Both proofs are unbounded, by k-induction at depth 2.
 
+
+Ring Delivery
+-------------
+
+The ring delivery proofs join the shipped ``jlb_snet_host`` (window of 4, 32-word replay
+buffers), nodes 0 and 1 and two endpoint link layers in one ring, host to node 0 to node 1 and
+back (``dv/formal/snet_ring``). Domains 2 and 3 are powered down and channels 2 to 4 are idle.
+The register side of each endpoint is replaced by constants (write code ``RESP_OK``, status
+word 0, no STATUS request of its own, read data 0). The reset is asserted in the first cycle
+only. The attempt limit is free and constant, and the response timeout is 24 cycles, longer than
+the fault-free round trip of 14 cycles. A channel sends one-word WRITEs back to back, at most
+seven, each carrying its destination in bits 31:28 and its request number in bits 2:0.
+
+Each of the three links of the ring can flip one free data bit of any word, at most once per
+packet and link, until a free stop input is raised. Valid, sop and eop are never corrupted. A
+packet crosses at most three links, and CRC-16 with polynomial 0x1021 detects every error of up
+to three bits at these lengths, so every corruption is detectable. The three proofs differ in
+stimulus and depth, as listed below.
+
+.. list-table:: Ring delivery proofs
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Proof
+     - Stimulus
+     - Depth
+   * - ``snet_ring_far``
+     - Channel 1 to node 1, the far node, with corruption
+     - 37
+   * - ``snet_ring_near``
+     - Channel 0 to node 0, with corruption
+     - 37
+   * - ``snet_ring_clean``
+     - Channels 0 and 1 together, no corruption
+     - 60
+
+The properties are listed below.
+
+.. list-table:: Ring delivery properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_apply_own_node``
+     - An applied write carries the endpoint's own node number.
+   * - ``a_apply_once_in_order``
+     - Applied request numbers rise strictly and were sent.
+   * - ``a_apply_no_skip``
+     - While no ``link_error`` has been seen, the applied number is the next one.
+   * - ``a_apply_single_word``
+     - A one-word request applies one word.
+   * - ``a_cpl_has_request``, ``a_cpl_op``
+     - A completion has an outstanding request and carries its op.
+   * - ``a_cpl_applied``
+     - A completion without ``link_error`` is for a request that was applied.
+   * - ``a_cpl_idle_channels``
+     - An idle channel gets no completion.
+   * - ``a_cpl_bound``
+     - ``snet_ring_clean`` only: every request completes within 15 cycles of its payload beat.
+
+A depth of 37 covers the SYNC round trip, the first four requests sent, three applied and the
+first completion, with corruption of any word in that time, including a header corrupted so
+that the request goes to the other endpoint or back to the host, and the resends that NACKs
+start. It does not reach a resend by timeout, which comes about 24 cycles after a loss.
+"Exactly once" is therefore proved as at most once, in order, without a gap while nothing
+failed, and applied before a good completion. A request that is neither applied nor completed
+within the depth is not a failure.
+
+Each property was shown to fail in a copy of the design with a planted fault (a window that
+completes SYNC entries or retires an entry without an acknowledge, a link that applies every
+WRITE or takes a duplicate as in sequence or does not advance its read pointer, a host that
+routes completions to the external channel). ``a_cpl_bound`` was shown failing only with a bound
+of 14, below the real latency of 15 cycles with two channels. None of these runs is committed.
+
+The proofs leave out READ, multi-word WRITEs, free request timing, both channels under
+corruption, STATUS requests of the endpoint, power loss, endpoint reset, the safety-test
+injection and the external channel. They run the shipped window and replay buffer sizes,
+because these are package constants of the host, the window and the endpoint. Completion within
+a bound after corruption stops is written but checked only on the clean ring. After corruption
+the worst case is about 60 cycles past the stop, and a bounded run with corruption took about
+150 s at depth 38. A longer run of ``snet_ring_far`` outside ``make formal`` reached depth 47
+in 510 s without a failure and was then stopped. ``abc pdr`` ran for 15 minutes on the clean
+ring without a result.
+
+In simulation the delivery rules are checked by ``jlb_snet_ring_chk``, bound into every
+endpoint link layer, and by the ring delivery section of ``jlb_snet_host_chk``. The endpoint
+checker keeps its own CRC check, packet queue and expected sequence number per the endpoint
+receive rules. The link between a channel's request and the endpoint's write, and the
+completion bound, are checked only by the proofs.
+
+Endpoint Buffers
+----------------
+
+``ep_buf_push_full`` proves on ``jlb_ep_regs`` with free inputs that neither ``jlb_ep_buf``
+instance (seed and golden buffer) is pushed while full. A checker bound to both buffers holds the
+property ``!(buf_push && buf_full)``. The proof is unbounded (``abc pdr``). The register block
+refuses a write to a full buffer itself with ``RESP_OVERFLOW``, so the push never reaches the
+buffer. A weaker assertion (no push at all) was seen to fail, so the bound checker is part of
+the proof. The property has no concurrent form in ``jlb_ep_buf_chk``, whose assertions check
+only that a push to a full buffer changes nothing.
+
+
 Handshake Crossing
 ------------------
 
-``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 3 with both clocks and both resets free
-(multiclock, ``abc pdr``). Each request carries its own number, counted over every reset, and the
-destination notes the number of each word it captures. A source reset clears the note, and a
-request may be lost to a reset of either side or end with ``src_drop_p``. The capture properties
+``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both resets free
+(multiclock, ``abc pdr``). No control logic reads the data, and each data bit is one flop per
+side, so the width does not change the rule. Each request carries its own number, counted over
+every reset, and the destination notes the number of each word it captures. A source reset
+clears the note, and so does the first destination edge that sees a newer request, so that
+numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
+of either side or end with ``src_drop_p``. The capture properties
 apply to a request fired after the last source reset, because a reset that coincides with the
 source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
 listed below.
@@ -2059,8 +2237,10 @@ listed below.
      - No new request is taken before the last one was captured, unless a reset of either side
        or a drop came in between.
 
-The proof fails on the current design (`Open Counterexamples`_), so capture once is not shown
-either. The proof leaves out metastability, which the extra synchronizer flops address.
+The proof leaves out metastability, which the extra synchronizer flops and the four settle
+beats after a source reset address. With the source from before the settle beats, the proof
+fails ``a_source_quiet_under_capture`` within seconds, so it is not vacuous. That run is not
+committed.
 
 Unlock Engine
 -------------
@@ -2086,7 +2266,7 @@ response. The properties are listed below.
    * - ``a_cipher_input``
      - The cipher starts on the waiting challenge and the device key.
    * - ``a_no_run_without_attempt``
-     - The cipher runs only for a response taken while not locked out.
+     - The cipher runs only for a response taken before the third failure counted.
    * - ``a_fail_count``, ``a_lockout``
      - The failure count is the number of failed attempts, saturated at three, one step per
        failure, and lockout is set exactly at three. A failed attempt counts only if the engine
@@ -2100,12 +2280,17 @@ response. The properties are listed below.
 
 ``auth_unlock_tap`` adds one assumption taken from the TAP: no response reaches the engine in
 the cycle after a cipher result, because shifting in a response takes at least 64 ``tck``
-cycles. Without it (``auth_unlock``) the proof fails (`Open Counterexamples`_). An unlock while a
-program runs is allowed by the interface specification (Requests that Meet), so the proof shows
-instead that no ring request is issued while ``sched_auth_busy`` is high. The proof leaves out
-the TAP, the two crossings and the cipher's own correctness, which the PRESENT-80 test vectors
-check in simulation. A bounded run with a constant key reached an unlock at step 40 in the
-``auth_unlock_tap`` harness, so the proof is not vacuous. That run is not committed.
+cycles. ``auth_unlock`` proves the same properties without it. The third failure counts one
+cycle after its result, and a response taken in that cycle comes after the third failure, so
+the harness starts no attempt for it and the engine must drop it. Both proofs use helper
+invariants that tie the harness's attempt, challenge, pass and failure registers to the
+engine's, and ``h_lockout_idle``: while locked out no attempt runs and no pass is pending. An
+unlock while a program runs is allowed by the interface specification (Requests that Meet), so
+the proof shows instead that no ring request is issued while ``sched_auth_busy`` is high. The
+proof leaves out the TAP, the two crossings and the cipher's own correctness, which the
+PRESENT-80 test vectors check in simulation. A bounded run with a constant key reached an unlock
+at step 40 in the ``auth_unlock_tap`` harness, and ``auth_unlock`` fails on the engine from
+before the lockout fix, so the proof is not vacuous. Neither run is committed.
 
 Properties in Simulation
 ------------------------
@@ -2133,7 +2318,18 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
    * - ``jlb_cdc_hs_chk``
      - ``a_src_quiet_under_capture``
    * - ``jlb_auth_chk``
-     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``
+     - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, and ``a_idle_in_lockout`` (no
+       attempt runs while locked out)
+   * - ``jlb_snet_ring_chk``
+     - ``a_apply_own_node`` (a write starts only for a packet with the endpoint's own ``dst``,
+       op WRITE and a good CRC), ``a_apply_once_in_order`` (the applied write's ``seq`` is the
+       expected one), ``a_apply_when_due`` (a good in-sequence write is applied),
+       ``a_expected_seq`` (the link's expected sequence number equals the checker's own) and
+       ``a_ring_queue_depth``
+   * - ``jlb_snet_host_chk``
+     - ``a_cpl_in_order`` (a completion carries the op of the oldest outstanding request of its
+       channel) and ``a_cpl_error_clean`` (a failed request completes with ``RESP_OK`` and no
+       data), in its ring delivery section
 
 The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
 start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
@@ -2165,35 +2361,14 @@ and the proof passes.
        in the cycle in which the controller reset takes effect, although the isolation
        acknowledge was seen low in the cycle before. The next cycle clears it.
 
-Open Counterexamples
---------------------
-
-The two proofs below fail on the current design. The cases are listed below.
-
-.. list-table:: Open counterexamples of the formal proofs
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Proof
-     - Case
-   * - ``cdc_hs``
-     - A source reset while the destination, clocked at least three times slower, is reopening
-       its session lets the source reopen on the destination's stale open level before the
-       destination has seen the reset. The destination enters RUN with the old request pending,
-       and the source takes a new word while the destination's capture condition is true. The
-       same desynchronized session can also make the destination present one word twice.
-   * - ``auth_unlock``
-     - A response taken in the cycle after the third failing result starts a fourth
-       computation, because the lockout flag follows the result by two cycles. A match would
-       unlock access while locked out. Through the TAP the response cannot arrive that early at
-       the specified clocks.
 
 Not Proved
 ----------
 
-The sequence rule of ``jlb_ep_link`` and ring delivery (every request applied once, in order,
-only at its destination, one completion each, completion within a bound once corruption stops)
-have no formal proof. They are checked in simulation by the ring tests' application-order check.
+Ring delivery is proved only to the depths of `Ring Delivery`_ and only for one-word WRITEs, and
+completion within a bound after corruption stops is not proved. The standing form of the budget
+rule was not decided (`Power-Budget Admission`_). The compactor is proved with an all-zero good
+response only (`Compaction and MISR`_).
 
 
 RTL Coverage
@@ -2208,7 +2383,7 @@ counts no line or branch coverage, so every testbench is also built with Verilat
 target.
 
 Each testbench named in a ``tests.txt`` of ``dv/tb`` (common blocks, isolation control, ring,
-unlock, domain cluster, top level and register block) is built once, and
+unlock, domain cluster, top level, register block and fail log) is built once, and
 every simulation line of its list is run with its own seed (``+verilator+seed+N``), plusargs
 and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as the
 test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not
@@ -2240,8 +2415,8 @@ A point is counted once for its place in the source, with the hits of all instan
        procedural block. It is covered when taken at least once. Verilator counts the items of
        a ``case`` as lines, so an item that is never taken shows as an uncovered line.
    * - Cover point
-     - A ``cover property`` in a checker, or a covergroup bin in a testbench. It is hit when
-       its count is above zero.
+     - A labelled ``cover property`` in the Cover points section of a checker. The hits of all
+       instances of one label are added. It is hit when its count is above zero.
 
 A unit is a folder of ``rtl/``. It passes when at least 90% of its lines and at least 90% of
 its branches are covered after the exclusions of
@@ -2249,7 +2424,9 @@ its branches are covered after the exclusions of
 every file and unit, a line ``N passed, N failed`` over the units, and writes
 ``<passed> <failed> 0`` to ``summary`` in the build folder. It exits non-zero when a unit is
 below target, when an exclusion matches nothing, or when a case generation, a build or a run
-fails.
+fails. ``dv/coverage/report.py`` also fails the target when a cover point written in a checker
+is absent from the merged data or has no hit, or when a line of the merged data cannot be
+parsed.
 
 Coverage Build
 --------------
@@ -2283,17 +2460,11 @@ The builds use the options in the table below. No warning is switched off beyond
      - Its main ``initial`` block becomes one coroutine of about 100,000 lines, which the C++
        compiler does not finish within ten minutes at ``-O1``
 
-Checkers that a testbench's own list leaves out are added for coverage, so that their
-assertions run and their cover properties are counted. The ring testbench gets the ring host,
-node and endpoint link checkers, and the domain cluster testbench gets the endpoint, datapath,
-isolation and common block checkers.
-
-The sequencer checker (``jlb_seq_chk``) is left out of every coverage build, so its assertions
-and cover points run only in ``make test``. The reason given in ``dv/coverage/run.py`` is that
-the checker set its reset flag only on a falling ``rst_n``, which Verilator does not produce
-when it starts ``rst_n`` at zero, so the checker failed at the first clock edge
-(``a_outside_test``). The checker now also disables its assertions while ``rst_n`` is low, and
-it has not been tried in the coverage build since.
+Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
+run and its cover points are counted. Checkers that a testbench's own list leaves out are added
+for coverage. The ring testbench gets the ring host, node and endpoint link checkers, and the
+domain cluster testbench gets the endpoint, datapath, isolation, ring and common block
+checkers. The sequencer checker is part of the cluster and top-level builds.
 
 The cluster testbench spends about eight minutes in Verilator elaboration
 (``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
@@ -2333,9 +2504,13 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied. Every simulation run passed in that build,
-which took 501 s on an eight-core machine that was busy with other jobs.
+The figures below were measured by ``make coverage`` on this revision over every test list named
+in `Coverage Measurement`_, with the exclusions applied. Of 169 simulation runs 168 passed. The
+common block test ``common_rst_sync`` failed in the Verilator build: its check that the
+synchronizer output is at its reset value 1 ps after the reset input first falls, at 1 ps, saw
+another value. The same test passes in ``make test``. Its data are left out of the merge, and the
+target fails on it (`Known Issues`_). The build took 1,177 s on an eight-core machine that was
+busy with other jobs.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``)
    :header-rows: 1
@@ -2355,20 +2530,20 @@ which took 501 s on an eight-core machine that was busy with other jobs.
      - unlock, top
    * - ``common``
      - Common blocks
-     - 96.2% (50/52)
-     - 100% (54/54)
+     - 96.6% (57/59)
+     - 100% (58/58)
      - pass
      - common, all others
    * - ``dp``
      - Datapath
-     - 100% (140/140)
+     - 100% (150/150)
      - 100% (100/100)
      - pass
      - cluster, top
    * - ``ep``
      - Domain endpoint
      - 95.9% (395/412)
-     - 96.0% (190/198)
+     - 96.5% (191/198)
      - pass
      - ring, cluster, top
    * - ``iso``
@@ -2379,64 +2554,248 @@ which took 501 s on an eight-core machine that was busy with other jobs.
      - isolation, cluster, top
    * - ``sched``
      - Scheduler and registers
-     - 95.5% (490/513)
-     - 96.6% (313/324)
+     - 99.8% (519/520)
+     - 98.2% (324/330)
      - pass
      - register block, top
    * - ``snet``
      - Ring host and node
-     - 100% (295/295)
-     - 99.5% (181/182)
+     - 100% (307/307)
+     - 99.5% (183/184)
      - pass
      - ring, cluster, top
    * - Total
      -
-     - 97.7% (1839/1883)
-     - 97.2% (1003/1032)
+     - 98.9% (1897/1919)
+     - 97.8% (1021/1044)
      -
      -
 
-The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
-of its own and does not appear as a unit. The model check ``cluster_model_checks`` is not a
-simulation and is not run by the coverage build.
+Every unit meets the 90% target for lines and branches. In the same run 98 of the 101 cover
+points of the checkers were hit, and ``c_code_bad_len``, ``c_slots_full`` and ``c_skip_invalid``
+were missed, so the target fails on them as well (`Cover Points`_). The ``top`` folder holds
+only instances and continuous assignments, so it has no line or branch of its own and does not
+appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are not
+simulations and are not run by the coverage build.
 
 Cover Points
 ------------
 
-The test plan's cover points are the ``cover property`` statements of the checkers. The
-testbenches hold no covergroup. The table below gives the hits of each point in the merged data of ``make coverage``.
+The test plan's cover points are the labelled ``cover property`` statements in the Cover points
+section of each checker. There are 101, one for each feature, mode and corner case of the
+requirements and the interface specification that a checker can observe. The testbenches hold
+no covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's
+in-run monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken from the merged data
+of ``make coverage``. The hit counts of a run are printed by ``make coverage``.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 26 44 14 16
+   :widths: 30 18 30 22
 
-   * - Checker
-     - Point
-     - Hits
-     - Result
-   * - ``jlb_ep_link_chk``
-     - ``c_status_waits``: a STATUS waits while the head slot is ready
-     - 31,493
-     - hit
-   * - ``jlb_ep_link_chk``
-     - ``c_slots_full``: all four transmit slots in use
-     - 0
-     - missed
-   * - ``jlb_ep_chk``
-     - ``c_abort_in_run``: abort while the session runs
-     - 6
-     - hit
-   * - ``jlb_ep_buf_chk``
-     - ``c_push_full``: push while the buffer is full
-     - 0
-     - missed
-   * - ``jlb_cmp_fail_fifo_chk``
-     - ``c_push_and_pop``: push and pop of the fail FIFO in one cycle
-     - 0
-     - missed
+   * - Point
+     - Checker
+     - Covers
+     - Hit by
+   * - ``c_unlock``
+     - ``jlb_auth_chk``
+     - Passing unlock attempt
+     - ``auth_unlock_1``, ``top_auth_unlock``
+   * - ``c_wrong_response``
+     - ``jlb_auth_chk``
+     - Failing attempt
+     - ``auth_wrong_response``
+   * - ``c_lockout``
+     - ``jlb_auth_chk``
+     - Third failure, lockout
+     - ``auth_lockout``
+   * - ``c_attempt_in_lockout``
+     - ``jlb_auth_chk``
+     - Response arriving in lockout (dropped without a computation)
+     - ``auth_lockout``
+   * - ``c_attempt_in_session``
+     - ``jlb_auth_chk``
+     - Unlock computation while a program runs
+     - ``auth_unlock_busy``, ``top_auth_unlock``
+   * - ``c_ring_access``
+     - ``jlb_auth_chk``
+     - External ring request accepted
+     - ``auth_ring_access``, ``top_tester_session``
+   * - ``c_window_cumulative``, ``c_window_reset``
+     - ``jlb_cmp_chk``
+     - Window snapshot in each window mode
+     - ``cluster_reseed``, ``cluster_timing_*``, top-level tests
+   * - ``c_window_pass``, ``c_window_fail``
+     - ``jlb_cmp_chk``
+     - Window compare equal and different
+     - ``cluster_timing_l1``, ``cluster_fault_fail``
+   * - ``c_golden_late``
+     - ``jlb_cmp_chk``
+     - Window signature waiting for its golden entry
+     - ``cluster_late_seed``
+   * - ``c_fail_overflow``, ``c_fail_after_overflow``
+     - ``jlb_cmp_chk``
+     - First failing window finding the fail log full, and later ones
+     - ``cluster_fault_overflow``, ``cluster_fault_drain``
+   * - ``c_abort_drops_snapshot``
+     - ``jlb_cmp_chk``
+     - Abort with a signature waiting for its golden entry
+     - ``cluster_abort_states``
+   * - ``c_push_and_pop``
+     - ``jlb_cmp_fail_fifo_chk``
+     - Push and remove of the fail log in one cycle
+     - ``cov_fail_fifo_1``, ``cov_fail_fifo_2``
+   * - ``c_full``, ``c_clear_not_empty``
+     - ``jlb_cmp_fail_fifo_chk``
+     - Fail log full, START with entries left
+     - ``cluster_fault_overflow``, ``cluster_abort``
+   * - ``c_full``, ``c_push_and_pop``, ``c_flush_not_empty``
+     - ``jlb_ep_buf_chk``
+     - Buffer full, push and pop in one cycle, flush with entries
+     - ``cluster_timing_*``, ``top_link_s0_w1``, ``cluster_abort``
+   * - ``c_abort_in_isolate``, ``c_abort_in_run``, ``c_abort_in_drain``,
+       ``c_abort_in_restore``
+     - ``jlb_ep_chk``
+     - Abort in each session state after START
+     - ``cluster_abort_states`` (all four), ``top_abort_start_late``, ``cluster_abort``
+   * - ``c_verdict_pass``, ``c_verdict_fail``, ``c_verdict_abort``, ``c_verdict_error``
+     - ``jlb_ep_chk``
+     - Each verdict
+     - ``cluster_timing_l1``, ``cluster_fault_fail``, ``cluster_abort``, ``top_rst_stuck``
+   * - ``c_rx_write``, ``c_rx_read``, ``c_rx_sync``
+     - ``jlb_ep_link_chk``
+     - Each request op taken
+     - Ring tests
+   * - ``c_rx_crc_write``, ``c_rx_crc_read``, ``c_rx_crc_sync``
+     - ``jlb_ep_link_chk``
+     - CRC error on each request op
+     - ``ring_random_crc_*``, ``ring_random_storm_*``
+   * - ``c_tx_status``, ``c_tx_nack``, ``c_tx_rdata``
+     - ``jlb_ep_link_chk``
+     - Each response op sent
+     - Ring tests, ``ring_random_storm_1``
+   * - ``c_code_ok``, ``c_code_bad_addr``, ``c_code_refused``
+     - ``jlb_ep_link_chk``
+     - Response codes sent
+     - Ring tests, ``ring_codes_1``, ``top_abort_start``
+   * - ``c_code_overflow``, ``c_code_busy``
+     - ``jlb_ep_link_chk``
+     - Response codes sent
+     - ``cluster_codes``
+   * - ``c_code_bad_len``
+     - ``jlb_ep_link_chk``
+     - ``RESP_BAD_LEN`` sent
+     - Missed
+   * - ``c_slots_full``
+     - ``jlb_ep_link_chk``
+     - All four transmit slots in use
+     - Missed
+   * - ``c_status_waits``
+     - ``jlb_ep_link_chk``
+     - STATUS waiting behind a ready slot
+     - Ring tests
+   * - ``c_timeout_iso_ack``, ``c_timeout_rst_ack_low``, ``c_timeout_rst_ack_high``,
+       ``c_timeout_rst_ack_fall``, ``c_timeout_release``
+     - ``jlb_iso_chk``
+     - Each handshake timeout (``ISO_WAIT``, ``RST_START``, ``RST_ASSERT``,
+       ``RST_RELEASE``, ``REL_WAIT``)
+     - ``iso_late_iso_ack``, ``iso_rst_ack_high``, ``iso_rst_ack_stuck``,
+       ``iso_rst_ack_no_fall``, ``iso_late_release``
+   * - ``c_boot_isolated``, ``c_power_off_isolated``
+     - ``jlb_iso_chk``
+     - Controller reset while isolated, power loss while isolated
+     - ``iso_rst_n_pulse``, ``iso_pwr_glitch``
+   * - ``c_apb_error``, ``c_parity_error``, ``c_irq``, ``c_alarm``, ``c_inject_done``
+     - ``jlb_regs_chk``
+     - APB error response, parity error, interrupt, alarm, error injection
+     - ``regs_apb_rules``, ``regs_parity``, ``regs_inject_verdict``
+   * - ``c_trigger_sw``, ``c_trigger_key_off``
+     - ``jlb_sched_chk``
+     - Program started by software and by key-off
+     - ``top_sw_start``, ``top_keyoff_one``
+   * - ``c_trigger_key_on``, ``c_trigger_timer``, ``c_key_on_aborts_key_off``,
+       ``c_start_refused``
+     - ``jlb_sched_chk``
+     - Program started by key-on and by the timer, key-on aborting a key-off program, a start
+       refused
+     - ``top_keyon_base``, ``top_keyon_abort``, ``top_timer_overrun``, ``top_sw_refused``
+   * - ``c_program_abort``, ``c_axi_error``
+     - ``jlb_sched_chk``
+     - Program abort, AXI read error
+     - ``top_abort_start``, ``top_slverr_desc``
+   * - ``c_budget_wait``
+     - ``jlb_sched_chk``
+     - Descriptor held back by the budget until weight is released
+     - ``top_budget_four``, ``top_pwr_glitch``
+   * - ``c_skip_too_heavy``
+     - ``jlb_sched_chk``
+     - Descriptor heavier than the budget, skipped
+     - ``top_skip_heavy``
+   * - ``c_skip_unpowered``
+     - ``jlb_sched_chk``
+     - Descriptor for a powered-down domain, skipped
+     - ``top_skip_unpowered``
+   * - ``c_skip_invalid``
+     - ``jlb_sched_chk``
+     - Descriptor with P, W or R zero, skipped
+     - Missed
+   * - ``c_four_sessions``
+     - ``jlb_sched_chk``
+     - All four domains holding weight
+     - ``top_keyoff_all``, ``top_credit_stall``
+   * - ``c_divider_1`` to ``c_divider_8``, ``c_settle_0`` to ``c_settle_2``
+     - ``jlb_seq_chk``
+     - Session started with each divider and settle value
+     - ``cluster_timing_*``
+   * - ``c_late_seed_stall``, ``c_snapshot_stall``
+     - ``jlb_seq_chk``
+     - Wait for a late seed, wait for a golden entry
+     - ``cluster_late_seed``, ``top_reseed_stall``
+   * - ``c_window_on_last``
+     - ``jlb_seq_chk``
+     - Completed session whose last pattern closes a full window after earlier windows
+     - ``cluster_timing_*``
+   * - ``c_abort_lead``, ``c_abort_wait``, ``c_abort_shift``, ``c_abort_capture``,
+       ``c_abort_trail``
+     - ``jlb_seq_chk``
+     - Abort first seen in each busy sequencer state
+     - ``cluster_abort_states`` (all five), ``cluster_abort``, ``top_abort_shift``
+   * - ``c_crc_status``, ``c_crc_nack``, ``c_crc_rdata``
+     - ``jlb_snet_host_chk``
+     - CRC error on each response op at the host
+     - ``ring_dr2_*``, ``ring_random_storm_*``
+   * - ``c_timeout_write``, ``c_timeout_read``, ``c_timeout_sync``
+     - ``jlb_snet_host_chk``
+     - Response timeout with each request op oldest in its window
+     - ``ring_random_storm_*``, ``ring_random_resend_1``, ``ring_model_m4_1``
+   * - ``c_link_error``, ``c_undeliverable``, ``c_power_loss``
+     - ``jlb_snet_host_chk``
+     - Attempt limit reached, packet to no node, domain power loss
+     - ``ring_attempt_limit_*``, ``ring_undeliverable_1``, ``ring_power_*``
+   * - ``c_bypass_powered_down``, ``c_insert_held``, ``c_fifo_used``
+     - ``jlb_snet_node_chk``
+     - Traffic through a powered-down node, insertion held by passing traffic, insertion FIFO
+       in use
+     - ``ring_power_*``, ``ring_throughput_1``
 
-Every unit meets the 90% target for lines and branches. The three cover points that are never
-hit are listed in `Known Issues`_, and no test drives them yet.
+A push to a full endpoint buffer is not a cover point. The register block refuses such a write
+with ``RESP_OVERFLOW`` before it reaches the buffer, and ``ep_buf_push_full`` proves that
+neither buffer is ever pushed while full (`Endpoint Buffers`_).
+
+Some points count cycles rather than events. The verdict points hold for every cycle a session
+sits in ENDED, and ``c_four_sessions`` counts cycles with all four weights held.
+``c_window_on_last`` is checked at the end of a completed session from its settings (P a
+multiple of W, more than one window), not at the boundary cycle itself. ``cluster_abort_states``
+places its aborts by cycle count from the isolation acknowledge, so a change of the design's
+latencies can move an abort into a neighbouring state and leave a point missed, which ``make
+coverage`` then reports.
+
+Three points are missed in ``make coverage`` on this revision. ``c_slots_full`` needs four RDATA
+or NACK queued at one endpoint. A node starts an insertion only with its insertion FIFO empty,
+and every word of a request for its own endpoint leaves the ring there, so the ring tests never
+fill the fourth slot. ``c_code_bad_len`` needs a WRITE of length 0 or a READ of length 0 or above
+4, which no channel builds (`Known Issues`_). ``c_skip_invalid`` needs a descriptor with P, W or
+R zero, which the top-level case generator does not write, and the register block tests do not
+run the scheduler.
 
 Mutation Tests
 ==============
@@ -2538,14 +2897,15 @@ The table follows these rules:
   ``dv/mutants_waived.txt``. M08 is the only waived row.
 
 Row M21 (the quiet-period counter of the read manager) has left the table because its line is
-gone with the quiet period, which the count of outstanding read beats replaced. The table holds
-29 rows, and no replacement line has been drawn yet.
+gone with the quiet period, which the count of outstanding read beats replaced. Row M31 was then
+drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
+(``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 29 rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
 the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
@@ -2746,11 +3106,11 @@ the register block are killed by the register block tests of `Register Block`_. 
      - Killed, a CTRL write answers PSLVERR.
    * - M28
      - ``jlb_sched_ctx_fetch.sv`` golden table end
-     - ``top_short_preload``
-     - Killed, START is sent before the only golden entry has been pushed, in the run with the
-       quiet period. A run with the exact read drain showed that ``top_short_preload`` no
-       longer reaches the state in which the fault starts a session before its golden entries
-       arrive, so the row is not killed by its named test on this revision.
+     - ``top_short_preload_2``
+     - Killed, START is sent before the only golden entry has been pushed. With the exact read
+       drain ``top_short_preload`` on seed 32 no longer reaches the state in which the fault
+       starts a session before its golden entries arrive, so the same case runs on seed 35 as
+       ``top_short_preload_2``, which does.
    * - M29
      - ``jlb_sched_ctx.sv`` fail drain flag, admission branch (line 619)
      - ``top_sw_start``
@@ -2760,6 +3120,10 @@ the register block are killed by the register block tests of `Register Block`_. 
        clears it. The row was moved to the admission branch when the ``sched`` rows were
        assigned to their tests. The table rules let a row follow only its own line, so this
        move departs from them.
+   * - M31
+     - ``jlb_sched_ctx.sv`` golden wait count compare (line 384)
+     - ``top_link_s2_w1``
+     - Killed.
 
 Mutant Results
 --------------
@@ -2775,7 +3139,7 @@ The runs recorded for the table are listed below.
    * - ``make mutants`` over all 30 rows, on the revision before the read beat count replaced
        the quiet period
      - 30 passed, 0 failed: 27 killed by their tests, M08 waived, M17 and M24 proved
-       equivalent. ``make mutants`` has not been run over the 29 rows of this revision.
+       equivalent.
    * - ``dv/equiv/run_equiv.py M17 M24``
      - Both proved equivalent.
    * - The same two setups on observable faults (TDI inverted where it enters the selected
@@ -2784,6 +3148,10 @@ The runs recorded for the table are listed below.
    * - The ``sched`` rows against the register block and top-level tests
      - 14 killed. M08 survives and is waived. M29 survives on the ``rst_n`` branch and is
        killed by ``top_sw_start`` on the admission branch.
+   * - M28 against ``top_short_preload_2`` and M31 against ``top_link_s2_w1``, with the exact
+       read drain
+     - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
+       document.
 
 Known Issues
 ============
@@ -2792,28 +3160,31 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* Three cover points of the checkers are never hit in ``make coverage``: all four endpoint transmit
-  slots in use (``c_slots_full``), a push to a full endpoint buffer (``c_push_full``), and a push
-  and pop of the fail FIFO in one cycle (``c_push_and_pop``).
-* The sequencer checker is left out of the coverage builds, so its assertions run only in ``make
-  test``.
-* ``make formal`` fails on ``cdc_hs``. After its own reset the source of the handshake crossing can
-  reopen before the destination has seen the reset, and then replaces the held word while the
-  destination may capture it.
-* ``make formal`` fails on ``auth_unlock``. A response taken in the cycle after the third failing
-  result is still computed, so a match would unlock access in lockout. Through the TAP it cannot
-  arrive that early at the specified clocks.
-* The formal proofs do not cover the endpoint's sequence rule or ring delivery, which are checked in
-  simulation only. The budget rule is proved in its form at admission, and its standing form was not
-  decided.
+* Three of the 101 cover points of the checkers are never hit, so ``make coverage`` fails: all four
+  endpoint transmit slots in use (``c_slots_full``), ``RESP_BAD_LEN`` sent by an endpoint
+  (``c_code_bad_len``) and a descriptor with a zero field (``c_skip_invalid``).
+* ``common_rst_sync`` fails in the Verilator build of ``make coverage``, which fails on it: the
+  synchronizer output is not at its reset value 1 ps after the reset input first falls. It passes in
+  ``make test``, and the cause has not been looked into.
+* ``RESP_BAD_LEN`` is reached only by a request that no channel builds, because the channels send
+  WRITEs and READs of fixed legal lengths and the ring host copies the length unchanged. This was
+  read from the interface specification and is not proved, so ``c_code_bad_len`` stays a cover
+  point.
+* No test reaches an in-sequence READ that finds the endpoint transmit queue full. The rule that
+  such a READ is dropped with no state change was fixed in the endpoint link layer and checked by
+  reading only.
+* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
+  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
+  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
+  nor of the completion bound.
+* The proof that the endpoint buffers are never pushed while full has no concurrent form in the
+  buffer checker, which checks only that such a push changes nothing.
+* The budget rule is proved in its form at admission, and its standing form was not decided.
 * The compactor proof uses an all-zero good response. With a free response the solvers do not decide
   it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
 * The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
   admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
   design.
-* An in-sequence READ that finds the endpoint transmit queue full advances the expected sequence
-  number and the acknowledgement instead of being dropped with no state change (found by reading, no
-  test reaches it). The host recovers by timeout and its resend is executed as a duplicate.
 * The figures of ``make pnr`` and the ``make synth`` figures under the crossing bound were measured
   before the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes joined the
   block, and the unit figures of ``make synth`` before the crossing bound. Neither target has been
@@ -2825,8 +3196,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
   paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
-* The layout flow stops before the GDS, and no DRC or LVS deck beyond the router's own checks is
-  run.
+* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
+  it.
 * Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset
   through a register. One case was read and judged harmless, and the others were not read.
 * ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
@@ -2844,11 +3215,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
   and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
   test.
-* The mutant table holds 29 rows. The row of the removed quiet-period counter (M21) left it, and no
-  replacement line has been drawn yet. ``make mutants`` has not been run over the 29 rows.
-* M28 is not killed by its named test ``top_short_preload`` with the exact read drain, which no
-  longer reaches the state in which the fault starts a session before its golden entries arrive. No
-  test that kills it is in the suite yet.
 * Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
   equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
@@ -2856,6 +3222,3 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
 * Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
   ``por_n``, or late beats corrupt the first program.
-* When ``rst_n`` is asserted asynchronously, ARVALID and RREADY fall between clock edges. A fall
-  within the setup time of the next edge can be seen differently by the memory and the beat count.
-  The count is not frozen ahead of the reset as the isolation state is (argued, no test).
