@@ -181,6 +181,42 @@ module jlb_auth_chk
   assert property (@(posedge clk) disable iff (!rst_n) fail[FailThermoW-1] |-> attempt_idle)
   else $error("jlb_auth: attempt under way while locked out");
 
+  // A ring request has a length that the endpoint serves, and its last flag
+  // falls on the beat that the length predicts, as the host frames it
+  logic            req_fire;
+  logic            req_open_q;
+  logic [LenW-1:0] req_left_q;
+  chan_cmd_t       req_cmd;
+
+  assign req_fire = req_valid && req_ready;
+  assign req_cmd  = chan_cmd_t'(req_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_open_q <= 1'b0;
+      req_left_q <= '0;
+    end else if (req_fire && !req_open_q) begin
+      req_open_q <= (req_cmd.op == OP_WRITE) && (req_cmd.len != '0);
+      req_left_q <= (req_cmd.op == OP_WRITE) ? req_cmd.len : '0;
+    end else if (req_fire) begin
+      req_open_q <= (req_left_q != LenW'(1));
+      req_left_q <= req_left_q - 1'b1;
+    end
+  end
+
+  a_ring_req_served :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && !req_open_q |->
+      (req_cmd.op == OP_WRITE && req_cmd.len != '0 && req_cmd.len <= LenW'(MaxPayload) &&
+       !req_last) ||
+      (req_cmd.op == OP_READ && req_cmd.len != '0 && req_cmd.len <= LenW'(MaxReadLen) &&
+       req_last))
+  else $error("jlb_auth: ring request with a length the endpoint does not serve");
+
+  a_ring_req_last :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && req_open_q |->
+      req_last == (req_left_q == LenW'(1)))
+  else $error("jlb_auth: ring request last flag does not match its length");
+
   // ==========================================================================
   // Cover points
   // ==========================================================================

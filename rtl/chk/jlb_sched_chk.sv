@@ -485,6 +485,49 @@ module jlb_sched_chk
   a_admit_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) head_wait_q < 3'd5);
 
+  // Every context request has a length that the endpoint serves, and its last
+  // flag falls on the beat that the length predicts, as the host frames it
+  logic      [NumDomains-1:0]           req_fire;
+  logic      [NumDomains-1:0]           req_open_q;
+  logic      [NumDomains-1:0][LenW-1:0] req_left_q;
+  chan_cmd_t [NumDomains-1:0]           req_cmd;
+
+  assign req_fire = chan_host_req_valid & host_chan_req_ready;
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) req_cmd[d] = chan_cmd_t'(chan_host_req_data[d]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_open_q <= '0;
+      req_left_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (req_fire[d] && !req_open_q[d]) begin
+          req_open_q[d] <= (req_cmd[d].op == OP_WRITE) && (req_cmd[d].len != '0);
+          req_left_q[d] <= (req_cmd[d].op == OP_WRITE) ? req_cmd[d].len : '0;
+        end else if (req_fire[d]) begin
+          req_open_q[d] <= (req_left_q[d] != LenW'(1));
+          req_left_q[d] <= req_left_q[d] - 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_req_len
+    a_req_served :
+    assert property (@(posedge clk) disable iff (!rst_n) req_fire[d] && !req_open_q[d] |->
+        (req_cmd[d].op == OP_WRITE && req_cmd[d].len != '0 &&
+         req_cmd[d].len <= LenW'(MaxPayload) && chan_host_req_last[d] == 1'b0) ||
+        (req_cmd[d].op == OP_READ && req_cmd[d].len != '0 &&
+         req_cmd[d].len <= LenW'(MaxReadLen) && chan_host_req_last[d] == 1'b1));
+
+    a_req_last :
+    assert property (@(posedge clk) disable iff (!rst_n) req_fire[d] && req_open_q[d] |->
+        chan_host_req_last[d] == (req_left_q[d] == LenW'(1)));
+  end
+
   // ==========================================================================
   // Cover points
   // ==========================================================================

@@ -6,24 +6,34 @@
 module jlb_snet_host_chk
   import jlb_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic       [NumChannels-1:0]       chan_host_req_valid,
-    input logic       [NumChannels-1:0]       chan_host_req_last,
-    input logic       [NumChannels-1:0][31:0] chan_host_req_data,
-    input logic       [NumChannels-1:0]       host_chan_req_ready,
-    input logic       [NumChannels-1:0]       host_chan_cpl_valid,
-    input chan_cpl_t  [NumChannels-1:0]       host_chan_cpl,
-    input ring_flit_t                         host_ring_flit,
-    input logic       [ NumDomains-1:0]       dom_pwr_on,
-    input logic       [ NumDomains-1:0]       host_regs_link_error_p,
-    input logic                               host_regs_undeliverable_p,
-    input logic                               rx_trailer,
-    input pkt_hdr_t                           rx_header,
-    input pkt_trl_t                           rx_trl,
-    input logic       [       CrcW-1:0]       rx_crc,
-    input logic       [ NumDomains-1:0]       win_timeout,
-    input logic       [ NumDomains-1:0][ 3:0] win_head_op
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic       [NumChannels-1:0]            chan_host_req_valid,
+    input logic       [NumChannels-1:0]            chan_host_req_last,
+    input logic       [NumChannels-1:0][     31:0] chan_host_req_data,
+    input logic       [NumChannels-1:0]            host_chan_req_ready,
+    input logic       [NumChannels-1:0]            host_chan_cpl_valid,
+    input chan_cpl_t  [NumChannels-1:0]            host_chan_cpl,
+    input ring_flit_t                              host_ring_flit,
+    input logic       [ NumDomains-1:0]            dom_pwr_on,
+    input logic       [ NumDomains-1:0]            host_regs_link_error_p,
+    input logic                                    host_regs_undeliverable_p,
+    input logic                                    rx_trailer,
+    input pkt_hdr_t                                rx_header,
+    input pkt_trl_t                                rx_trl,
+    input logic       [       CrcW-1:0]            rx_crc,
+    input logic       [ NumDomains-1:0]            win_timeout,
+    input logic       [ NumDomains-1:0][      3:0] win_head_op,
+    input logic       [ NumDomains-1:0]            win_alloc_p,
+    input pkt_op_e                                 win_alloc_op,
+    input logic       [       LenW-1:0]            win_alloc_len,
+    input logic       [            2:0]            win_alloc_chan,
+    input logic       [ NumDomains-1:0]            win_take_p,
+    input logic       [ NumDomains-1:0]            win_resend_ready,
+    input logic       [ NumDomains-1:0][ SeqW-1:0] win_tail_seq,
+    input pkt_op_e    [ NumDomains-1:0]            win_resend_op,
+    input logic       [ NumDomains-1:0][ SeqW-1:0] win_resend_seq,
+    input logic       [ NumDomains-1:0][ LenW-1:0] win_resend_len
 );
 
   // ==========================================================================
@@ -258,6 +268,78 @@ module jlb_snet_host_chk
   end
 
   // ==========================================================================
+  // Formal properties in simulation
+  // ==========================================================================
+
+  // A request header carries the op and length of the channel beat or the
+  // window entry it was built from, so the host never alters a length
+  for (genvar c = 0; c < NumChannels; c++) begin : g_header
+    a_new_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_chan_req_ready[c] ##1 (host_ring_flit.valid && host_ring_flit.sop) |->
+        ring_header.op == $past(cmd[c].op) && ring_header.len == $past(cmd[c].len))
+    else $error("channel %0d request header differs from its command beat", c);
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_resend
+    a_take_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |-> win_resend_ready[d])
+    else $error("resend to %0d taken while the window offers none", d);
+
+    a_resend_header :
+    assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |=>
+        host_ring_flit.valid && host_ring_flit.sop &&
+        ring_header.op == $past(win_resend_op[d]) && ring_header.seq == $past(win_resend_seq[d]) &&
+        ring_header.len == $past(win_resend_len[d]))
+    else $error("resend header to %0d differs from its window entry", d);
+  end
+
+  a_header_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_ring_flit.valid && host_ring_flit.sop && ring_header.op != OP_SYNC |->
+      $past(host_chan_req_ready != '0) || $past(win_take_p != '0))
+  else $error("request header with neither a channel beat nor a resend");
+
+  a_alloc_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_alloc_p != '0 && win_alloc_op != OP_SYNC |->
+      host_chan_req_ready[win_alloc_chan] && win_alloc_op == cmd[win_alloc_chan].op &&
+      win_alloc_len == cmd[win_alloc_chan].len)
+  else $error("window entry differs from the command beat taken with it");
+
+  // Each window resends the op and length allocated with the entry's seq
+  localparam int unsigned SeqSpace = 1 << SeqW;
+
+  pkt_op_e [NumDomains-1:0][SeqSpace-1:0]           alloc_op_q;
+  logic    [NumDomains-1:0][SeqSpace-1:0][LenW-1:0] alloc_len_q;
+  logic    [NumDomains-1:0][SeqSpace-1:0]           alloc_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_op_q   <= '{default: OP_WRITE};
+      alloc_len_q  <= '0;
+      alloc_seen_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (win_alloc_p[d]) begin
+          alloc_op_q[d][win_tail_seq[d]]   <= win_alloc_op;
+          alloc_len_q[d][win_tail_seq[d]]  <= win_alloc_len;
+          alloc_seen_q[d][win_tail_seq[d]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_replay
+    a_resend_len :
+    assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |->
+        alloc_seen_q[d][win_resend_seq[d]] &&
+        win_resend_op[d] == alloc_op_q[d][win_resend_seq[d]] &&
+        win_resend_len[d] == alloc_len_q[d][win_resend_seq[d]])
+    else $error("window %0d resend differs from its allocation", d);
+  end
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -342,5 +424,21 @@ bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
       g_win[2].u_win.slot_op_q[g_win[2].u_win.head_slot],
       g_win[1].u_win.slot_op_q[g_win[1].u_win.head_slot],
       g_win[0].u_win.slot_op_q[g_win[0].u_win.head_slot]
+    }),
+    .win_alloc_p(tx_win_alloc_p),
+    .win_alloc_op(tx_win_alloc.op),
+    .win_alloc_len(tx_win_alloc.len),
+    .win_alloc_chan(tx_win_alloc.chan),
+    .win_take_p(tx_win_take_p),
+    .win_resend_ready(win_tx_resend_ready),
+    .win_tail_seq(win_tx_tail_seq),
+    .win_resend_op({
+      win_tx_resend[3].op, win_tx_resend[2].op, win_tx_resend[1].op, win_tx_resend[0].op
+    }),
+    .win_resend_seq({
+      win_tx_resend[3].seq, win_tx_resend[2].seq, win_tx_resend[1].seq, win_tx_resend[0].seq
+    }),
+    .win_resend_len({
+      win_tx_resend[3].len, win_tx_resend[2].len, win_tx_resend[1].len, win_tx_resend[0].len
     })
 );
