@@ -154,8 +154,8 @@ module jlb_ep_link_chk
   cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_BAD_ADDR));
   c_code_refused :
   cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_REFUSED));
-  c_code_bad_len :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_end && (tx_code == RESP_BAD_LEN));
+  // RESP_BAD_LEN is unreachable by design, proved by req_len_ctx, req_len_auth,
+  // req_len_tx and req_len_win: requesters send served lengths, the host keeps them
 
   // Transmit queue
   c_slots_full :
