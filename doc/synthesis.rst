@@ -62,143 +62,98 @@ the reason for every exception.
 Synthesis Results
 =================
 
-The figures below were measured by ``make synth`` after the unit timing fixes (the sequencer
-clears its counters in every idle cycle, each session context registers ``STATUS_TIMEOUT``, the
-ring builder decodes its window strobes per destination and the register block decodes the fail
-log pop in the APB setup phase). That run used the earlier constraints, which cut the paths
-between ``clk`` and ``tck`` instead of bounding them, so its ``tck`` figures are left out. The slack
-is timed with ideal clocks and wires by fan-out, with 30% of the period as delay on every port
-of a unit built alone. Hold is not timed in synthesis.
+The figures below were measured by ``make synth`` on eight threads, which took 78 s of wall time
+for all ten tops. Three slack figures are given for ``clk``. The estimate is the slack that
+synthesis predicts for the layout, with wires, the clock tree and port buffers. The ideal figure
+is timed with ideal clocks and wires by fan-out. The ``tck`` figure is the worst slack of the
+paths that ``tck`` captures, crossing paths included under the bound of `Synthesis Flow`_, and is
+given for the two tops that hold the JTAG clock. A unit built alone has 30% of the period as
+delay on every port. Hold is not timed in synthesis.
 
-.. list-table:: Synthesis at the slow corner
+.. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
-   :widths: 30 22 22 26
+   :widths: 18 12 11 13 14 16 16
 
    * - Top
      - Cells
      - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
      - WNS clk, ideal (ps)
+     - WNS tck (ps)
    * - ``jlb_top``
-     - 191,911
-     - 47,182
-     - +153.4
+     - 192,651
+     - 47,194
+     - 29,304.2
+     - +11
+     - +201.9
+     - +1,946.4
    * - ``jlb_domain``
-     - 27,842
+     - 28,009
      - 6,584
-     - +239.2
+     - 4,268.2
+     - +35
+     - +223.1
+     -
    * - ``jlb_sched``
-     - 42,890
-     - 10,971
-     - +235.5
+     - 42,855
+     - 10,973
+     - 6,317.9
+     - +86
+     - +178.4
+     -
    * - ``jlb_regs``
      - 8,416
      - 2,112
+     - 1,271.0
+     - +189
      - +131.7
+     -
    * - ``jlb_snet_host``
      - 26,395
      - 6,908
+     - 4,058.2
+     - +29
      - +97.3
+     -
    * - ``jlb_snet_node``
      - 1,321
      - 363
+     - 197.0
+     - +651
      - +723.4
+     -
    * - ``jlb_ep``
      - 13,693
      - 3,273
-     - +79.9
+     - 2,119.0
+     - +1
+     - +63.3
+     -
    * - ``jlb_dp``
      - 12,933
      - 2,951
+     - 1,967.6
+     - +456
      - +296.5
+     -
    * - ``jlb_iso``
      - 221
      - 40
+     - 31.1
+     - +820
      - +827.9
+     -
    * - ``jlb_auth``
-     - 3,978
-     - 1,124
-     - +438.1
+     - 3,854
+     - 1,142
+     - 673.8
+     - +592
+     - +463.3
+     - +1,978.8
 
-Every top meets 450 MHz on ``clk``. Before the fixes, three units built alone missed it with
-ideal clocks, with their worst paths starting at an input port: ``jlb_dp`` by 161.2 ps (from
-``ep_seq_start_p`` to the window position counter), ``jlb_sched`` by 37.0 ps (from the
-``STATUS_TIMEOUT`` register to the channel request registers) and ``jlb_snet_host`` by 13.6 ps.
-The register block fell to -50.2 ps when the ``POWER_FAILS`` decode was added, and decoding the
-fail log pop in the setup phase took it to +131.7 ps.
-
-The crossing bound of `Synthesis Flow`_ was measured in a separate ``make synth`` run on four
-threads, on the revision before the read beat count, the ``POWER_FAILS`` counter and the unit
-timing fixes. With the crossings bounded, the worst path that ``tck`` captures is a crossing path
-timed against the 2,222 ps bound, no longer the path from the TDO flop to ``jtag_tdo``. That run
-gave the figures below for the two tops with both clocks.
-
-.. list-table:: Synthesis with the crossing bound
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - ``jlb_top``
-     - ``jlb_auth``
-   * - Worst slack of the paths captured by ``tck`` (ps)
-     - +1,946
-     - +1,979
-   * - Cells and flops
-     - 190,329 and 47,118
-     -
-   * - Area (um²)
-     - 29,237.8
-     -
-   * - WNS clk, estimate and ideal (ps)
-     - +33 and +148.1
-     -
-
-Neither run has been repeated on this revision with both changes together.
-
-Timing Margin
-=============
-
-The synthesis trades the slack of a met clock for area, so the worst paths of every run end
-close to zero slack whatever their depth. The margin was therefore measured by running
-``make synth`` once more with the ``clk`` period set to 1700 ps (588 MHz) in copies of both
-constraint files. Every top in the table above still met the clock by the estimate, with its
-area within 2.4 % of the 450 MHz result (``jlb_top`` 28,279.4 um², 4 ps of slack). The block
-therefore had at least 500 ps of margin at 450 MHz before layout. This run and the path table
-below were made on an earlier revision, before the unlock unit joined ``jlb_top``, the transmit
-word of the endpoint was registered and the scheduler paired its pushes. They were not repeated
-on the current revision.
-
-The deepest logic found is the CRC-16 step over one 32-bit ring word. It is listed below with
-its estimated slack at 450 MHz.
-
-.. list-table:: Deepest paths at 450 MHz
-   :header-rows: 1
-   :widths: 16 30 38 8 8
-
-   * - Unit
-     - From, to
-     - Logic
-     - Cells
-     - Slack (ps)
-   * - ``jlb_ep``
-     - ``node_ep_rx_flit_q`` (node), ``u_link.rx_crc_q``
-     - Start-of-packet select, then the receive CRC step
-     - 14
-     - 3
-   * - ``jlb_ep``
-     - ``u_link.tx_rd_ptr_q``, ``u_link.tx_crc_q``
-     - Transmit word select (header, buffer read, status or trailer), then the CRC step
-     - 20
-     - 27
-   * - ``jlb_snet_host``
-     - ``dom_pwr_on``, ``u_tx.crc_q``
-     - Channel and replay buffer select, header build, then the CRC step
-     - 22
-     - 15
-   * - ``jlb_snet_host``
-     - ``u_rx.in_q``, ``u_rx.crc_q``
-     - Receive CRC step
-     - 14
-     - 43
+Every top meets 450 MHz on ``clk`` by both measures, ``jlb_ep`` by 1 ps in the estimate. The two
+tops with ``tck`` meet 50 MHz with the crossing bound in force.
 
 Layout and Sign-off
 ===================
@@ -257,74 +212,62 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, which passed in
-1,761 s on four cores (synthesis 107 s, layout 1,288 s, equivalence proof 183 s, and the
-gate-level runs with their case generation the rest). The run was made on the revision before
-the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes, and has not been
-repeated on this revision. The timing at both corners is listed below (measured by
-``make pnr``).
+The figures below come from one ``make pnr`` run into an empty build folder, on four cores. It
+passed in 1,639 s (27 min 19 s). Synthesis ran first, then the layout of the whole ``jlb_top``
+took 1,138 s, of which the GDS merge took 39 s, and the equivalence proof took 113 s. The timing
+of both corners in the sign-off report is listed below (measured by ``make pnr``).
 
-.. list-table:: Timing of the routed jlb_top
+.. list-table:: Timing of the routed jlb_top (make pnr)
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 15 15 15 15
 
    * - Figure
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +190.0
-     - +928.7
-   * - Worst hold slack (ps)
-     - +46.1
-     - +17.5
-   * - Failing ends, setup and hold
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - Worst slack (ps)
+     - +149.6
+     - +52.0
+     - +928.2
+     - +23.2
+   * - Total negative slack (ps)
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+   * - Failing ends
+     - 0
+     - 0
      - 0
      - 0
 
-The size, routing and sign-off checks are listed below (measured by ``make pnr``).
+The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 20,000.0 ps for
+``tck``. The size, routing and checks of the same run are listed below (measured by
+``make pnr``).
 
-.. list-table:: Size and routing of jlb_top
+.. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - Die
-     - 245.8 um x 245.8 um
-   * - Standard cells, without fill and taps
-     - 245,987 (47,118 flops)
-   * - Cell area, utilization
-     - 34,524 um², 59%
-   * - Hold buffers inserted after the clock tree
-     - 30,524
+     - 246.1 um x 246.1 um
+   * - Instances, fill included
+     - 452,067
    * - Signal nets routed, unrouted
-     - 249,032, 0
+     - 248,935, 0
    * - Router DRC violations
      - 0
-   * - Shortest ``clk`` period met at WC
-     - 2,032 ps (492 MHz)
-   * - Largest clock tree latency of ``clk``
-     - 293 ps
+   * - ``6_final.gds``
+     - 268,434,556 bytes, 112 structures, 4,790,924 elements in the top structure
    * - Equivalence proof of the routed netlist
-     - equivalent, 183 s
-   * - Control outputs unknown after reset
-     - none of 15 groups
+     - equivalent, 113 s
+   * - Reset check of the synthesized netlist
+     - passed
    * - ``top_keyoff_one`` on the synthesized netlist
-     - passed, verdicts equal to the RTL
-
-Most hold buffers sit on input paths. Every input has a minimum delay of 0, while the clock tree
-reaches the capturing flops some 250 ps to 290 ps later, so each such path is padded.
-
-The GDS merge joined the flow after that run. One ``make pnr`` run on a later revision, which
-holds the read beat count, the ``POWER_FAILS`` counter and the unit timing fixes, wrote a
-``6_final.gds`` of 277,864,916 bytes with 117 structures, in a merge of 53.5 s with a peak of
-1.48 GB, and its GDS check passed. That run failed at ``make pnr-gl``, because the gate-level
-file list lacked the in-run monitor of the top-level testbench. The list was fixed and ``make
-pnr-gl`` alone then passed on the same build. The whole ``make pnr`` was not repeated.
-
-The unit flow was run once on ``jlb_iso`` (``make pnr-layout pnr-check PNR_TOPS=jlb_iso``) and
-passed, with 860 ps of setup slack and 14.5 ps of hold slack at the worst corners. No other unit
-was laid out alone.
+     - passed, its verdict and its five measures equal to the RTL run
 
 Sign-off Limits
 ---------------
