@@ -2635,14 +2635,12 @@ Coverage Results
 ----------------
 
 The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied. Of 169 simulation runs 168 passed. The
-common block test ``common_rst_sync`` failed in the Verilator build, because its check that
-``jlb_sync2`` is at its reset value 1 ps after the first assertion saw another value. The
-two-state start of that build gives the reset synchronizer output no falling edge at the first
-assertion, so ``jlb_sync2`` takes its reset value only at the first clock. The testbench now lets
-that first check settle at the first clock (``dv/tb/common_tb/tb_rst_sync.sv``). The data of the
-failed run are left out of the merge, and the target failed on it. The build took 1,177 s on an
-eight-core machine that was busy with other jobs.
+`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on the
+release. All 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
+earlier run had failed ``common_rst_sync`` in the Verilator build, because the two-state start of
+that build gives the reset synchronizer output no falling edge at the first assertion, so
+``jlb_sync2`` takes its reset value only at the first clock. The testbench now lets that first
+check settle at the first clock (``dv/tb/common_tb/tb_rst_sync.sv``).
 
 .. list-table:: Line and branch coverage per unit (``make coverage``)
    :header-rows: 1
@@ -2703,9 +2701,8 @@ eight-core machine that was busy with other jobs.
      -
      -
 
-Every unit meets the 90% target for lines and branches. In the same run 98 of the 101 cover points
-that the checkers then held were hit, and ``c_code_bad_len``, ``c_slots_full`` and
-``c_skip_invalid`` were missed, so the target failed on them as well (`Cover Points`_). The ``top``
+Every unit meets the 90% target for lines and branches. In the same run all 101 cover points
+were hit, the 100 of the checkers and the one of the in-run monitor (`Cover Points`_). The ``top``
 folder holds only instances and continuous assignments, so it has no line or branch of its own and
 does not appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are
 not simulations and are not run by the coverage build.
@@ -2918,13 +2915,12 @@ places its aborts by cycle count from the isolation acknowledge, so a change of 
 latencies can move an abort into a neighbouring state and leave a point missed, which ``make
 coverage`` then reports.
 
-The three points missed in the run of `Coverage Results`_ are dealt with as follows.
+Three points were missed in an earlier run and are dealt with as follows.
 ``c_code_bad_len`` (``RESP_BAD_LEN`` sent by an endpoint) was removed as unreachable by design
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
-``ring_queue_full_1`` reaches (`Ring Tests`_). It was hit when the coverage flow
-(``dv/coverage/run.py``) built the ring testbench and ran that test alone. ``c_skip_invalid``
-needs a descriptor with P, W or R zero, which ``top_skip_invalid`` gives with a pattern count of
-0. That test passes in ``make test``, and its hit has not yet been counted in a coverage build.
+``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
+R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
+`Coverage Results`_.
 
 Mutation Tests
 ==============
@@ -3289,6 +3285,9 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
+* ``bash .ci/run`` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
+  ``make coverage`` (874 s, mostly the Verilator build of the top-level testbench) and ``make formal``
+  (about 10 minutes, proofs run one after another) take most of it.
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
@@ -3315,6 +3314,9 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   use the link, channel or status-flip probes cannot run at gate level.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
+* Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
+  by the router's log of ``make pnr``), most on input paths, because every input has a minimum
+  delay of 0 against the latency of the clock tree.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
 * Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset

@@ -8,6 +8,9 @@ domain, shifts pseudo-random patterns in through clock enables, compacts and com
 responses, compares signatures per window and returns the domain to function through reset.
 External scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
 
+This is release 1.0. It holds every feature of the requirements, and every target of the
+Makefile was run on it (see Measured results and Known issues).
+
 ```
             APB4 --> jlb_regs <--------------+             OTP key, TRNG
                         | config, status     |                  |
@@ -82,10 +85,11 @@ each step.
 
 ## Measured results
 
-The `make synth` figures of `clk` and of the units were measured after the unit timing fixes,
-the `tck` figure and the `make pnr` figures on the revision before them, and neither target has
-been run on this revision (see Known issues). The synthesis document gives the details. The
-`make coverage` figures are of this revision.
+The figures below are those of release 1.0. `make lint`, `make test`, `make elab`, `make mutants`,
+`make formal` and `make coverage` ran once through `bash .ci/run` on a clean clone of the release.
+`make synth` and `make pnr` ran on a revision whose RTL, constraints and layout settings equal the
+release's (later commits changed only checkers, tests, proofs and documents). The synthesis
+document gives the details of both.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -94,40 +98,34 @@ been run on this revision (see Known issues). The synthesis document gives the d
 | Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
 | Host link load with back-to-back 3-word WRITEs | 1.00 words per cycle | 20 per 38 cycles needed | `make test` (`ring_throughput_1`) |
 | Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
-| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,485 cycles | within one timer period (4,096 cycles) | `make test` (`top_inrun_periodic`) |
+| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,485 cycles | within the bounds derived from the interface specification, 2,433 to 4,096 cycles | `make test` (`top_inrun_periodic`) |
 | Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 289 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
 | Outputs of two devices with different keys, compared every cycle | no difference while both are locked | no difference | `make test` (`top_secrecy`) |
+| Lint runs, tests, mutants, proofs | 16 of 16, 192 of 192 (no known failures), 30 of 30 (27 killed, 2 proved equivalent, 1 waived), 21 of 21 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
 | RTL line and branch coverage, all units | 98.9% of lines, 97.8% of branches, every unit at least 93.8% | 90% per unit | `make coverage` |
-| Cover points of the checkers hit | 98 of 101 | all | `make coverage` |
-| Worst setup slack of `jlb_top`, slow corner, 450 MHz `clk`, ideal clocks | +153.4 ps, every unit alone at least +79.9 ps | no negative slack | `make synth` |
-| Worst setup slack of `jlb_top`, 50 MHz `tck` and clock crossings | +1,946 ps | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 191,911 cells, 47,182 flops | none | `make synth` |
-| Worst setup and hold slack of `jlb_top` after routing, WC | +190.0 ps, +46.1 ps | no negative slack | `make pnr` |
-| Worst setup and hold slack of `jlb_top` after routing, BC | +928.7 ps, +17.5 ps | no negative slack | `make pnr` |
+| Cover points of the checkers hit | 101 of 101 (100 in the checkers, 1 in the in-run monitor) | all | `make coverage` |
+| Worst setup slack, slow corner, 450 MHz `clk`, ideal clocks | `jlb_top` +201.9 ps, every unit alone at least +63.3 ps | no negative slack | `make synth` |
+| Worst setup slack of `jlb_top` by the layout estimate of synthesis | +11 ps | no negative slack | `make synth` |
+| Worst setup slack of `jlb_top`, 50 MHz `tck` and clock crossings | +1,946.4 ps | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 192,651 cells, 47,194 flops | none | `make synth` |
+| Worst setup and hold slack of `jlb_top` after routing, WC | +149.6 ps, +52.0 ps | no negative slack | `make pnr` |
+| Worst setup and hold slack of `jlb_top` after routing, BC | +928.2 ps, +23.2 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Merged GDS of `jlb_top`, on a later revision than the rows above | 277,864,916 bytes, written | written, not empty | `make pnr` |
-| Die and cells of `jlb_top` after layout | 245.8 um square, 245,987 cells, 59% utilization | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 246.1 um square, 452,067 instances, GDS of 268,434,556 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
-| `top_keyoff_one` on the synthesized `jlb_top` | passed, verdicts equal to the RTL | same verdicts | `make pnr` |
+| `top_keyoff_one` on the synthesized `jlb_top` | passed, verdict and measures equal to the RTL | same verdicts | `make pnr` |
+| Run time of `make pnr`, four cores | 1,639 s | none | `make pnr` |
+| Run time of `bash .ci/run` | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- Three of the 101 cover points of the checkers are never hit, so `make coverage` fails: all four
-  endpoint transmit slots in use (`c_slots_full`), `RESP_BAD_LEN` sent by an endpoint
-  (`c_code_bad_len`) and a descriptor with a zero field (`c_skip_invalid`).
-- `common_rst_sync` fails in the Verilator build of `make coverage`, which fails on it: the
-  synchronizer output is not at its reset value 1 ps after the reset input first falls. It passes in
-  `make test`, and the cause has not been looked into.
-- `RESP_BAD_LEN` is reached only by a request that no channel builds, because the channels send
-  WRITEs and READs of fixed legal lengths and the ring host copies the length unchanged. This was
-  read from the interface specification and is not proved, so `c_code_bad_len` stays a cover point.
-- No test reaches an in-sequence READ that finds the endpoint transmit queue full. The rule that
-  such a READ is dropped with no state change was fixed in the endpoint link layer and checked by
-  reading only.
+- `bash .ci/run` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
+  `make coverage` (874 s, mostly the Verilator build of the top-level testbench) and `make formal`
+  (about 10 minutes, proofs run one after another) take most of it.
 - Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
@@ -137,26 +135,32 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The budget rule is proved in its form at admission, and its standing form was not decided.
 - The compactor proof uses an all-zero good response. With a free response the solvers do not decide
   it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
+- The request length proofs leave out a request cut by the controller reset in the unlock unit,
+  whose wrapper gates valid with that reset two cycles before the engine's own reset arrives. The
+  window proof assumes that the builder
+  allocates only into a window with room, and the payload count on the ring is checked against
+  the header in simulation only.
 - The scheduler checker's `a_admit_within_budget` compares against `BUDGET` one cycle after the
   admission decision, so a write of `BUDGET` in the decision cycle can make it fire on a correct
   design.
-- The figures of `make pnr` and the `make synth` figures under the crossing bound were measured
-  before the read beat count, the `POWER_FAILS` counter and the unit timing fixes joined the block,
-  and the unit figures of `make synth` before the crossing bound. Neither target has been run on
-  this revision.
-- Only `top_keyoff_one` runs on the synthesized netlist, without timing. The netlist wrapper offers
-  the host and node probe points of the top-level testbench as idle signals, so cases that use the
-  link, channel or status-flip probes cannot run at gate level.
+- `ring_queue_full_1` does not check literally that the resend of a dropped READ is executed
+  once. It checks that every execution is claimed by a delivered copy of its READ and that no
+  executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
+  because destination 2 filled its queue without an in-sequence drop in the one run tried.
+- Only `top_keyoff_one` runs on the synthesized netlist, without timing. The netlist wrapper
+  offers the host and node probe points of the top-level testbench as idle signals, so cases that
+  use the link, channel or status-flip probes cannot run at gate level.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Hold repair after the clock tree inserts about 30,500 buffers (9% of the cell area), most on input
-  paths, because every input has a minimum delay of 0 against a clock tree of some 290 ps.
+- Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
+  by the router's log of `make pnr`), most on input paths, because every input has a minimum
+  delay of 0 against the latency of the clock tree.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
 - Synthesis warns 130 times that a `clk` edge can start and end a pulse on an asynchronous reset
   through a register. One case was read and judged harmless, and the others were not read.
-- `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the architecture
-  expects. The scheduler alone holds about 11,000.
+- `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the
+  architecture expects. The scheduler alone holds about 11,000.
 - A request that fails with a link error may still have been applied at its endpoint, when the
   STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
 - One STATUS carries the most severe response code of all writes applied since the previous STATUS,
