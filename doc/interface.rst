@@ -3284,6 +3284,648 @@ is lost. The tester holds TMS high from the next falling edge of ``tck`` until t
 its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
 TMS low.
 
+Memory BIST and Repair
+======================
+
+Each scan domain holds up to eight embedded SRAMs, reached through memory collars outside the
+block. A collar connects the domain's memory test bus to its memory while test enable is high and
+the bus selects it. It also holds the memory's repair register, which replaces up to two rows and
+one data bit (IO column) with spares. The repair registers of a domain form one serial repair
+chain, with a shift stage and an update stage in every collar. The collars, memories and fuse
+controller are testbench models.
+
+Two units join each domain cluster, both driven by the endpoint. ``jlb_mbist`` is the March
+engine, which generates addresses, operations and backgrounds, compares reads and keeps the
+per-memory fail flags and the memory fail FIFO. ``jlb_bisr`` shifts a repair image into the
+chain, reads it back and gives the update strobe. A session has a kind, carried in the START
+write, as listed below.
+
+.. list-table:: Session kinds
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - Kind
+     - Code
+     - Session
+   * - LOGIC
+     - 0
+     - Logic BIST of `Domain Datapath`_.
+   * - MEMORY
+     - 1
+     - March test of the enabled memories with the setup block of the endpoint.
+   * - REPAIR
+     - 2
+     - Load of the repair image of the endpoint into the repair chain.
+
+Every kind uses the session states, isolation, reset and release handshakes, abort path, status
+word, tags and credits of `Domain Endpoint`_. During MEMORY and REPAIR sessions ``dom_clk_en``
+is high and ``dom_scan_en`` low, because the collars and memories run on the domain's clock.
+
+Memory and Repair Ports
+-----------------------
+
+The ports below are added to ``jlb_top``, one set per domain ``d``. Every output is driven from a
+flop, is reset by the cluster reset of its domain (``rst_n`` combined with the domain's power
+flag) and takes the value given while that reset is asserted. Every input is registered before
+use. ``dom_repair_done`` is the exception to the reset rule, because it is reset by ``por_n``
+only.
+
+.. list-table:: Memory and repair ports of jlb_top
+   :header-rows: 1
+   :widths: 26 6 10 8 50
+
+   * - Port
+     - Dir
+     - Width
+     - Reset
+     - Description
+   * - ``dom_mem_test_en[d]``
+     - out
+     - 4
+     - 0
+     - Collars take their memories from function.
+   * - ``dom_mem_sel[d]``
+     - out
+     - 4 x 3
+     - 0
+     - Memory index 0 to 7.
+   * - ``dom_mem_addr[d]``
+     - out
+     - 4 x 16
+     - 0
+     - Word address.
+   * - ``dom_mem_we[d]``, ``dom_mem_re[d]``
+     - out
+     - 4 each
+     - 0
+     - Write and read enables. At most one of them is high in a cycle.
+   * - ``dom_mem_wdata[d]``
+     - out
+     - 4 x 64
+     - 0
+     - Write data. Bits at and above the data width of the memory are zero.
+   * - ``dom_mem_rdata[d]``
+     - in
+     - 4 x 64
+     - ``-``
+     - Read data, valid ``read latency`` cycles after the read enable.
+   * - ``dom_rep_shift[d]``, ``dom_rep_update[d]``
+     - out
+     - 4 each
+     - 0
+     - Repair chain shift enable and update strobe.
+   * - ``dom_rep_si[d]``, ``dom_rep_so[d]``
+     - out, in
+     - 4 each
+     - 0, ``-``
+     - Serial input and output of the repair chain.
+   * - ``dom_repair_done[d]``
+     - out
+     - 4
+     - 0
+     - The repair of the domain is loaded. The chip's reset controller holds the domain's
+       function until it is high.
+   * - ``fuse_shadow_valid``
+     - in
+     - 1
+     - ``-``
+     - The fuse controller has filled the fuse shadow. Asynchronous, synchronized with two flops.
+
+The memory ports move only during a MEMORY session, from the start of its engine run to its end.
+``dom_mem_test_en`` is never high during the reset and release handshakes, and never while the
+domain is not isolated. The repair chain ports move only during a REPAIR session.
+``jlb_top`` has two parameters for the reset values of the repair registers, listed below.
+
+.. list-table:: Parameters of jlb_top
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``RepairBaseReset``
+     - 0
+     - Reset value of ``REPAIR_BASE``.
+   * - ``RepairAutoReset``
+     - 0
+     - Reset value of ``REPAIR_AUTO_EN``. A domain whose bit is set is repaired after
+       ``por_n`` with no software.
+
+Memory Test Bus
+---------------
+
+The collar of memory ``m`` takes the bus while ``dom_mem_test_en`` is high and ``dom_mem_sel``
+equals ``m``. A write (``dom_mem_we``) is applied at the end of its cycle. A read
+(``dom_mem_re``) returns the word at ``dom_mem_addr`` on ``dom_mem_rdata`` exactly ``read
+latency`` cycles later, where ``read latency`` (1 to 4) is the setting of that memory in the setup
+block. A read in cycle ``t`` that follows a write of the same address in cycle ``t-1`` returns
+the written word. Bits of ``dom_mem_rdata`` at and above the data width are ignored.
+
+Setup Block
+-----------
+
+A memory session is set up by the 16 words of ``EP_MEM_SETUP0`` to ``EP_MEM_SETUP15``, written by
+one 16-word WRITE. Words 0 to 7 configure memories 0 to 7 in the layout below
+(``mem_cfg_t``).
+
+.. list-table:: Memory configuration word
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``words_m1``
+     - Word count ``N`` minus one (1 to 65,536 words). Addresses run from 0 to ``N-1``.
+   * - 21:16
+     - ``width_m1``
+     - Data width minus one (1 to 64 bits).
+   * - 25:24
+     - ``col_bits``
+     - Column address bits ``c`` (0 to 3), the low bits of the address.
+   * - 29:28
+     - ``read_latency_m1``
+     - Read latency minus one (1 to 4 cycles).
+
+Words 8 to 11 hold the March elements, element ``e`` in bits ``16*(e mod 2)+15`` to
+``16*(e mod 2)`` of word ``8 + e/2`` (``march_elem_t``). Word 12 bits 2:0 hold
+``elem_count_m1``, the number of elements minus one (1 to 8). Words 13 to 15 and bits not named
+are reserved. The element layout is given below.
+
+.. list-table:: March element
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``ops``
+     - Operation ``k`` in bits ``2k+1:2k``: bit ``2k+1`` is 1 for a write and 0 for a read,
+       bit ``2k`` is 1 for the inverse of the background and 0 for the background itself.
+   * - 14:12
+     - ``op_count_m1``
+     - Operations in the element minus one (1 to 6). The values 6 and 7 are invalid.
+   * - 15
+     - ``down``
+     - Address order: 0 up (0 to ``N-1``), 1 down (``N-1`` to 0).
+
+The elements express MATS+, March C-, March SS and March LR. March C- is
+``{up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)}``, ten operations per word,
+where an element of any order is written as up.
+
+Backgrounds
+-----------
+
+The START of a memory session selects up to four backgrounds with its background mask. For the
+word at address ``a`` of a memory with ``c`` column address bits, the row is ``a >> c`` and the
+column is ``a mod 2^c``. Bit ``j`` of the background word ``B(a)`` is given below, and bits at and
+above the data width are zero. An operation with the inverse bit set uses ``B(a)`` inverted
+within the data width.
+
+.. list-table:: Backgrounds
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Index
+     - Name
+     - Bit ``j`` of ``B(a)``
+   * - 0
+     - solid
+     - 0
+   * - 1
+     - checkerboard
+     - ``(row + column + j) mod 2``
+   * - 2
+     - row stripe
+     - ``row mod 2``
+   * - 3
+     - column stripe
+     - ``(column + j) mod 2``
+
+March Engine
+------------
+
+The engine tests the enabled memories in index order. On each it runs the whole algorithm once
+for each selected background, in index order, with every element in order and, within an
+element, every address in the element's order and every operation of the element at that
+address. It issues one operation per cycle, with no idle cycle between operations, addresses,
+elements or backgrounds of one memory.
+
+A write drives ``B(a)`` or its inverse on ``dom_mem_wdata``. A read carries its expected word in
+a pipeline whose depth follows the read latency of the memory. The failing bits of a read are
+the registered read data XOR the expected word, limited to the data width. A read with any
+failing bit is a failing read: it sets the sticky fail flag of its memory and adds one to the
+failing read count, which saturates at ``2^24 - 1``. The flags and the count are cleared by an
+accepted START of any kind.
+
+The engine run of a session starts in the cycle in which ``dom_mem_test_en`` rises and ends in the
+cycle in which it falls. Each enabled memory ``m`` takes one select cycle, in which
+``dom_mem_sel`` shows ``m`` and no operation is issued, then ``b*k*N_m`` operation cycles, then
+``L_m + 2`` drain cycles in which the last reads are compared. Here ``b`` is the number of
+selected backgrounds, ``k`` the total number of operations of all elements, ``N_m`` the word
+count and ``L_m`` the read latency of the memory. ``dom_mem_test_en`` is therefore high for
+exactly ``sum over m of (b*k*N_m + L_m + 3)`` cycles. The first memory's select cycle starts two
+cycles after the endpoint enters RUN, and the endpoint leaves RUN in the cycle after
+``dom_mem_test_en`` falls.
+
+Memory Fail FIFO
+----------------
+
+The first failing reads of a session are pushed to an 8-entry memory fail FIFO in the order of
+their reads, with the fields below (``mem_fail_entry_t``). Entries get running indices from 0 at
+START, and the endpoint removes the head by naming its index, as for the logic fail log. The
+first failing read that finds the FIFO full sets the overflow flag, and from then on nothing more
+is logged in the session, so the FIFO always holds the first failing reads without a gap. Later
+failing reads are only counted. A push and a remove in the same cycle are both applied, and the
+push sees the count before the remove.
+
+.. list-table:: Memory fail record
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``memory``
+     - 3
+     - Memory index.
+   * - ``background``
+     - 2
+     - Background index.
+   * - ``element``
+     - 3
+     - Element index.
+   * - ``operation``
+     - 3
+     - Index of the read within its element (0 to 5).
+   * - ``address``
+     - 16
+     - Word address.
+   * - ``fail_bits``
+     - 64
+     - Failing bits, zero at and above the data width.
+
+Repair Chain
+------------
+
+A repair session loads an image of ``n`` bits (1 to 512) from ``EP_REPAIR_IMAGE0`` to
+``EP_REPAIR_IMAGE15`` (word ``i`` bit ``j`` is image bit ``32i+j``) with ``n`` taken from
+``EP_REPAIR_LEN``. The chain stage next to ``dom_rep_so`` is stage 0. On each cycle in which
+``dom_rep_shift`` is high, every stage takes the value of the stage above it, and stage ``n-1``
+takes ``dom_rep_si``. ``dom_rep_so`` shows stage 0 in the same cycle. The update stages copy the
+shift stages in a cycle in which ``dom_rep_update`` is high.
+
+``jlb_bisr`` holds ``dom_rep_shift`` high for exactly ``2n`` consecutive cycles. In shift cycle
+``k`` of each pass (``k`` from 0 to ``n-1``) ``dom_rep_si`` carries image bit ``n-1-k``, so after
+the first pass stage ``i`` holds image bit ``i``. In shift cycle ``k`` of the second pass
+``dom_rep_so`` must show image bit ``k``, and it is compared with it. The second pass shifts the
+same image in again, so a chain that matches ends loaded. When every bit of the second pass
+matched, ``dom_rep_update`` is high for one cycle, three cycles after the last shift cycle, and
+the verdict is PASS. On any mismatch no update is given and the verdict is FAIL. A chain that is
+longer or shorter than ``n``, broken or stuck therefore never receives an update, unless its
+output happens to match every bit.
+
+The collars' repair register format is the collar's own, and the block shifts the image as
+opaque bits. The testbench collar uses the format below, per memory in chain order from stage 0.
+
+.. list-table:: Testbench collar repair register
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``row0_en``, ``row0``
+     - 1, 16
+     - First spare row enable and the row it replaces.
+   * - ``row1_en``, ``row1``
+     - 1, 16
+     - Second spare row enable and the row it replaces.
+   * - ``col_en``, ``col``
+     - 1, 6
+     - Spare IO enable and the data bit it replaces.
+
+Repair Done
+-----------
+
+Each domain has a repair-loaded flag, which drives ``dom_repair_done``. The flag is kept in
+``jlb_iso`` with the isolation state and reset only by ``por_n``, so a controller reset, which
+leaves the collars' repair in place, keeps it. It is set in the cycle of ``dom_rep_update``,
+which is given only by a passing repair session. It is cleared in every cycle in which
+``dom_pwr_on`` of the domain, synchronized by two flops reset by ``por_n`` only, is low, because
+the repair registers lose their content at power-down. Clear wins over set.
+
+Endpoint Additions
+------------------
+
+The endpoint registers below are added to `Endpoint Registers`_. Writes to the setup block, image
+and length registers are refused with ``RESP_BUSY`` while a session is active.
+
+.. list-table:: Memory and repair endpoint registers
+   :header-rows: 1
+   :widths: 12 18 7 38 10 15
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+     - Reset
+     - Refusals
+   * - 0x040 to 0x04F
+     - EP_MEM_SETUP0 to 15
+     - RW
+     - Setup block (`Setup Block`_)
+     - 0
+     - BUSY while active
+   * - 0x050 to 0x05F
+     - EP_REPAIR_IMAGE0 to 15
+     - RW
+     - Image bits ``32i+31`` to ``32i``
+     - 0
+     - BUSY while active
+   * - 0x060
+     - EP_REPAIR_LEN
+     - RW
+     - ``len_m1[8:0]``, image length minus one
+     - 0
+     - BUSY while active
+   * - 0x061
+     - EP_MEM_RESULT
+     - RO
+     - ``fail_reads[31:8]`` (saturating), ``fail_flags[7:0]``
+     - 0
+     -
+   * - 0x062
+     - EP_REPAIR_RESULT
+     - RO
+     - ``first_mismatch[24:16]`` (bit index, valid with ``mismatch``), ``mismatch[1]``,
+       ``updated[0]``
+     - 0
+     -
+
+``EP_CTRL`` gains the fields of the START below (``ep_ctrl_t``). Reads return the fields of the
+last accepted START with ``start`` zero.
+
+.. list-table:: EP_CTRL
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``start``
+     - 1 starts a session.
+   * - 2:1
+     - ``kind``
+     - Session kind (0 LOGIC, 1 MEMORY, 2 REPAIR).
+   * - 15:8
+     - ``tag``
+     - Session tag.
+   * - 23:16
+     - ``mem_enable``
+     - MEMORY: memories to test.
+   * - 27:24
+     - ``bg_enable``
+     - MEMORY: backgrounds to run.
+
+A START is refused with ``RESP_REFUSED`` in the cases of `Session States`_ and in the following:
+kind 3, a MEMORY START with ``mem_enable`` or ``bg_enable`` zero, or with an ``op_count_m1`` of 6
+or 7 in any element up to ``elem_count_m1``. The LOGIC checks of ``pattern_count``,
+``window_len`` and ``reseed_interval`` apply to LOGIC only.
+
+In a MEMORY or REPAIR session the endpoint starts ``jlb_mbist`` or ``jlb_bisr`` where a LOGIC
+session starts the sequencer, and enters DRAIN in the cycle after the engine reports done. DRAIN
+then waits for the engine to be idle. The verdict of a MEMORY session is FAIL when any fail flag
+is set, and of a REPAIR session when any bit mismatched, with ABORT and ERROR before them as in
+`Verdicts`_. PASS needs the engine to have reported done.
+
+The fail read registers serve the fail FIFO of the kind of the last accepted START. A memory entry
+is shown as follows, and ``kind`` (``EP_FAIL_HEAD0[29]``) is 1 for it and 0 for a logic entry.
+
+.. list-table:: Fail head of a memory entry
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Register
+     - Fields
+   * - EP_FAIL_HEAD0
+     - ``valid[31]``, ``overflow[30]``, ``kind[29]``, ``index[23:16]``, ``address[15:0]``
+   * - EP_FAIL_HEAD1
+     - ``count[19:16]``, ``operation[14:12]``, ``element[10:8]``, ``background[5:4]``,
+       ``memory[2:0]``
+   * - EP_FAIL_HEAD2, 3
+     - ``fail_bits`` 31:0 and 63:32
+
+In a MEMORY session the status word carries the fail flags in place of the counts, so the flags
+always belong to the verdict they come with: ``goldens_used_low`` holds flags 7:4 and
+``seeds_used_low`` flags 3:0. ``windows_failed_low`` is zero in MEMORY and REPAIR sessions, and
+the seed and golden fields are zero in REPAIR sessions. ``fail_count`` and ``fail_overflow`` come
+from the memory fail FIFO in a MEMORY session.
+
+Abort stops the engine or the chain at once. ``dom_mem_test_en``, the enables and
+``dom_rep_shift`` fall in the next cycle, reads in flight are discarded and ``dom_rep_update`` is
+never given. The session then takes the reset and release path with verdict ABORT. A
+controller reset or power loss drops every memory and repair output other than
+``dom_repair_done`` to its reset value at once.
+
+Memory Descriptor
+-----------------
+
+Byte 0 bits 3:2 of a descriptor give its kind: 0 LOGIC (`Descriptor`_) and 1 MEMORY. A
+descriptor of kind 2 or 3 is skipped with ERROR. A MEMORY descriptor has the layout below, and
+its other bytes are reserved.
+
+.. list-table:: MEMORY descriptor
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Byte
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 1:0, 3:2, 7
+     - domain, kind, last
+     - As in a LOGIC descriptor, kind 1.
+   * - 1
+     - 7:0
+     - weight
+     - Power weight.
+   * - 2
+     - 7:0
+     - memory enable mask
+     - Memories to test. Zero is skipped with ERROR.
+   * - 3
+     - 3:0
+     - background mask
+     - Backgrounds to run. Zero is skipped with ERROR.
+   * - 16 to 19
+     - 31:0
+     - setup block address
+     - 64 bytes. Bits 5:0 are ignored.
+
+A MEMORY descriptor at the head is admitted, under the budget as any other, when its domain's
+repair is loaded or the domain's automatic repair is off. While a repair request of its domain is
+pending it waits at the head. Otherwise it is skipped with ERROR. The session sends, in order, a
+WRITE of 1 word at ``EP_CFG2``, a WRITE of 16 words at ``EP_MEM_SETUP0`` once the 8 beats of the
+setup block have arrived, and the START with kind MEMORY, the tag and both masks. The START is
+held while another domain has its configuration, mask, setup or image write still to send. It
+then waits for the tagged ENDED and drains the fail FIFO as a LOGIC session does. Fail log
+entries carry the kind. The memory fail flags of the ENDED status word go to ``MEM_FLAGS`` of
+the domain, which is cleared when the domain's next MEMORY session is admitted.
+
+Repair Requests
+---------------
+
+Repairs are not part of test programs. Each domain has a repair request, which is raised:
+
+* for every domain whose bit in ``REPAIR_AUTO_EN`` is set and whose ``dom_repair_done`` is low,
+  in the first cycle after the controller reset (``por_n`` or ``rst_n``) is released;
+* for every domain whose bit in ``REPAIR_AUTO_EN`` is set, when its synchronized power flag rises
+  after having been low;
+* by a write of 1 to its bit of ``REPAIR_REQ``.
+
+A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
+ahead of the program's head descriptor and whether or not a program runs, when its domain has no
+session, its endpoint and channel are idle, its power is on, ``abort_req`` is low, and the
+budget allows ``REPAIR_WEIGHT`` (sampled at admission) on top of the admitted weight. Requests
+of several domains are admitted in domain order. The request stays pending through an ABORT
+verdict and is cleared when its session ends with any other verdict. A program's CLEAN state
+leaves a domain with a repair session alone, and a program abort aborts every repair session.
+
+The repair table holds one 128-byte entry per domain at ``REPAIR_BASE + 128*d``, read as one
+16-beat burst. Its layout is given below.
+
+.. list-table:: Repair table entry
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 3
+     - length
+     - Bits 9:0 give the chain length ``n``, 1 to 512. Other bits are reserved.
+   * - 4 to 7
+     - CRC
+     - CRC-32 of bytes 0 to 3 followed by bytes 64 to 127.
+   * - 8 to 63
+     - reserved
+     - Not covered by the CRC.
+   * - 64 to 127
+     - image
+     - Image bit ``i`` is bit ``i mod 8`` of byte ``64 + i/8``.
+
+The CRC is the CRC-32 of IEEE 802.3 (polynomial 0x04C11DB7, reflected input and output, initial
+value and final XOR 0xFFFFFFFF), computed over the 68 bytes in address order. The session context
+checks the CRC and the length before it sends anything. On a mismatch, a length of 0 or above 512,
+or a read error, the session ends with ERROR and nothing is sent on the ring. Otherwise it
+sends a WRITE of 1 word at ``EP_CFG2``, a WRITE of 16 words at ``EP_REPAIR_IMAGE0``, a WRITE of 1
+word at ``EP_REPAIR_LEN`` and the START with kind REPAIR, and waits for the tagged ENDED. A repair
+session gives one report, on ``fc_event_valid`` and in ``VERDICT`` of its domain like any
+session, and its verdict in ``REPAIR_STATUS``. It does not count toward a program's result. A
+repair that ends FAIL or ERROR sets ``ALARM_STATUS.REPAIR`` and ``INT_STATUS.REPAIR_FAIL`` and
+leaves ``dom_repair_done`` low, so the domain stays held until software writes ``REPAIR_REQ``.
+
+Memory and Repair Registers
+---------------------------
+
+The registers below are added to `Register Map`_. ``REPAIR_BASE``, ``REPAIR_AUTO_EN`` and
+``REPAIR_WEIGHT`` are protected by parity as REG 13, 14 and 15.
+
+.. list-table:: Memory and repair registers
+   :header-rows: 1
+   :widths: 9 17 7 14 53
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0C0
+     - REPAIR_BASE
+     - RW
+     - ``RepairBaseReset``
+     - [31:7] repair table base address.
+   * - 0x0C4
+     - REPAIR_AUTO_EN
+     - RW
+     - ``RepairAutoReset``
+     - [3:0] automatic repair of domain d.
+   * - 0x0C8
+     - REPAIR_WEIGHT
+     - RW
+     - 0x10
+     - [7:0] power weight of a repair session.
+   * - 0x0CC
+     - REPAIR_REQ
+     - WO
+     - 0
+     - [3:0] 1 raises the repair request of domain d.
+   * - 0x0D0
+     - REPAIR_STATUS
+     - RO
+     - 0
+     - [3:0] DONE (``dom_repair_done``), [7:4] PENDING, [8+3d+2:8+3d] last repair verdict of
+       domain d.
+   * - 0x0D4
+     - MEM_FLAGS
+     - RO
+     - 0
+     - [8d+7:8d] memory fail flags of domain d's last MEMORY session.
+
+The fail log gains ``FAIL_LOG0[29]`` KIND. For a memory entry ``FAIL_LOG0[15:0]`` holds the
+address, ``FAIL_LOG1[15:0]`` the memory, background, element and operation in the layout of
+``EP_FAIL_HEAD1``, and ``FAIL_LOG2`` and ``FAIL_LOG3`` the failing bits. ``INT_STATUS``,
+``INT_ENABLE`` and ``INT_CLEAR`` gain bit 6 REPAIR_FAIL (a repair ended FAIL or ERROR) and bit 7
+POWER_RETURN (a domain's synchronized power flag rose after having been low).
+``ALARM_STATUS`` and ``ALARM_CLEAR`` gain bit 2 REPAIR and bit 3 POWER_RETURN for the same
+events. ``PARITY_STATUS`` grows to bits 15:0.
+
+Memory Session Time
+-------------------
+
+From the cycle in which the endpoint applies the START to the cycle in which ``dom_mem_test_en``
+rises, the session takes the isolation handshake and two cycles. The engine run then takes
+``sum over m of (b*k*N_m + L_m + 3)`` cycles (`March Engine`_). For March C- (``k = 10``) with
+one background on one memory of 1,024 words with read latency 3, the engine run is exactly
+10,246 cycles. ``make test`` measures it.
+
+Memory and Repair Requests that Meet
+------------------------------------
+
+The cases below meet in the memory and repair paths.
+
+.. list-table:: Memory and repair requests that meet
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - A repair request is raised while the domain's repair session runs
+     - The request is kept and served after that session has ended, whatever its verdict.
+   * - A repair request and the program's head descriptor can both be admitted
+     - The repair is admitted first. The head is admitted in a later cycle if the budget still
+       allows it.
+   * - Power returns to a domain during the report of its repair session cut by the power loss
+     - The request raised by the power return is kept (first row), so the domain is repaired
+       again.
+   * - ``rst_n`` during a repair session
+     - The chain outputs fall at once and no update is given. ``dom_repair_done`` keeps its
+       value, and the request is raised again at the release if automatic repair is on and the
+       flag is low.
+   * - ``dom_rep_update`` and the synchronized power flag low in the same cycle
+     - The flag is cleared.
+   * - A write to the setup block, image or length while a session is active
+     - Refused with ``RESP_BUSY``, nothing changes.
+   * - A memory fail FIFO push and a remove in one cycle
+     - Both are applied, and the push sees the count before the remove.
+   * - ``fuse_shadow_valid`` falls while a request is admitted
+     - The admitted session runs on. Requests not yet admitted wait again.
+
 Requests that Meet
 ==================
 

@@ -176,6 +176,84 @@ package jlb_pkg;
   } fail_entry_t;
 
   // ==========================================================================
+  // Memory BIST and repair chain
+  // ==========================================================================
+
+  localparam int unsigned NumMemories = 8;
+  localparam int unsigned MemIdxW = 3;
+  localparam int unsigned MemAddrW = 16;
+  localparam int unsigned MemDataW = 64;
+  localparam int unsigned MemWidthW = 6;  // width - 1
+  localparam int unsigned ColBitsW = 2;
+  localparam int unsigned ReadLatW = 2;  // latency - 1
+  localparam int unsigned ReadLatMax = 4;
+  localparam int unsigned NumBackgrounds = 4;
+  localparam int unsigned BgIdxW = 2;
+  localparam int unsigned MaxElements = 8;
+  localparam int unsigned ElemIdxW = 3;
+  localparam int unsigned MaxElemOps = 6;
+  localparam int unsigned OpIdxW = 3;
+  localparam int unsigned MemFailFifoDepth = 8;
+  localparam int unsigned MemFailReadsW = 24;
+  localparam int unsigned RepairLenMax = 512;
+  localparam int unsigned RepairLenW = 9;  // length - 1
+  localparam int unsigned SetupWords = 16;
+  localparam int unsigned ImageWords = RepairLenMax / 32;
+
+  typedef enum logic [1:0] {
+    KIND_LOGIC  = 2'd0,
+    KIND_MEMORY = 2'd1,
+    KIND_REPAIR = 2'd2
+  } sess_kind_e;
+
+  typedef enum logic [BgIdxW-1:0] {
+    BG_SOLID      = 2'd0,
+    BG_CHECKER    = 2'd1,
+    BG_ROW_STRIPE = 2'd2,
+    BG_COL_STRIPE = 2'd3
+  } background_e;
+
+  // Setup block words 0 to 7
+  typedef struct packed {
+    logic [1:0]           reserved2;
+    logic [ReadLatW-1:0]  read_latency_m1;
+    logic [1:0]           reserved1;
+    logic [ColBitsW-1:0]  col_bits;
+    logic [1:0]           reserved0;
+    logic [MemWidthW-1:0] width_m1;
+    logic [MemAddrW-1:0]  words_m1;
+  } mem_cfg_t;
+
+  typedef struct packed {
+    logic write;
+    logic invert;
+  } march_op_t;
+
+  typedef struct packed {
+    logic                             down;
+    logic [2:0]                       op_count_m1;
+    march_op_t [MaxElemOps-1:0]       ops;
+  } march_elem_t;
+
+  // Sixteen words, word 0 in bits 31:0
+  typedef struct packed {
+    logic [2:0][RingW-1:0]            reserved1;
+    logic [RingW-ElemIdxW-1:0]        reserved0;
+    logic [ElemIdxW-1:0]              elem_count_m1;
+    march_elem_t [MaxElements-1:0]    elements;
+    mem_cfg_t [NumMemories-1:0]       mems;
+  } mem_setup_t;
+
+  typedef struct packed {
+    logic [MemIdxW-1:0]  memory;
+    background_e         background;
+    logic [ElemIdxW-1:0] element;
+    logic [OpIdxW-1:0]   operation;
+    logic [MemAddrW-1:0] address;
+    logic [MemDataW-1:0] fail_bits;
+  } mem_fail_entry_t;
+
+  // ==========================================================================
   // Endpoint register map (word addresses)
   // ==========================================================================
 
@@ -197,6 +275,11 @@ package jlb_pkg;
   localparam logic [RegAddrW-1:0] EpBuffers = 11'h035;
   localparam logic [RegAddrW-1:0] EpFailHead = 11'h038;
   localparam logic [RegAddrW-1:0] EpSignature = 11'h03C;
+  localparam logic [RegAddrW-1:0] EpMemSetupBase = 11'h040;
+  localparam logic [RegAddrW-1:0] EpRepairImageBase = 11'h050;
+  localparam logic [RegAddrW-1:0] EpRepairLen = 11'h060;
+  localparam logic [RegAddrW-1:0] EpMemResult = 11'h061;
+  localparam logic [RegAddrW-1:0] EpRepairResult = 11'h062;
 
   // EP_CFG0 and EP_CFG1 fields
   typedef struct packed {
@@ -220,10 +303,13 @@ package jlb_pkg;
   } ep_cfg2_t;
 
   typedef struct packed {
-    logic [15:0]     reserved1;
-    logic [TagW-1:0] tag;
-    logic [6:0]      reserved0;
-    logic            start;
+    logic [3:0]               reserved1;
+    logic [NumBackgrounds-1:0] bg_enable;
+    logic [NumMemories-1:0]   mem_enable;
+    logic [TagW-1:0]          tag;
+    logic [4:0]               reserved0;
+    sess_kind_e               kind;
+    logic                     start;
   } ep_ctrl_t;
 
   // ==========================================================================
@@ -268,6 +354,12 @@ package jlb_pkg;
   localparam int unsigned SeedEntryBytes = 16;
   localparam int unsigned GoldenEntryBytes = 8;
   localparam int unsigned MaskBytes = 64;
+  localparam int unsigned SetupBytes = 64;
+
+  typedef enum logic [1:0] {
+    DESC_LOGIC  = 2'd0,
+    DESC_MEMORY = 2'd1
+  } desc_kind_e;
 
   typedef struct packed {
     logic [7:0]           reserved1;
@@ -280,9 +372,33 @@ package jlb_pkg;
     logic [PatternW-1:0]  pattern_count;
     logic [WeightW-1:0]   weight;
     logic                 last;
-    logic [4:0]           reserved2;
+    logic [2:0]           reserved2;
+    desc_kind_e           kind;
     logic [DomIdxW-1:0]   domain;
   } desc_word0_t;
+
+  // MEMORY descriptor bytes 0 to 7; the setup block address sits in bytes 16 to 19
+  typedef struct packed {
+    logic [31:0]               reserved1;
+    logic [3:0]                reserved0;
+    logic [NumBackgrounds-1:0] bg_enable;
+    logic [NumMemories-1:0]    mem_enable;
+    logic [WeightW-1:0]        weight;
+    logic                      last;
+    logic [2:0]                reserved2;
+    desc_kind_e                kind;
+    logic [DomIdxW-1:0]        domain;
+  } desc_mem_word0_t;
+
+  // ==========================================================================
+  // Repair table entry (128 bytes per domain)
+  // ==========================================================================
+
+  localparam int unsigned RepairEntryBytes = 128;
+  localparam int unsigned RepairImageOffset = 64;
+  localparam int unsigned RepairLenFieldW = 10;
+  localparam logic [31:0] Crc32Poly = 32'hEDB88320;  // reflected 0x04C11DB7
+  localparam logic [31:0] Crc32Init = 32'hFFFFFFFF;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

@@ -43,6 +43,9 @@ package jlb_sched_pkg;
     logic [TimerW-1:0]                    timer_period;
     logic [TimeoutW-1:0]                  handshake_timeout;
     logic [TimeoutW-1:0]                  status_timeout;
+    logic [AxiAddrW-1:0]                  repair_base;
+    logic [NumDomains-1:0]                repair_auto_enable;
+    logic [WeightW-1:0]                   repair_weight;
   } sched_cfg_t;
 
   // ==========================================================================
@@ -56,8 +59,11 @@ package jlb_sched_pkg;
     trigger_e trigger;
   } sched_state_t;
 
+  // A memory entry carries the address in window_index, the memory, background,
+  // element and operation in last_pattern and the failing bits in signature
   typedef struct packed {
     logic [DomIdxW-1:0] domain;
+    logic               kind;
     fail_entry_t        entry;
   } fail_log_entry_t;
 
