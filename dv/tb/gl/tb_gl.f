@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 rtl/common/jlb_pkg.sv
 rtl/common/jlb_tables_pkg.sv
 rtl/snet/jlb_snet_pkg.sv

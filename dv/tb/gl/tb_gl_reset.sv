@@ -24,125 +24,19 @@ module tb_gl_reset;
   // Netlist
   // ==========================================================================
 
-  logic                                 clk;
-  logic                                 tck;
-  logic                                 por_n;
-  logic                                 rst_n;
-  logic                                 trst_n;
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic [          11:0]                apb_paddr;
-  logic [          31:0]                apb_pwdata;
-  logic [           3:0]                apb_pstrb;
-  logic [           2:0]                apb_pprot;
-  logic [          31:0]                apb_prdata;
-  logic                                 apb_pready;
-  logic                                 apb_pslverr;
-  logic                                 axi_arvalid;
-  logic                                 axi_arready;
-  logic [    AxiIdW-1:0]                axi_arid;
-  logic [  AxiAddrW-1:0]                axi_araddr;
-  logic [           7:0]                axi_arlen;
-  logic [           2:0]                axi_arsize;
-  logic [           1:0]                axi_arburst;
-  logic                                 axi_arlock;
-  logic [           3:0]                axi_arcache;
-  logic [           2:0]                axi_arprot;
-  logic [           3:0]                axi_arqos;
-  logic                                 axi_rvalid;
-  logic                                 axi_rready;
-  logic [    AxiIdW-1:0]                axi_rid;
-  logic [  AxiDataW-1:0]                axi_rdata;
-  logic [           1:0]                axi_rresp;
-  logic                                 axi_rlast;
-  logic                                 jtag_tms;
-  logic                                 jtag_tdi;
-  logic                                 jtag_tdo;
-  logic                                 jtag_tdo_en;
-  logic                                 trng_valid;
-  logic                                 trng_ready;
-  logic [          63:0]                trng_data;
-  logic                                 otp_key_valid;
-  logic [          79:0]                otp_key;
-  logic                                 key_on;
-  logic                                 key_off;
-  logic                                 abort_req;
-  logic                                 fc_event_valid;
-  logic [   DomIdxW-1:0]                fc_event_domain;
-  logic [           2:0]                fc_event_verdict;
-  logic                                 fc_alarm;
-  logic                                 irq;
-  logic [NumDomains-1:0][NumChains-1:0] dom_scan_in;
-  logic [NumDomains-1:0][NumChains-1:0] dom_scan_out;
-  logic [NumDomains-1:0]                dom_scan_en;
-  logic [NumDomains-1:0]                dom_clk_en;
-  logic [NumDomains-1:0]                dom_iso_req;
-  logic [NumDomains-1:0]                dom_rst_req;
-  logic [NumDomains-1:0]                dom_iso_ack;
-  logic [NumDomains-1:0]                dom_rst_ack;
-  logic [NumDomains-1:0]                dom_pwr_on;
+  logic clk;
+  logic tck;
+  logic por_n;
+  logic rst_n;
+  logic trst_n;
 
-  jlb_top u_dut (
-      .clk              (clk),
-      .tck              (tck),
-      .por_n            (por_n),
-      .rst_n            (rst_n),
-      .trst_n           (trst_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_pprot        (apb_pprot),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .axi_arvalid      (axi_arvalid),
-      .axi_arready      (axi_arready),
-      .axi_arid         (axi_arid),
-      .axi_araddr       (axi_araddr),
-      .axi_arlen        (axi_arlen),
-      .axi_arsize       (axi_arsize),
-      .axi_arburst      (axi_arburst),
-      .axi_arlock       (axi_arlock),
-      .axi_arcache      (axi_arcache),
-      .axi_arprot       (axi_arprot),
-      .axi_arqos        (axi_arqos),
-      .axi_rvalid       (axi_rvalid),
-      .axi_rready       (axi_rready),
-      .axi_rid          (axi_rid),
-      .axi_rdata        (axi_rdata),
-      .axi_rresp        (axi_rresp),
-      .axi_rlast        (axi_rlast),
-      .jtag_tms         (jtag_tms),
-      .jtag_tdi         (jtag_tdi),
-      .jtag_tdo         (jtag_tdo),
-      .jtag_tdo_en      (jtag_tdo_en),
-      .trng_valid       (trng_valid),
-      .trng_ready       (trng_ready),
-      .trng_data        (trng_data),
-      .otp_key_valid    (otp_key_valid),
-      .otp_key          (otp_key),
-      .key_on           (key_on),
-      .key_off          (key_off),
-      .abort_req        (abort_req),
-      .fc_event_valid   (fc_event_valid),
-      .fc_event_domain  (fc_event_domain),
-      .fc_event_verdict (fc_event_verdict),
-      .fc_alarm         (fc_alarm),
-      .irq              (irq),
-      .dom_scan_in      (dom_scan_in),
-      .dom_scan_out     (dom_scan_out),
-      .dom_scan_en      (dom_scan_en),
-      .dom_clk_en       (dom_clk_en),
-      .dom_iso_req      (dom_iso_req),
-      .dom_rst_req      (dom_rst_req),
-      .dom_iso_ack      (dom_iso_ack),
-      .dom_rst_ack      (dom_rst_ack),
-      .dom_pwr_on       (dom_pwr_on)
-  );
+`define JLB_TB_IN(type, name) type name;
+`define JLB_TB_OUT(type, name) type name;
+`include "jlb_tb_device_ports.svh"
+`undef JLB_TB_IN
+`undef JLB_TB_OUT
+
+  jlb_gl_top u_dut (.*);
 
   initial begin
     clk = 1'b0;

@@ -1,3 +1,4 @@
++define+JLB_GATE_LEVEL
 -f dv/tb/gl/tb_gl.f
 dv/tb/top/jlb_tb_clock_gate.sv
 dv/tb/top/jlb_tb_apb_driver.sv
@@ -10,4 +11,5 @@ dv/tb/top/jlb_tb_domain_monitor.sv
 dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
 dv/tb/top/jlb_tb_inrun_monitor.sv
+dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_top.sv

@@ -102,195 +102,10 @@ module tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
-  // DUT
+  // Device and models
   // ==========================================================================
 
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic [          11:0]                apb_paddr;
-  logic [          31:0]                apb_pwdata;
-  logic [           3:0]                apb_pstrb;
-  logic [           2:0]                apb_pprot;
-  logic [          31:0]                apb_prdata;
-  logic                                 apb_pready;
-  logic                                 apb_pslverr;
-  logic                                 axi_arvalid;
-  logic                                 axi_arready;
-  logic [           3:0]                axi_arid;
-  logic [          31:0]                axi_araddr;
-  logic [           7:0]                axi_arlen;
-  logic [           2:0]                axi_arsize;
-  logic [           1:0]                axi_arburst;
-  logic                                 axi_arlock;
-  logic [           3:0]                axi_arcache;
-  logic [           2:0]                axi_arprot;
-  logic [           3:0]                axi_arqos;
-  logic                                 axi_rvalid;
-  logic                                 axi_rready;
-  logic [           3:0]                axi_rid;
-  logic [          63:0]                axi_rdata;
-  logic [           1:0]                axi_rresp;
-  logic                                 axi_rlast;
-  logic                                 jtag_tms;
-  logic                                 jtag_tdi;
-  logic                                 jtag_tdo;
-  logic                                 jtag_tdo_en;
-  logic                                 trng_valid;
-  logic                                 trng_ready;
-  logic [          63:0]                trng_data;
-  logic                                 otp_key_valid;
-  logic [          79:0]                otp_key;
-  logic                                 key_on;
-  logic                                 key_off;
-  logic                                 abort_req;
-  logic                                 fc_event_valid;
-  logic [           1:0]                fc_event_domain;
-  logic [           2:0]                fc_event_verdict;
-  logic                                 fc_alarm;
-  logic                                 irq;
-  logic [NumDomains-1:0][NumChains-1:0] dom_scan_in;
-  logic [NumDomains-1:0][NumChains-1:0] dom_scan_out;
-  logic [NumDomains-1:0]                dom_scan_en;
-  logic [NumDomains-1:0]                dom_clk_en;
-  logic [NumDomains-1:0]                dom_iso_req;
-  logic [NumDomains-1:0]                dom_rst_req;
-  logic [NumDomains-1:0]                dom_iso_ack;
-  logic [NumDomains-1:0]                dom_rst_ack;
-  logic [NumDomains-1:0]                dom_pwr_on;
-
-  jlb_top u_dut (
-      .clk             (clk),
-      .tck             (tck),
-      .por_n           (por_n),
-      .rst_n           (rst_n),
-      .trst_n          (trst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pprot       (apb_pprot),
-      .apb_prdata      (apb_prdata),
-      .apb_pready      (apb_pready),
-      .apb_pslverr     (apb_pslverr),
-      .axi_arvalid     (axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_arid        (axi_arid),
-      .axi_araddr      (axi_araddr),
-      .axi_arlen       (axi_arlen),
-      .axi_arsize      (axi_arsize),
-      .axi_arburst     (axi_arburst),
-      .axi_arlock      (axi_arlock),
-      .axi_arcache     (axi_arcache),
-      .axi_arprot      (axi_arprot),
-      .axi_arqos       (axi_arqos),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (axi_rready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .jtag_tms        (jtag_tms),
-      .jtag_tdi        (jtag_tdi),
-      .jtag_tdo        (jtag_tdo),
-      .jtag_tdo_en     (jtag_tdo_en),
-      .trng_valid      (trng_valid),
-      .trng_ready      (trng_ready),
-      .trng_data       (trng_data),
-      .otp_key_valid   (otp_key_valid),
-      .otp_key         (otp_key),
-      .key_on          (key_on),
-      .key_off         (key_off),
-      .abort_req       (abort_req),
-      .fc_event_valid  (fc_event_valid),
-      .fc_event_domain (fc_event_domain),
-      .fc_event_verdict(fc_event_verdict),
-      .fc_alarm        (fc_alarm),
-      .irq             (irq),
-      .dom_scan_in     (dom_scan_in),
-      .dom_scan_out    (dom_scan_out),
-      .dom_scan_en     (dom_scan_en),
-      .dom_clk_en      (dom_clk_en),
-      .dom_iso_req     (dom_iso_req),
-      .dom_rst_req     (dom_rst_req),
-      .dom_iso_ack     (dom_iso_ack),
-      .dom_rst_ack     (dom_rst_ack),
-      .dom_pwr_on      (dom_pwr_on)
-  );
-
-  // ==========================================================================
-  // Bus models
-  // ==========================================================================
-
-  jlb_tb_apb_driver u_apb (
-      .clk        (clk),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite (apb_pwrite),
-      .apb_paddr  (apb_paddr),
-      .apb_pwdata (apb_pwdata),
-      .apb_pstrb  (apb_pstrb),
-      .apb_pprot  (apb_pprot),
-      .apb_prdata (apb_prdata),
-      .apb_pready (apb_pready),
-      .apb_pslverr(apb_pslverr)
-  );
-
-  jlb_tb_axi_mem u_mem (
-      .clk        (clk),
-      .por_n      (por_n),
-      .rst_n      (rst_n),
-      .axi_arvalid(axi_arvalid),
-      .axi_arready(axi_arready),
-      .axi_arid   (axi_arid),
-      .axi_araddr (axi_araddr),
-      .axi_arlen  (axi_arlen),
-      .axi_arsize (axi_arsize),
-      .axi_arburst(axi_arburst),
-      .axi_rvalid (axi_rvalid),
-      .axi_rready (axi_rready),
-      .axi_rid    (axi_rid),
-      .axi_rdata  (axi_rdata),
-      .axi_rresp  (axi_rresp),
-      .axi_rlast  (axi_rlast)
-  );
-
-  jlb_tb_fault_collector u_fc (
-      .clk             (clk),
-      .por_n           (por_n),
-      .fc_event_valid  (fc_event_valid),
-      .fc_event_domain (fc_event_domain),
-      .fc_event_verdict(fc_event_verdict),
-      .fc_alarm        (fc_alarm),
-      .irq             (irq)
-  );
-
-  // ==========================================================================
-  // Idle OTP, TRNG and JTAG
-  // ==========================================================================
-
-  logic [63:0] trng_taken[$];
-
-  assign otp_key_valid = 1'b1;
-  assign trng_valid = 1'b1;
-
-  // Key and TRNG words are set by auth_table_load() at time zero
-  initial dom_pwr_on = '1;
-
-  always @(posedge clk) begin
-    if (trng_valid && trng_ready) trng_taken.push_back(trng_data);
-    if (trng_ready) trng_data <= trng_next_word();
-  end
-
-  jlb_tb_jtag u_jtag (
-      .tck        (tck),
-      .jtag_tms   (jtag_tms),
-      .jtag_tdi   (jtag_tdi),
-      .jtag_tdo   (jtag_tdo),
-      .jtag_tdo_en(jtag_tdo_en)
-  );
+  jlb_tb_device u_device (.*);
 
   // ==========================================================================
   // Case data
@@ -312,8 +127,6 @@ module tb_top;
   logic        [31:0] faillog_expected   [ MaxFailLog]  [6];
 
   logic        [31:0] program_base;
-  int unsigned        plant_kind;
-  int unsigned        plant_chain_len;
   int unsigned        budget;
   int unsigned        hs_timeout;
   int unsigned        status_timeout;
@@ -326,7 +139,6 @@ module tb_top;
   bit                 stall_check;
   int unsigned        agreement_percent;
   longint             watchdog_cycles;
-  int unsigned        rst_stuck_mask;
   int unsigned        stall_limit;
   int unsigned        rst_mid_pending;
   int unsigned        inject_pattern;
@@ -381,8 +193,8 @@ module tb_top;
     string        path;
 
     program_base = '0;
-    plant_kind = 0;
-    plant_chain_len = 8;
+    u_device.plant_kind = 0;
+    u_device.plant_chain_len = 8;
     budget = 0;
     hs_timeout = 0;
     status_timeout = 0;
@@ -391,7 +203,7 @@ module tb_top;
     stall_check = 1'b0;
     agreement_percent = 0;
     watchdog_cycles = 400000;
-    rst_stuck_mask = 0;
+    u_device.rst_stuck_mask = 0;
     stall_limit = 0;
     rst_mid_pending = 1;
     inject_pattern = 0;
@@ -408,10 +220,10 @@ module tb_top;
     channel_check = 1'b0;
     polls_expected = 1'b0;
     for (int d = 0; d < NumDomains; d++) domain_weight[d] = 0;
-    u_mem.latency_min = 0;
-    u_mem.latency_max = 30;
-    u_mem.arready_percent = 70;
-    u_mem.rvalid_percent = 80;
+    u_device.u_mem.latency_min = 0;
+    u_device.u_mem.latency_max = 30;
+    u_device.u_mem.arready_percent = 70;
+    u_device.u_mem.rvalid_percent = 80;
 
     path = {casedir, "/", case_name, ".cfg"};
     fd = $fopen(path, "r");
@@ -434,22 +246,22 @@ module tb_top;
       if (count < 8) break;
       case (key)
         "program_base":   program_base = field[0][31:0];
-        "region":         u_mem.add_region(field[0][31:0], field[1][31:0], label);
+        "region":         u_device.u_mem.add_region(field[0][31:0], field[1][31:0], label);
         "plant": begin
-          plant_kind = field[0];
-          plant_chain_len = field[1];
+          u_device.plant_kind = field[0];
+          u_device.plant_chain_len = field[1];
         end
         "budget":         budget = field[0];
         "hs_timeout":     hs_timeout = field[0];
         "status_timeout": status_timeout = field[0];
         "latency": begin
-          u_mem.latency_min = field[0];
-          u_mem.latency_max = field[1];
+          u_device.u_mem.latency_min = field[0];
+          u_device.u_mem.latency_max = field[1];
         end
         "slverr": begin
-          u_mem.slverr_enable = 1'b1;
-          u_mem.slverr_low = field[0][31:0];
-          u_mem.slverr_high = field[1][31:0];
+          u_device.u_mem.slverr_enable = 1'b1;
+          u_device.u_mem.slverr_low = field[0][31:0];
+          u_device.u_mem.slverr_high = field[1][31:0];
         end
         "rst_mid": begin
           rst_mid_enable  = 1'b1;
@@ -500,7 +312,7 @@ module tb_top;
           table_seeds[field[0]].push_back(field[1]);
           table_goldens[field[0]].push_back(field[2]);
         end
-        "rst_stuck":      rst_stuck_mask |= 1 << field[0];
+        "rst_stuck":      u_device.rst_stuck_mask |= 1 << field[0];
         "stall_check":    stall_check = 1'b1;
         "stall_limit":    stall_limit = field[0];
         "agreement":      agreement_percent = field[0];
@@ -575,122 +387,12 @@ module tb_top;
   endtask
 
   // ==========================================================================
-  // Domains: clock gates, responders, traffic, plants, monitors
+  // Domains
   // ==========================================================================
 
-  logic        [NumDomains-1:0]                gclk;
-  logic        [NumDomains-1:0]                domain_reset_p;
-  logic        [NumDomains-1:0]                isolated;
-  logic        [NumDomains-1:0][NumChains-1:0] gates_scan_out;
-  logic        [NumDomains-1:0][NumChains-1:0] chains_scan_out;
-  logic        [NumDomains-1:0][NumRandom-1:0] random_in;
-  logic        [NumDomains-1:0]                fault_enable;
-  int unsigned                                 fault_net       [NumDomains];
-  logic        [NumDomains-1:0]                fault_value;
-  int unsigned                                 iso_delay       [NumDomains];
-  int unsigned                                 rst_delay       [NumDomains];
-  int unsigned                                 session_index   [NumDomains];
-  int unsigned                                 monitor_cycles  [NumDomains];
-  int unsigned                                 monitor_patterns[NumDomains];
-  int unsigned                                 clock_off_cycles[NumDomains];
-  bit                                          plants_loaded;
-  logic        [NumDomains-1:0]                iso_req_q;
-
-  // Per-domain counters, read back from the models
-  int unsigned                                 responder_errors[NumDomains];
-  int unsigned                                 responder_resets[NumDomains];
-  int unsigned                                 traffic_errors  [NumDomains];
-  longint                                      traffic_words   [NumDomains];
-  longint                                      stall_cycles    [NumDomains];
-  longint                                      patterns_seen   [NumDomains];
-  int unsigned                                 stall_max       [NumDomains];
-  int unsigned                                 stall_pattern   [NumDomains];
-  int unsigned                                 short_intervals [NumDomains];
-
-  for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
-    jlb_tb_clock_gate u_gate (
-        .clk   (clk),
-        .enable(dom_clk_en[d]),
-        .gclk  (gclk[d])
-    );
-
-    jlb_tb_iso_responder u_responder (
-        .clk           (clk),
-        .por_n         (por_n),
-        .iso_delay     (iso_delay[d]),
-        .rst_delay     (rst_delay[d]),
-        .rst_stuck     (rst_stuck_mask[d]),
-        .iso_req       (dom_iso_req[d]),
-        .rst_req       (dom_rst_req[d]),
-        .iso_ack       (dom_iso_ack[d]),
-        .rst_ack       (dom_rst_ack[d]),
-        .domain_reset_p(domain_reset_p[d]),
-        .isolated      (isolated[d])
-    );
-
-    jlb_tb_traffic u_traffic (
-        .gclk          (gclk[d]),
-        .por_n         (por_n),
-        .isolated      (isolated[d]),
-        .domain_reset_p(domain_reset_p[d])
-    );
-
-    jlb_tb_plant_gates #(
-        .NumChains(NumChains),
-        .NumRandom(NumRandom)
-    ) u_plant (
-        .gclk        (gclk[d]),
-        .active      (dom_iso_req[d] && plant_kind == 0),
-        .scan_en     (dom_scan_en[d]),
-        .scan_in     (dom_scan_in[d]),
-        .random_in   (random_in[d]),
-        .scan_out    (gates_scan_out[d]),
-        .fault_enable(fault_enable[d]),
-        .fault_net   (fault_net[d]),
-        .fault_value (fault_value[d])
-    );
-
-    jlb_tb_plant_chains #(
-        .NumChains(NumChains),
-        .MaxLen   (256)
-    ) u_chains (
-        .gclk     (gclk[d]),
-        .active   (dom_iso_req[d] && plant_kind == 1),
-        .chain_len(plant_chain_len),
-        .scan_en  (dom_scan_en[d]),
-        .scan_in  (dom_scan_in[d]),
-        .scan_out (chains_scan_out[d])
-    );
-
-    jlb_tb_domain_monitor u_monitor (
-        .pattern_cycles   (monitor_cycles[d]),
-        .patterns_expected(monitor_patterns[d]),
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .dom_clk_en       (dom_clk_en[d]),
-        .dom_scan_en      (dom_scan_en[d]),
-        .dom_iso_req      (dom_iso_req[d]),
-        .dom_rst_req      (dom_rst_req[d]),
-        .dom_pwr_on       (dom_pwr_on[d])
-    );
-
-    assign dom_scan_out[d] = (plant_kind == 0) ? gates_scan_out[d] : chains_scan_out[d];
-
-    assign responder_errors[d] = u_responder.errors;
-    assign responder_resets[d] = u_responder.resets;
-    assign traffic_errors[d] = u_traffic.errors;
-    assign traffic_words[d] = u_traffic.words;
-    assign stall_cycles[d] = u_monitor.stall_cycles;
-    assign patterns_seen[d] = u_monitor.total_patterns;
-    assign stall_max[d] = u_monitor.max_extra;
-    assign stall_pattern[d] = u_monitor.max_extra_pattern;
-    assign short_intervals[d] = u_monitor.short_intervals;
-
-    initial begin
-      wait (plants_loaded);
-      if (plant_kind == 0) u_plant.load(casedir);
-    end
-  end
+  int unsigned                  session_index   [NumDomains];
+  int unsigned                  clock_off_cycles[NumDomains];
+  logic        [NumDomains-1:0] iso_req_q;
 
   // Random source of the X-prone chains. With an X window the source of
   // that domain reads zero except in the capture of one pattern, and never
@@ -698,11 +400,11 @@ module tb_top;
   always @(posedge clk) begin
     for (int d = 0; d < NumDomains; d++) begin
       if (xwindow_enable && d == xwindow_domain) begin
-        if (gen_domain_patterns(d) == xwindow_pattern && dom_iso_req[d])
-          random_in[d] <= NumRandom'($urandom) | NumRandom'(32'h0101_0101);
-        else random_in[d] <= '0;
+        if (gen_domain_patterns(d) == xwindow_pattern && u_device.dom_iso_req[d])
+          u_device.random_in[d] <= NumRandom'($urandom) | NumRandom'(32'h0101_0101);
+        else u_device.random_in[d] <= '0;
       end else begin
-        random_in[d] <= NumRandom'($urandom);
+        u_device.random_in[d] <= NumRandom'($urandom);
       end
     end
   end
@@ -721,23 +423,23 @@ module tb_top;
     key   = d * 65536 + index;
     count = domain_sessions[d].size();
     if (fault_net_of.exists(key)) begin
-      fault_enable[d] = 1'b1;
-      fault_net[d] = fault_net_of[key];
-      fault_value[d] = fault_value_of[key][0];
+      u_device.fault_enable[d] = 1'b1;
+      u_device.fault_net[d] = fault_net_of[key];
+      u_device.fault_value[d] = fault_value_of[key][0];
     end else begin
-      fault_enable[d] = 1'b0;
+      u_device.fault_enable[d] = 1'b0;
     end
     if (count > 0) begin
-      monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
-      monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
+      u_device.monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
+      u_device.monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
     end
   endtask
 
   always @(posedge clk) begin
-    iso_req_q <= dom_iso_req;
+    iso_req_q <= u_device.dom_iso_req;
     for (int d = 0; d < NumDomains; d++) begin
-      if (dom_iso_req[d] && !iso_req_q[d]) begin_session(d);
-      if (por_n && !dom_clk_en[d]) clock_off_cycles[d]++;
+      if (u_device.dom_iso_req[d] && !iso_req_q[d]) begin_session(d);
+      if (por_n && !u_device.dom_clk_en[d]) clock_off_cycles[d]++;
     end
   end
 
@@ -766,11 +468,11 @@ module tb_top;
   ring_flit_t  flip_value;
   longint      polls_after_flip;
 
-  assign link_flit[0] = u_dut.u_host.host_ring_flit;
-  assign link_flit[1] = u_dut.g_domain[0].u_domain.u_node.ring_out_flit;
-  assign link_flit[2] = u_dut.g_domain[1].u_domain.u_node.ring_out_flit;
-  assign link_flit[3] = u_dut.g_domain[2].u_domain.u_node.ring_out_flit;
-  assign link_flit[4] = u_dut.g_domain[3].u_domain.u_node.ring_out_flit;
+  assign link_flit[0] = u_device.u_dut.u_host.host_ring_flit;
+  assign link_flit[1] = u_device.u_dut.g_domain[0].u_domain.u_node.ring_out_flit;
+  assign link_flit[2] = u_device.u_dut.g_domain[1].u_domain.u_node.ring_out_flit;
+  assign link_flit[3] = u_device.u_dut.g_domain[2].u_domain.u_node.ring_out_flit;
+  assign link_flit[4] = u_device.u_dut.g_domain[3].u_domain.u_node.ring_out_flit;
 
   // Steady state of a load run: every domain past its second pattern and
   // none within two patterns of its end
@@ -779,7 +481,7 @@ module tb_top;
       if (domain_sessions[d].size() == 0) return 1'b0;
       if (gen_domain_patterns(d) < 2) return 1'b0;
       if (gen_domain_patterns(d) + 2 > session_patterns[domain_sessions[d][0]]) return 1'b0;
-      if (!dom_iso_req[d]) return 1'b0;
+      if (!u_device.dom_iso_req[d]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -820,10 +522,10 @@ module tb_top;
     // The node behind the forced port must have moved on to the trailer
     if (flip_forced) begin
       if (link_flit[4] == flip_value) fail("status_flip: the force reached the node 3 register");
-      release u_dut.u_host.ring_host_flit;
+      release u_device.u_dut.u_host.ring_host_flit;
       flip_forced = 1'b0;
     end
-    flit = u_dut.u_host.ring_host_flit;
+    flit = u_device.u_dut.u_host.ring_host_flit;
     if (flip_enable && por_n && flit.valid) begin
       if (flit.sop) begin
         header = pkt_hdr_t'(flit.data);
@@ -835,7 +537,7 @@ module tb_top;
         if (status_packet && status_word_index == 1 && word.state == SESS_ENDED &&
             word.tag != '0) begin
           flit.data[flip_bit] = ~flit.data[flip_bit];
-          force u_dut.u_host.ring_host_flit = flit;
+          force u_device.u_dut.u_host.ring_host_flit = flit;
           flip_value  = flit;
           flip_forced = 1'b1;
           flip_done   = 1'b1;
@@ -909,27 +611,28 @@ module tb_top;
   always @(posedge clk) begin
     chan_cmd_t command;
 
-    if (!u_dut.ctrl_rst_n) begin
+    if (!u_device.u_dut.ctrl_rst_n) begin
       for (int d = 0; d < NumDomains; d++) begin
         chan_pending[d].delete();
         chan_in_packet[d] = 1'b0;
       end
     end else if (channel_check) begin
       for (int d = 0; d < NumDomains; d++) begin
-        if (u_dut.u_host.host_chan_cpl_valid[d]) begin
+        if (u_device.u_dut.u_host.host_chan_cpl_valid[d]) begin
           if (chan_pending[d].size() == 0)
             fail($sformatf("domain %0d: completion with no request", d));
           else void'(chan_pending[d].pop_front());
         end
-        command = chan_cmd_t'(u_dut.u_host.chan_host_req_data[d]);
+        command = chan_cmd_t'(u_device.u_dut.u_host.chan_host_req_data[d]);
 
         // A poll offered to the host counts as sent, even while the host
         // holds it back
-        if (u_dut.u_host.chan_host_req_valid[d] && !chan_in_packet[d] &&
+        if (u_device.u_dut.u_host.chan_host_req_valid[d] && !chan_in_packet[d] &&
             command.op == OP_READ && command.addr == EpStatus && polls_pending(d) != 0)
           fail($sformatf("domain %0d: status poll sent with another one outstanding", d));
 
-        if (u_dut.u_host.chan_host_req_valid[d] && u_dut.u_host.host_chan_req_ready[d]) begin
+        if (u_device.u_dut.u_host.chan_host_req_valid[d] &&
+            u_device.u_dut.u_host.host_chan_req_ready[d]) begin
           if (!chan_in_packet[d]) begin
             if (command.op == OP_READ && command.addr == EpStatus) chan_polls[d]++;
             if (command.op == OP_READ && command.addr == EpFailHead) chan_fail_reads[d]++;
@@ -943,7 +646,7 @@ module tb_top;
             if (write_covers(command, EpGoldenPush)) chan_golden_pushes[d]++;
             chan_pending[d].push_back('{op: command.op, addr: command.addr});
           end
-          chan_in_packet[d] = !u_dut.u_host.chan_host_req_last[d];
+          chan_in_packet[d] = !u_device.u_dut.u_host.chan_host_req_last[d];
         end
       end
     end
@@ -961,7 +664,8 @@ module tb_top;
       $display("MEASURE domain=%0d starts=%0d status_polls=%0d fail_reads=%0d", d, chan_starts[d],
                chan_polls[d], chan_fail_reads[d]);
       if (!fails && chan_fail_reads[d] != 0)
-        fail($sformatf("domain %0d: %0d fail drain READs, no session fails", d, chan_fail_reads[d]));
+        fail($sformatf("domain %0d: %0d fail drain READs, no session fails", d, chan_fail_reads[d]
+             ));
       if (polls_expected && domain_sessions[d].size() != 0 && chan_polls[d] == 0)
         fail($sformatf("domain %0d: no status poll", d));
       if (chan_starts[d] != domain_sessions[d].size())
@@ -1011,7 +715,7 @@ module tb_top;
       held   = 0;
       active = 0;
       for (int d = 0; d < NumDomains; d++) begin
-        if (dom_iso_req[d]) begin
+        if (u_device.dom_iso_req[d]) begin
           held += domain_weight[d];
           active++;
         end
@@ -1038,11 +742,11 @@ module tb_top;
 
   task automatic issue_abort();
     if (abort_kind == 1) begin
-      u_apb.write(RegCtrl, CtrlSwAbort);
+      u_device.u_apb.write(RegCtrl, CtrlSwAbort);
     end else begin
-      abort_req <= 1'b1;
+      u_device.abort_req <= 1'b1;
       repeat (200) @(posedge clk);
-      abort_req <= 1'b0;
+      u_device.abort_req <= 1'b0;
     end
   endtask
 
@@ -1056,9 +760,9 @@ module tb_top;
       repeat (abort_delay) @(posedge clk);
     end else begin
       while (gen_domain_patterns(d) < abort_count) @(posedge clk);
-      wait (dom_scan_en[d] && dom_clk_en[d]);
-      repeat (plant_chain_len / 2) @(posedge clk);
-      if (!dom_scan_en[d]) fail("abort: domain not shifting when the abort was given");
+      wait (u_device.dom_scan_en[d] && u_device.dom_clk_en[d]);
+      repeat (u_device.plant_chain_len / 2) @(posedge clk);
+      if (!u_device.dom_scan_en[d]) fail("abort: domain not shifting when the abort was given");
       $display("abort: mid-shift of pattern %0d on domain %0d at cycle %0d", gen_domain_patterns(d
                ), d, cycle);
     end
@@ -1070,26 +774,26 @@ module tb_top;
 
     d = glitch_domain;
     while (gen_domain_patterns(d) < glitch_pattern) @(posedge clk);
-    wait (dom_scan_en[d] && dom_clk_en[d]);
-    repeat (plant_chain_len / 2) @(posedge clk);
-    resets_before[d] = responder_resets[d];
+    wait (u_device.dom_scan_en[d] && u_device.dom_clk_en[d]);
+    repeat (u_device.plant_chain_len / 2) @(posedge clk);
+    resets_before[d] = u_device.responder_resets[d];
     $display("pwr_glitch: domain %0d power off at cycle %0d, pattern %0d", d, cycle,
              gen_domain_patterns(d));
     @(negedge clk);
-    dom_pwr_on[d] = 1'b0;
+    u_device.dom_pwr_on[d] = 1'b0;
     for (int k = 0; k < glitch_cycles; k++) begin
       @(posedge clk);
-      if (!dom_iso_req[d]) fail("pwr_glitch: iso_req fell while the domain was off");
-      if (k > 8 && (!dom_clk_en[d] || dom_scan_en[d]))
+      if (!u_device.dom_iso_req[d]) fail("pwr_glitch: iso_req fell while the domain was off");
+      if (k > 8 && (!u_device.dom_clk_en[d] || u_device.dom_scan_en[d]))
         fail("pwr_glitch: clock enable low or scan enable high while the domain was off");
     end
     @(negedge clk);
-    dom_pwr_on[d] = 1'b1;
-    wait (!dom_iso_req[d]);
-    if (responder_resets[d] == resets_before[d])
+    u_device.dom_pwr_on[d] = 1'b1;
+    wait (!u_device.dom_iso_req[d]);
+    if (u_device.responder_resets[d] == resets_before[d])
       fail("pwr_glitch: isolation released with no domain reset after the power returned");
     $display("pwr_glitch: domain %0d released at cycle %0d after %0d reset(s)", d, cycle,
-             responder_resets[d] - resets_before[d]);
+             u_device.responder_resets[d] - resets_before[d]);
   endtask
 
   // ==========================================================================
@@ -1122,7 +826,7 @@ module tb_top;
   function automatic bit holds_key_slice(input logic [79:0] value);
     for (int k = 0; k + 32 <= 80; k += 4) begin
       for (int v = 0; v + 32 <= 80; v++) begin
-        if (value[v+:32] == otp_key[k+:32]) return 1'b1;
+        if (value[v+:32] == u_device.otp_key[k+:32]) return 1'b1;
       end
     end
     return 1'b0;
@@ -1130,26 +834,27 @@ module tb_top;
 
   always @(posedge clk) begin
     if (auth_mode != 0 && por_n) begin
-      if (apb_psel && apb_penable && apb_pready && !apb_pwrite && holds_key_slice(80'(apb_prdata)))
+      if (u_device.apb_psel && u_device.apb_penable && u_device.apb_pready &&
+          !u_device.apb_pwrite && holds_key_slice(80'(u_device.apb_prdata)))
         key_leaks++;
-      if (axi_arvalid && holds_key_slice(80'(axi_araddr))) key_leaks++;
+      if (u_device.axi_arvalid && holds_key_slice(80'(u_device.axi_araddr))) key_leaks++;
     end
   end
 
   task automatic scan_dr(input logic [3:0] code, input int unsigned length,
                          input logic [79:0] data_in, output logic [79:0] data_out);
-    u_jtag.load_ir(code);
-    u_jtag.shift_dr(length, data_in, data_out);
+    u_device.u_jtag.load_ir(code);
+    u_device.u_jtag.shift_dr(length, data_in, data_out);
     if (holds_key_slice(data_out)) key_leaks++;
   endtask
 
   task automatic unlock_status(output logic [7:0] status);
     logic [79:0] captured;
 
-    u_jtag.load_ir(IrUnlockStatus);
+    u_device.u_jtag.load_ir(IrUnlockStatus);
     for (int k = 0; k < 40; k++) begin
-      u_jtag.idle(20);
-      u_jtag.shift_dr(UnlockStatusLength, '0, captured);
+      u_device.u_jtag.idle(20);
+      u_device.u_jtag.shift_dr(UnlockStatusLength, '0, captured);
       if (captured[ValidBit] && !captured[BusyBit]) break;
     end
     status = captured[7:0];
@@ -1167,17 +872,17 @@ module tb_top;
     bit          ready;
 
     ready = 1'b0;
-    u_jtag.load_ir(IrChallenge);
+    u_device.u_jtag.load_ir(IrChallenge);
     for (int k = 0; k < 20 && !ready; k++) begin
-      u_jtag.idle(10);
-      u_jtag.shift_dr(ChallengeLength, '0, captured);
+      u_device.u_jtag.idle(10);
+      u_device.u_jtag.shift_dr(ChallengeLength, '0, captured);
       ready = captured[64];
     end
     challenge = captured[63:0];
     if ($isunknown(challenge)) fail("auth: challenge with unknown bits");
     if (expect_challenge) begin
       if (!ready) fail("auth: challenge never ready");
-      else if (!(challenge inside {trng_taken}))
+      else if (!(challenge inside {u_device.trng_taken}))
         fail($sformatf("auth: challenge 0x%016h is no word taken from the TRNG", challenge));
     end
     model_response(challenge, 0, response);
@@ -1201,8 +906,8 @@ module tb_top;
     request[48] = 1'b1;
     scan_dr(IrRingAccess, RingAccessLength, request, captured);
     for (int k = 0; k < 40; k++) begin
-      u_jtag.idle(20);
-      u_jtag.shift_dr(RingAccessLength, '0, captured);
+      u_device.u_jtag.idle(20);
+      u_device.u_jtag.shift_dr(RingAccessLength, '0, captured);
       if (captured[RingDoneBit]) break;
     end
     result = captured[50:0];
@@ -1213,7 +918,7 @@ module tb_top;
                                      input int unsigned failures, input string step);
     logic [31:0] data;
 
-    u_apb.read(RegAuthStatus, data);
+    u_device.u_apb.read(RegAuthStatus, data);
     if (data[0] != unlocked || data[1] != lockout || data[3:2] != failures)
       fail($sformatf(
            "auth %s: AUTH_STATUS 0x%08h, expected unlocked %0b lockout %0b count %0d",
@@ -1242,7 +947,7 @@ module tb_top;
     logic [79:0] captured;
     logic [ 7:0] status;
 
-    u_jtag.reset_tap();
+    u_device.u_jtag.reset_tap();
     scan_dr(IrIdcode, 32, '0, captured);
     if (captured[31:0] != IdCode) fail($sformatf("auth: IDCODE 0x%08h", captured[31:0]));
     unlock_status(status);
@@ -1257,14 +962,14 @@ module tb_top;
     logic   [31:0] data;
     longint        reads_before;
 
-    wait (dom_iso_req[0]);
+    wait (u_device.dom_iso_req[0]);
     unlock_attempt(1'b1, 1'b1, status);
     expect_status(status, 1'b1, 1'b0, 0, "unlock during the program");
     reads_before = id_reads;
     ring_access(1'b0, 1, EpId, '0, result);
     if (!result[RingRefusedBit]) fail("auth: ring access during the program not refused");
     if (id_reads != reads_before) fail("auth: refused ring access reached the ring");
-    u_apb.read(RegStatus, data);
+    u_device.u_apb.read(RegStatus, data);
     if (!(data & StatusBusy)) fail("auth: program ended before the refused ring access");
   endtask
 
@@ -1311,15 +1016,15 @@ module tb_top;
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
     check_auth_register(1'b0, 1'b0, 0, "after por_n");
-    u_jtag.reset_tap();
+    u_device.u_jtag.reset_tap();
     unlock_attempt(1'b1, 1'b1, status);
     expect_status(status, 1'b1, 1'b0, 0, "right response after por_n");
     check_auth_register(1'b1, 1'b0, 0, "unlocked after por_n");
 
-    if (u_jtag.tdo_en_errors != 0)
-      fail($sformatf("auth: jtag_tdo_en low in %0d shift cycles", u_jtag.tdo_en_errors));
+    if (u_device.u_jtag.tdo_en_errors != 0)
+      fail($sformatf("auth: jtag_tdo_en low in %0d shift cycles", u_device.u_jtag.tdo_en_errors));
     if (key_leaks != 0) fail($sformatf("auth: key slice seen %0d times on a port", key_leaks));
-    $display("MEASURE jtag_scans=%0d", u_jtag.scans);
+    $display("MEASURE jtag_scans=%0d", u_device.u_jtag.scans);
   endtask
 
   // A session of the tester on endpoint 0 with no seeds, so it stays active
@@ -1354,8 +1059,8 @@ module tb_top;
   // No port takes a transfer while the controller is in reset
   always @(posedge clk) begin
     if (por_n && !rst_n) begin
-      if (apb_psel && apb_pready) fail("PREADY high during rst_n");
-      if (fc_event_valid) fail("fault collector event during rst_n");
+      if (u_device.apb_psel && u_device.apb_pready) fail("PREADY high during rst_n");
+      if (u_device.fc_event_valid) fail("fault collector event during rst_n");
     end
   end
 
@@ -1366,32 +1071,32 @@ module tb_top;
   task automatic program_registers();
     logic [31:0] data;
 
-    u_apb.read(RegId, data);
+    u_device.u_apb.read(RegId, data);
     if (data !== IdValue) fail($sformatf("ID reads 0x%08h", data));
-    u_apb.write(RegIntEnable, IntProgEnd);
-    if (budget != 0) u_apb.write(RegBudget, budget);
-    if (attempt_limit != 0) u_apb.write(RegAttemptLimit, attempt_limit);
-    if (hs_timeout != 0) u_apb.write(RegHsTimeout, hs_timeout);
-    if (status_timeout != 0) u_apb.write(RegStatusTimeout, status_timeout);
+    u_device.u_apb.write(RegIntEnable, IntProgEnd);
+    if (budget != 0) u_device.u_apb.write(RegBudget, budget);
+    if (attempt_limit != 0) u_device.u_apb.write(RegAttemptLimit, attempt_limit);
+    if (hs_timeout != 0) u_device.u_apb.write(RegHsTimeout, hs_timeout);
+    if (status_timeout != 0) u_device.u_apb.write(RegStatusTimeout, status_timeout);
     if (sw_start) begin
-      u_apb.write(RegBaseSw, program_base);
-      u_apb.write(RegTrigEn, TrigEnSw);
+      u_device.u_apb.write(RegBaseSw, program_base);
+      u_device.u_apb.write(RegTrigEn, TrigEnSw);
     end else begin
-      u_apb.write(RegBaseKeyOff, program_base);
-      u_apb.write(RegTrigEn, TrigEnKeyOff);
+      u_device.u_apb.write(RegBaseKeyOff, program_base);
+      u_device.u_apb.write(RegTrigEn, TrigEnKeyOff);
     end
   endtask
 
   task automatic start_program();
-    if (sw_start) u_apb.write(RegCtrl, CtrlSwStart);
+    if (sw_start) u_device.u_apb.write(RegCtrl, CtrlSwStart);
     else pulse_key_off();
   endtask
 
   task automatic pulse_key_off();
     @(posedge clk);
-    key_off <= 1'b1;
+    u_device.key_off <= 1'b1;
     repeat (8) @(posedge clk);
-    key_off <= 1'b0;
+    u_device.key_off <= 1'b0;
   endtask
 
   task automatic wait_program_end(input longint limit);
@@ -1404,9 +1109,9 @@ module tb_top;
     seen_busy = 1'b0;
     forever begin
       repeat (64) @(posedge clk);
-      u_apb.read(RegStatus, status);
+      u_device.u_apb.read(RegStatus, status);
       // A program that fails on its first read can end between two polls
-      u_apb.read(RegIntStatus, int_status);
+      u_device.u_apb.read(RegIntStatus, int_status);
       if ((status & StatusBusy) || (int_status & IntProgEnd)) seen_busy = 1'b1;
       if (seen_busy && !(status & StatusBusy)) break;
       if (!seen_busy && cycle - start > 5000) begin
@@ -1418,7 +1123,7 @@ module tb_top;
              "program still busy after %0d cycles (STATUS 0x%08h, %0d events)",
              limit,
              status,
-             u_fc.events.size()
+             u_device.u_fc.events.size()
              ));
         break;
       end
@@ -1435,43 +1140,43 @@ module tb_top;
 
     d = rst_mid_domain;
     while (gen_domain_patterns(d) < rst_mid_pattern) @(posedge clk);
-    repeat (plant_chain_len / 2) @(posedge clk);
-    for (int k = 0; k < 2000 && u_mem.pending() < rst_mid_pending; k++) @(posedge clk);
-    if (u_mem.pending() < rst_mid_pending)
+    repeat (u_device.plant_chain_len / 2) @(posedge clk);
+    for (int k = 0; k < 2000 && u_device.u_mem.pending() < rst_mid_pending; k++) @(posedge clk);
+    if (u_device.u_mem.pending() < rst_mid_pending)
       fail($sformatf(
            "rst_mid: %0d bursts outstanding when rst_n is asserted, wanted %0d",
-           u_mem.pending(),
+           u_device.u_mem.pending(),
            rst_mid_pending
            ));
-    if (!dom_iso_req[d]) fail("rst_mid: domain not isolated when rst_n is asserted");
+    if (!u_device.dom_iso_req[d]) fail("rst_mid: domain not isolated when rst_n is asserted");
 
     @(negedge clk);
     $display("rst_mid: rst_n asserted at cycle %0d, domain %0d pattern %0d, %0d bursts pending",
-             cycle, d, gen_domain_patterns(d), u_mem.pending());
+             cycle, d, gen_domain_patterns(d), u_device.u_mem.pending());
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
-    if (!dom_iso_req[d]) fail("rst_mid: iso_req dropped during rst_n");
-    for (int k = 0; k < u_fc.events.size(); k++) begin
-      if (u_fc.events[k].domain == d && u_fc.events[k].verdict == VerdictPass)
+    if (!u_device.dom_iso_req[d]) fail("rst_mid: iso_req dropped during rst_n");
+    for (int k = 0; k < u_device.u_fc.events.size(); k++) begin
+      if (u_device.u_fc.events[k].domain == d && u_device.u_fc.events[k].verdict == VerdictPass)
         fail("rst_mid: interrupted session reported PASS");
     end
-    u_fc.clear();
+    u_device.u_fc.clear();
 
     @(negedge clk);
     rst_n = 1'b1;
-    stale_beats = u_mem.beats;
+    stale_beats = u_device.u_mem.beats;
     fork
       begin
         repeat (1000) @(posedge clk);
-        stale_beats = u_mem.beats - stale_beats;
+        stale_beats = u_device.u_mem.beats - stale_beats;
         $display("MEASURE rst_mid_beats_after_release=%0d", stale_beats);
         if (rst_mid_pending > 1 && stale_beats == 0)
           fail("rst_mid: no read beat returned after the release");
       end
     join_none
     @(posedge clk);
-    u_apb.write(RegBaseKeyOff, program_base);
-    u_apb.read(RegBaseKeyOff, data);
+    u_device.u_apb.write(RegBaseKeyOff, program_base);
+    u_device.u_apb.read(RegBaseKeyOff, data);
     if (data !== (program_base & 32'hFFFF_FFC0))
       fail($sformatf("rst_mid: BASE_KEY_OFF reads 0x%08h after the first access", data));
     program_registers();
@@ -1480,17 +1185,17 @@ module tb_top;
 
   function automatic int unsigned gen_domain_patterns(input int unsigned d);
     case (d)
-      0: return gen_domain[0].u_monitor.patterns;
-      1: return gen_domain[1].u_monitor.patterns;
-      2: return gen_domain[2].u_monitor.patterns;
-      default: return gen_domain[3].u_monitor.patterns;
+      0: return u_device.gen_domain[0].u_monitor.patterns;
+      1: return u_device.gen_domain[1].u_monitor.patterns;
+      2: return u_device.gen_domain[2].u_monitor.patterns;
+      default: return u_device.gen_domain[3].u_monitor.patterns;
     endcase
   endfunction
 
   task automatic arm_injection();
-    wait (dom_iso_req[inject_domain]);
+    wait (u_device.dom_iso_req[inject_domain]);
     while (gen_domain_patterns(inject_domain) < inject_pattern) @(posedge clk);
-    u_apb.write(RegInject, 32'h1 | (inject_op << 4) | (inject_domain << 8));
+    u_device.u_apb.write(RegInject, 32'h1 | (inject_op << 4) | (inject_domain << 8));
   endtask
 
   // ==========================================================================
@@ -1509,7 +1214,7 @@ module tb_top;
       for (int d = 0; d < NumDomains; d++) begin
         for (int i = 0; i < domain_sessions[d].size(); i++) begin
           int unsigned k = domain_sessions[d][i];
-          int unsigned seen = (i < u_fc.count(d)) ? u_fc.verdict_of(d, i) : 0;
+          int unsigned seen = (i < u_device.u_fc.count(d)) ? u_device.u_fc.verdict_of(d, i) : 0;
           int unsigned kyupy = session_detect[k] ? VerdictFail : VerdictPass;
           total++;
           if (seen == kyupy) agree++;
@@ -1519,10 +1224,10 @@ module tb_top;
                 k,
                 d,
                 fault_name_of[d*65536+i],
-                u_fc.verdict_name(
+                u_device.u_fc.verdict_name(
                     seen
                 ),
-                u_fc.verdict_name(
+                u_device.u_fc.verdict_name(
                     kyupy
                 )
             );
@@ -1538,22 +1243,26 @@ module tb_top;
 
     for (int d = 0; d < NumDomains; d++) begin
       int unsigned expected_count = domain_sessions[d].size();
-      if (u_fc.count(d) != expected_count)
-        fail(
-            $sformatf(
-            "domain %0d: %0d fault collector events, expected %0d", d, u_fc.count(d), expected_count
-            ));
-      for (int i = 0; i < expected_count && i < u_fc.count(d); i++) begin
+      if (u_device.u_fc.count(d) != expected_count)
+        fail($sformatf(
+             "domain %0d: %0d fault collector events, expected %0d",
+             d,
+             u_device.u_fc.count(
+                 d
+             ),
+             expected_count
+             ));
+      for (int i = 0; i < expected_count && i < u_device.u_fc.count(d); i++) begin
         int unsigned k = domain_sessions[d][i];
-        if (u_fc.verdict_of(d, i) != session_verdict[k])
+        if (u_device.u_fc.verdict_of(d, i) != session_verdict[k])
           fail($sformatf(
                "session %0d (domain %0d): verdict %s, model %s",
                k,
                d,
-               u_fc.verdict_name(
-                   u_fc.verdict_of(d, i)
+               u_device.u_fc.verdict_name(
+                   u_device.u_fc.verdict_of(d, i)
                ),
-               u_fc.verdict_name(
+               u_device.u_fc.verdict_name(
                    session_verdict[k]
                )
                ));
@@ -1565,7 +1274,7 @@ module tb_top;
     logic [31:0] data;
     int unsigned result;
 
-    u_apb.read(RegStatus, data);
+    u_device.u_apb.read(RegStatus, data);
     result = (data >> ProgResultLsb) & 7;
     if (expect_result == 0) expect_result = expect_alarm ? ProgFail : ProgPass;
     if (result != expect_result)
@@ -1574,22 +1283,26 @@ module tb_top;
     if (sw_start && ((data >> TriggerLsb) & 3) != TriggerSw)
       fail($sformatf("STATUS.TRIGGER %0d after a software start", (data >> TriggerLsb) & 3));
 
-    if (!irq) fail("irq low after program end");
-    u_apb.read(RegIntStatus, data);
+    if (!u_device.irq) fail("irq low after program end");
+    u_device.u_apb.read(RegIntStatus, data);
     if (!(data & IntProgEnd)) fail("INT_STATUS.PROG_END not set");
-    u_apb.write(RegIntClear, IntProgEnd);
+    u_device.u_apb.write(RegIntClear, IntProgEnd);
     repeat (4) @(posedge clk);
-    if (irq) fail("irq still high after INT_CLEAR");
+    if (u_device.irq) fail("irq still high after INT_CLEAR");
 
-    if (u_fc.alarm_seen != expect_alarm || fc_alarm != expect_alarm)
+    if (u_device.u_fc.alarm_seen != expect_alarm || u_device.fc_alarm != expect_alarm)
       fail($sformatf(
-           "fc_alarm %0b (seen %0b), expected %0b", fc_alarm, u_fc.alarm_seen, expect_alarm));
-    u_apb.read(RegAlarmStatus, data);
+           "fc_alarm %0b (seen %0b), expected %0b",
+           u_device.fc_alarm,
+           u_device.u_fc.alarm_seen,
+           expect_alarm
+           ));
+    u_device.u_apb.read(RegAlarmStatus, data);
     if (data[0] != expect_alarm) fail($sformatf("ALARM_STATUS 0x%08h", data));
 
     for (int d = 0; d < NumDomains; d++) begin
       int unsigned count = domain_sessions[d].size();
-      u_apb.read(RegVerdict0 + 12'(4 * d), data);
+      u_device.u_apb.read(RegVerdict0 + 12'(4 * d), data);
       if (count > 0 && agreement_percent == 0) begin
         if (data[2:0] != session_verdict[domain_sessions[d][count-1]])
           fail($sformatf("VERDICT%0d 0x%08h", d, data));
@@ -1597,9 +1310,9 @@ module tb_top;
     end
 
     if (inject_enable) begin
-      u_apb.read(RegInject, data);
+      u_device.u_apb.read(RegInject, data);
       if (data[0]) fail("INJECT.ARM still set: no CRC error was injected");
-      u_apb.read(RegLinkErrors, data);
+      u_device.u_apb.read(RegLinkErrors, data);
       if (data != expect_link_errors)
         fail(
             $sformatf(
@@ -1607,8 +1320,8 @@ module tb_top;
             ));
     end
 
-    u_apb.read(RegAxiErrors, data);
-    if (!u_mem.slverr_enable && data[15:0] != 0)
+    u_device.u_apb.read(RegAxiErrors, data);
+    if (!u_device.u_mem.slverr_enable && data[15:0] != 0)
       fail($sformatf("AXI_ERRORS 0x%08h without error responses", data));
   endtask
 
@@ -1631,11 +1344,11 @@ module tb_top;
     read_count = 0;
     overflow   = 1'b0;
     for (int entry = 0; entry < FailLogDepth; entry++) begin
-      u_apb.read(RegFailLog0, word[0]);
+      u_device.u_apb.read(RegFailLog0, word[0]);
       if (!word[0][31]) break;
-      u_apb.read(RegFailLog1, word[1]);
-      u_apb.read(RegFailLog2, word[2]);
-      u_apb.read(RegFailLog3, word[3]);
+      u_device.u_apb.read(RegFailLog1, word[1]);
+      u_device.u_apb.read(RegFailLog2, word[2]);
+      u_device.u_apb.read(RegFailLog3, word[3]);
       if (word[0][30]) overflow = 1'b1;
       d = word[0][25:24];
       read_count++;
@@ -1670,7 +1383,7 @@ module tb_top;
                ));
         next[d]++;
       end
-      u_apb.write(RegFailPop, 32'h1);
+      u_device.u_apb.write(RegFailPop, 32'h1);
     end
     if (faillog_count <= FailLogDepth && read_count != faillog_count)
       fail($sformatf("fail log held %0d entries, model %0d", read_count, faillog_count));
@@ -1684,29 +1397,32 @@ module tb_top;
   task automatic check_models();
     int unsigned tested;
 
-    if (u_mem.errors != 0) fail($sformatf("%0d memory model errors", u_mem.errors));
-    if (u_apb.timeouts != 0) fail($sformatf("%0d APB transfers without PREADY", u_apb.timeouts));
+    if (u_device.u_mem.errors != 0)
+      fail($sformatf("%0d memory model errors", u_device.u_mem.errors));
+    if (u_device.u_apb.timeouts != 0)
+      fail($sformatf("%0d APB transfers without PREADY", u_device.u_apb.timeouts));
     for (int d = 0; d < NumDomains; d++) begin
       tested = domain_sessions[d].size();
-      if (responder_errors[d] != 0)
-        fail($sformatf("domain %0d: %0d handshake order errors", d, responder_errors[d]));
-      if (traffic_errors[d] != 0)
-        fail($sformatf("domain %0d: %0d traffic errors", d, traffic_errors[d]));
+      if (u_device.responder_errors[d] != 0)
+        fail($sformatf("domain %0d: %0d handshake order errors", d, u_device.responder_errors[d]));
+      if (u_device.traffic_errors[d] != 0)
+        fail($sformatf("domain %0d: %0d traffic errors", d, u_device.traffic_errors[d]));
       if (tested == 0) begin
         if (clock_off_cycles[d] != 0)
           fail($sformatf(
                "untested domain %0d: clock enable low for %0d cycles", d, clock_off_cycles[d]));
         if (session_index[d] != 0) fail($sformatf("untested domain %0d was isolated", d));
-        if (traffic_words[d] == 0) fail($sformatf("untested domain %0d: no traffic", d));
-      end else if (rst_stuck_mask[d]) begin
-        if (!dom_iso_req[d]) fail($sformatf("domain %0d released without a reset", d));
+        if (u_device.traffic_words[d] == 0) fail($sformatf("untested domain %0d: no traffic", d));
+      end else if (u_device.rst_stuck_mask[d]) begin
+        if (!u_device.dom_iso_req[d]) fail($sformatf("domain %0d released without a reset", d));
       end else begin
-        if (dom_iso_req[d] || dom_rst_req[d]) fail($sformatf("domain %0d not back in function", d));
-        if (responder_resets[d] < session_index[d])
+        if (u_device.dom_iso_req[d] || u_device.dom_rst_req[d])
+          fail($sformatf("domain %0d not back in function", d));
+        if (u_device.responder_resets[d] < session_index[d])
           fail($sformatf(
                "domain %0d: %0d domain resets for %0d isolations",
                d,
-               responder_resets[d],
+               u_device.responder_resets[d],
                session_index[d]
                ));
       end
@@ -1720,24 +1436,32 @@ module tb_top;
     stalls   = 0;
     patterns = 0;
     for (int d = 0; d < NumDomains; d++) begin
-      stalls += stall_cycles[d];
-      patterns += patterns_seen[d];
+      stalls += u_device.stall_cycles[d];
+      patterns += u_device.patterns_seen[d];
       $display("MEASURE domain=%0d isolations=%0d patterns=%0d stall_cycles=%0d max_stall=%0d %s",
-               d, session_index[d], patterns_seen[d], stall_cycles[d], stall_max[d],
-               $sformatf("at_pattern=%0d short=%0d", stall_pattern[d], short_intervals[d]));
+               d, session_index[d], u_device.patterns_seen[d], u_device.stall_cycles[d],
+               u_device.stall_max[d], $sformatf("at_pattern=%0d short=%0d",
+                                                u_device.stall_pattern[d],
+                                                u_device.short_intervals[d]));
     end
     $display("MEASURE cycles=%0d axi_bursts=%0d axi_beats=%0d beats_per_pattern=%0.2f", cycle,
-             u_mem.bursts, u_mem.beats, patterns == 0 ? 0.0 : real'(u_mem.beats) / real'(patterns));
+             u_device.u_mem.bursts, u_device.u_mem.beats,
+             patterns == 0 ? 0.0 : real'(u_device.u_mem.beats) / real'(patterns));
     for (int d = 0; d < NumDomains; d++) begin
-      if (stall_limit != 0 && stall_max[d] > stall_limit)
+      if (stall_limit != 0 && u_device.stall_max[d] > stall_limit)
         fail($sformatf(
-             "domain %0d: one pattern waited %0d cycles, limit %0d", d, stall_max[d], stall_limit));
+             "domain %0d: one pattern waited %0d cycles, limit %0d",
+             d,
+             u_device.stall_max[d],
+             stall_limit
+             ));
     end
     if (stall_check && stalls != 0)
       fail($sformatf("%0d reseed stall cycles over %0d patterns, target 0", stalls, patterns));
     for (int d = 0; d < NumDomains; d++) begin
-      if (short_intervals[d] != 0)
-        fail($sformatf("domain %0d: %0d patterns shorter than L*D+2+2S", d, short_intervals[d]));
+      if (u_device.short_intervals[d] != 0)
+        fail($sformatf(
+             "domain %0d: %0d patterns shorter than L*D+2+2S", d, u_device.short_intervals[d]));
     end
   endtask
 
@@ -1754,28 +1478,19 @@ module tb_top;
     por_n = 1'b1;
     rst_n = 1'b1;
     trst_n = 1'b1;
-    key_on = 1'b0;
-    key_off = 1'b0;
-    abort_req = 1'b0;
     cycle = 0;
-    plants_loaded = 1'b0;
-    fault_enable = '0;
     for (int d = 0; d < NumDomains; d++) begin
-      iso_delay[d] = 2 + d;
-      rst_delay[d] = 4 + 2 * d;
       session_index[d] = 0;
-      monitor_cycles[d] = 0;
-      monitor_patterns[d] = 0;
       clock_off_cycles[d] = 0;
-      fault_net[d] = 0;
     end
 
     if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "TEST FAILED: no +case");
     read_settings();
     read_expected();
-    $readmemh({casedir, "/", case_name, ".mem"}, u_mem.mem);
-    plants_loaded = 1'b1;
+    $readmemh({casedir, "/", case_name, ".mem"}, u_device.u_mem.mem);
+    u_device.plant_dir = casedir;
+    u_device.plants_loaded = 1'b1;
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     #1ps;
     por_n = 1'b0;

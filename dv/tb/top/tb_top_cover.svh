@@ -16,11 +16,11 @@ initial begin
       $value$plusargs("pwr_off_cycles=%d", off_cycles)) begin
     wait (rst_n);
     @(negedge clk);
-    dom_pwr_on[off_domain] = 1'b0;
+    u_device.dom_pwr_on[off_domain] = 1'b0;
     $display("pwr_off: domain %0d power off at cycle %0d", off_domain, cycle);
     repeat (off_cycles) @(posedge clk);
     @(negedge clk);
-    dom_pwr_on[off_domain] = 1'b1;
+    u_device.dom_pwr_on[off_domain] = 1'b1;
     $display("pwr_off: domain %0d power on at cycle %0d", off_domain, cycle);
   end
 end

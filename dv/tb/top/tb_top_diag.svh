@@ -12,7 +12,6 @@
   bit          auth_table_loaded;
   logic [79:0] auth_keys         [           2];
   int unsigned auth_word_count;
-  int unsigned auth_word_next;
   logic [63:0] auth_words        [MaxTrngWords];
   logic [63:0] auth_responses    [MaxTrngWords] [2];
   logic [63:0] auth_wrong        [MaxTrngWords];
@@ -28,7 +27,6 @@
 
     auth_table_loaded = 1'b0;
     auth_word_count = 0;
-    auth_word_next = 0;
     fd = $fopen({casedir, "/", case_name, ".auth"}, "r");
     if (fd != 0) begin
       while (!$feof(
@@ -69,22 +67,13 @@
     end
 
     if (auth_table_loaded) begin
-      otp_key   = auth_keys[0];
-      trng_data = trng_next_word();
+      u_device.otp_key = auth_keys[0];
+      for (int k = 0; k < auth_word_count; k++) u_device.trng_words.push_back(auth_words[k]);
     end else begin
-      otp_key   = {$urandom, $urandom, 16'($urandom)};
-      trng_data = {$urandom, $urandom};
+      u_device.otp_key = {$urandom, $urandom, 16'($urandom)};
     end
+    u_device.trng_data = u_device.trng_word();
   endtask
-
-  function automatic logic [63:0] trng_next_word();
-    logic [63:0] word;
-
-    if (!auth_table_loaded) return {$urandom, $urandom};
-    word = auth_words[auth_word_next];
-    auth_word_next = (auth_word_next + 1) % auth_word_count;
-    return word;
-  endfunction
 
   // Model ciphertext of a challenge under key 0 or 1 of the table
   task automatic model_response(input logic [63:0] challenge, input int unsigned key_index,
@@ -267,16 +256,16 @@
     closed = 0;
     wait (rst_n);
     while (closed < diag_sessions) begin
-      for (int n = 0; n < NumDomains; n++) reported[n] = u_fc.count(n);
+      for (int n = 0; n < NumDomains; n++) reported[n] = u_device.u_fc.count(n);
 
       // Read the log empty
       forever begin
-        u_apb.read(RegFailLog0, word[0]);
+        u_device.u_apb.read(RegFailLog0, word[0]);
         if (!(word[0] & FailLogValid)) break;
-        u_apb.read(RegFailLog1, word[1]);
-        u_apb.read(RegFailLog2, word[2]);
-        u_apb.read(RegFailLog3, word[3]);
-        u_apb.write(RegFailPop, 32'h1);
+        u_device.u_apb.read(RegFailLog1, word[1]);
+        u_device.u_apb.read(RegFailLog2, word[2]);
+        u_device.u_apb.read(RegFailLog3, word[3]);
+        u_device.u_apb.write(RegFailPop, 32'h1);
         if (word[0] & FailLogOverflow) fail("diag: the 16-entry fail log overflowed");
         d = word[0][25:24];
         if (position[d] >= sessions_of[d].size())
@@ -332,7 +321,7 @@
     diag_mismatches = 0;
     diag_short_logs = 0;
     diag_entries = 0;
-    wait (plants_loaded);
+    wait (u_device.plants_loaded);
     auth_table_load();
     diag_read();
     if (diag_enable) diag_poll();

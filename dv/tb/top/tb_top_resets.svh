@@ -42,10 +42,10 @@ int unsigned resets_option;
 
 function automatic bit region_of(input string label, output logic [31:0] low,
                                  output logic [31:0] high);
-  for (int r = 0; r < u_mem.num_regions; r++) begin
-    if (u_mem.region_label[r] == label) begin
-      low  = u_mem.region_low[r];
-      high = u_mem.region_high[r];
+  for (int r = 0; r < u_device.u_mem.num_regions; r++) begin
+    if (u_device.u_mem.region_label[r] == label) begin
+      low  = u_device.u_mem.region_low[r];
+      high = u_device.u_mem.region_high[r];
       return 1'b1;
     end
   end
@@ -68,9 +68,9 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
     end
     "drain_pause": begin
       resets_kind             = ResetsDrain;
-      u_mem.max_outstanding   = field[0];
-      u_mem.pause_outstanding = field[0];
-      u_mem.pause_cycles      = field[1];
+      u_device.u_mem.max_outstanding   = field[0];
+      u_device.u_mem.pause_outstanding = field[0];
+      u_device.u_mem.pause_cycles      = field[1];
       resets_cycles           = field[2];
       resets_option           = field[3];
     end
@@ -81,21 +81,21 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
     "early_end": begin
       resets_kind       = ResetsEarlyEnd;
       resets_domain     = field[0];
-      u_mem.hold_cycles = field[3];
+      u_device.u_mem.hold_cycles = field[3];
       if (!region_of($sformatf("seeds_%0d", field[1]), low, high)) return 1'b0;
-      u_mem.hold_enable = 1'b1;
-      u_mem.hold_low    = low + 32'(field[2]) * 16;
-      u_mem.hold_high   = high;
+      u_device.u_mem.hold_enable = 1'b1;
+      u_device.u_mem.hold_low    = low + 32'(field[2]) * 16;
+      u_device.u_mem.hold_high   = high;
       if (!region_of($sformatf("seeds_%0d", field[1] + 1), low, unused)) return 1'b0;
       if (!region_of($sformatf("mask_%0d", field[1] + 1), unused, high)) return 1'b0;
-      u_mem.release_low  = low;
-      u_mem.release_high = high;
+      u_device.u_mem.release_low  = low;
+      u_device.u_mem.release_high = high;
     end
     "slverr_entries": begin
       if (!region_of($sformatf("seeds_%0d", field[0]), low, high)) return 1'b0;
-      u_mem.slverr_enable = 1'b1;
-      u_mem.slverr_low    = low + 32'(field[1]) * 16;
-      u_mem.slverr_high   = low + 32'(field[2] + 1) * 16 - 1;
+      u_device.u_mem.slverr_enable = 1'b1;
+      u_device.u_mem.slverr_low    = low + 32'(field[1]) * 16;
+      u_device.u_mem.slverr_high   = low + 32'(field[2] + 1) * 16 - 1;
     end
     default: return 1'b0;
   endcase
@@ -127,54 +127,63 @@ always @(posedge clk) begin
     resets_active_cycles++;
     case (resets_kind)
       ResetsRst: begin
-        if (apb_pready) resets_port_fail("rst_n: PREADY high");
+        if (u_device.apb_pready) resets_port_fail("rst_n: PREADY high");
         // The read port survives rst_n, and the memory model checks its rule
-        if (fc_event_valid || fc_alarm || irq)
+        if (u_device.fc_event_valid || u_device.fc_alarm || u_device.irq)
           resets_port_fail("rst_n: fault collector or irq high");
-        if (dom_clk_en != '1) resets_port_fail($sformatf("rst_n: dom_clk_en %04b", dom_clk_en));
-        if (dom_scan_en != '0 || dom_rst_req != '0)
-          resets_port_fail($sformatf(
-                           "rst_n: dom_scan_en %04b dom_rst_req %04b", dom_scan_en, dom_rst_req));
-        if (dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
-        if (dom_iso_req != resets_iso_at_assert)
-          resets_port_fail($sformatf(
-                           "rst_n: dom_iso_req %04b, was %04b", dom_iso_req, resets_iso_at_assert));
-        if (trng_ready) resets_port_fail("rst_n: trng_ready high");
+        if (u_device.dom_clk_en != '1)
+          resets_port_fail($sformatf("rst_n: dom_clk_en %04b", u_device.dom_clk_en));
+        if (u_device.dom_scan_en != '0 || u_device.dom_rst_req != '0)
+          resets_port_fail(
+              $sformatf(
+              "rst_n: dom_scan_en %04b dom_rst_req %04b", u_device.dom_scan_en, u_device.dom_rst_req
+              ));
+        if (u_device.dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
+        if (u_device.dom_iso_req != resets_iso_at_assert)
+          resets_port_fail(
+              $sformatf(
+              "rst_n: dom_iso_req %04b, was %04b", u_device.dom_iso_req, resets_iso_at_assert));
+        if (u_device.trng_ready) resets_port_fail("rst_n: trng_ready high");
       end
       ResetsPor: begin
-        if (apb_prdata != '0 || apb_pready || apb_pslverr)
+        if (u_device.apb_prdata != '0 || u_device.apb_pready || u_device.apb_pslverr)
           resets_port_fail("por_n: APB outputs not at their reset values");
-        if (axi_arvalid || axi_rready) resets_port_fail("por_n: ARVALID or RREADY high");
-        if (jtag_tdo || jtag_tdo_en)
+        if (u_device.axi_arvalid || u_device.axi_rready)
+          resets_port_fail("por_n: ARVALID or RREADY high");
+        if (u_device.jtag_tdo || u_device.jtag_tdo_en)
           resets_port_fail($sformatf(
                            "por_n: jtag_tdo %0b jtag_tdo_en %0b at edge %0d",
-                           jtag_tdo,
-                           jtag_tdo_en,
+                           u_device.jtag_tdo,
+                           u_device.jtag_tdo_en,
                            resets_active_cycles
                            ));
-        if (trng_ready) resets_port_fail("por_n: trng_ready high");
-        if (fc_event_valid || fc_event_domain != '0 || fc_event_verdict != '0 || fc_alarm || irq)
+        if (u_device.trng_ready) resets_port_fail("por_n: trng_ready high");
+        if (u_device.fc_event_valid || u_device.fc_event_domain != '0 ||
+            u_device.fc_event_verdict != '0 || u_device.fc_alarm || u_device.irq)
           resets_port_fail("por_n: fault collector outputs or irq not zero");
-        if (dom_scan_in != '0 || dom_scan_en != '0)
+        if (u_device.dom_scan_in != '0 || u_device.dom_scan_en != '0)
           resets_port_fail("por_n: scan outputs not zero");
-        if (dom_clk_en != '1) resets_port_fail($sformatf("por_n: dom_clk_en %04b", dom_clk_en));
-        if (dom_iso_req != '0 || dom_rst_req != '0)
-          resets_port_fail($sformatf(
-                           "por_n: dom_iso_req %04b dom_rst_req %04b", dom_iso_req, dom_rst_req));
+        if (u_device.dom_clk_en != '1)
+          resets_port_fail($sformatf("por_n: dom_clk_en %04b", u_device.dom_clk_en));
+        if (u_device.dom_iso_req != '0 || u_device.dom_rst_req != '0)
+          resets_port_fail(
+              $sformatf(
+              "por_n: dom_iso_req %04b dom_rst_req %04b", u_device.dom_iso_req, u_device.dom_rst_req
+              ));
       end
       ResetsTrst: begin
-        if (jtag_tdo_en) resets_port_fail("trst_n: jtag_tdo_en high");
+        if (u_device.jtag_tdo_en) resets_port_fail("trst_n: jtag_tdo_en high");
       end
       ResetsPwr: begin
         if (resets_active_cycles > SettleCycles) begin
-          if (!dom_clk_en[d] || dom_scan_en[d])
+          if (!u_device.dom_clk_en[d] || u_device.dom_scan_en[d])
             resets_port_fail($sformatf(
                              "power-down: domain %0d clock enable %0b scan enable %0b",
                              d,
-                             dom_clk_en[d],
-                             dom_scan_en[d]
+                             u_device.dom_clk_en[d],
+                             u_device.dom_scan_en[d]
                              ));
-          if (dom_iso_req[d] != resets_iso_at_assert[d])
+          if (u_device.dom_iso_req[d] != resets_iso_at_assert[d])
             resets_port_fail($sformatf("power-down: dom_iso_req[%0d] changed", d));
         end
       end
@@ -226,24 +235,24 @@ task automatic resets_challenge_scan();
   tap_cut = 1'b0;
   tap_enable_low = 0;
   tap_captured = '0;
-  u_jtag.step(1'b1, 1'b0, tdo);
-  u_jtag.step(1'b0, 1'b0, tdo);
-  u_jtag.step(1'b0, 1'b0, tdo);
+  u_device.u_jtag.step(1'b1, 1'b0, tdo);
+  u_device.u_jtag.step(1'b0, 1'b0, tdo);
+  u_device.u_jtag.step(1'b0, 1'b0, tdo);
   for (int k = 0; k < ChallengeLength; k++) begin
     if (resets_active && (resets_kind == ResetsPor || resets_kind == ResetsTrst)) begin
       tap_cut = 1'b1;
       break;
     end
-    u_jtag.step(k == ChallengeLength - 1, 1'b0, tdo);
-    if (!jtag_tdo_en) tap_enable_low++;
+    u_device.u_jtag.step(k == ChallengeLength - 1, 1'b0, tdo);
+    if (!u_device.jtag_tdo_en) tap_enable_low++;
     tap_captured[k] = tdo;
     if (k == ChallengeLength / 2) tap_mid = 1'b1;
   end
   if (tap_cut) begin
-    while (resets_active) u_jtag.step(1'b1, 1'b0, tdo);
+    while (resets_active) u_device.u_jtag.step(1'b1, 1'b0, tdo);
   end else begin
-    u_jtag.step(1'b1, 1'b0, tdo);
-    u_jtag.step(1'b0, 1'b0, tdo);
+    u_device.u_jtag.step(1'b1, 1'b0, tdo);
+    u_device.u_jtag.step(1'b0, 1'b0, tdo);
   end
   tap_done = 1'b1;
 endtask
@@ -263,10 +272,10 @@ task automatic lock_out();
 endtask
 
 task automatic request_challenge(output logic [79:0] captured);
-  u_jtag.load_ir(IrChallenge);
+  u_device.u_jtag.load_ir(IrChallenge);
   for (int k = 0; k < 20; k++) begin
-    u_jtag.idle(10);
-    u_jtag.shift_dr(ChallengeLength, '0, captured);
+    u_device.u_jtag.idle(10);
+    u_device.u_jtag.shift_dr(ChallengeLength, '0, captured);
     if (captured[ChallengeReadyBit]) break;
   end
 endtask
@@ -274,16 +283,18 @@ endtask
 task automatic wait_mid_shift(input int unsigned d, input string step);
   // Start from the rising scan enable, because a level seen late in a shift
   // would leave the wait below in the capture pulses
-  @(posedge dom_scan_en[d]);
-  wait (dom_clk_en[d]);
-  repeat (plant_chain_len / 2) @(posedge clk);
-  if (!dom_scan_en[d]) fail($sformatf("%s: domain %0d not shifting", step, d));
+  @(posedge u_device.dom_scan_en[d]);
+  wait (u_device.dom_clk_en[d]);
+  repeat (u_device.plant_chain_len / 2) @(posedge clk);
+  if (!u_device.dom_scan_en[d]) fail($sformatf("%s: domain %0d not shifting", step, d));
 endtask
 
 task automatic wait_isolated(input logic [NumDomains-1:0] domains, input string step);
-  for (int k = 0; k < RecoveryCycles && (dom_iso_req & domains) != domains; k++) @(posedge clk);
-  if ((dom_iso_req & domains) != domains)
-    fail($sformatf("%s: domains %04b not isolated, dom_iso_req %04b", step, domains, dom_iso_req));
+  for (int k = 0; k < RecoveryCycles && (u_device.dom_iso_req & domains) != domains; k++)
+    @(posedge clk);
+  if ((u_device.dom_iso_req & domains) != domains)
+    fail($sformatf(
+         "%s: domains %04b not isolated, dom_iso_req %04b", step, domains, u_device.dom_iso_req));
 endtask
 
 // Every domain in the mask must be reset and then released
@@ -291,26 +302,26 @@ task automatic expect_recovery(input logic [NumDomains-1:0] domains,
                                input int unsigned reset_counts[NumDomains], input string step);
   for (int d = 0; d < NumDomains; d++) begin
     if (!domains[d]) continue;
-    for (int k = 0; k < RecoveryCycles && dom_iso_req[d]; k++) @(posedge clk);
-    if (dom_iso_req[d]) fail($sformatf("%s: domain %0d still isolated", step, d));
-    else if (responder_resets[d] == reset_counts[d])
+    for (int k = 0; k < RecoveryCycles && u_device.dom_iso_req[d]; k++) @(posedge clk);
+    if (u_device.dom_iso_req[d]) fail($sformatf("%s: domain %0d still isolated", step, d));
+    else if (u_device.responder_resets[d] == reset_counts[d])
       fail($sformatf("%s: domain %0d released with no reset", step, d));
   end
 endtask
 
 task automatic expect_events(input int unsigned verdicts[NumDomains], input string step);
   for (int d = 0; d < NumDomains; d++) begin
-    if (u_fc.count(d) != 1)
-      fail($sformatf("%s: domain %0d has %0d events", step, d, u_fc.count(d)));
-    else if (u_fc.verdict_of(d, 0) != verdicts[d])
+    if (u_device.u_fc.count(d) != 1)
+      fail($sformatf("%s: domain %0d has %0d events", step, d, u_device.u_fc.count(d)));
+    else if (u_device.u_fc.verdict_of(d, 0) != verdicts[d])
       fail($sformatf(
            "%s: domain %0d verdict %s, expected %s",
            step,
            d,
-           u_fc.verdict_name(
-               u_fc.verdict_of(d, 0)
+           u_device.u_fc.verdict_name(
+               u_device.u_fc.verdict_of(d, 0)
            ),
-           u_fc.verdict_name(
+           u_device.u_fc.verdict_name(
                verdicts[d]
            )
            ));
@@ -320,18 +331,19 @@ endtask
 task automatic expect_program_result(input int unsigned result, input string step);
   logic [31:0] data;
 
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if ((data & StatusBusy) || ((data >> ProgResultLsb) & ProgResultMask) != result)
     fail($sformatf("%s: STATUS 0x%08h, expected idle with PROG_RESULT %0d", step, data, result));
 endtask
 
 // Program end, alarm and interrupt cleared before the next program
 task automatic clear_program_end();
-  u_apb.write(RegAlarmClear, AlarmProgram);
-  u_apb.write(RegIntClear, IntProgEnd);
+  u_device.u_apb.write(RegAlarmClear, AlarmProgram);
+  u_device.u_apb.write(RegIntClear, IntProgEnd);
   repeat (4) @(posedge clk);
-  if (fc_alarm || irq) fail("fc_alarm or irq still high after ALARM_CLEAR and INT_CLEAR");
-  u_fc.clear();
+  if (u_device.fc_alarm || u_device.irq)
+    fail("fc_alarm or irq still high after ALARM_CLEAR and INT_CLEAR");
+  u_device.u_fc.clear();
 endtask
 
 // The standard checks of the last program, then the end of the test
@@ -361,21 +373,21 @@ task automatic after_release_apb(input bit cleared);
 
   written = cleared ? program_base : SpareBase;
   start   = cycle;
-  u_apb.write(cleared ? RegBaseKeyOff : RegBaseSw, written);
+  u_device.u_apb.write(cleared ? RegBaseKeyOff : RegBaseSw, written);
   $display("MEASURE first_apb_write_cycles=%0d", cycle - start);
   if (cycle - start > (cleared ? 1 + SyncWaitStates : 1))
     fail($sformatf("first APB write after the release took %0d cycles", cycle - start));
-  u_apb.read(cleared ? RegBaseKeyOff : RegBaseSw, data);
+  u_device.u_apb.read(cleared ? RegBaseKeyOff : RegBaseSw, data);
   if (data !== (written & 32'hFFFF_FFC0))
     fail($sformatf("first APB access after the release reads 0x%08h, wrote 0x%08h", data, written));
 
-  u_apb.read(RegTrigEn, data);
+  u_device.u_apb.read(RegTrigEn, data);
   if (data != (cleared ? 32'h0 : TrigEnKeyOff))
     fail($sformatf("TRIG_EN 0x%08h after the release", data));
-  u_apb.read(RegBudget, data);
+  u_device.u_apb.read(RegBudget, data);
   if (data != (cleared ? BudgetReset : 32'(budget)))
     fail($sformatf("BUDGET 0x%08h after the release", data));
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if (cleared && (data & StatusBusy || ((data >> ProgResultLsb) & ProgResultMask) != ProgNone))
     fail($sformatf("STATUS 0x%08h after the release, expected idle with no result", data));
   if (!cleared && !(data & StatusBusy))
@@ -397,12 +409,12 @@ task automatic after_release_tap();
   unlocks   = resets_kind == ResetsPor;
   wait (tap_done);
   if (tap_reset) begin
-    u_jtag.step(1'b0, 1'b0, tdo);
-    u_jtag.shift_dr(32, '0, captured);
+    u_device.u_jtag.step(1'b0, 1'b0, tdo);
+    u_device.u_jtag.shift_dr(32, '0, captured);
     if (captured[31:0] != IdCode)
       fail($sformatf("first DR scan after the release gives 0x%08h, not IDCODE", captured[31:0]));
   end
-  u_jtag.scan(1'b1, 4, 80'(IrUnlockStatus), captured);
+  u_device.u_jtag.scan(1'b1, 4, 80'(IrUnlockStatus), captured);
   if (captured[3:0] != IrCaptureValue)
     fail($sformatf("instruction load after the release captures %04b", captured[3:0]));
   unlock_status(status);
@@ -448,9 +460,9 @@ task automatic reset_alone();
   join_none
   wait (tap_mid);
   wait_mid_shift(d, name);
-  for (int k = 0; k < NumDomains; k++) reset_counts[k] = responder_resets[k];
-  resets_iso_at_assert = dom_iso_req;
-  u_fc.clear();
+  for (int k = 0; k < NumDomains; k++) reset_counts[k] = u_device.responder_resets[k];
+  resets_iso_at_assert = u_device.dom_iso_req;
+  u_device.u_fc.clear();
   @(negedge clk);
   $display("resets: %s asserted at cycle %0d, domain %0d pattern %0d, JTAG shift under way", name,
            cycle, d, gen_domain_patterns(d));
@@ -459,7 +471,7 @@ task automatic reset_alone();
     ResetsPor: por_n = 1'b0;
     ResetsRst: rst_n = 1'b0;
     ResetsTrst: trst_n = 1'b0;
-    default: dom_pwr_on[d] = 1'b0;
+    default: u_device.dom_pwr_on[d] = 1'b0;
   endcase
   if (resets_kind == ResetsPwr) begin
     repeat (SettleCycles) @(posedge clk);
@@ -468,7 +480,7 @@ task automatic reset_alone();
     sync_armed = '1;
   end
   if (resets_kind == ResetsTrst) begin
-    u_apb.read(RegId, data);
+    u_device.u_apb.read(RegId, data);
     if (data !== IdValue) fail($sformatf("trst_n: ID reads 0x%08h during the reset", data));
   end
   repeat (resets_cycles) @(posedge clk);
@@ -479,7 +491,7 @@ task automatic reset_alone();
     ResetsPor: por_n = 1'b1;
     ResetsRst: rst_n = 1'b1;
     ResetsTrst: trst_n = 1'b1;
-    default: dom_pwr_on[d] = 1'b1;
+    default: u_device.dom_pwr_on[d] = 1'b1;
   endcase
   resets_active = 1'b0;
   $display("resets: %s released at cycle %0d", name, cycle);
@@ -520,9 +532,11 @@ task automatic reset_alone();
       end
       after_release_apb(cleared);
       if (cleared) begin
-        if (u_fc.events.size() != 0)
-          fail($sformatf(
-               "%0d fault collector events for sessions cut by %s", u_fc.events.size(), name));
+        if (u_device.u_fc.events.size() != 0)
+          fail(
+              $sformatf(
+              "%0d fault collector events for sessions cut by %s", u_device.u_fc.events.size(), name
+              ));
         program_registers();
         pulse_key_off();
       end else begin
@@ -532,7 +546,7 @@ task automatic reset_alone();
         expect_events(verdicts, {name, " program"});
         expect_program_result(resets_kind == ResetsPwr ? ProgFail : ProgPass, {name, " program"});
         repeat (500) @(posedge clk);
-        u_apb.read(RegStatus, data);
+        u_device.u_apb.read(RegStatus, data);
         if (data & StatusBusy) fail("key-off during the program started a second program");
         clear_program_end();
         pulse_key_off();
@@ -559,37 +573,40 @@ task automatic drain_after_reset();
 
   program_registers();
   pulse_key_off();
-  for (int k = 0; k < RecoveryCycles && !u_mem.paused; k++) @(posedge clk);
-  if (!u_mem.paused) fail("drain: the memory never paused inside a burst");
+  for (int k = 0; k < RecoveryCycles && !u_device.u_mem.paused; k++) @(posedge clk);
+  if (!u_device.u_mem.paused) fail("drain: the memory never paused inside a burst");
   repeat (resets_cycles) @(posedge clk);
-  if (!u_mem.paused) fail("drain: the pause ended before rst_n");
+  if (!u_device.u_mem.paused) fail("drain: the pause ended before rst_n");
 
   @(negedge clk);
   $display("drain: rst_n asserted at cycle %0d with %0d bursts outstanding", cycle,
-           u_mem.bursts - u_mem.bursts_done);
+           u_device.u_mem.bursts - u_device.u_mem.bursts_done);
   rst_n = 1'b0;
   repeat (resets_option) @(posedge clk);
   @(negedge clk);
   rst_n = 1'b1;
-  if (u_mem.stale_total == 0) fail("drain: no beat owed at rst_n");
-  for (int k = 0; k < u_fc.events.size(); k++) begin
-    if (u_fc.events[k].verdict == VerdictPass) fail("drain: interrupted session reported PASS");
+  if (u_device.u_mem.stale_total == 0) fail("drain: no beat owed at rst_n");
+  for (int k = 0; k < u_device.u_fc.events.size(); k++) begin
+    if (u_device.u_fc.events[k].verdict == VerdictPass)
+      fail("drain: interrupted session reported PASS");
   end
-  u_fc.clear();
+  u_device.u_fc.clear();
 
-  u_apb.write(RegBaseKeyOff, program_base);
-  u_apb.read(RegBaseKeyOff, data);
+  u_device.u_apb.write(RegBaseKeyOff, program_base);
+  u_device.u_apb.read(RegBaseKeyOff, data);
   if (data !== (program_base & 32'hFFFF_FFC0))
     fail($sformatf("drain: BASE_KEY_OFF reads 0x%08h after the first access", data));
   program_registers();
   pulse_key_off();
   wait_program_end(watchdog_cycles);
   repeat (50) @(posedge clk);
-  if (u_mem.stale_beats != 0)
-    fail($sformatf("drain: %0d owed beats never taken", u_mem.stale_beats));
+  if (u_device.u_mem.stale_beats != 0)
+    fail($sformatf("drain: %0d owed beats never taken", u_device.u_mem.stale_beats));
   $display("MEASURE owed_beats=%0d drained_after=%0d first_read_after=%0d rready_edge=%0d",
-           u_mem.stale_total, u_mem.stale_drained_cycle - u_mem.stale_reset_cycle,
-           u_mem.first_read_after_reset - u_mem.stale_reset_cycle, u_mem.rready_delay);
+           u_device.u_mem.stale_total,
+           u_device.u_mem.stale_drained_cycle - u_device.u_mem.stale_reset_cycle,
+           u_device.u_mem.first_read_after_reset - u_device.u_mem.stale_reset_cycle,
+           u_device.u_mem.rready_delay);
   resets_finish();
 endtask
 
@@ -600,7 +617,7 @@ endtask
 longint relock_cycle;
 longint release_cycle;
 
-always @(posedge clk) if (iso_req_q[0] && !dom_iso_req[0]) release_cycle <= cycle;
+always @(posedge clk) if (iso_req_q[0] && !u_device.dom_iso_req[0]) release_cycle <= cycle;
 
 task automatic relock_idle();
   logic        [ 7:0] status;
@@ -613,20 +630,20 @@ task automatic relock_idle();
   auth_start();
   tester_session();
   wait_isolated(1, "relock");
-  for (int k = 0; k < RelockWait && dom_iso_req[0]; k++) @(posedge clk);
-  if (!dom_iso_req[0]) fail("relock: the tester session ended before the relock");
-  for (int k = 0; k < NumDomains; k++) reset_counts[k] = responder_resets[k];
+  for (int k = 0; k < RelockWait && u_device.dom_iso_req[0]; k++) @(posedge clk);
+  if (!u_device.dom_iso_req[0]) fail("relock: the tester session ended before the relock");
+  for (int k = 0; k < NumDomains; k++) reset_counts[k] = u_device.responder_resets[k];
   relock_cycle = cycle;
 
   if (resets_option == RelockTrst) begin
-    u_jtag.step(1'b1, 1'b0, tdo);
+    u_device.u_jtag.step(1'b1, 1'b0, tdo);
     @(negedge clk);
     trst_n = 1'b0;
     repeat (40) @(posedge clk);
     @(negedge clk);
     trst_n = 1'b1;
-    u_jtag.step(1'b1, 1'b0, tdo);
-    u_jtag.step(1'b0, 1'b0, tdo);
+    u_device.u_jtag.step(1'b1, 1'b0, tdo);
+    u_device.u_jtag.step(1'b0, 1'b0, tdo);
     $display("relock: trst_n pulse at cycle %0d", cycle);
   end else if (resets_option == RelockWrongResponse) begin
     unlock_attempt(1'b0, 1'b1, status);
@@ -639,9 +656,10 @@ task automatic relock_idle();
   if (release_cycle < relock_cycle) fail("relock: domain 0 released before the relock");
   $display("relock: domain 0 released at cycle %0d, relock started at cycle %0d", release_cycle,
            relock_cycle);
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if (data & StatusBusy) fail("relock: a program runs after the relock");
-  if (u_fc.events.size() != 0) fail("relock: fault collector event for the tester session");
+  if (u_device.u_fc.events.size() != 0)
+    fail("relock: fault collector event for the tester session");
 
   // Access is locked again: a ring request is refused without traffic
   reads_before = id_reads;
@@ -676,13 +694,13 @@ bit early_held;
 // the domain or the report. Held bursts must still be out at that point.
 always @(posedge clk) begin
   if (resets_kind == ResetsEarlyEnd && !early_seen && por_n && rst_n) begin
-    if ((axi_rvalid && axi_rready && axi_rresp != 2'b00) ||
-        (iso_req_q[resets_domain] && !dom_iso_req[resets_domain]) ||
-        (fc_event_valid && fc_event_domain == resets_domain)) begin
+    if ((u_device.axi_rvalid && u_device.axi_rready && u_device.axi_rresp != 2'b00) ||
+        (iso_req_q[resets_domain] && !u_device.dom_iso_req[resets_domain]) ||
+        (u_device.fc_event_valid && u_device.fc_event_domain == resets_domain)) begin
       early_seen = 1'b1;
-      early_held = u_mem.held_pending() != 0;
+      early_held = u_device.u_mem.held_pending() != 0;
       $display("early_end: session end seen at cycle %0d with %0d held bursts", cycle,
-               u_mem.held_pending());
+               u_device.u_mem.held_pending());
     end
   end
 end
@@ -697,8 +715,8 @@ task automatic early_end();
   repeat (50) @(posedge clk);
   if (!early_seen || !early_held)
     fail("early_end: no seed burst of the ended session was held at its end");
-  if (u_mem.held_bursts == 0) fail("early_end: no burst was held");
-  $display("MEASURE held_bursts=%0d", u_mem.held_bursts);
+  if (u_device.u_mem.held_bursts == 0) fail("early_end: no burst was held");
+  $display("MEASURE held_bursts=%0d", u_device.u_mem.held_bursts);
   resets_finish();
 endtask
 

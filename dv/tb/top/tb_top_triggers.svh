@@ -67,10 +67,10 @@ function automatic bit trig_setting(input string key, input logic [63:0] value[N
     "abort_domains": abort_domains = value[0];
     "collide": collide_offsets = value[0];
     "axi_fixed": begin
-      u_mem.latency_min = value[0];
-      u_mem.latency_max = value[0];
-      u_mem.arready_percent = 100;
-      u_mem.rvalid_percent = 100;
+      u_device.u_mem.latency_min = value[0];
+      u_device.u_mem.latency_max = value[0];
+      u_device.u_mem.arready_percent = 100;
+      u_device.u_mem.rvalid_percent = 100;
     end
     default: return 1'b0;
   endcase
@@ -101,16 +101,18 @@ bit                 inrun_pass_only;
 always @(posedge clk) begin
   if (!por_n) begin
     trig_en_value <= '0;
-  end else if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegTrigEn) begin
-    if (apb_pwdata[3] && !trig_en_value[3]) timer_enable_cycle <= cycle;
-    trig_en_value <= apb_pwdata;
+  end else if (u_device.apb_psel && u_device.apb_penable && u_device.apb_pready &&
+               u_device.apb_pwrite && u_device.apb_paddr == RegTrigEn) begin
+    if (u_device.apb_pwdata[3] && !trig_en_value[3]) timer_enable_cycle <= cycle;
+    trig_en_value <= u_device.apb_pwdata;
   end
-  if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegCtrl &&
-      apb_pwdata[0])
+  if (u_device.apb_psel && u_device.apb_penable && u_device.apb_pready && u_device.apb_pwrite &&
+      u_device.apb_paddr == RegCtrl && u_device.apb_pwdata[0])
     sw_start_cycle <= cycle;
-  if (axi_arvalid && axi_arready && first_read_cycle < 0) first_read_cycle <= cycle;
-  if (fc_alarm && alarm_cycle < 0) alarm_cycle <= cycle;
-  if (fc_event_valid && fc_event_verdict == VerdictPass && first_pass_cycle < 0)
+  if (u_device.axi_arvalid && u_device.axi_arready && first_read_cycle < 0)
+    first_read_cycle <= cycle;
+  if (u_device.fc_alarm && alarm_cycle < 0) alarm_cycle <= cycle;
+  if (u_device.fc_event_valid && u_device.fc_event_verdict == VerdictPass && first_pass_cycle < 0)
     first_pass_cycle <= cycle;
 end
 
@@ -128,16 +130,16 @@ jlb_tb_inrun_monitor #(
     .check_enable    (inrun_check),
     .pass_only       (inrun_pass_only),
     .tested          (NumDomains'(inrun_tested)),
-    .dom_clk_en      (dom_clk_en),
-    .dom_iso_req     (dom_iso_req),
-    .dom_rst_req     (dom_rst_req),
-    .dom_iso_ack     (dom_iso_ack),
-    .dom_rst_ack     (dom_rst_ack),
-    .traffic_errors  (traffic_errors),
-    .traffic_words   (traffic_words),
-    .fc_event_valid  (fc_event_valid),
-    .fc_event_domain (fc_event_domain),
-    .fc_event_verdict(fc_event_verdict)
+    .dom_clk_en      (u_device.dom_clk_en),
+    .dom_iso_req     (u_device.dom_iso_req),
+    .dom_rst_req     (u_device.dom_rst_req),
+    .dom_iso_ack     (u_device.dom_iso_ack),
+    .dom_rst_ack     (u_device.dom_rst_ack),
+    .traffic_errors  (u_device.traffic_errors),
+    .traffic_words   (u_device.traffic_words),
+    .fc_event_valid  (u_device.fc_event_valid),
+    .fc_event_domain (u_device.fc_event_domain),
+    .fc_event_verdict(u_device.fc_event_verdict)
 );
 
 // ==========================================================================
@@ -147,33 +149,33 @@ jlb_tb_inrun_monitor #(
 task automatic trig_registers(input logic [31:0] enable);
   logic [31:0] data;
 
-  u_apb.read(RegId, data);
+  u_device.u_apb.read(RegId, data);
   if (data !== IdValue) fail($sformatf("ID reads 0x%08h", data));
-  u_apb.write(RegIntEnable, IntProgEnd);
-  if (budget != 0) u_apb.write(RegBudget, budget);
-  if (hs_timeout != 0) u_apb.write(RegHsTimeout, hs_timeout);
-  if (status_timeout != 0) u_apb.write(RegStatusTimeout, status_timeout);
-  u_apb.write(RegBaseSw, trig_base_of(TriggerSw));
-  u_apb.write(TrigRegBaseKeyOn, trig_base_of(TriggerKeyOn));
-  u_apb.write(RegBaseKeyOff, trig_base_of(TriggerKeyOff));
-  u_apb.write(TrigRegBaseTimer, trig_base_of(TriggerTimer));
-  u_apb.write(TrigRegTimerPeriod, timer_period);
-  u_apb.write(RegTrigEn, enable);
+  u_device.u_apb.write(RegIntEnable, IntProgEnd);
+  if (budget != 0) u_device.u_apb.write(RegBudget, budget);
+  if (hs_timeout != 0) u_device.u_apb.write(RegHsTimeout, hs_timeout);
+  if (status_timeout != 0) u_device.u_apb.write(RegStatusTimeout, status_timeout);
+  u_device.u_apb.write(RegBaseSw, trig_base_of(TriggerSw));
+  u_device.u_apb.write(TrigRegBaseKeyOn, trig_base_of(TriggerKeyOn));
+  u_device.u_apb.write(RegBaseKeyOff, trig_base_of(TriggerKeyOff));
+  u_device.u_apb.write(TrigRegBaseTimer, trig_base_of(TriggerTimer));
+  u_device.u_apb.write(TrigRegTimerPeriod, timer_period);
+  u_device.u_apb.write(RegTrigEn, enable);
   @(posedge clk);
 endtask
 
 task automatic pulse_key_on();
   @(posedge clk);
-  key_on <= 1'b1;
+  u_device.key_on <= 1'b1;
   repeat (8) @(posedge clk);
-  key_on <= 1'b0;
+  u_device.key_on <= 1'b0;
 endtask
 
 task automatic expect_register(input logic [11:0] address, input logic [31:0] mask,
                                input logic [31:0] value, input string step);
   logic [31:0] data;
 
-  u_apb.read(address, data);
+  u_device.u_apb.read(address, data);
   if ((data & mask) != value)
     fail($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", step,
                    address, data, value, mask));
@@ -185,8 +187,8 @@ endtask
 
 // Waits for a domain to be in the shift of the given pattern
 task automatic wait_shifting(input int unsigned d, input int unsigned pattern);
-  while (gen_domain_patterns(d) < pattern || !dom_iso_req[d]) @(posedge clk);
-  wait (dom_scan_en[d] && dom_clk_en[d]);
+  while (gen_domain_patterns(d) < pattern || !u_device.dom_iso_req[d]) @(posedge clk);
+  wait (u_device.dom_scan_en[d] && u_device.dom_clk_en[d]);
 endtask
 
 // Poll for the end of a program that is known to have started
@@ -197,7 +199,7 @@ task automatic wait_idle(input longint limit);
   start = cycle;
   forever begin
     repeat (16) @(posedge clk);
-    u_apb.read(RegStatus, data);
+    u_device.u_apb.read(RegStatus, data);
     if (!(data & StatusBusy)) break;
     if (cycle - start > limit) begin
       fail($sformatf("program still busy after %0d cycles", limit));
@@ -212,19 +214,20 @@ task automatic expect_nothing_starts(input int unsigned cycles, input string ste
   int unsigned bursts;
   int unsigned events;
 
-  bursts = u_mem.bursts;
-  events = u_fc.events.size();
+  bursts = u_device.u_mem.bursts;
+  events = u_device.u_fc.events.size();
   for (int k = 0; k < cycles; k += 64) begin
     repeat (64) @(posedge clk);
-    u_apb.read(RegStatus, data);
+    u_device.u_apb.read(RegStatus, data);
     if (data & StatusBusy) begin
       fail($sformatf("%s: a program started (STATUS 0x%08h)", step, data));
       break;
     end
   end
-  if (u_mem.bursts != bursts) fail($sformatf("%s: %0d reads", step, u_mem.bursts - bursts));
-  if (u_fc.events.size() != events) fail($sformatf("%s: session reported", step));
-  if (dom_iso_req != '0) fail($sformatf("%s: a domain is isolated", step));
+  if (u_device.u_mem.bursts != bursts)
+    fail($sformatf("%s: %0d reads", step, u_device.u_mem.bursts - bursts));
+  if (u_device.u_fc.events.size() != events) fail($sformatf("%s: session reported", step));
+  if (u_device.dom_iso_req != '0) fail($sformatf("%s: a domain is isolated", step));
 endtask
 
 // ==========================================================================
@@ -252,7 +255,7 @@ task automatic trig_keyon_abort();
   pulse_key_off();
   for (int d = 0; d < NumDomains; d++) if (abort_domains[d]) wait_shifting(d, 8);
   for (int d = 0; d < NumDomains; d++) begin
-    if (abort_domains[d] && !(dom_scan_en[d] && dom_iso_req[d]))
+    if (abort_domains[d] && !(u_device.dom_scan_en[d] && u_device.dom_iso_req[d]))
       fail($sformatf("keyon_abort: domain %0d not shifting when key_on rose", d));
   end
   $display("keyon_abort: key_on rises at cycle %0d", cycle);
@@ -260,7 +263,7 @@ task automatic trig_keyon_abort();
   inrun_check  = 1'b1;
   pulse_key_on();
   wait (alarm_cycle >= 0);
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if (((data >> ProgResultLsb) & 7) != ProgAborted || !(data & StatusBusy))
     fail($sformatf("keyon_abort: STATUS 0x%08h after the alarm, expected ABORTED and BUSY", data));
   wait_program_end(watchdog_cycles);
@@ -301,19 +304,19 @@ task automatic trig_timer_overrun();
   start = cycle;
   forever begin
     repeat (64) @(posedge clk);
-    u_apb.read(TrigRegOverrun, data);
+    u_device.u_apb.read(TrigRegOverrun, data);
     if (data[15:0] != 0 || cycle - start > 2 * timer_period * TimerUnit) break;
   end
   if (data[15:0] != 1) fail($sformatf("timer: OVERRUN %0d at the second expiry", data[15:0]));
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if (!(data & StatusBusy)) fail("timer: program ended before the second expiry");
-  u_apb.write(RegTrigEn, TrigEnKeyOn | TrigEnKeyOff);
+  u_device.u_apb.write(RegTrigEn, TrigEnKeyOn | TrigEnKeyOff);
   $display("timer: overrun counted and timer off at cycle %0d", cycle);
 
   // Key triggers during a timer program are ignored, and none is kept
   pulse_key_on();
   pulse_key_off();
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   if (!(data & StatusBusy) || (data & TrigStatusAborting))
     fail($sformatf("timer: STATUS 0x%08h after key-on and key-off during the program", data));
 
@@ -321,9 +324,9 @@ task automatic trig_timer_overrun();
   expect_trigger(TriggerTimer);
   expect_register(TrigRegOverrun, 32'hFFFF, 1, "timer OVERRUN");
   expect_register(RegIntStatus, TrigIntOverrun, TrigIntOverrun, "timer INT_STATUS.OVERRUN");
-  events = u_fc.events.size();
+  events = u_device.u_fc.events.size();
   expect_nothing_starts(2 * timer_period * TimerUnit, "timer after the program");
-  if (u_fc.events.size() != events) fail("timer: a second program ran");
+  if (u_device.u_fc.events.size() != events) fail("timer: a second program ran");
 endtask
 
 // ==========================================================================
@@ -339,18 +342,18 @@ task automatic trig_sw_refused();
   d = 0;
   while (d < NumDomains && domain_sessions[d].size() == 0) d++;
   wait_shifting(d, 4);
-  u_apb.write(RegCtrl, CtrlSwStart);
+  u_device.u_apb.write(RegCtrl, CtrlSwStart);
   repeat (RefusedLatency) @(posedge clk);
-  u_apb.read(RegStatus, data);
+  u_device.u_apb.read(RegStatus, data);
   $display("sw_refused: SW_START at cycle %0d, STATUS 0x%08h", cycle, data);
   if (!(data & StatusBusy)) fail("sw_refused: program not running at the software start");
   if (!(data & TrigStatusRefused)) fail("sw_refused: STATUS.START_REFUSED not set");
   expect_register(RegIntStatus, TrigIntRefused, TrigIntRefused, "INT_STATUS.START_REFUSED");
-  if (!dom_iso_req[d] || !dom_scan_en[d])
+  if (!u_device.dom_iso_req[d] || !u_device.dom_scan_en[d])
     fail("sw_refused: session stopped shifting at the refused start");
-  u_apb.write(RegCtrl, TrigCtrlClearRefused);
+  u_device.u_apb.write(RegCtrl, TrigCtrlClearRefused);
   expect_register(RegStatus, TrigStatusRefused, '0, "START_REFUSED after CLEAR_REFUSED");
-  u_apb.write(RegIntClear, TrigIntRefused);
+  u_device.u_apb.write(RegIntClear, TrigIntRefused);
   wait_program_end(watchdog_cycles);
   expect_trigger(TriggerKeyOff);
   expect_register(RegStatus, TrigStatusRefused, '0, "START_REFUSED at the end");
@@ -364,13 +367,13 @@ task automatic trig_disabled();
   trig_registers('0);
   pulse_key_on();
   pulse_key_off();
-  u_apb.write(RegCtrl, CtrlSwStart);
+  u_device.u_apb.write(RegCtrl, CtrlSwStart);
   repeat (RefusedLatency) @(posedge clk);
   expect_register(RegStatus, TrigStatusRefused, TrigStatusRefused, "SW_START with SW disabled");
   expect_nothing_starts(3 * timer_period * TimerUnit, "all triggers disabled");
   expect_register(TrigRegOverrun, 32'hFFFF, '0, "OVERRUN with the timer disabled");
 
-  u_apb.write(RegTrigEn, TrigEnSw | TrigEnKeyOff);
+  u_device.u_apb.write(RegTrigEn, TrigEnSw | TrigEnKeyOff);
   pulse_key_on();
   expect_nothing_starts(1024, "key-on disabled");
   pulse_key_off();
@@ -413,36 +416,36 @@ task automatic trig_collide();
     software = round >= collide_offsets;
     offset = CollideFirstOffset + round % collide_offsets;
     expiry = timer_enable_cycle + period * (round + 1);
-    u_apb.read(TrigRegOverrun, overrun_start);
-    events = u_fc.events.size();
+    u_device.u_apb.read(TrigRegOverrun, overrun_start);
+    events = u_device.u_fc.events.size();
     if (cycle + 8 > expiry + offset)
       fail($sformatf("collide round %0d: set-up ran past the expiry at %0d", round, expiry));
 
     if (software) begin
       while (cycle + 2 < expiry + offset) @(posedge clk);
-      u_apb.write(RegCtrl, CtrlSwStart);
+      u_device.u_apb.write(RegCtrl, CtrlSwStart);
       @(posedge clk);
       offset = sw_start_cycle - expiry;
     end else begin
       while (cycle < expiry + offset) @(posedge clk);
-      key_off <= 1'b1;
+      u_device.key_off <= 1'b1;
       repeat (8) @(posedge clk);
-      key_off <= 1'b0;
+      u_device.key_off <= 1'b0;
     end
 
     repeat (32) @(posedge clk);
     wait_idle(period);
-    u_apb.read(RegStatus, data);
+    u_device.u_apb.read(RegStatus, data);
     trigger = (data >> TriggerLsb) & 3;
     refused = data[8];
-    u_apb.read(TrigRegOverrun, overruns);
+    u_device.u_apb.read(TrigRegOverrun, overruns);
     overruns = overruns - overrun_start;
     $display("collide round %0d: %s at offset %0d, program trigger %0d, overruns %0d, refused %0b",
              round, software ? "SW_START" : "key_off", offset, trigger, overruns, refused);
 
-    if (u_fc.events.size() != events + 1)
+    if (u_device.u_fc.events.size() != events + 1)
       fail($sformatf("collide round %0d: %0d sessions reported, expected 1", round,
-                     u_fc.events.size() - events));
+                     u_device.u_fc.events.size() - events));
     if (trigger == TriggerTimer) begin
       timer_wins[software]++;
       if (overruns != 0 || refused != software)
@@ -456,9 +459,9 @@ task automatic trig_collide();
     end
     if (cycle >= expiry + period - 64)
       fail($sformatf("collide round %0d: program ran into the next expiry", round));
-    u_apb.write(RegCtrl, TrigCtrlClearRefused);
+    u_device.u_apb.write(RegCtrl, TrigCtrlClearRefused);
   end
-  u_apb.write(RegTrigEn, '0);
+  u_device.u_apb.write(RegTrigEn, '0);
 
   $display("MEASURE collide key_off timer_first=%0d key_first=%0d sw timer_first=%0d sw_first=%0d",
            timer_wins[0], other_wins[0], timer_wins[1], other_wins[1]);
@@ -491,21 +494,21 @@ inrun_times_t inrun_times[InrunRuns];
 
 task automatic inrun_observe(input int unsigned run, input int unsigned d);
   inrun_times[run].domain = d;
-  do @(posedge clk); while (!dom_iso_req[d]);
+  do @(posedge clk); while (!u_device.dom_iso_req[d]);
   inrun_times[run].iso_rise = cycle;
   inrun_times[run].first_read = first_read_cycle;
-  do @(posedge clk); while (dom_clk_en[d]);
+  do @(posedge clk); while (u_device.dom_clk_en[d]);
   inrun_times[run].scan_start = cycle;
   do begin
     @(posedge clk);
-    if (!dom_clk_en[d]) inrun_times[run].scan_end = cycle + 1;
-  end while (!dom_rst_req[d]);
+    if (!u_device.dom_clk_en[d]) inrun_times[run].scan_end = cycle + 1;
+  end while (!u_device.dom_rst_req[d]);
   inrun_times[run].rst_rise = cycle;
-  do @(posedge clk); while (dom_rst_req[d]);
+  do @(posedge clk); while (u_device.dom_rst_req[d]);
   inrun_times[run].rst_fall = cycle;
-  do @(posedge clk); while (dom_iso_req[d]);
+  do @(posedge clk); while (u_device.dom_iso_req[d]);
   inrun_times[run].released = cycle;
-  do @(posedge clk); while (dom_iso_ack[d]);
+  do @(posedge clk); while (u_device.dom_iso_ack[d]);
   inrun_times[run].function_back = cycle;
 endtask
 
@@ -536,20 +539,20 @@ task automatic inrun_check_latency(input int unsigned run);
   t = inrun_times[run];
   d = t.domain;
   s = trig_settle;
-  l = plant_chain_len;
+  l = u_device.plant_chain_len;
   p = session_patterns[domain_sessions[d][0]];
 
   scan = (s > 1 ? s : 1) + longint'(p + 1) * l + longint'(p) * (2 + 2 * s) + s;
-  iso_lo = iso_delay[d] + 1 + 6;
+  iso_lo = u_device.iso_delay[d] + 1 + 6;
   iso_hi = iso_lo + 1;
-  edge_lo = rst_delay[d] + 1 + 3;
+  edge_lo = u_device.rst_delay[d] + 1 + 3;
   edge_hi = edge_lo;
   drain_hi = 16;
 
   // Descriptor and mask bursts of 8 beats in series, then the mask write, two
   // preloads and START on the ring (18 + 7 + 7 + 3 words) and the hops to
   // node d. The configuration write overlaps the mask read.
-  start_lo = 2 * (u_mem.latency_min + 8) + 35 + d + 1;
+  start_lo = 2 * (u_device.u_mem.latency_min + 8) + 35 + d + 1;
   start_hi = longint'(timer_period) * TimerUnit - (iso_hi + scan + drain_hi + 2 * edge_hi);
 
   total = t.released - t.trigger;
@@ -604,8 +607,8 @@ task automatic trig_inrun_periodic();
     inrun_observe(run, d);
     if (inrun_times[run].iso_rise > inrun_times[run].trigger + period)
       fail($sformatf("inrun run %0d: domain %0d isolated after the next expiry", run, d));
-    if (run % 2 == 1 && run + 1 < InrunRuns) u_apb.write(TrigRegBaseTimer, trig_base[d+1]);
-    if (run + 1 == InrunRuns) u_apb.write(RegTrigEn, '0);
+    if (run % 2 == 1 && run + 1 < InrunRuns) u_device.u_apb.write(TrigRegBaseTimer, trig_base[d+1]);
+    if (run + 1 == InrunRuns) u_device.u_apb.write(RegTrigEn, '0);
     wait_idle(period);
     if (cycle >= inrun_times[run].trigger + period)
       fail($sformatf("inrun run %0d: program not ended within its timer period", run));
@@ -631,14 +634,14 @@ task automatic trig_unlock_attempt(input bit correct, output logic [7:0] status)
   bit          ready;
 
   ready = 1'b0;
-  u_jtag.load_ir(IrChallenge);
+  u_device.u_jtag.load_ir(IrChallenge);
   for (int k = 0; k < 20 && !ready; k++) begin
-    u_jtag.idle(10);
-    u_jtag.shift_dr(ChallengeLength, '0, captured);
+    u_device.u_jtag.idle(10);
+    u_device.u_jtag.shift_dr(ChallengeLength, '0, captured);
     ready = captured[64];
   end
   if (!ready) fail("inrun_unlock: challenge never ready");
-  else if (!(captured[63:0] inside {trng_taken}))
+  else if (!(captured[63:0] inside {u_device.trng_taken}))
     fail($sformatf("inrun_unlock: challenge 0x%016h is no TRNG word", captured[63:0]));
   trig_expected_response(captured[63:0], response);
   response = response ^ 64'(!correct);
@@ -653,7 +656,7 @@ task automatic expect_session_running(input int unsigned d, input string step);
   int unsigned patterns;
 
   patterns = session_patterns[domain_sessions[d][0]];
-  if (!dom_iso_req[d] || gen_domain_patterns(d) == 0 || gen_domain_patterns(d) >= patterns)
+  if (!u_device.dom_iso_req[d] || gen_domain_patterns(d) == 0 || gen_domain_patterns(d) >= patterns)
     fail($sformatf("inrun_unlock %s: domain %0d not in mid-session (pattern %0d of %0d)", step, d,
                    gen_domain_patterns(d), patterns));
 endtask
@@ -670,8 +673,8 @@ task automatic trig_inrun_unlock();
   inrun_check = 1'b1;
   inrun_tested = 1 << d;
   trig_registers(TrigEnTimer);
-  wait (dom_iso_req[d]);
-  u_apb.write(RegTrigEn, '0);
+  wait (u_device.dom_iso_req[d]);
+  u_device.u_apb.write(RegTrigEn, '0);
   wait_shifting(d, 2);
   $display("inrun_unlock: domain %0d shifting at cycle %0d", d, cycle);
 
