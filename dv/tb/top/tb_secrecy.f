@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 -f rtl/top/top.f
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
@@ -21,6 +22,10 @@ dv/tb/top/jlb_tb_apb_driver.sv
 dv/tb/top/jlb_tb_jtag.sv
 dv/tb/top/jlb_tb_axi_mem.sv
 dv/tb/top/jlb_tb_iso_responder.sv
+dv/tb/top/jlb_tb_traffic.sv
 dv/tb/top/jlb_tb_fault_collector.sv
+dv/tb/top/jlb_tb_domain_monitor.sv
+dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
+dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_secrecy.sv

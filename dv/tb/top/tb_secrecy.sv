@@ -8,6 +8,7 @@
 module tb_secrecy;
 
   import jlb_pkg::*;
+  import jlb_sched_pkg::*;
 
   // ==========================================================================
   // Constants
@@ -123,289 +124,36 @@ module tb_secrecy;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
-  // Shared inputs
+  // Devices and models
   // ==========================================================================
 
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic [          11:0]                apb_paddr;
-  logic [          31:0]                apb_pwdata;
-  logic [           3:0]                apb_pstrb;
-  logic [           2:0]                apb_pprot;
-  logic                                 axi_arready;
-  logic                                 axi_rvalid;
-  logic [           3:0]                axi_rid;
-  logic [          63:0]                axi_rdata;
-  logic [           1:0]                axi_rresp;
-  logic                                 axi_rlast;
-  logic                                 jtag_tms;
-  logic                                 jtag_tdi;
-  logic                                 trng_valid;
-  logic [          63:0]                trng_data;
-  logic                                 otp_key_valid;
-  logic [          79:0]                otp_key_a;
-  logic [          79:0]                otp_key_b;
-  logic                                 key_on;
-  logic                                 key_off;
-  logic                                 abort_req;
-  logic [NumDomains-1:0][NumChains-1:0] dom_scan_out;
-  logic [NumDomains-1:0]                dom_iso_ack;
-  logic [NumDomains-1:0]                dom_rst_ack;
-  logic [NumDomains-1:0]                dom_pwr_on;
+  // Device B is the twin of the harness. It sees the inputs of device A, which
+  // is right for as long as its outputs equal those of device A, and the
+  // comparison below checks exactly that. The models answer device A.
+  jlb_tb_device #(.Twin(1'b1)) u_device (.*);
 
-  // ==========================================================================
+  logic [79:0] otp_key_a;
+  logic [79:0] otp_key_b;
+
   // Outputs of the two devices
-  // ==========================================================================
-
+`define JLB_TB_IN(type, name)
+`define JLB_TB_OUT(type, name) type name;
   typedef struct packed {
-    logic [31:0]                          apb_prdata;
-    logic                                 apb_pready;
-    logic                                 apb_pslverr;
-    logic                                 axi_arvalid;
-    logic [3:0]                           axi_arid;
-    logic [31:0]                          axi_araddr;
-    logic [7:0]                           axi_arlen;
-    logic [2:0]                           axi_arsize;
-    logic [1:0]                           axi_arburst;
-    logic                                 axi_arlock;
-    logic [3:0]                           axi_arcache;
-    logic [2:0]                           axi_arprot;
-    logic [3:0]                           axi_arqos;
-    logic                                 axi_rready;
-    logic                                 jtag_tdo;
-    logic                                 jtag_tdo_en;
-    logic                                 trng_ready;
-    logic                                 fc_event_valid;
-    logic [1:0]                           fc_event_domain;
-    logic [2:0]                           fc_event_verdict;
-    logic                                 fc_alarm;
-    logic                                 irq;
-    logic [NumDomains-1:0][NumChains-1:0] dom_scan_in;
-    logic [NumDomains-1:0]                dom_scan_en;
-    logic [NumDomains-1:0]                dom_clk_en;
-    logic [NumDomains-1:0]                dom_iso_req;
-    logic [NumDomains-1:0]                dom_rst_req;
+`include "jlb_tb_device_ports.svh"
   } outputs_t;
+`undef JLB_TB_OUT
 
   outputs_t out_a;
   outputs_t out_b;
 
-  jlb_top u_dut_a (
-      .clk             (clk),
-      .tck             (tck),
-      .por_n           (por_n),
-      .rst_n           (rst_n),
-      .trst_n          (trst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pprot       (apb_pprot),
-      .apb_prdata      (out_a.apb_prdata),
-      .apb_pready      (out_a.apb_pready),
-      .apb_pslverr     (out_a.apb_pslverr),
-      .axi_arvalid     (out_a.axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_arid        (out_a.axi_arid),
-      .axi_araddr      (out_a.axi_araddr),
-      .axi_arlen       (out_a.axi_arlen),
-      .axi_arsize      (out_a.axi_arsize),
-      .axi_arburst     (out_a.axi_arburst),
-      .axi_arlock      (out_a.axi_arlock),
-      .axi_arcache     (out_a.axi_arcache),
-      .axi_arprot      (out_a.axi_arprot),
-      .axi_arqos       (out_a.axi_arqos),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (out_a.axi_rready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .jtag_tms        (jtag_tms),
-      .jtag_tdi        (jtag_tdi),
-      .jtag_tdo        (out_a.jtag_tdo),
-      .jtag_tdo_en     (out_a.jtag_tdo_en),
-      .trng_valid      (trng_valid),
-      .trng_ready      (out_a.trng_ready),
-      .trng_data       (trng_data),
-      .otp_key_valid   (otp_key_valid),
-      .otp_key         (otp_key_a),
-      .key_on          (key_on),
-      .key_off         (key_off),
-      .abort_req       (abort_req),
-      .fc_event_valid  (out_a.fc_event_valid),
-      .fc_event_domain (out_a.fc_event_domain),
-      .fc_event_verdict(out_a.fc_event_verdict),
-      .fc_alarm        (out_a.fc_alarm),
-      .irq             (out_a.irq),
-      .dom_scan_in     (out_a.dom_scan_in),
-      .dom_scan_out    (dom_scan_out),
-      .dom_scan_en     (out_a.dom_scan_en),
-      .dom_clk_en      (out_a.dom_clk_en),
-      .dom_iso_req     (out_a.dom_iso_req),
-      .dom_rst_req     (out_a.dom_rst_req),
-      .dom_iso_ack     (dom_iso_ack),
-      .dom_rst_ack     (dom_rst_ack),
-      .dom_pwr_on      (dom_pwr_on)
-  );
-
-  jlb_top u_dut_b (
-      .clk             (clk),
-      .tck             (tck),
-      .por_n           (por_n),
-      .rst_n           (rst_n),
-      .trst_n          (trst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pprot       (apb_pprot),
-      .apb_prdata      (out_b.apb_prdata),
-      .apb_pready      (out_b.apb_pready),
-      .apb_pslverr     (out_b.apb_pslverr),
-      .axi_arvalid     (out_b.axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_arid        (out_b.axi_arid),
-      .axi_araddr      (out_b.axi_araddr),
-      .axi_arlen       (out_b.axi_arlen),
-      .axi_arsize      (out_b.axi_arsize),
-      .axi_arburst     (out_b.axi_arburst),
-      .axi_arlock      (out_b.axi_arlock),
-      .axi_arcache     (out_b.axi_arcache),
-      .axi_arprot      (out_b.axi_arprot),
-      .axi_arqos       (out_b.axi_arqos),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (out_b.axi_rready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .jtag_tms        (jtag_tms),
-      .jtag_tdi        (jtag_tdi),
-      .jtag_tdo        (out_b.jtag_tdo),
-      .jtag_tdo_en     (out_b.jtag_tdo_en),
-      .trng_valid      (trng_valid),
-      .trng_ready      (out_b.trng_ready),
-      .trng_data       (trng_data),
-      .otp_key_valid   (otp_key_valid),
-      .otp_key         (otp_key_b),
-      .key_on          (key_on),
-      .key_off         (key_off),
-      .abort_req       (abort_req),
-      .fc_event_valid  (out_b.fc_event_valid),
-      .fc_event_domain (out_b.fc_event_domain),
-      .fc_event_verdict(out_b.fc_event_verdict),
-      .fc_alarm        (out_b.fc_alarm),
-      .irq             (out_b.irq),
-      .dom_scan_in     (out_b.dom_scan_in),
-      .dom_scan_out    (dom_scan_out),
-      .dom_scan_en     (out_b.dom_scan_en),
-      .dom_clk_en      (out_b.dom_clk_en),
-      .dom_iso_req     (out_b.dom_iso_req),
-      .dom_rst_req     (out_b.dom_rst_req),
-      .dom_iso_ack     (dom_iso_ack),
-      .dom_rst_ack     (dom_rst_ack),
-      .dom_pwr_on      (dom_pwr_on)
-  );
-
-  // ==========================================================================
-  // Models, driven by device A
-  // ==========================================================================
-
-  // Device B sees the same inputs, which is right for as long as its outputs
-  // equal those of device A, and the comparison below checks exactly that.
-  jlb_tb_apb_driver u_apb (
-      .clk        (clk),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite (apb_pwrite),
-      .apb_paddr  (apb_paddr),
-      .apb_pwdata (apb_pwdata),
-      .apb_pstrb  (apb_pstrb),
-      .apb_pprot  (apb_pprot),
-      .apb_prdata (out_a.apb_prdata),
-      .apb_pready (out_a.apb_pready),
-      .apb_pslverr(out_a.apb_pslverr)
-  );
-
-  jlb_tb_axi_mem u_mem (
-      .clk        (clk),
-      .por_n      (por_n),
-      .rst_n      (rst_n),
-      .axi_arvalid(out_a.axi_arvalid),
-      .axi_arready(axi_arready),
-      .axi_arid   (out_a.axi_arid),
-      .axi_araddr (out_a.axi_araddr),
-      .axi_arlen  (out_a.axi_arlen),
-      .axi_arsize (out_a.axi_arsize),
-      .axi_arburst(out_a.axi_arburst),
-      .axi_rvalid (axi_rvalid),
-      .axi_rready (out_a.axi_rready),
-      .axi_rid    (axi_rid),
-      .axi_rdata  (axi_rdata),
-      .axi_rresp  (axi_rresp),
-      .axi_rlast  (axi_rlast)
-  );
-
-  jlb_tb_fault_collector u_fc (
-      .clk             (clk),
-      .por_n           (por_n),
-      .fc_event_valid  (out_a.fc_event_valid),
-      .fc_event_domain (out_a.fc_event_domain),
-      .fc_event_verdict(out_a.fc_event_verdict),
-      .fc_alarm        (out_a.fc_alarm),
-      .irq             (out_a.irq)
-  );
-
-  jlb_tb_jtag u_jtag (
-      .tck        (tck),
-      .jtag_tms   (jtag_tms),
-      .jtag_tdi   (jtag_tdi),
-      .jtag_tdo   (out_a.jtag_tdo),
-      .jtag_tdo_en(out_a.jtag_tdo_en)
-  );
-
-  int unsigned plant_chain_len;
-  logic [NumDomains-1:0] gclk;
-
-  for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
-    jlb_tb_clock_gate u_gate (
-        .clk   (clk),
-        .enable(out_a.dom_clk_en[d]),
-        .gclk  (gclk[d])
-    );
-
-    jlb_tb_iso_responder u_responder (
-        .clk           (clk),
-        .por_n         (por_n),
-        .iso_delay     (2 + d),
-        .rst_delay     (4 + 2 * d),
-        .rst_stuck     (1'b0),
-        .iso_req       (out_a.dom_iso_req[d]),
-        .rst_req       (out_a.dom_rst_req[d]),
-        .iso_ack       (dom_iso_ack[d]),
-        .rst_ack       (dom_rst_ack[d]),
-        .domain_reset_p(),
-        .isolated      ()
-    );
-
-    jlb_tb_plant_chains #(
-        .NumChains(NumChains),
-        .MaxLen   (256)
-    ) u_chains (
-        .gclk     (gclk[d]),
-        .active   (out_a.dom_iso_req[d]),
-        .chain_len(plant_chain_len),
-        .scan_en  (out_a.dom_scan_en[d]),
-        .scan_in  (out_a.dom_scan_in[d]),
-        .scan_out (dom_scan_out[d])
-    );
+`define JLB_TB_OUT(type, name) \
+    out_a.name = u_device.name; \
+    out_b.name = u_device.gen_twin.name;
+  always_comb begin
+`include "jlb_tb_device_ports.svh"
   end
+`undef JLB_TB_IN
+`undef JLB_TB_OUT
 
   // ==========================================================================
   // Case files: program and unlock table
@@ -416,7 +164,6 @@ module tb_secrecy;
   int unsigned        budget;
   int unsigned        num_sessions;
   int unsigned        trng_count;
-  int unsigned        trng_next;
   logic        [63:0] trng_words    [MaxTrngWords];
   logic        [63:0] response_a    [MaxTrngWords];
   logic        [63:0] response_b    [MaxTrngWords];
@@ -458,8 +205,11 @@ module tb_secrecy;
       if (count < 8) break;
       case (key)
         "program_base": program_base = field[0][31:0];
-        "region": u_mem.add_region(field[0][31:0], field[1][31:0], label);
-        "plant": plant_chain_len = field[1][31:0];
+        "region": u_device.u_mem.add_region(field[0][31:0], field[1][31:0], label);
+        "plant": begin
+          u_device.plant_kind      = 1;
+          u_device.plant_chain_len = field[1][31:0];
+        end
         "budget": budget = field[0][31:0];
         "session": num_sessions++;
         "key": begin
@@ -479,20 +229,6 @@ module tb_secrecy;
     end
     $fclose(fd);
   endtask
-
-  // ==========================================================================
-  // TRNG and OTP
-  // ==========================================================================
-
-  assign otp_key_valid = 1'b1;
-  assign trng_valid = 1'b1;
-
-  always @(posedge clk) begin
-    if (out_a.trng_ready) begin
-      trng_data <= trng_words[trng_next];
-      trng_next <= (trng_next + 1) % trng_count;
-    end
-  end
 
   // ==========================================================================
   // TAP state, captured bits of both devices
@@ -557,10 +293,10 @@ module tb_secrecy;
         captured_b[tap_bit] = out_b.jtag_tdo;
         tap_bit++;
       end
-      if (tap_state == TapShiftIr) tap_ir_shift = {jtag_tdi, tap_ir_shift[3:1]};
+      if (tap_state == TapShiftIr) tap_ir_shift = {u_device.jtag_tdi, tap_ir_shift[3:1]};
       if (tap_state == TapUpdateIr) tap_ir = tap_ir_shift;
       if (tap_state == TapReset) tap_ir = IrIdcode;
-      tap_state = tap_next(tap_state, jtag_tms);
+      tap_state = tap_next(tap_state, u_device.jtag_tms);
     end
   end
 
@@ -592,8 +328,8 @@ module tb_secrecy;
 
   // Read data is registered in the setup phase and held until the next read
   always @(posedge clk) begin
-    if (apb_psel && !apb_penable && !apb_pwrite)
-      prdata_allowed <= unlock_differs && apb_paddr[11:2] == RegAuthStatus[11:2];
+    if (u_device.apb_psel && !u_device.apb_penable && !u_device.apb_pwrite)
+      prdata_allowed <= unlock_differs && u_device.apb_paddr[11:2] == RegAuthStatus[11:2];
   end
 
   always @(negedge clk) begin
@@ -649,7 +385,8 @@ module tb_secrecy;
   logic [31:0] rdata_b;
 
   always @(posedge clk) begin
-    if (apb_psel && apb_penable && out_a.apb_pready && !apb_pwrite) rdata_b <= out_b.apb_prdata;
+    if (u_device.apb_psel && u_device.apb_penable && out_a.apb_pready && !u_device.apb_pwrite)
+      rdata_b <= out_b.apb_prdata;
   end
 
   task automatic power_on();
@@ -665,15 +402,15 @@ module tb_secrecy;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
-    u_fc.clear();
-    u_jtag.reset_tap();
+    u_device.u_fc.clear();
+    u_device.u_jtag.reset_tap();
   endtask
 
   task automatic read_registers();
     logic [31:0] data;
 
-    for (int k = 0; k < NumRegisters; k++) u_apb.read(Registers[k], data);
-    for (int k = 0; k < NumMoreRegisters; k++) u_apb.read(MoreRegisters[k], data);
+    for (int k = 0; k < NumRegisters; k++) u_device.u_apb.read(Registers[k], data);
+    for (int k = 0; k < NumMoreRegisters; k++) u_device.u_apb.read(MoreRegisters[k], data);
   endtask
 
   // Scan of one data register; the captured bits of both devices are
@@ -683,8 +420,8 @@ module tb_secrecy;
                       output logic [ScanLength-1:0] seen_b);
     logic [ScanLength-1:0] unused;
 
-    u_jtag.load_ir(code);
-    u_jtag.shift_dr(length, data_in, unused);
+    u_device.u_jtag.load_ir(code);
+    u_device.u_jtag.shift_dr(length, data_in, unused);
     seen_a = captured_a & ((ScanLength'(1) << length) - 1);
     seen_b = captured_b & ((ScanLength'(1) << length) - 1);
   endtask
@@ -698,7 +435,7 @@ module tb_secrecy;
     for (int code = 0; code < 16; code++) begin
       if (4'(code) == IrResponse) continue;
       scan(4'(code), ScanLength, '0, seen_a, seen_b);
-      u_jtag.idle(20);
+      u_device.u_jtag.idle(20);
     end
   endtask
 
@@ -707,7 +444,7 @@ module tb_secrecy;
     logic [ScanLength-1:0] seen_b;
 
     for (int k = 0; k < 40; k++) begin
-      u_jtag.idle(20);
+      u_device.u_jtag.idle(20);
       scan(IrUnlockStatus, UnlockStatusLength, '0, seen_a, seen_b);
       if (seen_a[ValidBit] && !seen_a[BusyBit] && seen_b[ValidBit] && !seen_b[BusyBit]) break;
     end
@@ -731,10 +468,10 @@ module tb_secrecy;
     logic [          63:0] response;
     bit                    found;
 
-    u_jtag.load_ir(IrChallenge);
+    u_device.u_jtag.load_ir(IrChallenge);
     for (int k = 0; k < 20; k++) begin
-      u_jtag.idle(10);
-      u_jtag.shift_dr(ChallengeLength, '0, seen_a);
+      u_device.u_jtag.idle(10);
+      u_device.u_jtag.shift_dr(ChallengeLength, '0, seen_a);
       if (seen_a[ChallengeReadyBit]) break;
     end
     if (!seen_a[ChallengeReadyBit]) fail("challenge never ready");
@@ -766,7 +503,7 @@ module tb_secrecy;
     request[RingSubmitBit] = 1'b1;
     scan(IrRingAccess, RingAccessLength, request, seen_a, seen_b);
     for (int k = 0; k < 40; k++) begin
-      u_jtag.idle(20);
+      u_device.u_jtag.idle(20);
       scan(IrRingAccess, RingAccessLength, '0, seen_a, seen_b);
       if (seen_a[RingDoneBit] && seen_b[RingDoneBit]) break;
     end
@@ -792,16 +529,16 @@ module tb_secrecy;
     logic   [31:0] status;
     longint        start;
 
-    u_apb.write(RegIntEnable, 32'h1);
-    u_apb.write(RegBudget, budget);
-    u_apb.write(RegBaseSw, program_base);
-    u_apb.write(RegTrigEn, TrigEnSw);
-    u_apb.write(RegCtrl, CtrlSwStart);
+    u_device.u_apb.write(RegIntEnable, 32'h1);
+    u_device.u_apb.write(RegBudget, budget);
+    u_device.u_apb.write(RegBaseSw, program_base);
+    u_device.u_apb.write(RegTrigEn, TrigEnSw);
+    u_device.u_apb.write(RegCtrl, CtrlSwStart);
     read_registers();
     start = cycle;
     forever begin
       repeat (64) @(posedge clk);
-      u_apb.read(RegStatus, status);
+      u_device.u_apb.read(RegStatus, status);
       if (!(status & StatusBusy)) break;
       if (cycle - start > 400_000) begin
         fail("program still busy");
@@ -810,10 +547,11 @@ module tb_secrecy;
     end
     if (((status >> ProgResultLsb) & 7) != ProgPass)
       fail($sformatf("program result %0d, expected PASS", (status >> ProgResultLsb) & 7));
-    if (u_fc.events.size() != num_sessions)
-      fail($sformatf("%0d session reports, %0d sessions", u_fc.events.size(), num_sessions));
-    foreach (u_fc.events[k]) begin
-      if (u_fc.events[k].verdict != VerdictPass) fail("a session did not pass");
+    if (u_device.u_fc.events.size() != num_sessions)
+      fail($sformatf("%0d session reports, %0d sessions", u_device.u_fc.events.size(), num_sessions
+           ));
+    foreach (u_device.u_fc.events[k]) begin
+      if (u_device.u_fc.events[k].verdict != VerdictPass) fail("a session did not pass");
     end
   endtask
 
@@ -869,7 +607,7 @@ module tb_secrecy;
     if (result_b[RingRefusedBit] || result_b[RingLinkErrorBit] || result_b[47:32] != 0 ||
         result_b[31:0] != EpIdValue)
       fail($sformatf("device B: EP_ID read over the ring gives %013h", result_b));
-    u_apb.read(RegAuthStatus, data);
+    u_device.u_apb.read(RegAuthStatus, data);
     @(negedge clk);
     if (data[3:0] != 4'b0100 || rdata_b[3:0] != 4'b0001)
       fail($sformatf("AUTH_STATUS A %08h B %08h", data, rdata_b));
@@ -887,13 +625,8 @@ module tb_secrecy;
     por_n = 1'b0;
     rst_n = 1'b0;
     trst_n = 1'b0;
-    key_on = 1'b0;
-    key_off = 1'b0;
-    abort_req = 1'b0;
-    dom_pwr_on = '1;
     num_sessions = 0;
     trng_count = 0;
-    trng_next = 0;
     budget = 16;
     unlock_differs = 1'b0;
     tdo_allowed = 1'b0;
@@ -901,20 +634,22 @@ module tb_secrecy;
     compared_cycles = 0;
     port_differences = 0;
     allowed_differences = 0;
-    u_mem.latency_min = 0;
-    u_mem.latency_max = 30;
-    u_mem.arready_percent = 70;
-    u_mem.rvalid_percent = 80;
+    u_device.u_mem.latency_min = 0;
+    u_device.u_mem.latency_max = 30;
+    u_device.u_mem.arready_percent = 70;
+    u_device.u_mem.rvalid_percent = 80;
 
     if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
     read_case("secrecy.cfg");
     read_case("secrecy.exp");
     read_case("secrecy.auth");
-    $readmemh({casedir, "/secrecy.mem"}, u_mem.mem);
+    $readmemh({casedir, "/secrecy.mem"}, u_device.u_mem.mem);
     if (trng_count == 0) $fatal(1, "TEST FAILED: no TRNG words in the unlock table");
     if (otp_key_a == otp_key_b) fail("the two device keys are equal");
-    trng_data = trng_words[0];
-    trng_next = 1;
+    u_device.otp_key = otp_key_a;
+    u_device.gen_twin.otp_key = otp_key_b;
+    for (int k = 0; k < trng_count; k++) u_device.trng_words.push_back(trng_words[k]);
+    u_device.trng_data = u_device.trng_word();
 
     phase_wrong();
     if (port_differences != 0)
@@ -929,8 +664,10 @@ module tb_secrecy;
     if (allowed_differences == 0) fail("the unlock of device B never showed on a port");
     $display("MEASURE phase=2 compared_cycles=%0d allowed_differences=%0d", compared_cycles,
              allowed_differences);
-    if (u_mem.errors != 0) fail($sformatf("%0d memory model errors", u_mem.errors));
-    if (u_apb.timeouts != 0) fail($sformatf("%0d APB transfers without PREADY", u_apb.timeouts));
+    if (u_device.u_mem.errors != 0)
+      fail($sformatf("%0d memory model errors", u_device.u_mem.errors));
+    if (u_device.u_apb.timeouts != 0)
+      fail($sformatf("%0d APB transfers without PREADY", u_device.u_apb.timeouts));
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
