@@ -14,4 +14,5 @@ prep -top jlb_auth_unlock_formal
 ../../../rtl/auth/jlb_auth_pkg.sv
 ../../../rtl/auth/jlb_present80.sv
 ../../../rtl/auth/jlb_auth_engine.sv
+jlb_auth_engine_inst.svh
 jlb_auth_unlock_formal.sv

@@ -13,5 +13,6 @@ prep -top jlb_req_len_auth_formal
 ../../../rtl/auth/jlb_auth_pkg.sv
 ../../../rtl/auth/jlb_present80.sv
 ../../../rtl/auth/jlb_auth_engine.sv
+../auth/jlb_auth_engine_inst.svh
 jlb_req_len_mon.sv
 jlb_req_len_auth_formal.sv
