@@ -978,6 +978,16 @@ responder, a functional traffic model and a plant. The plant is the synthesized 
 clock while the domain is isolated, or a behavioral chain model for chains longer than 8. The
 models are listed below.
 
+The device and these models are held by one harness module, ``jlb_tb_device``, which the
+secrecy and gate-level benches share with ``tb_top``. The ports of ``jlb_top`` other than clocks
+and resets are listed once, in ``jlb_tb_device_ports.svh``, and every bench connects the device
+to them by name. A new port is therefore added to that list and driven or read by a model of the
+harness, and the models of each domain are placed in one generate loop (``gen_domain``). The
+harness parameter ``Twin`` adds a second ``jlb_top`` on the same inputs with a key of its own,
+for the secrecy bench. The gate-level file list defines ``JLB_GATE_LEVEL``, and the harness then
+holds the netlist wrapper in place of ``jlb_top``. Tests reach the device and the models through
+the harness instance ``u_device``.
+
 .. list-table:: Testbench models
    :header-rows: 1
    :widths: 26 74
