@@ -46,6 +46,12 @@
 #define JLB_PARITY_STATUS      0x0A4u
 #define JLB_AUTH_STATUS        0x0A8u
 #define JLB_POWER_FAILS        0x0B4u
+#define JLB_REPAIR_BASE        0x0C0u
+#define JLB_REPAIR_AUTO_EN     0x0C4u
+#define JLB_REPAIR_WEIGHT      0x0C8u
+#define JLB_REPAIR_REQ         0x0CCu
+#define JLB_REPAIR_STATUS      0x0D0u
+#define JLB_MEM_FLAGS          0x0D4u
 
 #define JLB_ID_VALUE           0x4A4C5301u
 
@@ -134,6 +140,8 @@
 /* FAIL_LOG0 */
 #define JLB_FAIL_LOG0_VALID             (1u << 31)
 #define JLB_FAIL_LOG0_OVERFLOW          (1u << 30)
+#define JLB_FAIL_LOG0_KIND              (1u << 29)    /* 1 memory entry */
+#define JLB_FAIL_LOG0_ADDRESS_MASK      0x0000FFFFu   /* memory entry */
 #define JLB_FAIL_LOG0_DOMAIN_SHIFT      24u
 #define JLB_FAIL_LOG0_DOMAIN_MASK       (0x3u << 24)
 #define JLB_FAIL_LOG0_WINDOW_MASK       0x0000FFFFu
@@ -142,6 +150,13 @@
 #define JLB_FAIL_LOG1_LAST_PATTERN_MASK 0x0000FFFFu
 #define JLB_FAIL_LOG1_LEVEL_SHIFT       16u
 #define JLB_FAIL_LOG1_LEVEL_MASK        (0x1Fu << 16)
+#define JLB_FAIL_LOG1_MEMORY_MASK       0x00000007u   /* memory entry */
+#define JLB_FAIL_LOG1_BACKGROUND_SHIFT  4u
+#define JLB_FAIL_LOG1_BACKGROUND_MASK   (0x3u << 4)
+#define JLB_FAIL_LOG1_ELEMENT_SHIFT     8u
+#define JLB_FAIL_LOG1_ELEMENT_MASK      (0x7u << 8)
+#define JLB_FAIL_LOG1_OPERATION_SHIFT   12u
+#define JLB_FAIL_LOG1_OPERATION_MASK    (0x7u << 12)
 
 /* FAIL_POP */
 #define JLB_FAIL_POP_POP                (1u << 0)
@@ -153,11 +168,16 @@
 #define JLB_INT_FAIL_LOG                (1u << 3)
 #define JLB_INT_OVERRUN                 (1u << 4)
 #define JLB_INT_LINK_ERROR              (1u << 5)
-#define JLB_INT_ALL                     0x0000003Fu
+#define JLB_INT_REPAIR_FAIL             (1u << 6)
+#define JLB_INT_POWER_RETURN            (1u << 7)
+#define JLB_INT_ALL                     0x000000FFu
 
 /* ALARM_STATUS, ALARM_CLEAR */
 #define JLB_ALARM_PROGRAM               (1u << 0)
 #define JLB_ALARM_PARITY                (1u << 1)
+#define JLB_ALARM_REPAIR                (1u << 2)
+#define JLB_ALARM_POWER_RETURN          (1u << 3)
+#define JLB_ALARM_ALL                   0x0000000Fu
 
 /* PARITY_TEST */
 #define JLB_PARITY_TEST_REG_MASK        0x0000000Fu
@@ -179,6 +199,27 @@
 #define JLB_PARITY_REG_ATTEMPT_LIMIT    10u
 #define JLB_PARITY_REG_INJECT           11u
 #define JLB_PARITY_REG_INT_ENABLE       12u
+#define JLB_PARITY_REG_REPAIR_BASE      13u
+#define JLB_PARITY_REG_REPAIR_AUTO_EN   14u
+#define JLB_PARITY_REG_REPAIR_WEIGHT    15u
+#define JLB_PARITY_STATUS_MASK          0x0000FFFFu
+
+/* REPAIR_BASE, REPAIR_AUTO_EN, REPAIR_WEIGHT, REPAIR_REQ */
+#define JLB_REPAIR_BASE_MASK            0xFFFFFF80u
+#define JLB_REPAIR_DOMAIN(d)            (1u << (unsigned)(d))
+#define JLB_REPAIR_DOMAINS_MASK         0x0000000Fu
+#define JLB_REPAIR_WEIGHT_MASK          0x000000FFu
+#define JLB_REPAIR_WEIGHT_RESET         0x00000010u
+
+/* REPAIR_STATUS */
+#define JLB_REPAIR_STATUS_DONE(d)       (1u << (unsigned)(d))
+#define JLB_REPAIR_STATUS_PENDING(d)    (1u << (4u + (unsigned)(d)))
+#define JLB_REPAIR_STATUS_VERDICT_SHIFT(d) (8u + 3u * (unsigned)(d))
+#define JLB_REPAIR_STATUS_VERDICT_MASK(d)  (0x7u << JLB_REPAIR_STATUS_VERDICT_SHIFT(d))
+
+/* MEM_FLAGS */
+#define JLB_MEM_FLAGS_SHIFT(d)          (8u * (unsigned)(d))
+#define JLB_MEM_FLAGS_MASK(d)           (0xFFu << JLB_MEM_FLAGS_SHIFT(d))
 
 /* ============================================================================
  * Test program descriptor (64 bytes, little-endian)
@@ -187,6 +228,10 @@
 
 #define JLB_DESC_BYTES                  64u
 #define JLB_DESC_DOMAIN_MASK            0x03u   /* byte 0 */
+#define JLB_DESC_KIND_SHIFT             2u      /* byte 0 */
+#define JLB_DESC_KIND_MASK              0x0Cu   /* byte 0 */
+#define JLB_DESC_KIND_LOGIC             0u
+#define JLB_DESC_KIND_MEMORY            1u
 #define JLB_DESC_LAST                   0x80u   /* byte 0 */
 #define JLB_DESC_WEIGHT_BYTE            1u
 #define JLB_DESC_PATTERNS_BYTE          2u      /* 16 bits */
@@ -204,5 +249,23 @@
 #define JLB_SEED_ENTRY_BYTES            16u
 #define JLB_GOLDEN_ENTRY_BYTES          8u
 #define JLB_MASK_BYTES                  64u
+
+/* MEMORY descriptor */
+#define JLB_DESC_MEM_ENABLE_BYTE        2u
+#define JLB_DESC_BG_ENABLE_BYTE         3u      /* bits 3:0 */
+#define JLB_DESC_SETUP_ADDR_BYTE        16u     /* 32 bits */
+#define JLB_SETUP_BYTES                 64u
+
+/* ============================================================================
+ * Repair table entry (128 bytes per domain at REPAIR_BASE + 128 * d)
+ * ============================================================================
+ */
+
+#define JLB_REPAIR_ENTRY_BYTES          128u
+#define JLB_REPAIR_LEN_BYTE             0u      /* bits 9:0, 1 to 512 */
+#define JLB_REPAIR_LEN_MASK             0x000003FFu
+#define JLB_REPAIR_LEN_MAX              512u
+#define JLB_REPAIR_CRC_BYTE             4u      /* CRC-32 of bytes 0 to 3 and 64 to 127 */
+#define JLB_REPAIR_IMAGE_BYTE           64u
 
 #endif /* JLB_REGS_H */

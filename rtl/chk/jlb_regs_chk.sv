@@ -19,10 +19,14 @@ module jlb_regs_chk
     input logic      [ 3:0]       apb_pstrb,
     input logic                   host_regs_inject_done_p,
     input host_cfg_t              regs_host_cfg,
-    input logic      [12:0]       cfg_parity_bad,
-    input logic      [ 5:0]       int_status_q,
-    input logic      [ 1:0]       alarm_status_q,
-    input logic      [12:0][31:0] cfg_q,
+    input logic      [15:0]       cfg_parity_bad,
+    input logic      [ 7:0]       int_status_q,
+    input logic      [ 3:0]       alarm_status_q,
+    input logic      [15:0][31:0] cfg_q,
+    input logic                   sched_regs_repair_p,
+    input verdict_e               sched_regs_repair_verdict,
+    input logic [NumDomains-1:0]  sched_regs_power_return_p,
+    input logic [NumDomains-1:0]  regs_sched_repair_req_p,
     input logic                   irq,
     input logic                   fc_alarm
 );
@@ -71,8 +75,21 @@ module jlb_regs_chk
 
   a_irq_output :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (irq == $past(
-      (int_status_q & cfg_q[CfgIntEnable][5:0]) != '0
+      (int_status_q & cfg_q[CfgIntEnable][7:0]) != '0
   )));
+
+  // A failed repair and a power return each set their interrupt and alarm
+  logic repair_failed;
+  assign repair_failed = sched_regs_repair_p && ((sched_regs_repair_verdict == VERDICT_FAIL) ||
+                                                 (sched_regs_repair_verdict == VERDICT_ERROR));
+
+  a_repair_fail_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    repair_failed |=> (int_status_q[6] && alarm_status_q[2]));
+
+  a_power_return_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sched_regs_power_return_p != '0) |=> (int_status_q[7] && alarm_status_q[3]));
 
   // ==========================================================================
   // Error injection arm
@@ -107,6 +124,10 @@ module jlb_regs_chk
   cover property (@(posedge clk) disable iff (!rst_n) fc_alarm);
   c_inject_done :
   cover property (@(posedge clk) disable iff (!rst_n) host_regs_inject_done_p);
+  c_repair_req :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_sched_repair_req_p != '0);
+  c_repair_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) repair_failed);
 
   logic unused_inputs;
   assign unused_inputs = ^{apb_pslverr, cfg_q[CfgInject], apb_pstrb, regs_host_cfg};

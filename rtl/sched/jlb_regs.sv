@@ -6,7 +6,10 @@
 module jlb_regs
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-(
+#(
+    parameter logic [          31:0] RepairBaseReset = '0,
+    parameter logic [NumDomains-1:0] RepairAutoReset = '0
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     // APB4 target
@@ -43,6 +46,17 @@ module jlb_regs
     input  fail_log_entry_t                  sched_regs_fail,
     input  logic                             sched_regs_axi_error_p,
     input  logic                             sched_regs_axi_stray_p,
+    output logic            [NumDomains-1:0] regs_sched_repair_req_p,
+    input  logic            [NumDomains-1:0] sched_regs_repair_pending,
+    input  logic                             sched_regs_repair_p,
+    input  logic            [   DomIdxW-1:0] sched_regs_repair_domain,
+    input  verdict_e                         sched_regs_repair_verdict,
+    input  logic                             sched_regs_mem_flags_p,
+    input  logic            [   DomIdxW-1:0] sched_regs_mem_flags_domain,
+    input  logic            [NumMemories-1:0] sched_regs_mem_flags,
+    input  logic            [NumDomains-1:0] sched_regs_mem_flags_clear_p,
+    input  logic            [NumDomains-1:0] sched_regs_power_return_p,
+    input  logic            [NumDomains-1:0] dom_repair_done,
     // external access
     input  logic                             auth_regs_unlocked,
     input  logic                             auth_regs_lockout,
@@ -77,11 +91,14 @@ module jlb_regs
   localparam logic [11:0] AddrParityStatus = 12'h0A4;
   localparam logic [11:0] AddrAuthStatus = 12'h0A8;
   localparam logic [11:0] AddrPowerFails = 12'h0B4;
+  localparam logic [11:0] AddrRepairReq = 12'h0CC;
+  localparam logic [11:0] AddrRepairStatus = 12'h0D0;
+  localparam logic [11:0] AddrMemFlags = 12'h0D4;
 
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
   // Writable registers, all parity protected
-  localparam int unsigned NumCfg = 13;
+  localparam int unsigned NumCfg = 16;
   localparam int unsigned CfgIdxW = 4;
   localparam int unsigned CfgTrigEn = 0;
   localparam int unsigned CfgBaseSw = 1;
@@ -93,24 +110,32 @@ module jlb_regs
   localparam int unsigned CfgAttemptLimit = 10;
   localparam int unsigned CfgInject = 11;
   localparam int unsigned CfgIntEnable = 12;
+  localparam int unsigned CfgRepairBase = 13;
+  localparam int unsigned CfgRepairAuto = 14;
+  localparam int unsigned CfgRepairWeight = 15;
 
-  localparam int unsigned NumInts = 6;
+  localparam int unsigned NumInts = 8;
   localparam int unsigned IntProgEnd = 0;
   localparam int unsigned IntParity = 1;
   localparam int unsigned IntStartRefused = 2;
   localparam int unsigned IntFailLog = 3;
   localparam int unsigned IntOverrun = 4;
   localparam int unsigned IntLinkError = 5;
+  localparam int unsigned IntRepairFail = 6;
+  localparam int unsigned IntPowerReturn = 7;
 
-  localparam int unsigned NumAlarms = 2;
+  localparam int unsigned NumAlarms = 4;
   localparam int unsigned AlarmProgram = 0;
   localparam int unsigned AlarmParity = 1;
+  localparam int unsigned AlarmRepair = 2;
+  localparam int unsigned AlarmPowerReturn = 3;
 
   localparam int unsigned CountW = 16;
   localparam int unsigned LinkCountW = 8;
   localparam int unsigned FailLogDepth = 16;
 
   function automatic logic [11:0] cfg_addr(input int unsigned i);
+    if (i >= CfgRepairBase) return 12'h0C0 + 12'(4 * (i - CfgRepairBase));
     return 12'h00C + 12'(4 * i) + ((i == CfgIntEnable) ? 12'h048 : 12'h000);
   endfunction
 
@@ -123,7 +148,10 @@ module jlb_regs
       CfgHsTimeout, CfgStatusTimeout, CfgRespTimeout: return 32'h0000_FFFF;
       CfgAttemptLimit:                                return 32'h0000_000F;
       CfgInject:                                      return 32'h0000_0FF1;
-      default:                                        return 32'h0000_003F;
+      CfgRepairBase:                                  return 32'hFFFF_FF80;
+      CfgRepairAuto:                                  return 32'h0000_000F;
+      CfgRepairWeight:                                return 32'h0000_00FF;
+      default:                                        return 32'h0000_00FF;
     endcase
   endfunction
 
@@ -134,6 +162,9 @@ module jlb_regs
       CfgStatusTimeout: return 32'h0000_1000;
       CfgRespTimeout:   return 32'h0000_0200;
       CfgAttemptLimit:  return 32'h0000_0004;
+      CfgRepairBase:    return RepairBaseReset & 32'hFFFF_FF80;
+      CfgRepairAuto:    return 32'(RepairAutoReset);
+      CfgRepairWeight:  return 32'h0000_0010;
       default:          return 32'h0000_0000;
     endcase
   endfunction
@@ -250,6 +281,9 @@ module jlb_regs
     regs_sched_cfg.timer_period      = cfg_q[CfgTimerPeriod][TimerW-1:0];
     regs_sched_cfg.handshake_timeout = cfg_q[CfgHsTimeout][TimeoutW-1:0];
     regs_sched_cfg.status_timeout    = cfg_q[CfgStatusTimeout][TimeoutW-1:0];
+    regs_sched_cfg.repair_base        = cfg_q[CfgRepairBase];
+    regs_sched_cfg.repair_auto_enable = cfg_q[CfgRepairAuto][NumDomains-1:0];
+    regs_sched_cfg.repair_weight      = cfg_q[CfgRepairWeight][WeightW-1:0];
     regs_host_cfg.attempt_limit      = cfg_q[CfgAttemptLimit][3:0];
     regs_host_cfg.response_timeout   = cfg_q[CfgRespTimeout][TimeoutW-1:0];
     regs_host_cfg.inject_arm         = cfg_q[CfgInject][0];
@@ -258,15 +292,19 @@ module jlb_regs
   end
 
   logic ctrl_write;
+  logic repair_req_write;
   assign ctrl_write = write_access && (word_addr == AddrCtrl) && apb_pstrb[0];
+  assign repair_req_write = write_access && (word_addr == AddrRepairReq) && apb_pstrb[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_sched_sw_start_p <= 1'b0;
-      regs_sched_sw_abort_p <= 1'b0;
+      regs_sched_sw_start_p   <= 1'b0;
+      regs_sched_sw_abort_p   <= 1'b0;
+      regs_sched_repair_req_p <= '0;
     end else begin
-      regs_sched_sw_start_p <= ctrl_write && apb_pwdata[0];
-      regs_sched_sw_abort_p <= ctrl_write && apb_pwdata[1];
+      regs_sched_sw_start_p   <= ctrl_write && apb_pwdata[0];
+      regs_sched_sw_abort_p   <= ctrl_write && apb_pwdata[1];
+      regs_sched_repair_req_p <= repair_req_write ? apb_pwdata[NumDomains-1:0] : '0;
     end
   end
 
@@ -284,6 +322,8 @@ module jlb_regs
   logic         [    CountW-1:0]                 axi_stray_count_q;
   logic         [NumDomains-1:0][LinkCountW-1:0] link_error_count_q;
   logic         [NumDomains-1:0][LinkCountW-1:0] power_fail_count_q;
+  logic         [NumDomains-1:0][           2:0] repair_verdict_q;
+  logic         [NumDomains-1:0][NumMemories-1:0] mem_flags_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +337,16 @@ module jlb_regs
       axi_stray_count_q     <= '0;
       link_error_count_q    <= '0;
       power_fail_count_q    <= '0;
+      repair_verdict_q      <= '0;
+      mem_flags_q           <= '0;
     end else begin
+      if (sched_regs_repair_p) repair_verdict_q[sched_regs_repair_domain] <= sched_regs_repair_verdict;
+
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (sched_regs_mem_flags_clear_p[d]) mem_flags_q[d] <= '0;
+      end
+      if (sched_regs_mem_flags_p) mem_flags_q[sched_regs_mem_flags_domain] <= sched_regs_mem_flags;
+
       if (sched_regs_start_refused_p) start_refused_q <= 1'b1;
       else if (ctrl_write && apb_pwdata[2]) start_refused_q <= 1'b0;
 
@@ -374,6 +423,10 @@ module jlb_regs
   logic [NumAlarms-1:0] alarm_status_q;
   logic [NumAlarms-1:0] alarm_set;
   logic [NumAlarms-1:0] alarm_clear;
+  logic                 repair_failed;
+
+  assign repair_failed = sched_regs_repair_p && ((sched_regs_repair_verdict == VERDICT_FAIL) ||
+                                                 (sched_regs_repair_verdict == VERDICT_ERROR));
 
   assign int_set[IntProgEnd] = sched_regs_prog_end_p;
   assign int_set[IntParity] = parity_error_q;
@@ -381,10 +434,14 @@ module jlb_regs
   assign int_set[IntFailLog] = sched_regs_fail_valid_p;
   assign int_set[IntOverrun] = sched_regs_overrun_p;
   assign int_set[IntLinkError] = (host_regs_link_error_p != '0);
+  assign int_set[IntRepairFail] = repair_failed;
+  assign int_set[IntPowerReturn] = (sched_regs_power_return_p != '0);
   assign int_clear                 = (write_access && (word_addr == AddrIntClear) &&
                                       apb_pstrb[0]) ? apb_pwdata[NumInts-1:0] : '0;
   assign alarm_set[AlarmProgram] = sched_regs_prog_alarm_p;
   assign alarm_set[AlarmParity] = parity_error_q;
+  assign alarm_set[AlarmRepair] = repair_failed;
+  assign alarm_set[AlarmPowerReturn] = (sched_regs_power_return_p != '0);
   assign alarm_clear               = (write_access && (word_addr == AddrAlarmClear) &&
                                       apb_pstrb[0]) ? apb_pwdata[NumAlarms-1:0] : '0;
 
@@ -437,9 +494,10 @@ module jlb_regs
       AddrFailLog0: begin
         read_data[31]    = log_valid;
         read_data[30]    = log_overflow;
+        read_data[29]    = log_head.kind;
         read_data[25:24] = log_head.domain;
         read_data[15:0]  = log_head.entry.window_index;
-        if (!log_valid) read_data[25:0] = '0;
+        if (!log_valid) read_data[29:0] = '0;
       end
       AddrFailLog1: begin
         read_data[15:0]  = log_valid ? log_head.entry.last_pattern : '0;
@@ -449,6 +507,13 @@ module jlb_regs
       AddrFailLog3:      read_data = log_valid ? log_head.entry.signature[63:32] : '0;
       AddrFailPop:       write_ok = 1'b1;
       AddrPowerFails:    read_data = power_fail_count_q;
+      AddrRepairReq:     write_ok = 1'b1;
+      AddrRepairStatus: begin
+        read_data[3:0] = dom_repair_done;
+        read_data[7:4] = sched_regs_repair_pending;
+        read_data[19:8] = repair_verdict_q;
+      end
+      AddrMemFlags:      read_data = mem_flags_q;
       AddrIntStatus:     read_data[NumInts-1:0] = int_status_q;
       AddrIntClear:      write_ok = 1'b1;
       AddrAlarmStatus:   read_data[NumAlarms-1:0] = alarm_status_q;

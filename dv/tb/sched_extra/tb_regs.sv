@@ -44,6 +44,12 @@ module tb_regs;
   localparam logic [11:0] RegParityStatus = 12'h0A4;
   localparam logic [11:0] RegAuthStatus = 12'h0A8;
   localparam logic [11:0] RegPowerFails = 12'h0B4;
+  localparam logic [11:0] RegRepairBase = 12'h0C0;
+  localparam logic [11:0] RegRepairAutoEn = 12'h0C4;
+  localparam logic [11:0] RegRepairWeight = 12'h0C8;
+  localparam logic [11:0] RegRepairReq = 12'h0CC;
+  localparam logic [11:0] RegRepairStatus = 12'h0D0;
+  localparam logic [11:0] RegMemFlags = 12'h0D4;
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
   localparam int unsigned IntProgEnd = 0;
@@ -52,26 +58,35 @@ module tb_regs;
   localparam int unsigned IntFailLog = 3;
   localparam int unsigned IntOverrun = 4;
   localparam int unsigned IntLinkError = 5;
+  localparam int unsigned IntRepairFail = 6;
+  localparam int unsigned IntPowerReturn = 7;
   localparam int unsigned AlarmProgram = 0;
   localparam int unsigned AlarmParity = 1;
+  localparam int unsigned AlarmRepair = 2;
+  localparam int unsigned AlarmPowerReturn = 3;
   localparam int unsigned StatusStartRefused = 8;
   localparam logic [31:0] ParityFlip = 32'h0000_0100;
   localparam int unsigned FailLogEntries = 16;
   localparam int unsigned WatchdogCycles = 300000;
+  localparam int unsigned IntEnableIndex = 12;
+
+  // Reset values of the repair registers in the second instance
+  localparam logic [31:0] ParamRepairBase = 32'hDEAD_BEEF;
+  localparam logic [NumDomains-1:0] ParamRepairAuto = 4'b1010;
 
   // Protected registers in PARITY_TEST.REG order, with their writable bits
-  localparam int unsigned NumProtected = 13;
+  localparam int unsigned NumProtected = 16;
   localparam logic [NumProtected-1:0][11:0] ProtectedAddr = {
-    12'h084, 12'h038, 12'h034, 12'h030, 12'h02C, 12'h028, 12'h024,
+    12'h0C8, 12'h0C4, 12'h0C0, 12'h084, 12'h038, 12'h034, 12'h030, 12'h02C, 12'h028, 12'h024,
     12'h020, 12'h01C, 12'h018, 12'h014, 12'h010, 12'h00C
   };
   localparam logic [NumProtected-1:0][31:0] ProtectedMask = {
-    32'h0000_003F, 32'h0000_0FF1, 32'h0000_000F, 32'h0000_FFFF, 32'h0000_FFFF,
+    32'h0000_00FF, 32'h0000_000F, 32'hFFFF_FF80, 32'h0000_00FF, 32'h0000_0FF1, 32'h0000_000F, 32'h0000_FFFF, 32'h0000_FFFF,
     32'h0000_FFFF, 32'h00FF_FFFF, 32'h0000_03FF, 32'hFFFF_FFC0, 32'hFFFF_FFC0,
     32'hFFFF_FFC0, 32'hFFFF_FFC0, 32'h0000_000F
   };
   localparam logic [NumProtected-1:0][31:0] ProtectedReset = {
-    32'h0000_0000, 32'h0000_0000, 32'h0000_0004, 32'h0000_0200, 32'h0000_1000,
+    32'h0000_0010, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0004, 32'h0000_0200, 32'h0000_1000,
     32'h0000_0100, 32'h0000_0000, 32'h0000_03FF, 32'h0000_0000, 32'h0000_0000,
     32'h0000_0000, 32'h0000_0000, 32'h0000_0000
   };
@@ -114,6 +129,24 @@ module tb_regs;
   logic                  sched_regs_verdict_p;
   logic [   DomIdxW-1:0] sched_regs_verdict_domain;
   verdict_e              sched_regs_verdict;
+  logic [NumDomains-1:0] regs_sched_repair_req_p;
+  logic [NumDomains-1:0] sched_regs_repair_pending;
+  logic                  sched_regs_repair_p;
+  logic [   DomIdxW-1:0] sched_regs_repair_domain;
+  verdict_e              sched_regs_repair_verdict;
+  logic                  sched_regs_mem_flags_p;
+  logic [   DomIdxW-1:0] sched_regs_mem_flags_domain;
+  logic [NumMemories-1:0] sched_regs_mem_flags;
+  logic [NumDomains-1:0] sched_regs_mem_flags_clear_p;
+  logic [NumDomains-1:0] sched_regs_power_return_p;
+  logic [NumDomains-1:0] dom_repair_done;
+  logic [          31:0] param_prdata;
+  logic                  param_pslverr;
+  logic                  param_pready;
+  sched_cfg_t            param_sched_cfg;
+  logic [NumDomains-1:0] param_repair_req_p;
+  logic                  param_irq;
+  logic                  param_fc_alarm;
 
   initial clk = 1'b0;
   always #1.111ns clk = !clk;
@@ -152,11 +185,79 @@ module tb_regs;
       .sched_regs_fail           (sched_regs_fail),
       .sched_regs_axi_error_p    (sched_regs_axi_error_p),
       .sched_regs_axi_stray_p    (sched_regs_axi_stray_p),
+      .regs_sched_repair_req_p   (regs_sched_repair_req_p),
+      .sched_regs_repair_pending (sched_regs_repair_pending),
+      .sched_regs_repair_p       (sched_regs_repair_p),
+      .sched_regs_repair_domain  (sched_regs_repair_domain),
+      .sched_regs_repair_verdict (sched_regs_repair_verdict),
+      .sched_regs_mem_flags_p    (sched_regs_mem_flags_p),
+      .sched_regs_mem_flags_domain(sched_regs_mem_flags_domain),
+      .sched_regs_mem_flags      (sched_regs_mem_flags),
+      .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
+      .sched_regs_power_return_p (sched_regs_power_return_p),
+      .dom_repair_done           (dom_repair_done),
       .auth_regs_unlocked        (1'b0),
       .auth_regs_lockout         (1'b0),
       .auth_regs_fail_count      (2'b00),
       .irq                       (irq),
       .fc_alarm                  (fc_alarm)
+  );
+
+  // Second instance with other repair reset values, on the same APB bus and
+  // with no events
+  jlb_regs #(
+      .RepairBaseReset(ParamRepairBase),
+      .RepairAutoReset(ParamRepairAuto)
+  ) u_dut_param (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .apb_psel                  (apb_psel),
+      .apb_penable               (apb_penable),
+      .apb_pwrite                (apb_pwrite),
+      .apb_paddr                 (apb_paddr),
+      .apb_pwdata                (apb_pwdata),
+      .apb_pstrb                 (apb_pstrb),
+      .apb_pprot                 (3'b000),
+      .apb_prdata                (param_prdata),
+      .apb_pready                (param_pready),
+      .apb_pslverr               (param_pslverr),
+      .regs_host_cfg             (),
+      .host_regs_inject_done_p   (1'b0),
+      .host_regs_undeliverable_p (1'b0),
+      .host_regs_link_error_p    ('0),
+      .host_regs_power_fail_p    ('0),
+      .regs_sched_cfg            (param_sched_cfg),
+      .regs_sched_sw_start_p     (),
+      .regs_sched_sw_abort_p     (),
+      .sched_regs_state          ('0),
+      .sched_regs_start_refused_p(1'b0),
+      .sched_regs_overrun_p      (1'b0),
+      .sched_regs_prog_end_p     (1'b0),
+      .sched_regs_prog_result    (PROG_NONE),
+      .sched_regs_prog_alarm_p   (1'b0),
+      .sched_regs_verdict_p      (1'b0),
+      .sched_regs_verdict_domain ('0),
+      .sched_regs_verdict        (VERDICT_NONE),
+      .sched_regs_fail_valid_p   (1'b0),
+      .sched_regs_fail           ('0),
+      .sched_regs_axi_error_p    (1'b0),
+      .sched_regs_axi_stray_p    (1'b0),
+      .regs_sched_repair_req_p   (param_repair_req_p),
+      .sched_regs_repair_pending ('0),
+      .sched_regs_repair_p       (1'b0),
+      .sched_regs_repair_domain  ('0),
+      .sched_regs_repair_verdict (VERDICT_NONE),
+      .sched_regs_mem_flags_p    (1'b0),
+      .sched_regs_mem_flags_domain('0),
+      .sched_regs_mem_flags      ('0),
+      .sched_regs_mem_flags_clear_p('0),
+      .sched_regs_power_return_p ('0),
+      .dom_repair_done           ('0),
+      .auth_regs_unlocked        (1'b0),
+      .auth_regs_lockout         (1'b0),
+      .auth_regs_fail_count      (2'b00),
+      .irq                       (param_irq),
+      .fc_alarm                  (param_fc_alarm)
   );
 
   // ==========================================================================
@@ -183,14 +284,21 @@ module tb_regs;
 
   // Start pulses seen on the scheduler side
   int unsigned start_pulses;
+  int unsigned repair_req_pulses[NumDomains];
 
   always @(posedge clk) begin
     if (rst_n && regs_sched_sw_start_p) start_pulses <= start_pulses + 1;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (rst_n && regs_sched_repair_req_p[d]) repair_req_pulses[d] <= repair_req_pulses[d] + 1;
+    end
   end
 
   // ==========================================================================
   // APB master
   // ==========================================================================
+
+  logic [31:0] last_param_rdata;
+  logic        last_param_slverr;
 
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           output logic [31:0] rdata, output logic slverr);
@@ -212,6 +320,8 @@ module tb_regs;
     do @(posedge clk); while (!apb_pready);
     rdata  = apb_prdata;
     slverr = apb_pslverr;
+    last_param_rdata  = param_prdata;
+    last_param_slverr = param_pslverr;
     @(negedge clk);
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
@@ -339,6 +449,7 @@ module tb_regs;
   function automatic fail_log_entry_t make_entry(input int unsigned n);
     fail_log_entry_t entry;
     entry.domain = DomIdxW'(n);
+    entry.kind = n[0];
     entry.entry.window_index = WindowW'(16'h1000 + n);
     entry.entry.last_pattern = PatternW'(16'hA000 + 3 * n);
     entry.entry.signature = {32'hC0DE_0000 + n, 32'h5A00_0000 ^ (n * 32'h0101_0101)};
@@ -348,7 +459,7 @@ module tb_regs;
   task automatic check_head(input fail_log_entry_t entry, input int unsigned level,
                             input logic overflow, input string what);
     logic [31:0] expected;
-    expected = {1'b1, overflow, 4'b0000, entry.domain, 8'h00, entry.entry.window_index};
+    expected = {1'b1, overflow, entry.kind, 3'b000, entry.domain, 8'h00, entry.entry.window_index};
     expect_reg(RegFailLog0, expected, {what, " FAIL_LOG0"});
     expected = {11'd0, 5'(level), entry.entry.last_pattern};
     expect_reg(RegFailLog1, expected, {what, " FAIL_LOG1"});
@@ -515,7 +626,7 @@ module tb_regs;
     value = $urandom & ProtectedMask[index];
     write_reg(address, value);
     write_reg(RegIntEnable, 32'h1 << IntParity);
-    if (index == 12) value = 32'h1 << IntParity;
+    if (index == IntEnableIndex) value = 32'h1 << IntParity;
     repeat (2) @(posedge clk);
     expect_reg(RegParityStatus, 32'h0, $sformatf("PARITY_STATUS before the flip of %0d", index));
     if (fc_alarm || irq) fail("fc_alarm or irq high before the flip");
@@ -529,7 +640,7 @@ module tb_regs;
     read_reg(RegAlarmStatus, data);
     if (!data[AlarmParity]) fail($sformatf("ALARM_STATUS.PARITY not set by register %0d", index));
     if (!fc_alarm) fail($sformatf("fc_alarm low with a parity error in register %0d", index));
-    if (index != 12 && !irq) fail($sformatf("irq low with a parity error in register %0d", index));
+    if (index != IntEnableIndex && !irq) fail($sformatf("irq low with a parity error in register %0d", index));
     expect_reg(address, value, $sformatf("value of register %0d after the flip", index));
 
     // the error persists, so clearing the status alone does not hold
@@ -545,7 +656,7 @@ module tb_regs;
 
     // a rewrite repairs the register, then the alarm and interrupt clear
     write_reg(address, value ^ (ProtectedMask[index] & 32'h0000_0001));
-    if (index == 12) write_reg(RegIntEnable, 32'h1 << IntParity);
+    if (index == IntEnableIndex) write_reg(RegIntEnable, 32'h1 << IntParity);
     repeat (3) @(posedge clk);
     expect_reg(RegParityStatus, 32'h0, $sformatf("PARITY_STATUS after rewriting register %0d",
                                                  index));
@@ -569,6 +680,8 @@ module tb_regs;
     parity_case(6, 2);
     parity_case(7, 1);
     parity_case(11, 1);
+    parity_case(13, 3);
+    parity_case(13, 1);
   endtask
 
   // Entries come out in order with all their fields, and overflow drops the newest
@@ -623,7 +736,7 @@ module tb_regs;
     logic [11:0] write_only[$];
 
     unmapped = '{12'h03C, 12'h074, 12'h078, 12'h07C, 12'h08C, 12'h098, 12'h09C, 12'h0AC,
-                 12'h0B0, 12'h100, 12'h800, 12'hFFC};
+                 12'h0B0, 12'h0B8, 12'h0D8, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
     foreach (unmapped[n]) begin
       transfer(1'b0, unmapped[n], '0, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("read of unmapped 0x%03h without PSLVERR", unmapped[n]));
@@ -634,7 +747,7 @@ module tb_regs;
     read_only = '{RegId, RegStatus, RegVerdict0, 12'h044, 12'h048, 12'h04C, RegOverrun,
                   RegLinkErrors, RegUndeliverable, RegAxiErrors, RegFailLog0, RegFailLog1,
                   RegFailLog2, RegFailLog3, RegIntStatus, RegAlarmStatus, RegParityStatus,
-                  RegAuthStatus};
+                  RegAuthStatus, RegRepairStatus, RegMemFlags};
     foreach (read_only[n]) begin
       transfer(1'b1, read_only[n], 32'hFFFF_FFFF, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("write of read-only 0x%03h without PSLVERR", read_only[n]));
@@ -647,7 +760,7 @@ module tb_regs;
     end
     if (irq || fc_alarm) fail("irq or fc_alarm after writes to read-only registers");
 
-    write_only = '{RegCtrl, RegFailPop, RegIntClear, RegAlarmClear, RegParityTest};
+    write_only = '{RegCtrl, RegFailPop, RegIntClear, RegAlarmClear, RegParityTest, RegRepairReq};
     foreach (write_only[n]) expect_reg(write_only[n], 32'h0, "write-only register read");
 
     // reset values, then all ones reads back the writable bits
@@ -752,6 +865,193 @@ module tb_regs;
     expect_reg(RegParityStatus, 32'h0, "PARITY_STATUS after the hardware updates of INJECT");
   endtask
 
+  // Repair registers: reset values from the parameters, fields and request pulses
+  task automatic expect_both(input logic [11:0] address, input logic [31:0] expected,
+                             input logic [31:0] expected_param, input string what);
+    logic [31:0] data;
+    read_reg(address, data);
+    if (data !== expected) begin
+      fail($sformatf("%s: 0x%03h read 0x%08h, expected 0x%08h", what, address, data, expected));
+    end
+    if (last_param_rdata !== expected_param || last_param_slverr) begin
+      fail($sformatf("%s: second instance 0x%03h read 0x%08h, expected 0x%08h", what, address,
+                     last_param_rdata, expected_param));
+    end
+  endtask
+
+  task automatic test_repair_regs();
+    logic [31:0] data;
+
+    // reset values of both instances and their outputs
+    expect_both(RegRepairBase, 32'h0, ParamRepairBase & 32'hFFFF_FF80, "REPAIR_BASE reset");
+    expect_both(RegRepairAutoEn, 32'h0, 32'(ParamRepairAuto), "REPAIR_AUTO_EN reset");
+    expect_both(RegRepairWeight, 32'h10, 32'h10, "REPAIR_WEIGHT reset");
+    expect_both(RegParityStatus, 32'h0, 32'h0, "PARITY_STATUS with parameter reset values");
+    if (regs_sched_cfg.repair_base !== 32'h0 || regs_sched_cfg.repair_auto_enable !== '0 ||
+        regs_sched_cfg.repair_weight !== 8'h10)
+      fail("repair configuration outputs after reset");
+    if (param_sched_cfg.repair_base !== (ParamRepairBase & 32'hFFFF_FF80) ||
+        param_sched_cfg.repair_auto_enable !== ParamRepairAuto ||
+        param_sched_cfg.repair_weight !== 8'h10)
+      fail("repair configuration outputs of the second instance after reset");
+    if (param_irq || param_fc_alarm) fail("irq or fc_alarm of the second instance after reset");
+
+    // written fields reach the scheduler
+    write_reg(RegRepairBase, 32'h1234_5FFF);
+    write_reg(RegRepairAutoEn, 32'hFFFF_FFF5);
+    write_reg(RegRepairWeight, 32'h0000_01A7);
+    expect_reg(RegRepairBase, 32'h1234_5F80, "REPAIR_BASE written");
+    expect_reg(RegRepairAutoEn, 32'h5, "REPAIR_AUTO_EN written");
+    expect_reg(RegRepairWeight, 32'hA7, "REPAIR_WEIGHT written");
+    if (regs_sched_cfg.repair_base !== 32'h1234_5F80 ||
+        regs_sched_cfg.repair_auto_enable !== 4'h5 || regs_sched_cfg.repair_weight !== 8'hA7)
+      fail("repair configuration outputs after writes");
+
+    // REPAIR_REQ gives one pulse per written 1 and reads as zero
+    write_reg(RegRepairReq, 32'hFFFF_FFF6);
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < NumDomains; d++) begin
+      if (repair_req_pulses[d] != ((d == 0 || d == 3) ? 0 : 1))
+        fail($sformatf("%0d repair request pulses on domain %0d", repair_req_pulses[d], d));
+    end
+    write_reg(RegRepairReq, 32'h0000_0009);
+    transfer_strobe(1'b1, RegRepairReq, 32'h0000_000F, 4'b0010, data, slverr_seen);
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < NumDomains; d++) begin
+      if (repair_req_pulses[d] != 1)
+        fail($sformatf("%0d repair request pulses on domain %0d after the second write",
+                       repair_req_pulses[d], d));
+    end
+    if (param_repair_req_p !== '0) fail("repair request of the second instance");
+    expect_reg(RegRepairReq, 32'h0, "REPAIR_REQ read");
+
+    // REPAIR_STATUS: done, pending and the last verdict of every domain
+    @(negedge clk);
+    dom_repair_done = 4'b0110;
+    sched_regs_repair_pending = 4'b1001;
+    expect_reg(RegRepairStatus, 32'h0000_0096, "REPAIR_STATUS done and pending");
+    report_repair(0, VERDICT_PASS);
+    report_repair(2, VERDICT_ERROR);
+    report_repair(3, VERDICT_ABORT);
+    report_repair(2, VERDICT_FAIL);
+    expect_reg(RegRepairStatus, {12'h0, 3'd3, 3'd2, 3'd0, 3'd1, 8'h96},
+               "REPAIR_STATUS verdicts");
+    transfer(1'b1, RegRepairStatus, 32'hFFFF_FFFF, data, slverr_seen);
+    if (!slverr_seen) fail("write to REPAIR_STATUS without PSLVERR");
+
+    // MEM_FLAGS: set by the ENDED word, cleared at the next admission
+    mem_flags(1, 8'hA5);
+    mem_flags(3, 8'h3C);
+    expect_reg(RegMemFlags, 32'h3C00_A500, "MEM_FLAGS after two sessions");
+    @(negedge clk);
+    sched_regs_mem_flags_clear_p = 4'b0010;
+    @(negedge clk);
+    sched_regs_mem_flags_clear_p = '0;
+    expect_reg(RegMemFlags, 32'h3C00_0000, "MEM_FLAGS after the admission on domain 1");
+    mem_flags(0, 8'h01);
+    expect_reg(RegMemFlags, 32'h3C00_0001, "MEM_FLAGS after a session on domain 0");
+    expect_reg(RegParityStatus, 32'h0, "PARITY_STATUS after the repair register writes");
+  endtask
+
+  task automatic report_repair(input int unsigned domain, input verdict_e verdict);
+    @(negedge clk);
+    sched_regs_repair_p = 1'b1;
+    sched_regs_repair_domain = DomIdxW'(domain);
+    sched_regs_repair_verdict = verdict;
+    @(negedge clk);
+    sched_regs_repair_p = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic mem_flags(input int unsigned domain, input logic [NumMemories-1:0] flags);
+    @(negedge clk);
+    sched_regs_mem_flags_p = 1'b1;
+    sched_regs_mem_flags_domain = DomIdxW'(domain);
+    sched_regs_mem_flags = flags;
+    @(negedge clk);
+    sched_regs_mem_flags_p = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // REPAIR_FAIL and POWER_RETURN interrupts and alarms
+  task automatic test_repair_events();
+    logic [31:0] data;
+
+    // a passing or aborted repair raises nothing
+    report_repair(1, VERDICT_PASS);
+    report_repair(2, VERDICT_ABORT);
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after PASS and ABORT repairs");
+    expect_reg(RegAlarmStatus, 32'h0, "ALARM_STATUS after PASS and ABORT repairs");
+    if (fc_alarm) fail("fc_alarm after PASS and ABORT repairs");
+
+    // FAIL and ERROR set REPAIR_FAIL and the REPAIR alarm
+    report_repair(3, VERDICT_FAIL);
+    expect_reg(RegIntStatus, 32'h1 << IntRepairFail, "INT_STATUS after a failed repair");
+    expect_reg(RegAlarmStatus, 32'h1 << AlarmRepair, "ALARM_STATUS after a failed repair");
+    if (!fc_alarm) fail("fc_alarm low after a failed repair");
+    if (irq) fail("irq high with REPAIR_FAIL not enabled");
+    write_reg(RegIntEnable, 32'h1 << IntRepairFail);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq low with REPAIR_FAIL set and enabled");
+    write_reg(RegIntClear, 32'h1 << IntRepairFail);
+    write_reg(RegAlarmClear, 32'h1 << AlarmRepair);
+    repeat (2) @(posedge clk);
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after clearing REPAIR_FAIL");
+    expect_reg(RegAlarmStatus, 32'h0, "ALARM_STATUS after clearing REPAIR");
+    if (irq || fc_alarm) fail("irq or fc_alarm after clearing the repair bits");
+    report_repair(0, VERDICT_ERROR);
+    expect_reg(RegIntStatus, 32'h1 << IntRepairFail, "INT_STATUS after a repair ERROR");
+    expect_reg(RegAlarmStatus, 32'h1 << AlarmRepair, "ALARM_STATUS after a repair ERROR");
+
+    // a clear in the cycle of the event keeps the bit
+    fork
+      write_reg(RegAlarmClear, 32'h1 << AlarmRepair);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        sched_regs_repair_p = 1'b1;
+        sched_regs_repair_domain = 2'd1;
+        sched_regs_repair_verdict = VERDICT_FAIL;
+        @(negedge clk);
+        sched_regs_repair_p = 1'b0;
+      end
+    join
+    repeat (2) @(posedge clk);
+    expect_reg(RegAlarmStatus, 32'h1 << AlarmRepair, "ALARM_STATUS.REPAIR with its clear");
+    write_reg(RegIntClear, 32'hFF);
+    write_reg(RegAlarmClear, 32'hF);
+
+    // power return of any domain
+    for (int d = 0; d < NumDomains; d++) begin
+      @(negedge clk);
+      sched_regs_power_return_p = NumDomains'(1) << d;
+      @(negedge clk);
+      sched_regs_power_return_p = '0;
+      repeat (2) @(posedge clk);
+      expect_reg(RegIntStatus, 32'h1 << IntPowerReturn,
+                 $sformatf("INT_STATUS after a power return of domain %0d", d));
+      expect_reg(RegAlarmStatus, 32'h1 << AlarmPowerReturn,
+                 $sformatf("ALARM_STATUS after a power return of domain %0d", d));
+      write_reg(RegIntEnable, 32'h1 << IntPowerReturn);
+      repeat (2) @(posedge clk);
+      if (!irq) fail("irq low with POWER_RETURN set and enabled");
+      write_reg(RegIntEnable, 32'h0);
+      write_reg(RegIntClear, 32'h1 << IntPowerReturn);
+      write_reg(RegAlarmClear, 32'h1 << AlarmPowerReturn);
+      repeat (2) @(posedge clk);
+      expect_reg(RegIntStatus, 32'h0, "INT_STATUS after clearing POWER_RETURN");
+      expect_reg(RegAlarmStatus, 32'h0, "ALARM_STATUS after clearing POWER_RETURN");
+    end
+    if (fc_alarm || irq) fail("fc_alarm or irq after all clears");
+
+    // bits above the interrupt and alarm fields ignore writes
+    write_reg(RegIntEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIntEnable, 32'h0000_00FF, "INT_ENABLE all ones");
+    write_reg(RegIntEnable, 32'h0);
+    read_reg(RegAlarmStatus, data);
+    if (data != 32'h0) fail("ALARM_STATUS set by INT_ENABLE writes");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -786,6 +1086,17 @@ module tb_regs;
     sched_regs_verdict_p = 1'b0;
     sched_regs_verdict_domain = '0;
     sched_regs_verdict = verdict_e'(0);
+    sched_regs_repair_pending = '0;
+    sched_regs_repair_p = 1'b0;
+    sched_regs_repair_domain = '0;
+    sched_regs_repair_verdict = VERDICT_NONE;
+    sched_regs_mem_flags_p = 1'b0;
+    sched_regs_mem_flags_domain = '0;
+    sched_regs_mem_flags = '0;
+    sched_regs_mem_flags_clear_p = '0;
+    sched_regs_power_return_p = '0;
+    dom_repair_done = '0;
+    for (int d = 0; d < NumDomains; d++) repair_req_pulses[d] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_write";
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     #1ps;
@@ -806,6 +1117,8 @@ module tb_regs;
       "fail_log":      test_fail_log();
       "apb_rules":     test_apb_rules();
       "inject_verdict": test_inject_verdict();
+      "repair_regs":   test_repair_regs();
+      "repair_events": test_repair_events();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
