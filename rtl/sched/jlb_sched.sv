@@ -45,6 +45,8 @@ module jlb_sched
     output logic            [NumDomains-1:0]            sched_ep_abort,
     input  logic            [NumDomains-1:0]            ep_sched_idle,
     input  logic            [NumDomains-1:0]            dom_pwr_on,
+    input  logic            [NumDomains-1:0]            dom_repair_done,
+    input  logic                                        fuse_shadow_valid,
     // triggers, synchronized
     input  logic                                        key_on,
     input  logic                                        key_off,
@@ -68,6 +70,16 @@ module jlb_sched
     output fail_log_entry_t                             sched_regs_fail,
     output logic                                        sched_regs_axi_error_p,
     output logic                                        sched_regs_axi_stray_p,
+    input  logic            [NumDomains-1:0]            regs_sched_repair_req_p,
+    output logic            [NumDomains-1:0]            sched_regs_repair_pending,
+    output logic                                        sched_regs_repair_p,
+    output logic            [   DomIdxW-1:0]            sched_regs_repair_domain,
+    output verdict_e                                    sched_regs_repair_verdict,
+    output logic                                        sched_regs_mem_flags_p,
+    output logic            [   DomIdxW-1:0]            sched_regs_mem_flags_domain,
+    output logic            [NumMemories-1:0]           sched_regs_mem_flags,
+    output logic            [NumDomains-1:0]            sched_regs_mem_flags_clear_p,
+    output logic            [NumDomains-1:0]            sched_regs_power_return_p,
     // fault collector
     output logic                                        fc_event_valid,
     output logic            [   DomIdxW-1:0]            fc_event_domain,
@@ -101,6 +113,10 @@ module jlb_sched
   logic            [   NumDomains-1:0]              admit_ctx_start_p;
   desc_t                                            admit_ctx_desc;
   logic            [         TagW-1:0]              admit_ctx_tag;
+  logic                                             admit_ctx_repair;
+  logic            [   NumDomains-1:0]              ctx_repair;
+  logic            [   NumDomains-1:0]              repair_want;
+  logic            [   NumDomains-1:0]              repair_wait;
   logic                                             admit_report_valid;
   logic            [      DomIdxW-1:0]              admit_report_domain;
   verdict_e                                         admit_report_verdict;
@@ -113,6 +129,9 @@ module jlb_sched
   logic            [   NumDomains-1:0]              ctx_report_valid;
   verdict_e        [   NumDomains-1:0]              ctx_report_verdict;
   logic            [   NumDomains-1:0]              report_ctx_ready;
+  logic            [   NumDomains-1:0]              ctx_report_repair;
+  logic            [   NumDomains-1:0]              ctx_report_flags_valid;
+  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_report_flags;
 
   // ==========================================================================
   // AXI read manager
@@ -153,8 +172,10 @@ module jlb_sched
   // Program control
   // ==========================================================================
 
-  logic     report_event_q;
-  verdict_e report_verdict_q;
+  logic               report_event_q;
+  logic               report_repair_q;
+  logic [DomIdxW-1:0] report_domain_q;
+  verdict_e           report_verdict_q;
 
   jlb_sched_prog u_prog (
       .clk                      (clk),
@@ -177,11 +198,12 @@ module jlb_sched
       .admit_prog_idle          (admit_prog_idle),
       .prog_ctx_abort           (prog_ctx_abort),
       .ctx_prog_idle            (ctx_admit_idle),
+      .ctx_prog_repair          (ctx_repair),
       .prog_ep_abort            (prog_ep_abort),
       .auth_prog_relock_p       (auth_sched_relock_p),
       .ep_prog_idle             (ep_sched_idle),
       .host_prog_idle           (host_sched_idle),
-      .report_prog_event_p      (report_event_q),
+      .report_prog_event_p      (report_event_q && !report_repair_q),
       .report_prog_verdict      (report_verdict_q),
       .prog_regs_state          (sched_regs_state),
       .prog_regs_start_refused_p(sched_regs_start_refused_p),
@@ -190,6 +212,63 @@ module jlb_sched
       .prog_regs_result         (sched_regs_prog_result),
       .prog_regs_alarm_p        (sched_regs_prog_alarm_p)
   );
+
+  // ==========================================================================
+  // Repair requests
+  // ==========================================================================
+
+  logic [NumDomains-1:0] first_cycle_q;
+  logic [NumDomains-1:0] power_low_q;
+  logic [NumDomains-1:0] power_return;
+  logic [NumDomains-1:0] repair_raise;
+  logic [NumDomains-1:0] repair_pending_q;
+  logic [NumDomains-1:0] repair_again_q;
+  logic [NumDomains-1:0] repair_running_q;
+  logic [NumDomains-1:0] repair_ended;
+  logic                  repair_keep;
+
+  assign power_return = dom_pwr_on & power_low_q;
+  assign repair_raise = (first_cycle_q & regs_sched_cfg.repair_auto_enable & ~dom_repair_done) |
+                        (power_return & regs_sched_cfg.repair_auto_enable) |
+                        regs_sched_repair_req_p;
+  assign repair_ended = report_repair_q ? (NumDomains'(report_event_q) << report_domain_q) : '0;
+  assign repair_keep  = (report_verdict_q == VERDICT_ABORT);
+
+  // A request raised while its own repair runs is served after that session
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_q    <= '1;
+      power_low_q      <= '0;
+      repair_pending_q <= '0;
+      repair_again_q   <= '0;
+      repair_running_q <= '0;
+    end else begin
+      first_cycle_q <= '0;
+      power_low_q   <= ~dom_pwr_on;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (repair_ended[d]) begin
+          repair_pending_q[d] <= repair_keep || repair_again_q[d] || repair_raise[d];
+          repair_again_q[d]   <= 1'b0;
+          repair_running_q[d] <= 1'b0;
+        end else begin
+          if (repair_raise[d] && repair_running_q[d]) repair_again_q[d] <= 1'b1;
+          else if (repair_raise[d]) repair_pending_q[d] <= 1'b1;
+          if (admit_ctx_start_p[d] && admit_ctx_repair) repair_running_q[d] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign repair_want = repair_pending_q & ~repair_running_q &
+                       {NumDomains{fuse_shadow_valid}};
+  assign repair_wait = repair_pending_q | repair_raise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sched_regs_power_return_p <= '0;
+    else sched_regs_power_return_p <= power_return;
+  end
+
+  assign sched_regs_repair_pending = repair_pending_q;
 
   // ==========================================================================
   // Descriptor queue and admission
@@ -212,6 +291,13 @@ module jlb_sched
                             (fetch_req_beat_q.requester == RequesterW'(DescRequester))),
       .fetch_admit_beat(fetch_req_beat_q),
       .regs_admit_budget(regs_sched_cfg.budget),
+      .repair_admit_want(repair_want),
+      .repair_admit_wait(repair_wait),
+      .repair_admit_loaded(dom_repair_done),
+      .regs_admit_repair_auto(regs_sched_cfg.repair_auto_enable),
+      .regs_admit_repair_weight(regs_sched_cfg.repair_weight),
+      .regs_admit_repair_base(regs_sched_cfg.repair_base),
+      .prog_admit_repair_block(abort_req || sched_regs_state.aborting),
       .ctx_admit_idle(ctx_admit_idle),
       .ctx_admit_weight_held(ctx_admit_weight_held),
       .ctx_admit_weight(ctx_admit_weight),
@@ -221,6 +307,7 @@ module jlb_sched
       .admit_ctx_start_p(admit_ctx_start_p),
       .admit_ctx_desc(admit_ctx_desc),
       .admit_ctx_tag(admit_ctx_tag),
+      .admit_ctx_repair(admit_ctx_repair),
       .admit_report_valid(admit_report_valid),
       .admit_report_domain(admit_report_domain),
       .admit_report_verdict(admit_report_verdict),
@@ -260,9 +347,11 @@ module jlb_sched
         .admit_ctx_start_p(admit_ctx_start_p[d]),
         .admit_ctx_desc(admit_ctx_desc),
         .admit_ctx_tag(admit_ctx_tag),
+        .admit_ctx_repair(admit_ctx_repair),
         .ctx_admit_idle(ctx_admit_idle[d]),
         .ctx_admit_weight_held(ctx_admit_weight_held[d]),
         .ctx_admit_weight(ctx_admit_weight[d]),
+        .ctx_sched_repair(ctx_repair[d]),
         .prog_ctx_abort(prog_ctx_abort),
         .regs_ctx_handshake_timeout(regs_sched_cfg.handshake_timeout),
         .regs_ctx_status_timeout(status_timeout_q),
@@ -291,6 +380,9 @@ module jlb_sched
         .regs_ctx_fail_ready(regs_ctx_fail_ready[d]),
         .ctx_report_valid(ctx_report_valid[d]),
         .ctx_report_verdict(ctx_report_verdict[d]),
+        .ctx_report_repair(ctx_report_repair[d]),
+        .ctx_report_mem_flags_valid(ctx_report_flags_valid[d]),
+        .ctx_report_mem_flags(ctx_report_flags[d]),
         .report_ctx_ready(report_ctx_ready[d])
     );
   end
@@ -303,14 +395,20 @@ module jlb_sched
 
   // Reports are rare and every source waits for its grant, so a fixed
   // priority cannot starve anyone.
-  logic                   report_any;
-  logic     [DomIdxW-1:0] report_domain;
-  verdict_e               report_verdict;
+  logic                       report_any;
+  logic     [    DomIdxW-1:0] report_domain;
+  verdict_e                   report_verdict;
+  logic                       report_repair;
+  logic                       report_flags_valid;
+  logic     [NumMemories-1:0] report_flags;
 
   always_comb begin
     report_any         = 1'b0;
     report_domain      = admit_report_domain;
     report_verdict     = admit_report_verdict;
+    report_repair      = 1'b0;
+    report_flags_valid = 1'b0;
+    report_flags       = ctx_report_flags[0];
     report_ctx_ready   = '0;
     report_admit_ready = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -318,6 +416,9 @@ module jlb_sched
         report_any          = 1'b1;
         report_domain       = DomIdxW'(d);
         report_verdict      = ctx_report_verdict[d];
+        report_repair       = ctx_report_repair[d];
+        report_flags_valid  = ctx_report_flags_valid[d];
+        report_flags        = ctx_report_flags[d];
         report_ctx_ready[d] = 1'b1;
       end
     end
@@ -327,19 +428,41 @@ module jlb_sched
     end
   end
 
-  logic [DomIdxW-1:0] report_domain_q;
+  logic                   report_flags_valid_q;
+  logic [NumMemories-1:0] report_flags_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_event_q   <= 1'b0;
-      report_domain_q  <= '0;
-      report_verdict_q <= VERDICT_NONE;
+      report_event_q       <= 1'b0;
+      report_repair_q      <= 1'b0;
+      report_flags_valid_q <= 1'b0;
+      report_domain_q      <= '0;
+      report_verdict_q     <= VERDICT_NONE;
+      report_flags_q       <= '0;
     end else begin
       report_event_q <= report_any;
       if (report_any) begin
-        report_domain_q  <= report_domain;
-        report_verdict_q <= report_verdict;
+        report_domain_q      <= report_domain;
+        report_verdict_q     <= report_verdict;
+        report_repair_q      <= report_repair;
+        report_flags_valid_q <= report_flags_valid;
+        report_flags_q       <= report_flags;
       end
+    end
+  end
+
+  // Memory flags go with the report of their session, one domain per cycle
+  assign sched_regs_repair_p          = report_event_q && report_repair_q;
+  assign sched_regs_repair_domain     = report_domain_q;
+  assign sched_regs_repair_verdict    = report_verdict_q;
+  assign sched_regs_mem_flags_p       = report_event_q && report_flags_valid_q;
+  assign sched_regs_mem_flags_domain  = report_domain_q;
+  assign sched_regs_mem_flags         = report_flags_q;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      sched_regs_mem_flags_clear_p[d] = admit_ctx_start_p[d] && !admit_ctx_repair &&
+                                        (admit_ctx_desc.word0.kind == DESC_MEMORY);
     end
   end
 

@@ -25,6 +25,14 @@ module jlb_sched_admit
     input  fetch_beat_t                               fetch_admit_beat,
     // budget
     input  logic        [   BudgetW-1:0]              regs_admit_budget,
+    // repair requests
+    input  logic        [NumDomains-1:0]              repair_admit_want,
+    input  logic        [NumDomains-1:0]              repair_admit_wait,
+    input  logic        [NumDomains-1:0]              repair_admit_loaded,
+    input  logic        [NumDomains-1:0]              regs_admit_repair_auto,
+    input  logic        [   WeightW-1:0]              regs_admit_repair_weight,
+    input  logic        [  AxiAddrW-1:0]              regs_admit_repair_base,
+    input  logic                                      prog_admit_repair_block,
     // contexts and domains
     input  logic        [NumDomains-1:0]              ctx_admit_idle,
     input  logic        [NumDomains-1:0]              ctx_admit_weight_held,
@@ -35,6 +43,7 @@ module jlb_sched_admit
     output logic        [NumDomains-1:0]              admit_ctx_start_p,
     output desc_t                                     admit_ctx_desc,
     output logic        [      TagW-1:0]              admit_ctx_tag,
+    output logic                                      admit_ctx_repair,
     // skipped descriptors
     output logic                                      admit_report_valid,
     output logic        [   DomIdxW-1:0]              admit_report_domain,
@@ -170,9 +179,15 @@ module jlb_sched_admit
   logic     [        1:0] holdoff_q;
   logic                   head_valid;
   logic     [DomIdxW-1:0] head_domain;
+  desc_mem_word0_t        head_mem;
+  logic                   head_memory;
+  logic                   head_bad_kind;
+  logic                   head_logic_invalid;
   logic                   head_invalid;
   logic                   head_too_heavy;
   logic                   head_unpowered;
+  logic                   head_repair_wait;
+  logic                   head_unrepaired;
   logic                   head_fits;
   logic                   head_admit;
   logic                   head_skip;
@@ -189,13 +204,44 @@ module jlb_sched_admit
     end
   end
 
+  // Repairs first
+  logic [NumDomains-1:0] repair_ready;
+  logic                  repair_fits;
+  logic                  repair_admit;
+  logic [   DomIdxW-1:0] repair_domain;
+
+  assign repair_fits = (weight_sum_q + SumW'(regs_admit_repair_weight)) <=
+                       SumW'(regs_admit_budget);
+  assign repair_ready = repair_admit_want & ctx_admit_idle & ep_admit_idle & host_admit_idle &
+                        dom_admit_pwr_on;
+  assign repair_admit = (repair_ready != '0) && repair_fits && (holdoff_q == '0) &&
+                        !prog_admit_repair_block;
+
+  always_comb begin
+    unique casez (repair_ready)
+      4'b???1: repair_domain = 2'd0;
+      4'b??10: repair_domain = 2'd1;
+      4'b?100: repair_domain = 2'd2;
+      default: repair_domain = 2'd3;
+    endcase
+  end
+
+  // Program head
   assign head_valid     = prog_admit_enable && !prog_admit_flush && (queue_count_q != '0) &&
                           !admit_report_valid && (holdoff_q == '0);
   assign head_domain = head.word0.domain;
-  assign head_invalid   = (head.word0.pattern_count == '0) || (head.window_len == '0) ||
-                          (head.word0.reseed_interval == '0);
+  assign head_mem = desc_mem_word0_t'(head.word0);
+  assign head_memory = (head.word0.kind == DESC_MEMORY);
+  assign head_bad_kind = head.word0.kind[1];
+  assign head_logic_invalid = (head.word0.pattern_count == '0) || (head.window_len == '0) ||
+                              (head.word0.reseed_interval == '0);
+  assign head_invalid = head_memory ? ((head_mem.mem_enable == '0) || (head_mem.bg_enable == '0)) :
+                                      head_logic_invalid;
   assign head_too_heavy = (BudgetW'(head.word0.weight) > regs_admit_budget);
   assign head_unpowered = !dom_admit_pwr_on[head_domain];
+  assign head_repair_wait = head_memory && repair_admit_wait[head_domain];
+  assign head_unrepaired = head_memory && regs_admit_repair_auto[head_domain] &&
+                           !repair_admit_loaded[head_domain];
   assign head_fits = (weight_sum_q + SumW'(head.word0.weight)) <= SumW'(regs_admit_budget);
 
   assign admit_prog_desc_error = head_valid && head_error;
@@ -205,14 +251,18 @@ module jlb_sched_admit
     head_admit        = 1'b0;
     head_skip_verdict = VERDICT_ERROR;
     if (head_valid && !head_error) begin
-      if (head_invalid || head_too_heavy) begin
+      if (head_bad_kind || head_invalid || head_too_heavy) begin
         head_skip = 1'b1;
       end else if (head_unpowered) begin
         head_skip         = 1'b1;
         head_skip_verdict = VERDICT_NOT_RUN;
+      end else if (head_repair_wait) begin
+        head_admit = 1'b0;
+      end else if (head_unrepaired) begin
+        head_skip = 1'b1;
       end else begin
         head_admit = ctx_admit_idle[head_domain] && ep_admit_idle[head_domain] &&
-                     host_admit_idle[head_domain] && head_fits;
+                     host_admit_idle[head_domain] && head_fits && !repair_admit;
       end
     end
   end
@@ -223,17 +273,20 @@ module jlb_sched_admit
     if (!rst_n) begin
       holdoff_q            <= '0;
       admit_ctx_start_p    <= '0;
+      admit_ctx_repair     <= 1'b0;
       admit_ctx_tag        <= TagW'(1);
       admit_prog_last_p    <= 1'b0;
       admit_report_valid   <= 1'b0;
       admit_report_domain  <= '0;
       admit_report_verdict <= VERDICT_NONE;
     end else begin
-      if (head_admit) holdoff_q <= 2'(HoldoffCycles);
+      if (head_admit || repair_admit) holdoff_q <= 2'(HoldoffCycles);
       else if (holdoff_q != '0) holdoff_q <= holdoff_q - 1'b1;
 
       admit_ctx_start_p <= '0;
-      if (head_admit) admit_ctx_start_p[head_domain] <= 1'b1;
+      if (repair_admit) admit_ctx_start_p[repair_domain] <= 1'b1;
+      else if (head_admit) admit_ctx_start_p[head_domain] <= 1'b1;
+      admit_ctx_repair <= repair_admit;
 
       // Tag zero is the endpoint reset value, so it is never handed out
       if (admit_ctx_start_p != '0)
@@ -251,14 +304,30 @@ module jlb_sched_admit
     end
   end
 
+  // A repair session carries its weight and its table entry address in the
+  // descriptor fields that a logic session uses for the same purposes
+  desc_t repair_desc;
+
+  always_comb begin
+    repair_desc              = '0;
+    repair_desc.word0.domain = repair_domain;
+    repair_desc.word0.weight = regs_admit_repair_weight;
+    repair_desc.seed_addr    = {regs_admit_repair_base[AxiAddrW-1:7] +
+                                (AxiAddrW - 7)'(repair_domain), 7'b0};
+  end
+
   always_ff @(posedge clk) begin
-    if (head_admit) admit_ctx_desc <= head;
+    if (repair_admit) admit_ctx_desc <= repair_desc;
+    else if (head_admit) admit_ctx_desc <= head;
   end
 
   assign admit_prog_idle = !desc_inflight_q && !admit_report_valid;
 
   // Descriptors are 64-byte aligned and arrive on their own requester index
   logic unused_inputs;
-  assign unused_inputs = ^{prog_admit_base[5:0], fetch_admit_beat.requester, fetch_admit_beat.kind};
+  assign unused_inputs = ^{prog_admit_base[5:0], fetch_admit_beat.requester, fetch_admit_beat.kind,
+                          regs_admit_repair_base[6:0], head_mem.reserved1, head_mem.reserved0,
+                          head_mem.weight, head_mem.last, head_mem.reserved2, head_mem.kind,
+                          head_mem.domain};
 
 endmodule

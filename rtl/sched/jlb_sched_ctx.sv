@@ -16,9 +16,11 @@ module jlb_sched_ctx
     input  logic                           admit_ctx_start_p,
     input  desc_t                          admit_ctx_desc,
     input  logic            [    TagW-1:0] admit_ctx_tag,
+    input  logic                           admit_ctx_repair,
     output logic                           ctx_admit_idle,
     output logic                           ctx_admit_weight_held,
     output logic            [ WeightW-1:0] ctx_admit_weight,
+    output logic                           ctx_sched_repair,
     // program control and settings
     input  logic                           prog_ctx_abort,
     input  logic            [TimeoutW-1:0] regs_ctx_handshake_timeout,
@@ -53,6 +55,9 @@ module jlb_sched_ctx
     // session report
     output logic                           ctx_report_valid,
     output verdict_e                       ctx_report_verdict,
+    output logic                           ctx_report_repair,
+    output logic                           ctx_report_mem_flags_valid,
+    output logic            [NumMemories-1:0] ctx_report_mem_flags,
     input  logic                           report_ctx_ready
 );
 
@@ -76,7 +81,9 @@ module jlb_sched_ctx
     CTX_FINISH  = 4'd6,
     CTX_ABORT   = 4'd7,
     CTX_REPORT  = 4'd8,
-    CTX_SETTLE  = 4'd9
+    CTX_SETTLE  = 4'd9,
+    CTX_ENTRY   = 4'd10,
+    CTX_LEN     = 4'd11
   } ctx_state_e;
 
   typedef enum logic [3:0] {
@@ -88,7 +95,11 @@ module jlb_sched_ctx
     PKT_START       = 4'd5,
     PKT_FAIL_READ   = 4'd6,
     PKT_FAIL_REMOVE = 4'd7,
-    PKT_POLL        = 4'd8
+    PKT_POLL        = 4'd8,
+    PKT_CFG2        = 4'd9,
+    PKT_SETUP       = 4'd10,
+    PKT_IMAGE       = 4'd11,
+    PKT_LEN         = 4'd12
   } pkt_kind_e;
 
   typedef enum logic [2:0] {
@@ -114,9 +125,13 @@ module jlb_sched_ctx
   logic                      ended_seen;
   verdict_e                  ended_verdict;
 
-  assign session_active = (state_q == CTX_CFG) || (state_q == CTX_MASK) ||
-                          (state_q == CTX_PRELOAD) || (state_q == CTX_START) ||
-                          (state_q == CTX_RUN);
+  sess_kind_e                kind_q;
+  desc_mem_word0_t           mem_word0;
+
+  assign session_active = (state_q == CTX_ENTRY) || (state_q == CTX_CFG) ||
+                          (state_q == CTX_MASK) || (state_q == CTX_PRELOAD) ||
+                          (state_q == CTX_LEN) || (state_q == CTX_START) || (state_q == CTX_RUN);
+  assign mem_word0 = desc_mem_word0_t'(desc_q.word0);
 
   always_ff @(posedge clk) begin
     if (admit_ctx_start_p) begin
@@ -126,10 +141,18 @@ module jlb_sched_ctx
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kind_q <= KIND_LOGIC;
+    else if (admit_ctx_start_p)
+      kind_q <= admit_ctx_repair ? KIND_REPAIR :
+                (admit_ctx_desc.word0.kind == DESC_MEMORY) ? KIND_MEMORY : KIND_LOGIC;
+  end
+
   assign ctx_admit_idle        = (state_q == CTX_IDLE);
   assign ctx_sched_setup_busy  = (state_q == CTX_CFG) || (state_q == CTX_MASK);
   assign ctx_admit_weight_held = session_active || (state_q == CTX_ABORT);
   assign ctx_admit_weight      = desc_q.word0.weight;
+  assign ctx_sched_repair      = (kind_q == KIND_REPAIR) && (state_q != CTX_IDLE);
 
   // ==========================================================================
   // Table fetch and queues
@@ -146,6 +169,12 @@ module jlb_sched_ctx
   logic                                         bursts_idle;
   logic                                         seed_pop;
   logic                                         golden_pop;
+  logic                                         entry_checked;
+  logic                                         entry_ok;
+  logic        [                 RepairLenW-1:0] entry_len_m1;
+  logic                                         logic_session;
+
+  assign logic_session = (kind_q == KIND_LOGIC);
 
   jlb_sched_ctx_fetch u_fetch (
       .clk                       (clk),
@@ -153,10 +182,11 @@ module jlb_sched_ctx
       .admit_queue_start_p       (admit_ctx_start_p),
       .admit_queue_desc          (admit_ctx_desc),
       .ctx_queue_active          (session_active),
-      .ctx_queue_pattern_count   (desc_q.word0.pattern_count),
+      .ctx_queue_pattern_count   (logic_session ? desc_q.word0.pattern_count : '0),
       .ctx_queue_reseed_interval (desc_q.word0.reseed_interval),
       .ctx_queue_window_len      (desc_q.window_len),
-      .ctx_queue_mask_addr       (desc_q.mask_addr),
+      .ctx_queue_mask_addr       (logic_session ? desc_q.mask_addr : desc_q.seed_addr),
+      .ctx_queue_repair          (kind_q == KIND_REPAIR),
       .ctx_queue_seed_pop        (seed_pop),
       .ctx_queue_golden_pop      (golden_pop),
       .queue_fetch_req_valid     (ctx_fetch_req_valid),
@@ -172,7 +202,10 @@ module jlb_sched_ctx
       .queue_ctx_mask_words      (mask_words_q),
       .queue_ctx_seeds_all_sent  (seeds_all_sent),
       .queue_ctx_goldens_all_sent(goldens_all_sent),
-      .queue_ctx_bursts_idle     (bursts_idle)
+      .queue_ctx_bursts_idle     (bursts_idle),
+      .queue_ctx_entry_checked   (entry_checked),
+      .queue_ctx_entry_ok        (entry_ok),
+      .queue_ctx_entry_len_m1    (entry_len_m1)
   );
 
 
@@ -286,6 +319,7 @@ module jlb_sched_ctx
   always_ff @(posedge clk) begin
     if (cpl_fail_read && !cpl_bad) begin
       ctx_regs_fail.domain             <= DomainId;
+      ctx_regs_fail.kind               <= host_ctx_cpl.rdata[0][29];
       ctx_regs_fail.entry.window_index <= host_ctx_cpl.rdata[0][15:0];
       ctx_regs_fail.entry.last_pattern <= host_ctx_cpl.rdata[1][15:0];
       ctx_regs_fail.entry.signature    <= {host_ctx_cpl.rdata[3], host_ctx_cpl.rdata[2]};
@@ -401,11 +435,19 @@ module jlb_sched_ctx
       unique case (state_q)
         CTX_CFG: begin
           pkt_start      = 1'b1;
-          pkt_start_kind = PKT_CFG;
+          pkt_start_kind = logic_session ? PKT_CFG : PKT_CFG2;
         end
         CTX_MASK: begin
-          pkt_start      = mask_ready;
-          pkt_start_kind = PKT_MASK;
+          pkt_start = mask_ready;
+          unique case (kind_q)
+            KIND_MEMORY: pkt_start_kind = PKT_SETUP;
+            KIND_REPAIR: pkt_start_kind = PKT_IMAGE;
+            default:     pkt_start_kind = PKT_MASK;
+          endcase
+        end
+        CTX_LEN: begin
+          pkt_start      = 1'b1;
+          pkt_start_kind = PKT_LEN;
         end
         CTX_PRELOAD: begin
           pkt_start = push_seed_ok || push_golden_ok;
@@ -453,9 +495,25 @@ module jlb_sched_ctx
         pkt_start_cmd.addr = EpCfg0;
         pkt_start_payload  = BeatIndexW'(3);
       end
+      PKT_CFG2: begin
+        pkt_start_cmd.addr = EpCfg2;
+        pkt_start_payload  = BeatIndexW'(1);
+      end
       PKT_MASK: begin
         pkt_start_cmd.addr = EpMaskBase;
         pkt_start_payload  = BeatIndexW'(StaticMaskWords);
+      end
+      PKT_SETUP: begin
+        pkt_start_cmd.addr = EpMemSetupBase;
+        pkt_start_payload  = BeatIndexW'(SetupWords);
+      end
+      PKT_IMAGE: begin
+        pkt_start_cmd.addr = EpRepairImageBase;
+        pkt_start_payload  = BeatIndexW'(ImageWords);
+      end
+      PKT_LEN: begin
+        pkt_start_cmd.addr = EpRepairLen;
+        pkt_start_payload  = BeatIndexW'(1);
       end
       PKT_SEED: begin
         pkt_start_cmd.addr = EpSeedLo;
@@ -510,7 +568,12 @@ module jlb_sched_ctx
     cfg2_word.handshake_timeout = handshake_timeout_q;
     ctrl_word                   = '0;
     ctrl_word.tag               = tag_q;
+    ctrl_word.kind              = kind_q;
     ctrl_word.start             = 1'b1;
+    if (kind_q == KIND_MEMORY) begin
+      ctrl_word.mem_enable = mem_word0.mem_enable;
+      ctrl_word.bg_enable  = mem_word0.bg_enable;
+    end
   end
 
   always_comb begin
@@ -521,7 +584,9 @@ module jlb_sched_ctx
         else if (pkt_beat_q == BeatIndexW'(2)) beat_data = cfg1_word;
         else beat_data = cfg2_word;
       end
-      PKT_MASK:        beat_data = mask_words_q[4'(pkt_beat_q-1'b1)];
+      PKT_CFG2:        beat_data = cfg2_word;
+      PKT_MASK, PKT_SETUP, PKT_IMAGE: beat_data = mask_words_q[4'(pkt_beat_q-1'b1)];
+      PKT_LEN:         beat_data = RingW'(entry_len_m1);
       PKT_SEED, PKT_SEED_GOLDEN: begin
         unique case (pkt_beat_q)
           BeatIndexW'(1): beat_data = seed_head.prpg_seed[31:0];
@@ -694,15 +759,33 @@ module jlb_sched_ctx
   assign settle_done = !pkt_active_q && !ctx_host_req_valid && (cpl_count_q == '0) && bursts_idle;
   assign finish_done = (fd_state_q == FD_IDLE) && (!fail_pending || prog_ctx_abort);
 
+  // A repair entry that fails its check, or a session stopped before the entry
+  // was checked, ends with nothing sent, so it needs no abort line
+  logic entry_stop;
+  assign entry_stop = (state_q == CTX_ENTRY) &&
+                      (prog_ctx_abort || session_error || (entry_checked && !entry_ok));
+
   always_comb begin
     state_d = state_q;
-    if (session_active && (prog_ctx_abort || session_error)) begin
+    if (entry_stop) begin
+      state_d = CTX_REPORT;
+    end else if (session_active && (prog_ctx_abort || session_error)) begin
       state_d = CTX_ABORT;
     end else begin
       unique case (state_q)
-        CTX_IDLE:    if (admit_ctx_start_p) state_d = CTX_CFG;
+        CTX_IDLE:    if (admit_ctx_start_p) state_d = admit_ctx_repair ? CTX_ENTRY : CTX_CFG;
+        CTX_ENTRY:   if (entry_checked) state_d = CTX_CFG;
         CTX_CFG:     if (pkt_start) state_d = CTX_MASK;
-        CTX_MASK:    if (pkt_start) state_d = CTX_PRELOAD;
+        CTX_MASK: begin
+          if (pkt_start) begin
+            unique case (kind_q)
+              KIND_MEMORY: state_d = CTX_START;
+              KIND_REPAIR: state_d = CTX_LEN;
+              default:     state_d = CTX_PRELOAD;
+            endcase
+          end
+        end
+        CTX_LEN:     if (pkt_start) state_d = CTX_START;
         CTX_PRELOAD: if (preload_done && !pkt_active_q) state_d = CTX_START;
         CTX_START:   if (pkt_start) state_d = CTX_RUN;
         CTX_RUN:     if (ended_seen) state_d = CTX_FINISH;
@@ -727,6 +810,8 @@ module jlb_sched_ctx
         verdict_q <= VERDICT_NONE;
       end else if (session_active && (prog_ctx_abort || session_error)) begin
         verdict_q <= prog_ctx_abort && !session_error ? VERDICT_ABORT : VERDICT_ERROR;
+      end else if (entry_stop) begin
+        verdict_q <= VERDICT_ERROR;
       end else if ((state_q == CTX_RUN) && ended_seen) begin
         verdict_q <= ended_verdict;
       end
@@ -735,11 +820,34 @@ module jlb_sched_ctx
 
   assign ctx_report_valid   = (state_q == CTX_REPORT);
   assign ctx_report_verdict = verdict_q;
+  assign ctx_report_repair  = (kind_q == KIND_REPAIR);
+
+  // Memory fail flags ride in the seed and golden fields of the ENDED word
+  logic                   mem_flags_valid_q;
+  logic [NumMemories-1:0] mem_flags_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mem_flags_valid_q <= 1'b0;
+    else if (admit_ctx_start_p) mem_flags_valid_q <= 1'b0;
+    else if ((state_q == CTX_RUN) && ended_seen && (kind_q == KIND_MEMORY) &&
+             !prog_ctx_abort && !session_error)
+      mem_flags_valid_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == CTX_RUN) && ended_seen)
+      mem_flags_q <= {status_in.goldens_used_low, status_in.seeds_used_low};
+  end
+
+  assign ctx_report_mem_flags_valid = mem_flags_valid_q;
+  assign ctx_report_mem_flags       = mem_flags_q;
 
   // Table addresses are taken into the fetch pointers at admission
   logic unused_inputs;
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, fetch_ctx_beat.requester,
                            host_ctx_cpl.op, status_in.in_function,
-                           status_in.fail_overflow, status_in.windows_failed_low};
+                           status_in.fail_overflow, status_in.windows_failed_low,
+                           mem_word0.reserved1, mem_word0.reserved0, mem_word0.weight,
+                           mem_word0.last, mem_word0.reserved2, mem_word0.kind, mem_word0.domain};
 
 endmodule

@@ -16,6 +16,7 @@ module jlb_sched_ctx_fetch
     input  logic        [        ReseedW-1:0]            ctx_queue_reseed_interval,
     input  logic        [        WindowW-1:0]            ctx_queue_window_len,
     input  logic        [       AxiAddrW-1:0]            ctx_queue_mask_addr,
+    input  logic                                         ctx_queue_repair,
     input  logic                                         ctx_queue_seed_pop,
     input  logic                                         ctx_queue_golden_pop,
     output logic                                         queue_fetch_req_valid,
@@ -31,7 +32,10 @@ module jlb_sched_ctx_fetch
     output logic        [StaticMaskWords-1:0][RingW-1:0] queue_ctx_mask_words,
     output logic                                         queue_ctx_seeds_all_sent,
     output logic                                         queue_ctx_goldens_all_sent,
-    output logic                                         queue_ctx_bursts_idle
+    output logic                                         queue_ctx_bursts_idle,
+    output logic                                         queue_ctx_entry_checked,
+    output logic                                         queue_ctx_entry_ok,
+    output logic        [     RepairLenW-1:0]            queue_ctx_entry_len_m1
 );
 
   localparam int unsigned QueueDepth = 8;
@@ -40,6 +44,8 @@ module jlb_sched_ctx_fetch
   localparam int unsigned RefillEntries = 4;
   localparam int unsigned CursorW = PatternW + 1;
   localparam int unsigned BurstCountW = 5;
+  localparam int unsigned EntryBeats = RepairEntryBytes / (AxiDataW / 8);
+  localparam int unsigned BlockCountW = 5;
 
   // ==========================================================================
   // Fetch planning
@@ -117,7 +123,7 @@ module jlb_sched_ctx_fetch
     if (mask_req_want) begin
       request.kind     = FETCH_MASK;
       request.addr     = {ctx_queue_mask_addr[AxiAddrW-1:6], 6'b0};
-      request.beats_m1 = BeatsW'(MaskBeats - 1);
+      request.beats_m1 = ctx_queue_repair ? BeatsW'(EntryBeats - 1) : BeatsW'(MaskBeats - 1);
     end else if (seed_req_want) begin
       request.kind     = FETCH_SEED;
       request.addr     = seed_addr_q;
@@ -221,27 +227,130 @@ module jlb_sched_ctx_fetch
   end
 
   // ==========================================================================
-  // Mask buffer
+  // Mask, setup block and repair image buffer
   // ==========================================================================
 
+  // The static mask and the setup block fill the buffer from 8 beats. A repair
+  // table entry takes 16 beats, of which beat 0 holds the length and the CRC
+  // and beats 8 to 15 the image.
   logic [StaticMaskWords-1:0][RingW-1:0] mask_words_q;
-  logic [                3:0]            mask_beats_q;
+  logic [        BlockCountW-1:0]        mask_beats_q;
   logic                                  mask_ready;
+  logic                                  mask_take;
+  logic                                  entry_header_beat;
+  logic                                  entry_image_beat;
 
-  assign mask_ready = (mask_beats_q == 4'(MaskBeats));
+  assign mask_ready = ctx_queue_repair ? (mask_beats_q == BlockCountW'(EntryBeats)) :
+                                         (mask_beats_q == BlockCountW'(MaskBeats));
+  assign mask_take = mask_beat && !mask_ready;
+  assign entry_header_beat = mask_take && ctx_queue_repair && (mask_beats_q == '0);
+  assign entry_image_beat = mask_take && ctx_queue_repair && mask_beats_q[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mask_beats_q <= '0;
     else if (admit_queue_start_p) mask_beats_q <= '0;
-    else if (mask_beat && !mask_ready) mask_beats_q <= mask_beats_q + 1'b1;
+    else if (mask_take) mask_beats_q <= mask_beats_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    if (mask_beat && !mask_ready) begin
+    if (mask_take && (!ctx_queue_repair || mask_beats_q[3])) begin
       mask_words_q[{mask_beats_q[2:0], 1'b0}] <= fetch_queue_beat.data[31:0];
       mask_words_q[{mask_beats_q[2:0], 1'b1}] <= fetch_queue_beat.data[63:32];
     end
   end
+
+  // ==========================================================================
+  // Repair entry check
+  // ==========================================================================
+
+  // Reflected CRC-32, bit 0 of byte 0 first
+  function automatic logic [31:0] crc32_word(input logic [31:0] crc, input logic [31:0] data);
+    logic [31:0] next;
+    next = crc;
+    for (int unsigned i = 0; i < 32; i++) begin
+      next = (next[0] ^ data[i]) ? ((next >> 1) ^ Crc32Poly) : (next >> 1);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [31:0] crc32_beat(input logic [31:0] crc, input logic [63:0] data);
+    return crc32_word(crc32_word(crc, data[31:0]), data[63:32]);
+  endfunction
+
+  // Shift of a CRC state over 64 zero bytes, as a constant matrix
+  function automatic logic [31:0][31:0] crc32_shift_matrix();
+    logic [31:0][31:0] rows;
+    logic [31:0]       column;
+    rows = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      column = 32'(1) << i;
+      for (int unsigned n = 0; n < 8; n++) column = crc32_beat(column, 64'b0);
+      for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
+    end
+    return rows;
+  endfunction
+
+  localparam logic [31:0][31:0] ImageShift = crc32_shift_matrix();
+
+  // The image beats are folded into an accumulator that is never cleared, so
+  // its loop holds only the shift and the registered data terms of a beat. The
+  // value it holds at the header beat is folded into the header term, which is
+  // shifted over the image length once all beats are in.
+  logic [31:0]           image_crc_q;
+  logic [31:0]           crc_low_q;
+  logic [31:0]           crc_high_q;
+  logic                  crc_data_valid_q;
+  logic [31:0]           header_crc_q;
+  logic [31:0]           entry_crc_q;
+  logic [31:0]           crc_stored_q;
+  logic                  len_ok_q;
+  logic [RepairLenW-1:0] len_m1_q;
+  logic [ 3:0]           check_pipe_q;
+  logic                  crc_match_q;
+  logic [31:0]           header_shifted;
+
+  always_comb begin
+    for (int unsigned j = 0; j < 32; j++) header_shifted[j] = ^(header_crc_q & ImageShift[j]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_data_valid_q <= 1'b0;
+      check_pipe_q     <= '0;
+      image_crc_q      <= '0;
+    end else begin
+      crc_data_valid_q <= entry_image_beat;
+      if (admit_queue_start_p) begin
+        check_pipe_q <= '0;
+      end else begin
+        check_pipe_q <= {check_pipe_q[3] || check_pipe_q[2], check_pipe_q[1:0],
+                         entry_image_beat && (mask_beats_q == BlockCountW'(EntryBeats - 1))};
+      end
+      if (crc_data_valid_q) image_crc_q <= crc32_beat(image_crc_q, 64'b0) ^ crc_low_q ^ crc_high_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_header_beat) begin
+      header_crc_q <= crc32_word(Crc32Init, fetch_queue_beat.data[31:0]) ^ image_crc_q;
+      crc_stored_q <= fetch_queue_beat.data[63:32];
+      len_m1_q     <= RepairLenW'(fetch_queue_beat.data[RepairLenFieldW-1:0] - 1'b1);
+      len_ok_q     <= (fetch_queue_beat.data[RepairLenFieldW-1:0] != '0) &&
+                      (fetch_queue_beat.data[RepairLenFieldW-1:0] <=
+                       RepairLenFieldW'(RepairLenMax));
+    end
+    // The data term is split by halves to keep the shared beat bus short
+    if (entry_image_beat) begin
+      crc_low_q  <= crc32_beat(32'b0, {32'b0, fetch_queue_beat.data[31:0]});
+      crc_high_q <= crc32_word(32'b0, fetch_queue_beat.data[63:32]);
+    end
+    if (check_pipe_q[1]) entry_crc_q <= header_shifted ^ image_crc_q;
+    if (check_pipe_q[2]) crc_match_q <= (~entry_crc_q == crc_stored_q);
+  end
+
+  assign queue_ctx_entry_checked = check_pipe_q[3];
+  assign queue_ctx_entry_ok = crc_match_q && len_ok_q;
+  assign queue_ctx_entry_len_m1 = len_m1_q;
 
   // ==========================================================================
   // Seed and golden queues

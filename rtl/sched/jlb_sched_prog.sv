@@ -30,6 +30,7 @@ module jlb_sched_prog
     // contexts
     output logic                                         prog_ctx_abort,
     input  logic         [ NumDomains-1:0]               ctx_prog_idle,
+    input  logic         [ NumDomains-1:0]               ctx_prog_repair,
     // endpoints left busy from before the program
     output logic         [ NumDomains-1:0]               prog_ep_abort,
     input  logic         [ NumDomains-1:0]               ep_prog_idle,
@@ -203,10 +204,11 @@ module jlb_sched_prog
       end
 
       // Endpoints still busy from before the program are aborted first, and so
-      // are sessions left behind by the tester when external access relocks
+      // are sessions left behind by the tester when external access relocks.
+      // A domain busy with a repair session is left alone.
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (start_any || (auth_prog_relock_p && !program_running)) begin
-          clean_q[d] <= !ep_prog_idle[d] || !host_prog_idle[d];
+          clean_q[d] <= (!ep_prog_idle[d] || !host_prog_idle[d]) && !ctx_prog_repair[d];
         end else if (ep_prog_idle[d] && host_prog_idle[d]) clean_q[d] <= 1'b0;
       end
     end
