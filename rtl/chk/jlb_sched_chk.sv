@@ -62,7 +62,15 @@ module jlb_sched_chk
     input logic                                       admit_head_invalid,
     input logic                                       admit_head_too_heavy,
     input logic                                       admit_head_unpowered,
-    input logic                                       admit_head_fits
+    input logic                                       admit_head_fits,
+    input logic                                       admit_ctx_repair,
+    input logic                                       admit_head_repair_wait,
+    input logic                                       admit_head_unrepaired,
+    input logic         [NumDomains-1:0]              dom_repair_done,
+    input logic                                       fuse_shadow_valid,
+    input logic         [NumDomains-1:0]              regs_sched_repair_req_p,
+    input logic         [NumDomains-1:0]              sched_regs_repair_pending,
+    input logic         [NumDomains-1:0]              sched_regs_power_return_p
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -82,6 +90,17 @@ module jlb_sched_chk
     if (ctx_admit_weight_held[d]) weight_held_sum = weight_held_sum + SumW'(ctx_admit_weight[d]);
   end
 
+  // A repair is admitted with REPAIR_WEIGHT of the decision cycle
+  logic [WeightW-1:0] repair_weight_q;
+  logic [WeightW-1:0] admitted_weight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) repair_weight_q <= '0;
+    else repair_weight_q <= regs_sched_cfg.repair_weight;
+  end
+
+  assign admitted_weight = admit_ctx_repair ? repair_weight_q : admit_ctx_desc.word0.weight;
+
   // A budget lowered by software never preempts a session, so the standing
   // check is suspended until the held weight has drained to zero.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,7 +112,7 @@ module jlb_sched_chk
   a_admit_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     (admit_ctx_start_p != '0) |->
-      ((weight_held_sum + SumW'(admit_ctx_desc.word0.weight)) <= SumW'(regs_sched_cfg.budget)));
+      ((weight_held_sum + SumW'(admitted_weight)) <= SumW'(regs_sched_cfg.budget)));
 
   a_held_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n || budget_lowered_q)
@@ -333,8 +352,23 @@ module jlb_sched_chk
     (event_session && aborted_q[fc_event_domain]) |->
       (fc_event_verdict != 3'(VERDICT_PASS)));
 
+  // Repair sessions run beside programs and may outlast them
+  logic [NumDomains-1:0] repair_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_open_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (event_session && (fc_event_domain == DomIdxW'(d))) repair_open_q[d] <= 1'b0;
+        else if (admit_ctx_start_p[d]) repair_open_q[d] <= admit_ctx_repair;
+      end
+    end
+  end
+
   a_all_reported_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_regs_prog_end_p |-> (open_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_prog_end_p |-> ((open_q & ~repair_open_q) == '0));
 
   // ==========================================================================
   // Formal properties in simulation
@@ -344,7 +378,7 @@ module jlb_sched_chk
   a_admit_budget_in_force :
   assert property (@(posedge clk) disable iff (!rst_n) (admit_ctx_start_p != '0) |-> (($past(
       weight_held_sum
-  ) + SumW'(admit_ctx_desc.word0.weight)) <= SumW'($past(
+  ) + SumW'(admitted_weight)) <= SumW'($past(
       regs_sched_cfg.budget
   ))));
 
@@ -393,13 +427,13 @@ module jlb_sched_chk
   assign program_push = desc_beat && fetch_req_beat_q.last && prog_admit_enable &&
                         !prog_admit_flush;
   assign desc_skipped = admit_report_valid && !report_prev_q;
-  assign program_pop = (admit_ctx_start_p != '0) || desc_skipped;
+  assign program_pop = ((admit_ctx_start_p != '0) && !admit_ctx_repair) || desc_skipped;
   assign program_head = program_q[program_rd_q];
 
   always_comb begin
     desc_new.error = desc_error_q || fetch_req_beat_q.error;
     desc_new.invalid = desc_window_zero_q || (desc_word0_q.pattern_count == '0) ||
-                       (desc_word0_q.reseed_interval == '0);
+                       (desc_word0_q.reseed_interval == '0) || (desc_word0_q.kind != DESC_LOGIC);
     desc_new.domain = desc_word0_q.domain;
     desc_new.weight = desc_word0_q.weight;
   end
@@ -446,7 +480,7 @@ module jlb_sched_chk
 
   a_admit_in_program_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (admit_ctx_start_p != '0) |->
+    ((admit_ctx_start_p != '0) && !admit_ctx_repair) |->
       ((program_count_q != '0) && !program_head.error &&
        (admit_ctx_start_p == (NumDomains'(1) << program_head.domain)) &&
        (admit_ctx_desc.word0.weight == program_head.weight)));
@@ -475,7 +509,7 @@ module jlb_sched_chk
       budget_prev_q <= '0;
     end else begin
       budget_prev_q <= regs_sched_cfg.budget;
-      if (!head_ready || admit_report_valid || program_pop ||
+      if (!head_ready || admit_report_valid || program_pop || (admit_ctx_start_p != '0) ||
           (regs_sched_cfg.budget != budget_prev_q))
         head_wait_q <= '0;
       else if (head_wait_q != '1) head_wait_q <= head_wait_q + 1'b1;
@@ -529,6 +563,103 @@ module jlb_sched_chk
   end
 
   // ==========================================================================
+  // Repair sessions
+  // ==========================================================================
+
+  // The checker folds the CRC of each repair entry from the read beats itself
+  function automatic logic [31:0] crc32_bits(input logic [31:0] crc, input logic [63:0] data,
+                                             input int unsigned bits);
+    logic [31:0] next;
+    next = crc;
+    for (int unsigned i = 0; i < bits; i++) begin
+      next = (next[0] ^ data[i]) ? ((next >> 1) ^ Crc32Poly) : (next >> 1);
+    end
+    return next;
+  endfunction
+
+  localparam int unsigned EntryBeats = RepairEntryBytes / (AxiDataW / 8);
+
+  logic [NumDomains-1:0] entry_mismatch;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_repair
+    logic                     entry_beat;
+    logic [              4:0] entry_beats_q;
+    logic [             31:0] entry_crc_q;
+    logic [             31:0] entry_stored_q;
+    logic [RepairLenFieldW-1:0] entry_len_q;
+    logic                     entry_error_q;
+    logic                     entry_good_q;
+    logic                     entry_done;
+    logic [             31:0] entry_crc_next;
+
+    assign entry_beat = fetch_req_beat_valid_q && repair_open_q[d] &&
+                        (fetch_req_beat_q.requester == RequesterW'(d)) &&
+                        (entry_beats_q != 5'(EntryBeats));
+    assign entry_crc_next = (entry_beats_q == '0) ?
+                            crc32_bits(Crc32Init, fetch_req_beat_q.data, 32) :
+                            (entry_beats_q[3] ? crc32_bits(entry_crc_q, fetch_req_beat_q.data, 64) :
+                                                entry_crc_q);
+    assign entry_done = entry_beat && (entry_beats_q == 5'(EntryBeats - 1));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_beats_q  <= '0;
+        entry_crc_q    <= '0;
+        entry_stored_q <= '0;
+        entry_len_q    <= '0;
+        entry_error_q  <= 1'b0;
+        entry_good_q   <= 1'b0;
+      end else if (admit_ctx_start_p[d]) begin
+        entry_beats_q <= '0;
+        entry_error_q <= 1'b0;
+        entry_good_q  <= 1'b0;
+      end else if (entry_beat) begin
+        entry_beats_q <= entry_beats_q + 1'b1;
+        entry_crc_q   <= entry_crc_next;
+        entry_error_q <= entry_error_q || fetch_req_beat_q.error;
+        if (entry_beats_q == '0) begin
+          entry_stored_q <= fetch_req_beat_q.data[63:32];
+          entry_len_q    <= fetch_req_beat_q.data[RepairLenFieldW-1:0];
+        end
+        if (entry_done) begin
+          entry_good_q <= !entry_error_q && !fetch_req_beat_q.error &&
+                          (~entry_crc_next == entry_stored_q) && (entry_len_q != '0) &&
+                          (entry_len_q <= RepairLenFieldW'(RepairLenMax));
+        end
+      end
+    end
+
+    assign entry_mismatch[d] = entry_done && (~entry_crc_next != entry_stored_q);
+
+    // Nothing goes on the ring for a repair before its entry has passed
+    a_repair_after_crc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (repair_open_q[d] && chan_host_req_valid[d]) |-> entry_good_q);
+
+    // A MEMORY session only on a repaired domain or one without automatic repair
+    a_memory_admit_repaired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (admit_ctx_start_p[d] && !admit_ctx_repair &&
+       (admit_ctx_desc.word0.kind == DESC_MEMORY)) |->
+        $past(dom_repair_done[d] || !regs_sched_cfg.repair_auto_enable[d]));
+
+    // A repair admission carries REPAIR_WEIGHT into the context
+    a_repair_weight_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (admit_ctx_start_p[d] && admit_ctx_repair) |=> (ctx_admit_weight[d] == $past(
+        repair_weight_q
+    )));
+  end
+
+  // Sources of repair requests
+  logic first_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_cycle_q <= 1'b1;
+    else first_cycle_q <= 1'b0;
+  end
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -576,6 +707,29 @@ module jlb_sched_chk
   c_four_sessions :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_admit_weight_held == '1);
 
+  // Repairs and memory sessions
+  c_repair_fuse_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (sched_regs_repair_pending != '0) && !fuse_shadow_valid);
+  c_repair_req_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_cycle_q && ((regs_sched_cfg.repair_auto_enable & ~dom_repair_done) != '0));
+  c_repair_req_power :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (sched_regs_power_return_p & $past(regs_sched_cfg.repair_auto_enable)) != '0);
+  c_repair_req_software :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_sched_repair_req_p != '0);
+  c_repair_crc_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_mismatch != '0);
+  c_memory_wait_repair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && !admit_head_invalid && !admit_head_too_heavy &&
+      !admit_head_unpowered && admit_head_repair_wait);
+  c_memory_skip_unrepaired :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && !admit_head_invalid && !admit_head_too_heavy &&
+      !admit_head_unpowered && !admit_head_repair_wait && admit_head_unrepaired);
+
   logic unused_inputs;
   assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc};
 
@@ -590,5 +744,8 @@ bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
     .admit_head_invalid  (u_admit.head_invalid),
     .admit_head_too_heavy(u_admit.head_too_heavy),
     .admit_head_unpowered(u_admit.head_unpowered),
-    .admit_head_fits     (u_admit.head_fits)
+    .admit_head_fits     (u_admit.head_fits),
+    .admit_ctx_repair    (u_admit.admit_ctx_repair),
+    .admit_head_repair_wait(u_admit.head_repair_wait),
+    .admit_head_unrepaired(u_admit.head_unrepaired)
 );
