@@ -12,6 +12,7 @@ module jlb_req_len_ctx_formal
     input logic                         admit_start_p,
     input desc_t                        admit_desc,
     input logic         [    TagW-1:0]  admit_tag,
+    input logic                         admit_repair,
     input logic                         prog_abort,
     input logic         [TimeoutW-1:0]  handshake_timeout,
     input logic         [TimeoutW-1:0]  status_timeout,
@@ -60,6 +61,10 @@ module jlb_req_len_ctx_formal
   logic                            fail_valid;
   fail_log_entry_t                 fail;
   logic                            report_valid;
+  logic                            repair;
+  logic                            report_repair;
+  logic                            report_flags_valid;
+  logic            [NumMemories-1:0] report_flags;
   verdict_e                        report_verdict;
 
   jlb_sched_ctx u_ctx (
@@ -68,9 +73,11 @@ module jlb_req_len_ctx_formal
       .admit_ctx_start_p         (admit_start_p),
       .admit_ctx_desc            (admit_desc),
       .admit_ctx_tag             (admit_tag),
+      .admit_ctx_repair          (admit_repair),
       .ctx_admit_idle            (idle),
       .ctx_admit_weight_held     (weight_held),
       .ctx_admit_weight          (weight),
+      .ctx_sched_repair          (repair),
       .prog_ctx_abort            (prog_abort),
       .regs_ctx_handshake_timeout(handshake_timeout),
       .regs_ctx_status_timeout   (status_timeout),
@@ -98,6 +105,9 @@ module jlb_req_len_ctx_formal
       .regs_ctx_fail_ready       (fail_ready),
       .ctx_report_valid          (report_valid),
       .ctx_report_verdict        (report_verdict),
+      .ctx_report_repair         (report_repair),
+      .ctx_report_mem_flags_valid(report_flags_valid),
+      .ctx_report_mem_flags      (report_flags),
       .report_ctx_ready          (report_ready)
   );
 
@@ -115,7 +125,7 @@ module jlb_req_len_ctx_formal
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{idle, weight_held, weight, setup_busy, fetch_req_valid, fetch_req,
+  assign unused_outputs = ^{repair, report_repair, report_flags_valid, report_flags, idle, weight_held, weight, setup_busy, fetch_req_valid, fetch_req,
                             ep_abort, fail_valid, fail, report_valid, report_verdict};
 
 endmodule

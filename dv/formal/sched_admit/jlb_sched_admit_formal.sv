@@ -22,7 +22,13 @@ module jlb_sched_admit_formal
     input logic [NumDomains-1:0] ep_idle,
     input logic [NumDomains-1:0] host_idle,
     input logic [NumDomains-1:0] pwr_on,
-    input logic                  report_ready
+    input logic                  report_ready,
+    input logic [NumDomains-1:0] repair_want,
+    input logic [NumDomains-1:0] repair_wait,
+    input logic [NumDomains-1:0] repair_loaded,
+    input logic [NumDomains-1:0] repair_auto,
+    input logic [   WeightW-1:0] repair_weight,
+    input logic                  repair_block
 );
 
   localparam int unsigned SumW = BudgetW + 2;
@@ -66,6 +72,7 @@ module jlb_sched_admit_formal
   logic        [NumDomains-1:0]              admit_ctx_start_p;
   desc_t                                     admit_ctx_desc;
   logic        [      TagW-1:0]              admit_ctx_tag;
+  logic                                      admit_ctx_repair;
   logic                                      admit_report_valid;
   logic        [   DomIdxW-1:0]              admit_report_domain;
   verdict_e                                  admit_report_verdict;
@@ -99,6 +106,13 @@ module jlb_sched_admit_formal
       .fetch_admit_beat_valid(beat_valid),
       .fetch_admit_beat      (fetch_beat),
       .regs_admit_budget     (budget),
+      .repair_admit_want     (repair_want),
+      .repair_admit_wait     (repair_wait),
+      .repair_admit_loaded   (repair_loaded),
+      .regs_admit_repair_auto(repair_auto),
+      .regs_admit_repair_weight(repair_weight),
+      .regs_admit_repair_base('0),
+      .prog_admit_repair_block(repair_block),
       .ctx_admit_idle        (ctx_idle_q),
       .ctx_admit_weight_held (ctx_held_q),
       .ctx_admit_weight      (ctx_weight_q),
@@ -108,6 +122,7 @@ module jlb_sched_admit_formal
       .admit_ctx_start_p     (admit_ctx_start_p),
       .admit_ctx_desc        (admit_ctx_desc),
       .admit_ctx_tag         (admit_ctx_tag),
+      .admit_ctx_repair      (admit_ctx_repair),
       .admit_report_valid    (admit_report_valid),
       .admit_report_domain   (admit_report_domain),
       .admit_report_verdict  (admit_report_verdict),
@@ -194,6 +209,12 @@ module jlb_sched_admit_formal
   assign beat_word0  = desc_word0_t'(beat_data);
   assign shadow_push = beat_valid && beat_last && (prog_state_q == PROG_RUN);
 
+  // The program's descriptors are logic ones here; memory admission is covered
+  // by the repair properties and the simulation checker
+  always_comb begin
+    if (beat_valid && (beat_count_q == 3'd0)) assume (beat_word0.kind == DESC_LOGIC);
+  end
+
   always_comb begin
     if (beat_valid && (beat_count_q == 3'd4)) begin
       assume (beat_data[TagFieldW-1:0] == push_number_q);
@@ -218,7 +239,7 @@ module jlb_sched_admit_formal
   end
 
   assign head       = shadow_mem_q[shadow_rd_q];
-  assign admitted   = admit_ctx_start_p != '0;
+  assign admitted   = (admit_ctx_start_p != '0) && !admit_ctx_repair;
   assign skipped    = admit_report_valid && !report_prev_q;
   assign shadow_pop = admitted || skipped;
 
@@ -290,16 +311,44 @@ module jlb_sched_admit_formal
     end
   end
 
+  // A repair goes ahead of the head when a domain wants one and it fits under
+  // the registered sum, as the head does
+  logic repair_go;
+
   // ==========================================================================
   // Budget of the cycle before
   // ==========================================================================
 
   logic [BudgetW-1:0] budget_q;
+  logic [WeightW-1:0] repair_weight_q;
+  logic [SumW-1:0]    held_sum_prev_q;
+  logic               repair_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) budget_q <= '0;
-    else budget_q <= budget;
+    if (!rst_n) begin
+      budget_q        <= '0;
+      repair_weight_q <= '0;
+      held_sum_prev_q <= '0;
+      repair_ready_q  <= 1'b0;
+    end else begin
+      budget_q        <= budget;
+      repair_weight_q <= repair_weight;
+      held_sum_prev_q <= held_sum;
+      repair_ready_q  <= repair_go;
+    end
   end
+
+  assign repair_go = ((repair_want & ctx_idle_q & ep_idle & host_idle & pwr_on) != '0) &&
+                     ((held_sum_prev_q + SumW'(repair_weight)) <= SumW'(budget)) &&
+                     !repair_block;
+
+  // Weight of any admission, repairs included
+  logic            any_admitted;
+  logic [SumW-1:0] admitted_weight;
+
+  assign any_admitted = admit_ctx_start_p != '0;
+  assign admitted_weight = admit_ctx_repair ? SumW'(repair_weight_q) :
+                                              SumW'(admit_ctx_desc.word0.weight);
 
   // ==========================================================================
   // Head conditions of the cycle before
@@ -319,7 +368,7 @@ module jlb_sched_admit_formal
   assign head_fits = (held_sum + SumW'(head.weight)) <= SumW'(budget);
   assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
                         ctx_idle_q[head.domain] && ep_idle[head.domain] &&
-                        host_idle[head.domain] && head_fits;
+                        host_idle[head.domain] && head_fits && !repair_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +392,8 @@ module jlb_sched_admit_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_q <= '0;
-    else if (!head_ready || admit_report_valid || shadow_pop || (budget != budget_q)) wait_q <= '0;
+    else if (!head_ready || admit_report_valid || shadow_pop || any_admitted || (budget != budget_q))
+      wait_q <= '0;
     else if (wait_q != '1) wait_q <= wait_q + 1'b1;
   end
 
@@ -365,6 +415,13 @@ module jlb_sched_admit_formal
 
       // admitted against the held weight and the budget of that cycle
       a_admit_fits : assert (!admitted || (head_ready_q && head_fits_q));
+
+      // every admission, repairs included, fits the budget of its decision cycle
+      a_admit_within_budget :
+      assert (!any_admitted || ((held_sum_prev_q + admitted_weight) <= SumW'(budget_q)));
+
+      // a repair goes to an idle, powered domain that asked for one
+      a_repair_wanted : assert (!(any_admitted && admit_ctx_repair) || repair_ready_q);
 
       // a skip is an error for an invalid or too heavy descriptor, not run
       // for an unpowered domain, and never hides a descriptor that fits
@@ -397,7 +454,7 @@ module jlb_sched_admit_formal
       start_2_q  <= 1'b0;
     end else begin
       held_sum_q <= held_sum;
-      start_1_q  <= admitted;
+      start_1_q  <= any_admitted;
       start_2_q  <= start_1_q;
     end
   end
@@ -422,12 +479,13 @@ module jlb_sched_admit_formal
       h_room : assert (!outstanding_q || (u_admit.queue_count_q <= 2'd1));
       h_idle_empty : assert ((prog_state_q != PROG_IDLE) || (shadow_count_q == '0));
       h_sum : assert (u_admit.weight_sum_q == held_sum_q);
-      h_holdoff_3 : assert ((u_admit.holdoff_q == 2'd3) == admitted);
+      h_holdoff_3 : assert ((u_admit.holdoff_q == 2'd3) == any_admitted);
       h_holdoff_2 : assert ((u_admit.holdoff_q == 2'd2) == start_1_q);
       h_holdoff_1 : assert ((u_admit.holdoff_q == 2'd1) == start_2_q);
       h_no_skip_and_admit : assert (!(admitted && skipped));
       h_held_busy : assert ((ctx_held_q & ctx_idle_q) == '0);
-      if (admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
+      if (any_admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
+      h_repair_flag : assert (!admit_ctx_repair || any_admitted);
 
       if ((prog_state_q == PROG_RUN) && (beat_count_q != '0)) begin
         h_word0 :
@@ -435,7 +493,8 @@ module jlb_sched_admit_formal
                 (u_admit.assembly_q.word0.domain == shadow_word0_q.domain) &&
                 (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
                 (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
-                (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval));
+                (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval) &&
+                (u_admit.assembly_q.word0.kind == DESC_LOGIC));
         h_error : assert (u_admit.assembly_error_q == shadow_error_q);
       end
       if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd1)) begin
@@ -460,6 +519,7 @@ module jlb_sched_admit_formal
         h_slot :
         assert ((rtl_entry.word0.weight == shadow_mem_q[p].weight) &&
                 (rtl_entry.word0.domain == shadow_mem_q[p].domain) &&
+                (rtl_entry.word0.kind == DESC_LOGIC) &&
                 (rtl_error == shadow_mem_q[p].error) &&
                 (rtl_entry.mask_addr[TagFieldW-1:0] == shadow_mem_q[p].number) &&
                 (((rtl_entry.word0.pattern_count == '0) || (rtl_entry.window_len == '0) ||

@@ -1,5 +1,6 @@
 [options]
 mode prove
+# Unbounded, by k-induction of depth 8
 depth 8
 
 [engines]
