@@ -1,3 +1,4 @@
 -f rtl/sched/sched.f
 -f rtl/chk/sched_chk.f
 dv/tb/sched_extra/tb_regs.sv
+dv/tb/sched_extra/tb_sched.sv

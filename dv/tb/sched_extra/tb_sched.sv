@@ -1,0 +1,725 @@
+// ============================================================================
+// tb_sched.sv
+// Scheduler testbench for memory sessions and repairs
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_sched;
+  import jlb_pkg::*;
+  import jlb_sched_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned CplLatency = 6;
+  localparam int unsigned EndedDelay = 40;
+  localparam logic [31:0] RepairBase = 32'h0001_0F00;
+  localparam logic [31:0] ProgramBase = 32'h0002_0000;
+  localparam logic [31:0] SetupBase = 32'h0003_0040;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        axi_arvalid;
+  logic                                        axi_arready;
+  logic            [    AxiIdW-1:0]            axi_arid;
+  logic            [  AxiAddrW-1:0]            axi_araddr;
+  logic            [           7:0]            axi_arlen;
+  logic            [           2:0]            axi_arsize;
+  logic            [           1:0]            axi_arburst;
+  logic                                        axi_arlock;
+  logic            [           3:0]            axi_arcache;
+  logic            [           2:0]            axi_arprot;
+  logic            [           3:0]            axi_arqos;
+  logic                                        axi_rvalid;
+  logic                                        axi_rready;
+  logic            [  AxiDataW-1:0]            axi_rdata;
+  logic            [           1:0]            axi_rresp;
+  logic                                        axi_rlast;
+  logic            [NumDomains-1:0]            chan_host_req_valid;
+  logic            [NumDomains-1:0]            chan_host_req_last;
+  logic            [NumDomains-1:0][RingW-1:0] chan_host_req_data;
+  logic            [NumDomains-1:0]            host_chan_req_ready;
+  logic            [NumDomains-1:0]            host_chan_cpl_valid;
+  chan_cpl_t       [NumDomains-1:0]            host_chan_cpl;
+  logic            [NumDomains-1:0]            host_sched_status_valid;
+  status_word_t    [NumDomains-1:0]            host_sched_status;
+  logic            [NumDomains-1:0]            host_sched_idle;
+  logic            [NumDomains-1:0]            sched_ep_abort;
+  logic            [NumDomains-1:0]            ep_sched_idle;
+  logic            [NumDomains-1:0]            dom_pwr_on;
+  logic            [NumDomains-1:0]            dom_repair_done;
+  logic                                        fuse_shadow_valid;
+  logic                                        key_on;
+  logic                                        abort_req;
+  sched_cfg_t                                  cfg;
+  logic                                        sw_start_p;
+  sched_state_t                                sched_state;
+  logic                                        prog_end_p;
+  prog_result_e                                prog_result;
+  logic                                        verdict_p;
+  logic            [   DomIdxW-1:0]            verdict_domain;
+  verdict_e                                    verdict;
+  logic                                        fail_valid_p;
+  fail_log_entry_t                             fail_entry;
+  logic            [NumDomains-1:0]            repair_req_p;
+  logic            [NumDomains-1:0]            repair_pending;
+  logic                                        repair_p;
+  logic            [   DomIdxW-1:0]            repair_domain;
+  verdict_e                                    repair_verdict;
+  logic                                        mem_flags_p;
+  logic            [   DomIdxW-1:0]            mem_flags_domain;
+  logic            [NumMemories-1:0]           mem_flags;
+  logic            [NumDomains-1:0]            mem_flags_clear_p;
+  logic            [NumDomains-1:0]            power_return_p;
+  logic                                        fc_event_valid;
+  logic            [   DomIdxW-1:0]            fc_event_domain;
+  logic            [           2:0]            fc_event_verdict;
+
+  initial clk = 1'b0;
+  always #1.111ns clk = !clk;
+
+  jlb_sched u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .por_n                       (rst_n),
+      .axi_arvalid                 (axi_arvalid),
+      .axi_arready                 (axi_arready),
+      .axi_arid                    (axi_arid),
+      .axi_araddr                  (axi_araddr),
+      .axi_arlen                   (axi_arlen),
+      .axi_arsize                  (axi_arsize),
+      .axi_arburst                 (axi_arburst),
+      .axi_arlock                  (axi_arlock),
+      .axi_arcache                 (axi_arcache),
+      .axi_arprot                  (axi_arprot),
+      .axi_arqos                   (axi_arqos),
+      .axi_rvalid                  (axi_rvalid),
+      .axi_rready                  (axi_rready),
+      .axi_rid                     ('0),
+      .axi_rdata                   (axi_rdata),
+      .axi_rresp                   (axi_rresp),
+      .axi_rlast                   (axi_rlast),
+      .chan_host_req_valid         (chan_host_req_valid),
+      .chan_host_req_last          (chan_host_req_last),
+      .chan_host_req_data          (chan_host_req_data),
+      .host_chan_req_ready         (host_chan_req_ready),
+      .host_chan_cpl_valid         (host_chan_cpl_valid),
+      .host_chan_cpl               (host_chan_cpl),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .sched_ep_abort              (sched_ep_abort),
+      .ep_sched_idle               (ep_sched_idle),
+      .dom_pwr_on                  (dom_pwr_on),
+      .dom_repair_done             (dom_repair_done),
+      .fuse_shadow_valid           (fuse_shadow_valid),
+      .key_on                      (key_on),
+      .key_off                     (1'b0),
+      .abort_req                   (abort_req),
+      .auth_sched_relock_p         (1'b0),
+      .regs_sched_cfg              (cfg),
+      .regs_sched_sw_start_p       (sw_start_p),
+      .regs_sched_sw_abort_p       (1'b0),
+      .sched_regs_state            (sched_state),
+      .sched_regs_start_refused_p  (),
+      .sched_regs_overrun_p        (),
+      .sched_regs_prog_end_p       (prog_end_p),
+      .sched_regs_prog_result      (prog_result),
+      .sched_regs_prog_alarm_p     (),
+      .sched_regs_verdict_p        (verdict_p),
+      .sched_regs_verdict_domain   (verdict_domain),
+      .sched_regs_verdict          (verdict),
+      .sched_regs_fail_valid_p     (fail_valid_p),
+      .sched_regs_fail             (fail_entry),
+      .sched_regs_axi_error_p      (),
+      .sched_regs_axi_stray_p      (),
+      .regs_sched_repair_req_p     (repair_req_p),
+      .sched_regs_repair_pending   (repair_pending),
+      .sched_regs_repair_p         (repair_p),
+      .sched_regs_repair_domain    (repair_domain),
+      .sched_regs_repair_verdict   (repair_verdict),
+      .sched_regs_mem_flags_p      (mem_flags_p),
+      .sched_regs_mem_flags_domain (mem_flags_domain),
+      .sched_regs_mem_flags        (mem_flags),
+      .sched_regs_mem_flags_clear_p(mem_flags_clear_p),
+      .sched_regs_power_return_p   (power_return_p),
+      .fc_event_valid              (fc_event_valid),
+      .fc_event_domain             (fc_event_domain),
+      .fc_event_verdict            (fc_event_verdict)
+  );
+
+  // ==========================================================================
+  // Errors and watchdog
+  // ==========================================================================
+
+  int unsigned cycle;
+  int unsigned errors;
+  string       first_error;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  task automatic fail(input string reason);
+    if (errors == 0) first_error = reason;
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, reason);
+  endtask
+
+  // ==========================================================================
+  // Reference CRC-32, byte at a time from the IEEE 802.3 definition
+  // ==========================================================================
+
+  function automatic logic [31:0] crc32_bytes(input logic [7:0] bytes[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (bytes[n]) begin
+      crc = crc ^ 32'(bytes[n]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // ==========================================================================
+  // Memory: 64-bit words, error responses on marked words
+  // ==========================================================================
+
+  logic [63:0] mem_words[logic [31:0]];
+  bit          mem_error[logic [31:0]];
+
+  typedef struct {
+    logic [31:0] addr;
+    int          beats;
+  } burst_t;
+
+  burst_t      bursts[$];
+  burst_t      reads_seen[$];
+
+  function automatic logic [63:0] mem_read(input logic [31:0] addr);
+    return mem_words.exists(addr) ? mem_words[addr] : 64'h0;
+  endfunction
+
+  assign axi_arready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_arvalid && axi_arready) begin
+      burst_t burst;
+      burst.addr = axi_araddr;
+      burst.beats = int'(axi_arlen) + 1;
+      bursts.push_back(burst);
+      reads_seen.push_back(burst);
+    end
+  end
+
+  int unsigned beat_index;
+  int unsigned read_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rvalid <= 1'b0;
+      beat_index <= 0;
+      read_gap <= 0;
+    end else begin
+      if (axi_rvalid && axi_rready) begin
+        axi_rvalid <= 1'b0;
+        if (axi_rlast) begin
+          void'(bursts.pop_front());
+          beat_index <= 0;
+          read_gap <= 3;
+        end else begin
+          beat_index <= beat_index + 1;
+        end
+      end else if (read_gap != 0) begin
+        read_gap <= read_gap - 1;
+      end else if (bursts.size() != 0 && !axi_rvalid) begin
+        logic [31:0] addr;
+        addr = bursts[0].addr + 32'(8 * beat_index);
+        axi_rvalid <= 1'b1;
+        axi_rdata <= mem_read(addr);
+        axi_rresp <= mem_error.exists(addr) ? 2'b10 : 2'b00;
+        axi_rlast <= (beat_index == bursts[0].beats - 1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ring host and endpoints
+  // ==========================================================================
+
+  // Every request is recorded whole, answered in order after a fixed latency,
+  // and a START brings a tagged ENDED status word after a delay
+  typedef struct {
+    chan_cmd_t   cmd;
+    logic [31:0] payload[$];
+  } request_t;
+
+  request_t    requests[NumDomains][$];
+  chan_cpl_t   cpl_queue[NumDomains][$];
+  int unsigned cpl_due[NumDomains][$];
+  status_word_t ended_word[NumDomains];
+  verdict_e    ended_verdict[NumDomains];
+  logic [NumMemories-1:0] ended_flags[NumDomains];
+  int unsigned ended_at[NumDomains];
+  bit          ended_armed[NumDomains];
+  status_word_t last_status[NumDomains];
+  request_t    open_request[NumDomains];
+  bit          open_valid[NumDomains];
+
+  assign host_chan_req_ready = '1;
+  assign ep_sched_idle = '1;
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d];
+    end
+  end
+
+  task automatic take_request(input int d, input request_t request);
+    chan_cpl_t cpl;
+    cpl = '0;
+    cpl.op = request.cmd.op;
+    cpl.code = RESP_OK;
+    requests[d].push_back(request);
+    if (request.cmd.op == OP_READ) begin
+      if (request.cmd.addr == EpStatus) cpl.rdata[0] = last_status[d];
+    end
+    if (request.cmd.op == OP_WRITE && request.cmd.addr == EpCtrl) begin
+      ep_ctrl_t ctrl;
+      ctrl = ep_ctrl_t'(request.payload[0]);
+      if (ctrl.start) begin
+        status_word_t word;
+        word = '0;
+        word.tag = ctrl.tag;
+        word.state = SESS_ENDED;
+        word.verdict = ended_verdict[d];
+        word.seeds_used_low = ended_flags[d][3:0];
+        word.goldens_used_low = ended_flags[d][7:4];
+        ended_word[d] = word;
+        ended_at[d] = cycle + EndedDelay;
+        ended_armed[d] = 1'b1;
+      end
+    end
+    cpl_queue[d].push_back(cpl);
+    cpl_due[d].push_back(cycle + CplLatency);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_chan_cpl_valid <= '0;
+      host_sched_status_valid <= '0;
+      for (int d = 0; d < NumDomains; d++) begin
+        open_valid[d] = 1'b0;
+        ended_armed[d] = 1'b0;
+        cpl_queue[d].delete();
+        cpl_due[d].delete();
+      end
+    end else begin
+      host_chan_cpl_valid <= '0;
+      host_sched_status_valid <= '0;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (chan_host_req_valid[d] && host_chan_req_ready[d]) begin
+          if (!open_valid[d]) begin
+            open_request[d].cmd = chan_cmd_t'(chan_host_req_data[d]);
+            open_request[d].payload.delete();
+            open_valid[d] = 1'b1;
+          end else begin
+            open_request[d].payload.push_back(chan_host_req_data[d]);
+          end
+          if (chan_host_req_last[d]) begin
+            open_valid[d] = 1'b0;
+            take_request(d, open_request[d]);
+          end
+        end
+        if (cpl_queue[d].size() != 0 && cpl_due[d][0] <= cycle) begin
+          host_chan_cpl_valid[d] <= 1'b1;
+          host_chan_cpl[d] <= cpl_queue[d].pop_front();
+          void'(cpl_due[d].pop_front());
+        end else if (ended_armed[d] && ended_at[d] <= cycle) begin
+          ended_armed[d] = 1'b0;
+          last_status[d] = ended_word[d];
+          host_sched_status_valid[d] <= 1'b1;
+          host_sched_status[d] <= ended_word[d];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+
+  typedef struct {
+    int       domain;
+    verdict_e verdict;
+  } report_t;
+
+  report_t   events[$];
+  report_t   repairs[$];
+  report_t   flag_reports[$];
+  logic [NumMemories-1:0] flag_values[$];
+  int        flag_clears[NumDomains];
+  prog_result_e results[$];
+  int        repair_done_at[NumDomains];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fc_event_valid) begin
+        report_t report;
+        report.domain = fc_event_domain;
+        report.verdict = verdict_e'(fc_event_verdict);
+        events.push_back(report);
+        if (!verdict_p || verdict_domain != fc_event_domain || verdict != fc_event_verdict)
+          fail("register verdict report differs from the fault collector event");
+      end
+      if (repair_p) begin
+        report_t report;
+        report.domain = repair_domain;
+        report.verdict = repair_verdict;
+        repairs.push_back(report);
+        // the chain update of a passing repair sets the flag, as the isolation unit does
+        if (repair_verdict == VERDICT_PASS) dom_repair_done[repair_domain] <= 1'b1;
+      end
+      if (mem_flags_p) begin
+        report_t report;
+        report.domain = mem_flags_domain;
+        flag_reports.push_back(report);
+        flag_values.push_back(mem_flags);
+      end
+      for (int d = 0; d < NumDomains; d++) if (mem_flags_clear_p[d]) flag_clears[d]++;
+      if (prog_end_p) results.push_back(prog_result);
+    end
+  end
+
+  // ==========================================================================
+  // Memory contents
+  // ==========================================================================
+
+  logic [7:0] image_bytes[NumDomains][64];
+  int         image_len[NumDomains];
+
+  // Repair table entry of a domain, with a good or a corrupted CRC
+  task automatic put_entry(input int d, input int length, input bit corrupt);
+    logic [7:0] crc_bytes[$];
+    logic [31:0] crc;
+    logic [31:0] base;
+    base = RepairBase + 32'(128 * d);
+    image_len[d] = length;
+    for (int n = 0; n < 64; n++) image_bytes[d][n] = 8'($urandom);
+    crc_bytes = {};
+    for (int n = 0; n < 4; n++) crc_bytes.push_back(8'(32'(length) >> (8 * n)));
+    for (int n = 0; n < 64; n++) crc_bytes.push_back(image_bytes[d][n]);
+    crc = crc32_bytes(crc_bytes);
+    if (corrupt) crc = crc ^ 32'h0000_0100;
+    mem_words[base] = {crc, 32'(length)};
+    for (int n = 1; n < 8; n++) mem_words[base + 32'(8 * n)] = {$urandom, $urandom};
+    for (int n = 0; n < 8; n++) begin
+      logic [63:0] word;
+      for (int b = 0; b < 8; b++) word[8*b+:8] = image_bytes[d][8*n+b];
+      mem_words[base + 32'(64 + 8 * n)] = word;
+    end
+  endtask
+
+  // MEMORY descriptor n of the program
+  task automatic put_memory_desc(input int n, input int d, input int kind, input logic [7:0] weight,
+                                 input logic [7:0] mem_enable, input logic [3:0] bg_enable,
+                                 input bit last);
+    desc_mem_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    word0 = '0;
+    word0.domain = DomIdxW'(d);
+    word0.kind = desc_kind_e'(kind);
+    word0.last = last;
+    word0.weight = weight;
+    word0.mem_enable = mem_enable;
+    word0.bg_enable = bg_enable;
+    mem_words[base] = word0;
+    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
+    mem_words[base + 32'd16] = {32'h0, SetupBase + 32'(64 * n)};
+    for (int k = 0; k < 8; k++) mem_words[SetupBase + 32'(64 * n + 8 * k)] = {$urandom, $urandom};
+  endtask
+
+  // ==========================================================================
+  // Checks of the requests of one session
+  // ==========================================================================
+
+  task automatic expect_write(input int d, input int index, input logic [10:0] addr,
+                              input int words, input string what);
+    if (requests[d].size() <= index) begin
+      fail($sformatf("%s: domain %0d has %0d requests", what, d, requests[d].size()));
+      return;
+    end
+    if (requests[d][index].cmd.op != OP_WRITE || requests[d][index].cmd.addr != addr ||
+        requests[d][index].cmd.len != LenW'(words) || requests[d][index].payload.size() != words)
+      fail($sformatf("%s: request %0d op %0h addr 0x%03h len %0d, expected WRITE 0x%03h of %0d",
+                     what, index, requests[d][index].cmd.op, requests[d][index].cmd.addr,
+                     requests[d][index].cmd.len, addr, words));
+  endtask
+
+  task automatic check_repair_requests(input int d, input int first, input logic [TagW-1:0] tag);
+    ep_ctrl_t ctrl;
+    expect_write(d, first, EpCfg2, 1, "repair configuration");
+    if (requests[d][first].payload[0] != {16'h0, cfg.handshake_timeout})
+      fail("repair EP_CFG2 value");
+    expect_write(d, first + 1, EpRepairImageBase, 16, "repair image");
+    for (int w = 0; w < 16; w++) begin
+      logic [31:0] expected;
+      for (int b = 0; b < 4; b++) expected[8*b+:8] = image_bytes[d][4*w+b];
+      if (requests[d][first + 1].payload[w] != expected)
+        fail($sformatf("repair image word %0d 0x%08h, expected 0x%08h", w,
+                       requests[d][first + 1].payload[w], expected));
+    end
+    expect_write(d, first + 2, EpRepairLen, 1, "repair length");
+    if (requests[d][first + 2].payload[0] != 32'(image_len[d] - 1)) fail("repair length value");
+    expect_write(d, first + 3, EpCtrl, 1, "repair start");
+    ctrl = ep_ctrl_t'(requests[d][first + 3].payload[0]);
+    if (!ctrl.start || ctrl.kind != KIND_REPAIR || ctrl.tag != tag || ctrl.mem_enable != '0 ||
+        ctrl.bg_enable != '0)
+      fail($sformatf("repair START word 0x%08h", requests[d][first + 3].payload[0]));
+  endtask
+
+  task automatic check_memory_requests(input int d, input int first, input int n,
+                                       input logic [7:0] mem_enable, input logic [3:0] bg_enable);
+    ep_ctrl_t ctrl;
+    expect_write(d, first, EpCfg2, 1, "memory configuration");
+    expect_write(d, first + 1, EpMemSetupBase, 16, "memory setup");
+    for (int w = 0; w < 16; w++) begin
+      logic [63:0] word;
+      word = mem_words[SetupBase + 32'(64 * n + 8 * (w / 2))];
+      if (requests[d][first + 1].payload[w] != word[32*(w%2)+:32])
+        fail($sformatf("setup word %0d 0x%08h", w, requests[d][first + 1].payload[w]));
+    end
+    expect_write(d, first + 2, EpCtrl, 1, "memory start");
+    ctrl = ep_ctrl_t'(requests[d][first + 2].payload[0]);
+    if (!ctrl.start || ctrl.kind != KIND_MEMORY || ctrl.mem_enable != mem_enable ||
+        ctrl.bg_enable != bg_enable)
+      fail($sformatf("memory START word 0x%08h", requests[d][first + 2].payload[0]));
+  endtask
+
+  task automatic expect_event(input int index, input int d, input verdict_e expected,
+                              input string what);
+    if (events.size() <= index) begin
+      fail($sformatf("%s: %0d events", what, events.size()));
+    end else if (events[index].domain != d || events[index].verdict != expected) begin
+      fail($sformatf("%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
+                     what, index, events[index].domain, events[index].verdict, d, expected));
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic start_program();
+    @(negedge clk);
+    sw_start_p = 1'b1;
+    @(negedge clk);
+    sw_start_p = 1'b0;
+  endtask
+
+  task automatic wait_program();
+    int unsigned limit;
+    limit = cycle + 20000;
+    while (results.size() == 0 && cycle < limit) @(posedge clk);
+    if (results.size() == 0) fail("program did not end");
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Automatic repairs at reset release wait for the fuse shadow, a good entry
+  // is loaded and a corrupted one ends with ERROR and nothing on the ring
+  task automatic test_repair_boot();
+    logic [7:0] check_bytes[$];
+    check_bytes = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+    if (crc32_bytes(check_bytes) != 32'hCBF4_3926) fail("reference CRC-32 check value");
+
+    wait_cycles(300);
+    if (reads_seen.size() != 0) fail("repair table read before the fuse shadow was valid");
+    if (repair_pending != 4'b0011) fail($sformatf("pending 0x%0h at boot", repair_pending));
+    fuse_shadow_valid = 1'b1;
+    wait_cycles(2000);
+
+    if (reads_seen.size() != 2) fail($sformatf("%0d reads for two repairs", reads_seen.size()));
+    foreach (reads_seen[n]) begin
+      if (reads_seen[n].addr != RepairBase + 32'(128 * n) || reads_seen[n].beats != 16)
+        fail($sformatf("read %0d at 0x%08h of %0d beats", n, reads_seen[n].addr,
+                       reads_seen[n].beats));
+    end
+    if (requests[0].size() != 4) fail($sformatf("%0d requests on domain 0", requests[0].size()));
+    else check_repair_requests(0, 0, TagW'(1));
+    if (requests[1].size() != 0) fail("ring request for a corrupted repair entry");
+    if (repairs.size() != 2) fail($sformatf("%0d repair reports", repairs.size()));
+    else begin
+      if (repairs[0].domain != 1 || repairs[0].verdict != VERDICT_ERROR)
+        fail("corrupted entry not reported first with ERROR");
+      if (repairs[1].domain != 0 || repairs[1].verdict != VERDICT_PASS)
+        fail("good entry not reported PASS");
+    end
+    expect_event(0, 1, VERDICT_ERROR, "corrupted entry event");
+    expect_event(1, 0, VERDICT_PASS, "good entry event");
+    if (repair_pending != '0) fail($sformatf("pending 0x%0h after the repairs", repair_pending));
+    if (results.size() != 0) fail("program result from repairs");
+
+    // a software request repairs domain 1 again, with a good entry now
+    put_entry(1, 512, 1'b0);
+    @(negedge clk);
+    repair_req_p = 4'b0010;
+    @(negedge clk);
+    repair_req_p = '0;
+    wait_cycles(1000);
+    if (requests[1].size() != 4) fail($sformatf("%0d requests on domain 1", requests[1].size()));
+    else check_repair_requests(1, 0, TagW'(3));
+    if (dom_repair_done != 4'b0011) fail("repairs not loaded");
+  endtask
+
+  // MEMORY descriptors: skips, the session sequence and the flags
+  task automatic test_memory_program();
+    ended_verdict[2] = VERDICT_FAIL;
+    ended_flags[2] = 8'h5A;
+    put_memory_desc(0, 2, 1, 8'd20, 8'h00, 4'h1, 1'b0);
+    put_memory_desc(1, 2, 2, 8'd20, 8'h01, 4'h1, 1'b0);
+    put_memory_desc(2, 0, 1, 8'd20, 8'h01, 4'h1, 1'b0);
+    put_memory_desc(3, 2, 1, 8'd20, 8'hC3, 4'h9, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    wait_program();
+    expect_event(0, 2, VERDICT_ERROR, "zero memory mask");
+    expect_event(1, 2, VERDICT_ERROR, "kind 2");
+    expect_event(2, 0, VERDICT_ERROR, "domain with automatic repair and no repair loaded");
+    expect_event(3, 2, VERDICT_FAIL, "memory session");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    if (requests[2].size() != 3) fail($sformatf("%0d requests on domain 2", requests[2].size()));
+    else check_memory_requests(2, 0, 3, 8'hC3, 4'h9);
+    if (requests[0].size() != 0) fail("requests on the skipped domain");
+    if (flag_reports.size() != 1 || flag_reports[0].domain != 2 || flag_values[0] != 8'h5A)
+      fail("memory flags report");
+    if (flag_clears[2] != 1 || flag_clears[0] != 0) fail("memory flags clear at admission");
+  endtask
+
+  // A MEMORY descriptor waits for the pending repair of its domain, which is
+  // admitted first and does not count toward the program result
+  task automatic test_memory_after_repair();
+    ended_verdict[0] = VERDICT_PASS;
+    ended_flags[0] = 8'h00;
+    put_memory_desc(0, 0, 1, 8'd30, 8'h01, 4'h1, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    wait_program();
+    expect_event(0, 0, VERDICT_PASS, "repair before the memory session");
+    expect_event(1, 0, VERDICT_PASS, "memory session after the repair");
+    if (repairs.size() != 1) fail("repair not reported once");
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program result");
+    if (requests[0].size() != 7) fail($sformatf("%0d requests on domain 0", requests[0].size()));
+    else begin
+      check_repair_requests(0, 0, TagW'(1));
+      check_memory_requests(0, 4, 0, 8'h01, 4'h1);
+    end
+  endtask
+
+  // A software request during the domain's repair is served after it
+  task automatic test_repair_again();
+    fuse_shadow_valid = 1'b1;
+    @(negedge clk);
+    repair_req_p = 4'b0100;
+    @(negedge clk);
+    repair_req_p = '0;
+    while (requests[2].size() < 2) @(posedge clk);
+    @(negedge clk);
+    repair_req_p = 4'b0100;
+    @(negedge clk);
+    repair_req_p = '0;
+    wait_cycles(2000);
+    if (repairs.size() != 2) fail($sformatf("%0d repairs for two requests", repairs.size()));
+    if (requests[2].size() != 8) fail($sformatf("%0d requests on domain 2", requests[2].size()));
+    else begin
+      check_repair_requests(2, 0, TagW'(1));
+      check_repair_requests(2, 4, TagW'(2));
+    end
+    if (repair_pending != '0) fail("request pending after both repairs");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  string test_name;
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    rst_n = 1'b1;
+    key_on = 1'b0;
+    abort_req = 1'b0;
+    sw_start_p = 1'b0;
+    repair_req_p = '0;
+    dom_pwr_on = '1;
+    dom_repair_done = '0;
+    fuse_shadow_valid = 1'b0;
+    for (int d = 0; d < NumDomains; d++) begin
+      ended_verdict[d] = VERDICT_PASS;
+      ended_flags[d] = '0;
+      last_status[d] = '0;
+      flag_clears[d] = 0;
+      put_entry(d, 17 + 100 * d, 1'b0);
+    end
+    cfg = '0;
+    cfg.trigger_enable = 4'b0001;
+    cfg.program_base[TRIG_SW] = ProgramBase;
+    cfg.budget = 10'd100;
+    cfg.handshake_timeout = 16'h0123;
+    cfg.status_timeout = 16'h1000;
+    cfg.repair_base = RepairBase;
+    cfg.repair_weight = 8'd16;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "repair_boot";
+
+    case (test_name)
+      "repair_boot": begin
+        cfg.repair_auto_enable = 4'b0011;
+        put_entry(1, 40, 1'b1);
+      end
+      "memory_program": cfg.repair_auto_enable = 4'b0001;
+      "memory_after_repair": cfg.repair_auto_enable = 4'b0001;
+      default: ;
+    endcase
+
+    #1ps;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "repair_boot":         test_repair_boot();
+      "memory_program":      begin
+        // the automatic repair of domain 0 is refused by a bad entry first
+        put_entry(0, 0, 1'b0);
+        wait_cycles(10);
+        fuse_shadow_valid = 1'b1;
+        wait_cycles(1000);
+        events.delete();
+        test_memory_program();
+      end
+      "memory_after_repair": test_memory_after_repair();
+      "repair_again":        test_repair_again();
+      default:               fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_cycles(20);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+endmodule
