@@ -60,6 +60,7 @@ module tb_sched;
   logic                                        abort_req;
   sched_cfg_t                                  cfg;
   logic                                        sw_start_p;
+  logic                                        sw_abort_p;
   sched_state_t                                sched_state;
   logic                                        prog_end_p;
   prog_result_e                                prog_result;
@@ -126,7 +127,7 @@ module tb_sched;
       .auth_sched_relock_p         (1'b0),
       .regs_sched_cfg              (cfg),
       .regs_sched_sw_start_p       (sw_start_p),
-      .regs_sched_sw_abort_p       (1'b0),
+      .regs_sched_sw_abort_p       (sw_abort_p),
       .sched_regs_state            (sched_state),
       .sched_regs_start_refused_p  (),
       .sched_regs_overrun_p        (),
@@ -272,6 +273,7 @@ module tb_sched;
   logic [NumMemories-1:0] ended_flags[NumDomains];
   int unsigned ended_at[NumDomains];
   bit          ended_armed[NumDomains];
+  bit          ended_hold[NumDomains];
   status_word_t last_status[NumDomains];
   request_t    open_request[NumDomains];
   bit          open_valid[NumDomains];
@@ -345,7 +347,7 @@ module tb_sched;
           host_chan_cpl_valid[d] <= 1'b1;
           host_chan_cpl[d] <= cpl_queue[d].pop_front();
           void'(cpl_due[d].pop_front());
-        end else if (ended_armed[d] && ended_at[d] <= cycle) begin
+        end else if (ended_armed[d] && ended_at[d] <= cycle && !ended_hold[d]) begin
           ended_armed[d] = 1'b0;
           last_status[d] = ended_word[d];
           host_sched_status_valid[d] <= 1'b1;
@@ -376,7 +378,7 @@ module tb_sched;
     if (rst_n) begin
       if (fc_event_valid) begin
         report_t report;
-        report.domain = fc_event_domain;
+        report.domain = int'(fc_event_domain);
         report.verdict = verdict_e'(fc_event_verdict);
         events.push_back(report);
         if (!verdict_p || verdict_domain != fc_event_domain || verdict != fc_event_verdict)
@@ -384,7 +386,7 @@ module tb_sched;
       end
       if (repair_p) begin
         report_t report;
-        report.domain = repair_domain;
+        report.domain = int'(repair_domain);
         report.verdict = repair_verdict;
         repairs.push_back(report);
         // the chain update of a passing repair sets the flag, as the isolation unit does
@@ -392,7 +394,7 @@ module tb_sched;
       end
       if (mem_flags_p) begin
         report_t report;
-        report.domain = mem_flags_domain;
+        report.domain = int'(mem_flags_domain);
         flag_reports.push_back(report);
         flag_values.push_back(mem_flags);
       end
@@ -526,6 +528,7 @@ module tb_sched;
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
+    sw_abort_p = 1'b0;
   endtask
 
   task automatic wait_program();
@@ -651,6 +654,99 @@ module tb_sched;
     if (repair_pending != '0) fail("request pending after both repairs");
   endtask
 
+  // A domain that loses power is repaired again when it returns
+  task automatic test_power_return();
+    int unsigned pulses;
+    fuse_shadow_valid = 1'b1;
+    wait_cycles(300);
+    if (repairs.size() != 0 || reads_seen.size() != 0) fail("repair of a loaded domain at boot");
+    pulses = 0;
+    @(negedge clk);
+    dom_pwr_on[3] = 1'b0;
+    dom_repair_done[3] = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      if (power_return_p != '0) pulses++;
+    end
+    dom_pwr_on[3] = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (power_return_p != '0) begin
+        pulses++;
+        if (power_return_p != 4'b1000) fail("power return of another domain");
+      end
+    end
+    if (pulses != 1) fail($sformatf("%0d power return pulses", pulses));
+    wait_cycles(1000);
+    if (repairs.size() != 1 || repairs[0].domain != 3 || repairs[0].verdict != VERDICT_PASS)
+      fail("repair after the power return");
+    if (requests[3].size() != 4) fail($sformatf("%0d requests on domain 3", requests[3].size()));
+    else check_repair_requests(3, 0, TagW'(1));
+    if (dom_repair_done != 4'b1111) fail("repair not loaded after the power return");
+  endtask
+
+  // A program abort aborts a running repair, whose request stays pending and
+  // is served again once the program has ended
+  task automatic test_repair_abort();
+    fuse_shadow_valid = 1'b1;
+    ended_hold[0] = 1'b1;
+    ended_hold[1] = 1'b1;
+    put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
+    @(negedge clk);
+    repair_req_p = 4'b0001;
+    @(negedge clk);
+    repair_req_p = '0;
+    while (requests[0].size() < 4) @(posedge clk);
+    start_program();
+    while (requests[1].size() < 3) @(posedge clk);
+    wait_cycles(20);
+    if (events.size() != 0) fail("report before the abort");
+    @(negedge clk);
+    sw_abort_p = 1'b1;
+    @(negedge clk);
+    sw_abort_p = 1'b0;
+    ended_hold[0] = 1'b0;
+    ended_hold[1] = 1'b0;
+    wait_program();
+    wait_cycles(1000);
+    if (results.size() != 1 || results[0] != PROG_ABORTED) fail("program result after the abort");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    else begin
+      expect_event(0, 0, VERDICT_ABORT, "aborted repair");
+      expect_event(1, 1, VERDICT_ABORT, "aborted memory session");
+      expect_event(2, 0, VERDICT_PASS, "repair served again");
+    end
+    if (repairs.size() != 2) fail($sformatf("%0d repair reports", repairs.size()));
+    if (requests[0].size() != 8) fail($sformatf("%0d requests on domain 0", requests[0].size()));
+    else check_repair_requests(0, 4, TagW'(3));
+    if (repair_pending != '0) fail("request pending after the second repair");
+  endtask
+
+  // A read error, a length above 512 and a length of exactly 512
+  task automatic test_entry_errors();
+    put_entry(0, 300, 1'b0);
+    mem_error[RepairBase + 32'd72] = 1'b1;
+    put_entry(1, 513, 1'b0);
+    put_entry(2, 512, 1'b0);
+    fuse_shadow_valid = 1'b1;
+    @(negedge clk);
+    repair_req_p = 4'b0111;
+    @(negedge clk);
+    repair_req_p = '0;
+    wait_cycles(1500);
+    if (requests[0].size() != 0 || requests[1].size() != 0) fail("ring request for a bad entry");
+    if (requests[2].size() != 4) fail($sformatf("%0d requests on domain 2", requests[2].size()));
+    else check_repair_requests(2, 0, TagW'(3));
+    if (repairs.size() != 3) fail($sformatf("%0d repair reports", repairs.size()));
+    foreach (repairs[n]) begin
+      if (repairs[n].verdict != ((repairs[n].domain == 2) ? VERDICT_PASS : VERDICT_ERROR))
+        fail($sformatf("repair of domain %0d verdict %0d", repairs[n].domain,
+                       repairs[n].verdict));
+    end
+    if (repair_pending != '0) fail("request pending after the entries were refused");
+    if (reads_seen.size() != 3) fail($sformatf("%0d reads for three entries", reads_seen.size()));
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -671,6 +767,7 @@ module tb_sched;
     for (int d = 0; d < NumDomains; d++) begin
       ended_verdict[d] = VERDICT_PASS;
       ended_flags[d] = '0;
+      ended_hold[d] = 1'b0;
       last_status[d] = '0;
       flag_clears[d] = 0;
       put_entry(d, 17 + 100 * d, 1'b0);
@@ -692,6 +789,10 @@ module tb_sched;
       end
       "memory_program": cfg.repair_auto_enable = 4'b0001;
       "memory_after_repair": cfg.repair_auto_enable = 4'b0001;
+      "power_return": begin
+        cfg.repair_auto_enable = 4'b1000;
+        dom_repair_done = 4'b1111;
+      end
       default: ;
     endcase
 
@@ -713,6 +814,9 @@ module tb_sched;
       end
       "memory_after_repair": test_memory_after_repair();
       "repair_again":        test_repair_again();
+      "power_return":        test_power_return();
+      "repair_abort":        test_repair_abort();
+      "entry_errors":        test_entry_errors();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 
