@@ -305,20 +305,33 @@ module jlb_sched_admit
   end
 
   // A repair session carries its weight and its table entry address in the
-  // descriptor fields that a logic session uses for the same purposes
-  desc_t repair_desc;
-
-  always_comb begin
-    repair_desc              = '0;
-    repair_desc.word0.domain = repair_domain;
-    repair_desc.word0.weight = regs_admit_repair_weight;
-    repair_desc.seed_addr    = {regs_admit_repair_base[AxiAddrW-1:7] +
-                                (AxiAddrW - 7)'(repair_domain), 7'b0};
-  end
+  // descriptor fields that a logic session uses for the same purposes. Both
+  // candidates are registered whenever an admission can be made, and the
+  // admission flag picks one after the flops, so the budget compare does not
+  // steer the wide descriptor register.
+  desc_t                 head_desc_q;
+  logic [ WeightW-1:0]   repair_weight_q;
+  logic [ DomIdxW-1:0]   repair_domain_q;
+  logic [AxiAddrW-1:0]   repair_addr_q;
 
   always_ff @(posedge clk) begin
-    if (repair_admit) admit_ctx_desc <= repair_desc;
-    else if (head_admit) admit_ctx_desc <= head;
+    if (holdoff_q == '0) begin
+      head_desc_q     <= head;
+      repair_weight_q <= regs_admit_repair_weight;
+      repair_domain_q <= repair_domain;
+      repair_addr_q   <= {regs_admit_repair_base[AxiAddrW-1:7] +
+                          (AxiAddrW - 7)'(repair_domain), 7'b0};
+    end
+  end
+
+  always_comb begin
+    admit_ctx_desc = head_desc_q;
+    if (admit_ctx_repair) begin
+      admit_ctx_desc              = '0;
+      admit_ctx_desc.word0.domain = repair_domain_q;
+      admit_ctx_desc.word0.weight = repair_weight_q;
+      admit_ctx_desc.seed_addr    = repair_addr_q;
+    end
   end
 
   assign admit_prog_idle = !desc_inflight_q && !admit_report_valid;

@@ -297,6 +297,8 @@ module jlb_sched_ctx_fetch
   // value it holds at the header beat is folded into the header term, which is
   // shifted over the image length once all beats are in.
   logic [31:0]           image_crc_q;
+  logic [63:0]           image_beat_q;
+  logic                  image_beat_valid_q;
   logic [31:0]           crc_low_q;
   logic [31:0]           crc_high_q;
   logic                  crc_data_valid_q;
@@ -305,7 +307,7 @@ module jlb_sched_ctx_fetch
   logic [31:0]           crc_stored_q;
   logic                  len_ok_q;
   logic [RepairLenW-1:0] len_m1_q;
-  logic [ 3:0]           check_pipe_q;
+  logic [ 4:0]           check_pipe_q;
   logic                  crc_match_q;
   logic [31:0]           header_shifted;
 
@@ -315,15 +317,17 @@ module jlb_sched_ctx_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_data_valid_q <= 1'b0;
-      check_pipe_q     <= '0;
-      image_crc_q      <= '0;
+      image_beat_valid_q <= 1'b0;
+      crc_data_valid_q   <= 1'b0;
+      check_pipe_q       <= '0;
+      image_crc_q        <= '0;
     end else begin
-      crc_data_valid_q <= entry_image_beat;
+      image_beat_valid_q <= entry_image_beat;
+      crc_data_valid_q   <= image_beat_valid_q;
       if (admit_queue_start_p) begin
         check_pipe_q <= '0;
       end else begin
-        check_pipe_q <= {check_pipe_q[3] || check_pipe_q[2], check_pipe_q[1:0],
+        check_pipe_q <= {check_pipe_q[4] || check_pipe_q[3], check_pipe_q[2:0],
                          entry_image_beat && (mask_beats_q == BlockCountW'(EntryBeats - 1))};
       end
       if (crc_data_valid_q) image_crc_q <= crc32_beat(image_crc_q, 64'b0) ^ crc_low_q ^ crc_high_q;
@@ -339,16 +343,18 @@ module jlb_sched_ctx_fetch
                       (fetch_queue_beat.data[RepairLenFieldW-1:0] <=
                        RepairLenFieldW'(RepairLenMax));
     end
-    // The data term is split by halves to keep the shared beat bus short
-    if (entry_image_beat) begin
-      crc_low_q  <= crc32_beat(32'b0, {32'b0, fetch_queue_beat.data[31:0]});
-      crc_high_q <= crc32_word(32'b0, fetch_queue_beat.data[63:32]);
+    // The beat is taken off the shared bus first, and its data term is split
+    // by halves
+    if (entry_image_beat) image_beat_q <= fetch_queue_beat.data;
+    if (image_beat_valid_q) begin
+      crc_low_q  <= crc32_beat(32'b0, {32'b0, image_beat_q[31:0]});
+      crc_high_q <= crc32_word(32'b0, image_beat_q[63:32]);
     end
-    if (check_pipe_q[1]) entry_crc_q <= header_shifted ^ image_crc_q;
-    if (check_pipe_q[2]) crc_match_q <= (~entry_crc_q == crc_stored_q);
+    if (check_pipe_q[2]) entry_crc_q <= header_shifted ^ image_crc_q;
+    if (check_pipe_q[3]) crc_match_q <= (~entry_crc_q == crc_stored_q);
   end
 
-  assign queue_ctx_entry_checked = check_pipe_q[3];
+  assign queue_ctx_entry_checked = check_pipe_q[4];
   assign queue_ctx_entry_ok = crc_match_q && len_ok_q;
   assign queue_ctx_entry_len_m1 = len_m1_q;
 
