@@ -114,35 +114,21 @@ module jlb_bisr
   // Serial image
   // ==========================================================================
 
-  // The image is loaded shifted up so that bit n-1 leaves first from the top
-  // stage. This keeps the serial path at one flop, where picking bit n-1-k
-  // would need a 512-input multiplexer.
+  // Stage n-1 takes the serial input and passes it down, so bit k goes in at
+  // shift cycle k for stage i to hold bit i. The check pass returns the bits
+  // in that same order, so the bit sent is also the bit expected back.
   logic [ImageLen-1:0] out_q;
-  logic [ImageLen-1:0] expect_q;
-  logic [ImageLen-1:0] image_aligned;
   logic                reload;
 
-  assign image_aligned = ep_bisr_image << (~len_m1_q);
-  assign reload        = (state_q == ST_LOAD) || ((state_q == ST_FIRST) && pass_end);
+  assign reload = (state_q == ST_LOAD) || ((state_q == ST_FIRST) && pass_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= '0;
     end else if (reload) begin
-      out_q <= image_aligned;
+      out_q <= ep_bisr_image;
     end else if (shifting) begin
-      out_q <= {out_q[ImageLen-2:0], 1'b0};
-    end
-  end
-
-  // Bit k of the check pass comes back in shift cycle k, lowest first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expect_q <= '0;
-    end else if (state_q == ST_LOAD) begin
-      expect_q <= ep_bisr_image;
-    end else if (state_q == ST_CHECK) begin
-      expect_q <= {1'b0, expect_q[ImageLen-1:1]};
+      out_q <= {1'b0, out_q[ImageLen-1:1]};
     end
   end
 
@@ -164,7 +150,7 @@ module jlb_bisr
       si_q    <= 1'b0;
     end else if (shifting || shift_q) begin
       shift_q <= shifting;
-      si_q    <= shifting && out_q[ImageLen-1];
+      si_q    <= shifting && out_q[0];
     end
   end
 
@@ -200,7 +186,7 @@ module jlb_bisr
 
   always_ff @(posedge clk) begin
     if (state_q == ST_CHECK) begin
-      port_expect_q <= expect_q[0];
+      port_expect_q <= out_q[0];
       port_bit_q    <= bit_q;
     end
     if (port_check_q) begin
