@@ -588,6 +588,8 @@ module tb_mbist
   task automatic scenario_random(input int runs);
     for (int r = 0; r < runs; r++) begin
       random_setup();
+      // The first run uses all eight elements
+      if (r == 0) setup.elem_count_m1 = 3'(MaxElements - 1);
       clear_faults();
       if ($urandom_range(1)) begin
         int m;
