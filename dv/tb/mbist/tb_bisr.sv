@@ -135,7 +135,7 @@ module tb_bisr;
   // i to hold bit i after the first pass, bit k goes in at shift cycle k and
   // comes back at shift cycle k of the second pass. `abort_at` counts cycles from the start pulse,
   // and a negative value runs to the end.
-  task automatic run_and_check(input int n, input int abort_at);
+  task automatic run_and_check(input int n, input int abort_at, input bit immediate = 1'b0);
     int unsigned shifts;
     int unsigned last_shift;
     int unsigned start_cycle;
@@ -146,15 +146,21 @@ module tb_bisr;
     bit          aborted;
     bit          ended;
     len_m1 = RepairLenW'(n - 1);
-    @(negedge clk);
-    clear_p = 1'b1;
-    @(negedge clk);
-    clear_p = 1'b0;
-    @(negedge clk);
+    // An immediate run clears and starts in the current cycle
+    if (!immediate) begin
+      @(negedge clk);
+      clear_p = 1'b1;
+      @(negedge clk);
+      clear_p = 1'b0;
+      @(negedge clk);
+    end else begin
+      clear_p = 1'b1;
+    end
     start_p = 1'b1;
     start_cycle = cycle;
     @(negedge clk);
     start_p = 1'b0;
+    clear_p = 1'b0;
     shifts = 0;
     last_shift = 0;
     first_wrong = -1;
@@ -249,6 +255,7 @@ module tb_bisr;
 
   string scenario;
   int    pass_lengths[] = '{1, 2, 7, 37, 300, 512};
+  int    reset_cycles[] = '{4, 30, 52};
   int    abort_cycles[] = '{1, 2, 5, 30, 31, 32, 33, 50, 62, 63, 64};
 
   initial begin
@@ -321,6 +328,30 @@ module tb_bisr;
           run_and_check(30, abort_cycles[i]);
           run_and_check(30, -1);
           check_loaded(30);
+        end
+      end
+      "reset": begin
+        // Reset in each pass and in the tail, then a run started in the
+        // first cycle after the release
+        foreach (reset_cycles[i]) begin
+          random_image();
+          set_chain(24, -1, 0, 0);
+          len_m1 = RepairLenW'(23);
+          @(negedge clk);
+          start_p = 1'b1;
+          @(negedge clk);
+          start_p = 1'b0;
+          repeat (reset_cycles[i] - 1) @(negedge clk);
+          if (!busy) fail("session not active at the reset");
+          rst_n = 1'b0;
+          #(HalfPeriod / 4);
+          if (shift || si || update || busy || done_p || mismatch || updated) begin
+            fail("outputs not at reset values during reset");
+          end
+          repeat (2) @(negedge clk);
+          rst_n = 1'b1;
+          run_and_check(24, -1, 1'b1);
+          check_loaded(24);
         end
       end
       default: fail($sformatf("unknown scenario %s", scenario));

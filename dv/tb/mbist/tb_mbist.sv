@@ -112,14 +112,14 @@ module tb_mbist
 
   // Each memory has one optional stuck-at fault: bits of fault_mask read as
   // fault_value at one address, or at every address when fault_all is set.
-  bit   [MemDataW-1:0] store       [NumMemories][MemWords];
-  bit                  fault_on    [NumMemories];
-  bit                  fault_all   [NumMemories];
-  int unsigned         fault_addr  [NumMemories];
-  bit   [MemDataW-1:0] fault_mask  [NumMemories];
-  bit   [MemDataW-1:0] fault_value [NumMemories];
-  bit   [MemDataW-1:0] read_due    [ReadLatMax+1];
-  bit                  read_pend   [ReadLatMax+1];
+  bit          [MemDataW-1:0] store      [ NumMemories] [MemWords];
+  bit                         fault_on   [ NumMemories];
+  bit                         fault_all  [ NumMemories];
+  int unsigned                fault_addr [ NumMemories];
+  bit          [MemDataW-1:0] fault_mask [ NumMemories];
+  bit          [MemDataW-1:0] fault_value[ NumMemories];
+  bit          [MemDataW-1:0] read_due   [ReadLatMax+1];
+  bit                         read_pend  [ReadLatMax+1];
 
   function automatic bit [MemDataW-1:0] cell_read(input int m, input int a,
                                                   input bit [MemDataW-1:0] value);
@@ -173,10 +173,10 @@ module tb_mbist
     logic [MemDataW-1:0] wdata;
   } bus_t;
 
-  bus_t            expect_bus   [$];
-  mem_fail_entry_t expect_fails [$];
-  int unsigned     expect_fail_at[$];
-  bit [MemDataW-1:0] ref_store  [NumMemories][MemWords];
+  bus_t                           expect_bus    [          $];
+  mem_fail_entry_t                expect_fails  [          $];
+  int unsigned                    expect_fail_at[          $];
+  bit              [MemDataW-1:0] ref_store     [NumMemories] [MemWords];
 
   function automatic bit [MemDataW-1:0] width_mask(input int m);
     bit [MemDataW-1:0] mask;
@@ -208,8 +208,8 @@ module tb_mbist
     return value;
   endfunction
 
-  function automatic void push_bus(input bit on, input int m, input bit w, input bit r,
-                                   input int a, input bit [MemDataW-1:0] data);
+  function automatic void push_bus(input bit on, input int m, input bit w, input bit r, input int a,
+                                   input bit [MemDataW-1:0] data);
     bus_t entry;
     entry.test_en = on;
     entry.sel     = MemIdxW'(m);
@@ -369,7 +369,7 @@ module tb_mbist
   // Starts a run the way the endpoint does: clear with the START, then the
   // start pulse some cycles later. Checks the bus in every cycle against
   // the reference and returns with the run ended or aborted.
-  task automatic run_and_check(input int abort_offset);
+  task automatic run_and_check(input int abort_offset, input bit immediate = 1'b0);
     int unsigned first;
     int unsigned length;
     int unsigned high_cycles;
@@ -380,16 +380,22 @@ module tb_mbist
     if (abort_offset < 0 && length != formula_cycles()) begin
       fail($sformatf("reference gives %0d cycles, formula %0d", length, formula_cycles()));
     end
-    @(negedge clk);
-    clear_p = 1'b1;
-    @(negedge clk);
-    clear_p = 1'b0;
-    repeat (3) @(negedge clk);
+    // An immediate run clears and starts in the current cycle
+    if (!immediate) begin
+      @(negedge clk);
+      clear_p = 1'b1;
+      @(negedge clk);
+      clear_p = 1'b0;
+      repeat (3) @(negedge clk);
+    end else begin
+      clear_p = 1'b1;
+    end
     start_p   = 1'b1;
     run_start = cycle;
     first     = cycle + 2;
     @(negedge clk);
     start_p = 1'b0;
+    clear_p = 1'b0;
     high_cycles = 0;
     done_seen = 0;
     aborted = 0;
@@ -442,8 +448,7 @@ module tb_mbist
     if (!aborted) begin
       if (!done_seen) fail("run did not end");
       if (high_cycles != formula_cycles()) begin
-        fail($sformatf("test enable high %0d cycles, expected %0d", high_cycles,
-                       formula_cycles()));
+        fail($sformatf("test enable high %0d cycles, expected %0d", high_cycles, formula_cycles()));
       end
       $display("run of %0d cycles, %0d failing reads", high_cycles, expect_fails.size());
     end
@@ -454,10 +459,10 @@ module tb_mbist
   // first with a stale index that must be ignored. Only failing reads whose
   // compare ended before offset `limit` count when `whole` is clear.
   task automatic check_results(input bit whole, input int limit);
-    bit [NumMemories-1:0] flags;
-    int unsigned          count;
-    int unsigned          logged;
-    longint unsigned      count_max;
+    bit              [NumMemories-1:0] flags;
+    int unsigned                       count;
+    int unsigned                       logged;
+    longint unsigned                   count_max;
     flags = '0;
     count = 0;
     foreach (expect_fails[i]) begin
@@ -470,8 +475,12 @@ module tb_mbist
     count_max = (64'd1 << ReadsW) - 1;
     if (fail_flags != flags) fail($sformatf("flags %b, expected %b", fail_flags, flags));
     if (longint'(fail_reads) != ((count > count_max) ? count_max : count)) begin
-      fail($sformatf("failing reads %0d, expected %0d (of %0d)", fail_reads,
-                     (count > count_max) ? count_max : count, count));
+      fail($sformatf(
+           "failing reads %0d, expected %0d (of %0d)",
+           fail_reads,
+           (count > count_max) ? count_max : count,
+           count
+           ));
     end
     logged = (count > MemFailFifoDepth) ? MemFailFifoDepth : count;
     if (fail_count != FailCountW'(logged)) begin
@@ -578,8 +587,8 @@ module tb_mbist
     setup.elements[0].ops[0].write = 1'b1;
     setup.elem_count_m1 = 3'($urandom_range(7));
     for (int m = 0; m < NumMemories; m++) begin
-      set_memory(m, $urandom_range(1, 12), $urandom_range(1, 64), $urandom_range(3),
-                 $urandom_range(1, 4));
+      set_memory(m, $urandom_range(1, 12), $urandom_range(1, 64), $urandom_range(3), $urandom_range(
+                 1, 4));
     end
     mem_enable = NumMemories'($urandom_range(1, 255));
     bg_enable  = NumBackgrounds'($urandom_range(1, 15));
@@ -651,12 +660,62 @@ module tb_mbist
     length = expect_bus.size();
     // Offsets count from the first select cycle. Offset -1 is the cycle after
     // the start pulse.
-    offsets = '{-1, 0, 17, 40, int'(8 * 10 * 2) + 2, int'(8 * 10 * 2) + 6,
-                int'(length) - 2, int'(length) - 1};
+    offsets = '{
+        -1,
+        0,
+        17,
+        40,
+        int'(8 * 10 * 2) + 2,
+        int'(8 * 10 * 2) + 6,
+        int'(length) - 2,
+        int'(length) - 1
+    };
     foreach (offsets[i]) begin
       run_and_check(offsets[i]);
       check_results(0, offsets[i]);
       run_and_check(-100);
+      check_results(1, 0);
+    end
+  endtask
+
+  // Reset in the select cycle, mid-operation and in the drain, each followed
+  // by a run cleared and started in the first cycle after the release. The
+  // memory outputs must fall with the reset, before any clock edge.
+  task automatic scenario_reset();
+    int offsets[$];
+    load_march_c_minus();
+    set_memory(0, 12, 20, 2, 3);
+    mem_enable     = 8'b0000_0001;
+    bg_enable      = 4'b1001;
+    fault_on[0]    = 1'b1;
+    fault_all[0]   = 1'b0;
+    fault_addr[0]  = 7;
+    fault_mask[0]  = 64'h0000_0000_0008_0000;
+    fault_value[0] = 64'h0000_0000_0008_0000;
+    offsets        = '{0, 50, 243};
+    foreach (offsets[i]) begin
+      int unsigned first;
+      @(negedge clk);
+      clear_p = 1'b1;
+      @(negedge clk);
+      clear_p = 1'b0;
+      start_p = 1'b1;
+      first   = cycle + 2;
+      @(negedge clk);
+      start_p = 1'b0;
+      while (cycle < first + offsets[i]) @(negedge clk);
+      if (!test_en) fail("run not active at the reset");
+      rst_n = 1'b0;
+      #(HalfPeriod / 4);
+      if (test_en || we || re || sel != '0 || addr != '0 || wdata != '0 || busy || done_p) begin
+        fail("outputs not at reset values during reset");
+      end
+      if (fail_reads != '0 || fail_flags != '0 || fail_count != '0 || fail_overflow) begin
+        fail("results not cleared by reset");
+      end
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      run_and_check(-100, 1'b1);
       check_results(1, 0);
     end
   endtask
@@ -680,6 +739,7 @@ module tb_mbist
       "random":        scenario_random(12);
       "stuck":         scenario_stuck();
       "abort":         scenario_abort();
+      "reset":         scenario_reset();
       default:         fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("TEST PASSED");
