@@ -253,6 +253,12 @@ module jlb_mbist_chk
   cover property (@(posedge clk) disable iff (in_reset_q) fail_read && fail_overflow);
   c_fail_remove :
   cover property (@(posedge clk) disable iff (in_reset_q) ep_mbist_fail_remove_p && fail_valid);
+  c_push_meets_remove :
+  cover property (@(posedge clk) disable iff (in_reset_q)
+    fail_push && ep_mbist_fail_remove_p && fail_valid);
+  c_full_read_meets_remove :
+  cover property (@(posedge clk) disable iff (in_reset_q)
+    fail_read && fail_full && !fail_overflow && ep_mbist_fail_remove_p && fail_valid);
   c_abort_select :
   cover property (@(posedge clk) disable iff (in_reset_q) ep_mbist_abort && (state_q == StSelect));
   c_abort_ops :

@@ -362,9 +362,14 @@ module tb_mbist
   // Run and checks
   // ==========================================================================
 
-  int unsigned run_start;
-  int unsigned run_fails;
-  int unsigned last_done;
+  // Removes of the log head during a run, every remove_every cycles when
+  // set, with the entries taken and the run offsets of the removes
+  int unsigned     remove_every;
+  mem_fail_entry_t taken         [$];
+  int              remove_offsets[$];
+  int unsigned     run_start;
+  int unsigned     run_fails;
+  int unsigned     last_done;
 
   // Starts a run the way the endpoint does: clear with the START, then the
   // start pulse some cycles later. Checks the bus in every cycle against
@@ -406,6 +411,13 @@ module tb_mbist
         abort   = 1'b1;
         aborted = 1'b1;
       end
+      remove_p = 1'b0;
+      if (remove_every != 0 && fail_valid && (cycle % remove_every) == 0) begin
+        taken.push_back(fail_head);
+        remove_offsets.push_back(off);
+        remove_p     = 1'b1;
+        remove_index = fail_head_index;
+      end
       if (aborted) begin
         if (off > abort_offset) begin
           if (test_en || we || re || sel != '0 || addr != '0 || wdata != '0) begin
@@ -444,7 +456,8 @@ module tb_mbist
       end
       @(negedge clk);
     end
-    abort = 1'b0;
+    abort    = 1'b0;
+    remove_p = 1'b0;
     if (!aborted) begin
       if (!done_seen) fail("run did not end");
       if (high_cycles != formula_cycles()) begin
@@ -509,6 +522,66 @@ module tb_mbist
       @(negedge clk);
     end
     if (fail_valid || fail_count != '0) fail("log not empty after removes");
+  endtask
+
+  // With removes during the run, the log holds the failing reads pushed
+  // before the first one that found it full. Each failing read is logged two
+  // cycles after its data, and a push sees the count before a remove of the
+  // same cycle.
+  task automatic check_with_removes();
+    int unsigned count;
+    int unsigned pushed;
+    bit          overflow;
+    int          next_remove;
+    int          last;
+    int          meets;
+    int          full_meets;
+    meets = 0;
+    full_meets = 0;
+    count = 0;
+    pushed = 0;
+    overflow = 0;
+    next_remove = 0;
+    last = (expect_fail_at.size() == 0) ? 0 : int'(expect_fail_at[$]) + 2;
+    if (remove_offsets.size() != 0 && remove_offsets[$] > last) last = remove_offsets[$];
+    for (int t = 0; t <= last; t++) begin
+      bit push;
+      bit pop;
+      push = 0;
+      foreach (expect_fail_at[i]) begin
+        if (int'(expect_fail_at[i]) + 2 == t && !overflow) push = 1;
+      end
+      pop = (next_remove < remove_offsets.size()) && (remove_offsets[next_remove] == t);
+      if (push && pop) meets++;
+      if (push && count == MemFailFifoDepth) begin
+        if (pop) full_meets++;
+        overflow = 1;
+        push = 0;
+      end
+      if (pop) next_remove++;
+      if (pop && count == 0) fail("remove seen with an empty reference log");
+      count = count + push - pop;
+      pushed += push;
+    end
+    if (fail_overflow != overflow) begin
+      fail($sformatf("overflow %0d, expected %0d", fail_overflow, overflow));
+    end
+    while (fail_valid) begin
+      taken.push_back(fail_head);
+      remove_p     = 1'b1;
+      remove_index = fail_head_index;
+      @(negedge clk);
+      remove_p = 1'b0;
+      @(negedge clk);
+    end
+    if (taken.size() != pushed) fail($sformatf("%0d entries, expected %0d", taken.size(), pushed));
+    foreach (taken[i]) begin
+      if (i < expect_fails.size() && taken[i] != expect_fails[i]) begin
+        fail($sformatf("entry %0d: %p, expected %p", i, taken[i], expect_fails[i]));
+      end
+    end
+    $display("%0d removes during the run, %0d entries logged, overflow %0d, %0d meets, %0d on full",
+             remove_offsets.size(), pushed, overflow, meets, full_meets);
   endtask
 
   // ==========================================================================
@@ -720,6 +793,29 @@ module tb_mbist
     end
   endtask
 
+  // A stuck data bit with the head removed during the run at three rates,
+  // so pushes and removes meet, also on a full log
+  task automatic scenario_remove();
+    int rates[$];
+    load_march_c_minus();
+    set_memory(6, 20, 24, 1, 2);
+    mem_enable     = 8'b0100_0000;
+    bg_enable      = 4'b0101;
+    fault_on[6]    = 1'b1;
+    fault_all[6]   = 1'b1;
+    fault_mask[6]  = 64'h0000_0000_0040_0000;
+    fault_value[6] = '0;
+    rates          = '{1, 3, 5, 6, 7, 9};
+    foreach (rates[i]) begin
+      taken.delete();
+      remove_offsets.delete();
+      remove_every = rates[i];
+      run_and_check(-100);
+      remove_every = 0;
+      check_with_removes();
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -729,6 +825,7 @@ module tb_mbist
   initial begin
     int seed;
     errors = 0;
+    remove_every = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "march_c_minus";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     reset_all();
@@ -740,6 +837,7 @@ module tb_mbist
       "stuck":         scenario_stuck();
       "abort":         scenario_abort();
       "reset":         scenario_reset();
+      "remove":        scenario_remove();
       default:         fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("TEST PASSED");
