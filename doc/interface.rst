@@ -3578,7 +3578,7 @@ takes ``dom_rep_si``. ``dom_rep_so`` shows stage 0 in the same cycle. The update
 shift stages in a cycle in which ``dom_rep_update`` is high.
 
 ``jlb_bisr`` holds ``dom_rep_shift`` high for exactly ``2n`` consecutive cycles. In shift cycle
-``k`` of each pass (``k`` from 0 to ``n-1``) ``dom_rep_si`` carries image bit ``n-1-k``, so after
+``k`` of each pass (``k`` from 0 to ``n-1``) ``dom_rep_si`` carries image bit ``k``, so after
 the first pass stage ``i`` holds image bit ``i``. In shift cycle ``k`` of the second pass
 ``dom_rep_so`` must show image bit ``k``, and it is compared with it. The second pass shifts the
 same image in again, so a chain that matches ends loaded. When every bit of the second pass
