@@ -1,6 +1,7 @@
 rtl/common/jlb_pkg.sv
 rtl/common/jlb_fifo.sv
 rtl/common/jlb_sync2.sv
+rtl/common/jlb_rst_sample.sv
 rtl/sched/jlb_sched_pkg.sv
 rtl/sched/jlb_sched_fetch.sv
 rtl/sched/jlb_sched_admit.sv
