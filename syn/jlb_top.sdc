@@ -104,8 +104,9 @@ set_false_path -from [get_ports {dom_pwr_on[*]}]
 # ctrl_run_q, which only rise through u_run_sync. The unlock unit's failure
 # count, also cleared by por_n, changes only on a failed attempt, so never
 # before its engine reset is released. The scheduler's read port flops and
-# beat count, cleared by por_n, change only after a handshake or once rst_n
-# has passed their synchronizer (u_run_sync), so two cycles after release.
+# beat count, cleared by por_n, change only after a handshake or once the
+# controller reset has passed the scheduler's synchronizer (u_run_rst), so
+# four cycles after release.
 set_false_path -from [get_ports {por_n rst_n}]
 
 # trst_n clears the TAP controller directly, as IEEE 1149.1 expects. Its

@@ -164,9 +164,9 @@ module jlb_sched_chk
     end
   end
 
-  // Draining runs from rst_n until the count is zero with no address shown.
-  // The one address that may be shown meanwhile is the one held across the
-  // assertion of rst_n.
+  // Draining runs from the scheduler reset until the count is zero with no
+  // address shown. The one address that may be shown meanwhile is the one
+  // held across the assertion of that reset.
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       draining_q  <= 1'b0;
@@ -581,8 +581,11 @@ module jlb_sched_chk
 
 endmodule
 
+// The scheduler's registers take rst_n through u_run_rst, so the checker
+// follows that reset rather than the port
 bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
     .*,
+    .rst_n               (run_rst_n),
     .fetch_pending_beats (u_fetch.pending_beats_q),
     .prog_keyon_abort    (u_prog.keyon_abort),
     .admit_head_valid    (u_admit.head_valid),

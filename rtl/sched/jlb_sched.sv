@@ -8,7 +8,7 @@ module jlb_sched
   import jlb_sched_pkg::*;
 (
     input  logic                                        clk,
-    // The read manager samples the controller reset to keep its port flops on clock edges
+    // The scheduler samples the controller reset to keep its registers on clock edges
     // verilator lint_off SYNCASYNCNET
     input  logic                                        rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -115,12 +115,32 @@ module jlb_sched
   logic            [   NumDomains-1:0]              report_ctx_ready;
 
   // ==========================================================================
+  // Scheduler reset
+  // ==========================================================================
+
+  // Every scheduler register that can reach the por_n-only read port is reset
+  // through this synchronizer, so rst_n asserts on clock edges there and a
+  // read selected meanwhile is issued whole. Only the report and fail log
+  // registers at the end take rst_n at once, so the fault collector port is
+  // quiet from the assertion on.
+  // verilator lint_off SYNCASYNCNET
+  logic run_rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  jlb_rst_sample u_run_rst (
+      .clk        (clk),
+      .rst_async_n(por_n),
+      .rst_req_n  (rst_n),
+      .rst_sync_n (run_rst_n)
+  );
+
+  // ==========================================================================
   // AXI read manager
   // ==========================================================================
 
   jlb_sched_fetch u_fetch (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (run_rst_n),
       .por_n                 (por_n),
       .req_fetch_valid       (req_fetch_valid),
       .req_fetch_req         (req_fetch_req),
@@ -158,7 +178,7 @@ module jlb_sched
 
   jlb_sched_prog u_prog (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (run_rst_n),
       .key_on                   (key_on),
       .key_off                  (key_off),
       .abort_req                (abort_req),
@@ -197,7 +217,7 @@ module jlb_sched
 
   jlb_sched_admit u_admit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(run_rst_n),
       .prog_admit_start_p(prog_admit_start_p),
       .prog_admit_base(prog_admit_base),
       .prog_admit_enable(prog_admit_enable),
@@ -237,8 +257,8 @@ module jlb_sched
 
   // The status timeout is taken a cycle late to keep the register port off
   // the contexts' poll and request paths
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) status_timeout_q <= '1;
+  always_ff @(posedge clk or negedge run_rst_n) begin
+    if (!run_rst_n) status_timeout_q <= '1;
     else status_timeout_q <= regs_sched_cfg.status_timeout;
   end
 
@@ -256,7 +276,7 @@ module jlb_sched
         .DomainId(DomIdxW'(d))
     ) u_ctx (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(run_rst_n),
         .admit_ctx_start_p(admit_ctx_start_p[d]),
         .admit_ctx_desc(admit_ctx_desc),
         .admit_ctx_tag(admit_ctx_tag),

@@ -8,7 +8,10 @@ module jlb_sched_fetch
   import jlb_sched_pkg::*;
 (
     input  logic                            clk,
+    // Asserts on clock edges only, and also tells RREADY that the scheduler runs
+    // verilator lint_off SYNCASYNCNET
     input  logic                            rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic                            por_n,
     // requesters
     input  logic        [NumRequesters-1:0] req_fetch_valid,
@@ -63,8 +66,10 @@ module jlb_sched_fetch
   assign pending_none = (pending_beats_q == '0);
 
   // The count and the port flops below are reset by por_n only, so every
-  // transfer that the memory sees is counted, also while rst_n is low. A beat
-  // with nothing outstanding is a stray beat and is not counted.
+  // transfer that the memory sees is counted, also while rst_n is low. Their
+  // inputs come from registers whose reset asserts on clock edges, so they
+  // never see rst_n inside their setup window. A beat with nothing
+  // outstanding is a stray beat and is not counted.
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       pending_beats_q <= '0;
@@ -178,8 +183,8 @@ module jlb_sched_fetch
   // Read address channel
   // ==========================================================================
 
-  // An address shown when rst_n falls stays until ARREADY, because tag_push
-  // is low from the reset on
+  // An address shown when the scheduler reset asserts stays until ARREADY,
+  // because tag_push is low from the reset on
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       axi_arvalid <= 1'b0;
@@ -267,23 +272,10 @@ module jlb_sched_fetch
   // Read ready
   // ==========================================================================
 
-  // rst_n reaches RREADY only through the synchronizer, and RREADY stays
-  // high in reset while a beat is owed or an address is still shown
-  logic ctrl_run_sync;
-
-  jlb_sync2 #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_run_sync (
-      .clk     (clk),
-      .rst_n   (por_n),
-      .async_in(rst_n),
-      .sync_out(ctrl_run_sync)
-  );
-
+  // RREADY stays high in reset while a beat is owed or an address is shown
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) axi_rready <= 1'b0;
-    else axi_rready <= ctrl_run_sync || !pending_none || axi_arvalid;
+    else axi_rready <= rst_n || !pending_none || axi_arvalid;
   end
 
   // Ordering is by the single ID, so RID and RLAST carry nothing new; the
