@@ -50,14 +50,11 @@ module jlb_auth
   // rst_n is sampled rather than applied asynchronously, so the logic that
   // feeds the failure count and lockout only changes on clock edges. Those
   // flops keep their state across rst_n.
-  jlb_sync2 #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_engine_rst_sync (
-      .clk     (clk),
-      .rst_n   (por_n),
-      .async_in(rst_n),
-      .sync_out(engine_rst_n)
+  jlb_rst_sample u_engine_rst_sync (
+      .clk        (clk),
+      .rst_async_n(por_n),
+      .rst_req_n  (rst_n),
+      .rst_sync_n (engine_rst_n)
   );
 
   // The TAP is reset by trst_n and by por_n, so a power-on reset alone also
@@ -83,18 +80,11 @@ module jlb_auth
       .sync_out(tap_up_clk)
   );
 
-  // Release synchronizer for the tck side behind the TAP. The two-flop
-  // wrapper with a constant input is used here because the reset wrapper's
-  // single stage vector trips the lint check for a net that is both flopped
-  // and used as an asynchronous reset.
-  jlb_sync2 #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_tck_rst_sync (
-      .clk     (tck),
-      .rst_n   (tap_rst_n),
-      .async_in(1'b1),
-      .sync_out(tck_rst_n)
+  // Release synchronizer for the tck side behind the TAP
+  jlb_rst_sync u_tck_rst_sync (
+      .clk        (tck),
+      .rst_async_n(tap_rst_n),
+      .rst_sync_n (tck_rst_n)
   );
 
   // Engine reset seen on tck
