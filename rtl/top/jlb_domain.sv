@@ -35,7 +35,6 @@ module jlb_domain
   // ==========================================================================
 
   logic pwr_on_sync;
-  logic cluster_rst_async_n;
   logic cluster_rst_n;
 
   jlb_sync2 #(
@@ -48,11 +47,12 @@ module jlb_domain
       .sync_out(pwr_on_sync)
   );
 
-  assign cluster_rst_async_n = rst_n && pwr_on_sync;
-
-  jlb_rst_sync u_cluster_rst (
+  // A power-down enters the cluster reset as a request sampled on clock
+  // edges, so no logic sits on the reset net. rst_n still clears it at once.
+  jlb_rst_sample u_cluster_rst (
       .clk        (clk),
-      .rst_async_n(cluster_rst_async_n),
+      .rst_async_n(rst_n),
+      .rst_req_n  (pwr_on_sync),
       .rst_sync_n (cluster_rst_n)
   );
 
