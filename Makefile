@@ -13,6 +13,7 @@ PNR_CORES ?= 4
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/resets.mk
 
 # ----------------------------------------------------------------------------
 # Shipped file lists and their tops
@@ -43,7 +44,7 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/cov_extra/tests.txt
 
 .PHONY: all lint test elab synth model mutants formal coverage tables clean \
-	pnr pnr-synth pnr-layout pnr-check pnr-eq pnr-gl
+	pnr pnr-synth pnr-layout pnr-check pnr-eq pnr-gl resets resets-query
 
 all: lint test elab
 
@@ -72,6 +73,23 @@ model:
 
 tables:
 	python3 scripts/gen_tables.py
+
+# ----------------------------------------------------------------------------
+# Reset structure, outside the per-landing CI
+# ----------------------------------------------------------------------------
+
+# Synthesis of jlb_top, then the query of its reset and set pins and of the
+# inputs of the por_n registers. resets-query reads a netlist already made,
+# such as one of reduced effort given as RESETS_NETLIST.
+resets:
+	$(MAKE) --no-print-directory synth-run SYNTH_ONLY=jlb_top
+	$(MAKE) --no-print-directory resets-query
+
+resets-query: resets-netlist
+	yosys -q -p "read_slang --keep-hierarchy -f $(TOP_LIST) --top $(RESETS_TOP); tee -q -o $(BUILD)/resets/instances.txt ls"
+	python3 scripts/check_resets.py --top $(RESETS_TOP) \
+		--netlist $(BUILD)/resets/$(RESETS_TOP).json --instances $(BUILD)/resets/instances.txt \
+		--liberty $(SYNTH_LIBS) --waivers syn/reset_waivers.txt --report $(BUILD)/resets/report.txt
 
 # ----------------------------------------------------------------------------
 # Sign-off, outside the per-landing CI
