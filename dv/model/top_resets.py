@@ -17,6 +17,10 @@ DRAIN_PULSE = 20
 
 HOLD_CYCLES = 3000
 
+HANDSHAKE_WAIT = 2
+HANDSHAKE_PULSE = 20
+HANDSHAKE_ARREADY = 30
+
 
 def make_reset_cases(gate_plant, tables, rng):
     # top_gen imports this module, so it is loaded here and not at the top
@@ -84,6 +88,16 @@ def make_reset_cases(gate_plant, tables, rng):
     case.set("inject", 1, 1, 2)
     case.set("link_errors", 1 << 8)
     case.set("early_end", 1, 0, 4, HOLD_CYCLES)
+    cases.append(case)
+
+    # rst_n in the cycle of an address handshake with the next read selected
+    case = gate_case("rst_handshake")
+    for d in range(gen.NUM_DOMAINS):
+        session(case, d, 24, 4, 2)
+    case.set("budget", 16)
+    case.set("latency", 20, 40)
+    case.set("rst_handshake", HANDSHAKE_WAIT, HANDSHAKE_PULSE, HANDSHAKE_ARREADY)
+    case.set("watchdog", 40_000)
     cases.append(case)
 
     for case in cases:

@@ -76,6 +76,15 @@ module jlb_tb_axi_mem #(
   bit                 draining;
   bit                 held_address;
 
+  // Edges since the last assertion of rst_n, 1 at the first edge that sees it
+  // low. The scheduler takes rst_n through a two-flop synchronizer, so an
+  // address it shows at edge 1 or 2 is one of the old run.
+  int unsigned        fall_edges;
+  bit                 rst_low_q;
+  bit                 late_address;
+  bit                 shown_q;
+  bit                 taken_q;
+
   // Pause and hold state
   bit                 paused;
   longint             pause_start;
@@ -147,6 +156,10 @@ module jlb_tb_axi_mem #(
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
+      if (!rst_n && !rst_low_q) fall_edges = 1;
+      else if (fall_edges != 0 && fall_edges < 1000) fall_edges++;
+      if (axi_arvalid && !(shown_q && !taken_q)) late_address = fall_edges == 2 || fall_edges == 3;
+
       if (axi_arvalid && axi_arready) begin
         burst_t burst;
         if (axi_arid != '0) fail($sformatf("ARID %0d", axi_arid));
@@ -161,10 +174,12 @@ module jlb_tb_axi_mem #(
         burst.ready_cycle = cycle + longint'($urandom_range(latency_max, latency_min));
         queue.push_back(burst);
         bursts++;
-        // The address held across rst_n is the only one accepted in reset, and
-        // every read after the release waits for all beats owed before it
-        if (held_address) begin
+        // The addresses shown at the assertion of rst_n and in the two edges
+        // after it are the only ones accepted in reset, and every read after
+        // the release waits for all beats owed before it
+        if (held_address || late_address) begin
           held_address = 1'b0;
+          late_address = 1'b0;
         end else if (rst_n && draining) begin
           if (owed_beats != 0)
             fail($sformatf(
@@ -188,6 +203,9 @@ module jlb_tb_axi_mem #(
       end
       room = max_outstanding == 0 || bursts - bursts_done < max_outstanding;
       axi_arready <= ($urandom_range(99, 0) < arready_percent) && room;
+      rst_low_q = !rst_n;
+      shown_q   = axi_arvalid;
+      taken_q   = axi_arvalid && axi_arready;
     end
   end
 
@@ -292,9 +310,10 @@ module jlb_tb_axi_mem #(
 
   logic        arvalid_q;
   logic        arready_q;
-  logic [31:0] araddr_q;
-  logic [ 7:0] arlen_q;
-  bit          edge_seen;
+  logic        [31:0] araddr_q;
+  logic        [ 7:0] arlen_q;
+  bit                 edge_seen;
+  int unsigned        check_edges;
 
   always @(posedge clk) begin
     rst_n_q   <= rst_n;
@@ -308,10 +327,13 @@ module jlb_tb_axi_mem #(
         fail("AR fields changed before ARREADY");
     end
     // The read port is kept out of rst_n. In reset only an address presented
-    // before it may stay, and every owed beat is taken. Not at the first edge,
-    // which clears a two-state start behind the reset.
-    if (edge_seen && por_n && !rst_n && axi_arvalid && !(arvalid_q && !arready_q))
-      fail("new read address while rst_n is low");
+    // before it, or at edge 1 or 2 after it, may be shown, and every owed beat
+    // is taken. Not at the first edge, which clears a two-state start behind
+    // the reset.
+    if (!rst_n) check_edges = rst_n_q ? 1 : check_edges + 1;
+    if (edge_seen && por_n && !rst_n && check_edges > 3 && axi_arvalid &&
+        !(arvalid_q && !arready_q))
+      fail($sformatf("new read address at edge %0d after rst_n", check_edges - 1));
     if (edge_seen && por_n && !rst_n && owed_beats != 0 && !axi_rready)
       fail($sformatf("RREADY low while rst_n is low and %0d beats are owed", owed_beats));
     edge_seen <= 1'b1;

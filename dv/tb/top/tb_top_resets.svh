@@ -15,6 +15,7 @@ localparam int unsigned ResetsPwr = 4;
 localparam int unsigned ResetsDrain = 5;
 localparam int unsigned ResetsRelock = 6;
 localparam int unsigned ResetsEarlyEnd = 7;
+localparam int unsigned ResetsHandshake = 8;
 
 localparam int unsigned VerdictError = 4;
 
@@ -33,6 +34,7 @@ localparam int unsigned SettleCycles = 4;
 localparam int unsigned SyncWaitStates = 2;
 localparam int unsigned RecoveryCycles = 20000;
 localparam int unsigned RelockWait = 5000;
+localparam int unsigned HandshakeAttempts = 20;
 
 int unsigned resets_kind = ResetsNone;
 int unsigned resets_domain;
@@ -73,6 +75,12 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
       u_mem.pause_cycles      = field[1];
       resets_cycles           = field[2];
       resets_option           = field[3];
+    end
+    "rst_handshake": begin
+      resets_kind             = ResetsHandshake;
+      u_mem.arready_percent   = field[2];
+      resets_option           = field[0];
+      resets_cycles           = field[1];
     end
     "relock_idle": begin
       resets_kind   = ResetsRelock;
@@ -594,6 +602,76 @@ task automatic drain_after_reset();
 endtask
 
 // ==========================================================================
+// rst_n in the cycle of an address handshake
+// ==========================================================================
+
+// rst_n falls in the cycle of an address handshake after the address has
+// waited for ARREADY, so that another read is likely selected by then. The
+// scheduler takes rst_n through its synchronizer, so that read must still be
+// presented at edge 1 or 2, and the memory model checks that it is counted
+// and drained like the others. The selection is not visible at the ports, so
+// an attempt in which no read follows is repeated after the release.
+task automatic reset_at_handshake();
+  int unsigned wait_cycles;
+  int unsigned late_reads;
+  int unsigned attempts;
+  logic        valid_q;
+  logic        ready_q;
+
+  late_reads = 0;
+  for (attempts = 1; attempts <= HandshakeAttempts && late_reads == 0; attempts++) begin
+    program_registers();
+    pulse_key_off();
+    wait_cycles = 0;
+    for (int k = 0; k < RecoveryCycles; k++) begin
+      @(negedge clk);
+      if (axi_arvalid && axi_arready && wait_cycles >= resets_option) break;
+      wait_cycles = (axi_arvalid && !axi_arready) ? wait_cycles + 1 : 0;
+    end
+    if (!(axi_arvalid && axi_arready)) begin
+      fail($sformatf("handshake: no address waited %0d cycles for ARREADY", resets_option));
+      break;
+    end
+
+    $display("handshake: attempt %0d, rst_n asserted at cycle %0d, ARADDR 0x%08h taken at edge 1",
+             attempts, cycle, axi_araddr);
+    rst_n   = 1'b0;
+    valid_q = axi_arvalid;
+    ready_q = axi_arready;
+    for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+      @(negedge clk);
+      if (axi_arvalid && !(valid_q && !ready_q)) begin
+        late_reads++;
+        $display("handshake: ARADDR 0x%08h ARLEN %0d presented at edge %0d", axi_araddr,
+                 axi_arlen, edge_index);
+      end
+      valid_q = axi_arvalid;
+      ready_q = axi_arready;
+    end
+    repeat (resets_cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int k = 0; k < u_fc.events.size(); k++) begin
+      if (u_fc.events[k].verdict == VerdictPass)
+        fail("handshake: interrupted session reported PASS");
+    end
+    u_fc.clear();
+  end
+  if (late_reads == 0)
+    fail($sformatf("handshake: no read selected at the assertion in %0d attempts",
+                   HandshakeAttempts));
+
+  program_registers();
+  pulse_key_off();
+  wait_program_end(watchdog_cycles);
+  repeat (50) @(posedge clk);
+  if (u_mem.stale_beats != 0)
+    fail($sformatf("handshake: %0d owed beats never taken", u_mem.stale_beats));
+  $display("MEASURE late_reads=%0d attempts=%0d", late_reads, attempts - 1);
+  resets_finish();
+endtask
+
+// ==========================================================================
 // Relock while no program runs
 // ==========================================================================
 
@@ -710,6 +788,7 @@ task automatic resets_case();
   case (resets_kind)
     ResetsPor, ResetsRst, ResetsTrst, ResetsPwr: reset_alone();
     ResetsDrain: drain_after_reset();
+    ResetsHandshake: reset_at_handshake();
     ResetsRelock: relock_idle();
     default: early_end();
   endcase
