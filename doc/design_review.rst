@@ -146,3 +146,36 @@ stood, and the table gives the outcome.
      - The mask seed of an entry is held for one pattern and loaded before the unload of its own
        pattern, including the final unload phase.
      - ``top_xmask_seed``, ``top_xmask_cleared``
+
+Review of the Reset Changes
+===========================
+
+The reset changes of release 1.0 were reviewed against the reset sections of the interface
+specification. The table below gives the finding that concerns the scheduler's read port.
+
+.. list-table:: Reset review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RR-2 asynchronous reset into the read port
+     - ``rst_n`` falls just before the edge at which an address is accepted while another read
+       is being selected. The requesters and the tag FIFO clear asynchronously, so the inputs of
+       the ``por_n``-only address flops change in their setup window and resolve independently.
+       The result can be a 16-beat burst at a stale address across 4 KB, or a handshake that
+       the count misses, which leaves fetch dead until ``por_n``.
+     - medium
+     - Every scheduler register takes the controller reset through the scheduler's own two-flop
+       synchronizer, cleared by ``por_n``, so ``rst_n`` asserts on clock edges in the logic that
+       feeds the read port. A read selected before the scheduler reset takes effect is issued,
+       counted and drained like any other. Only the report registers that drive the fault
+       collector port take the controller reset at once.
+     - ``top_rst_handshake`` (``rst_n`` asserted in the cycle of an address handshake with the
+       next read selected, that read presented at edge 1 or 2, the next program passes). The
+       reset structure query of ``make resets`` lists the inputs of every register reset by
+       ``por_n`` alone, and none of the scheduler's comes from a register that ``rst_n`` clears
+       asynchronously.

@@ -244,8 +244,8 @@ through the bundled-data handshake of `Handshake Clock Crossing`_.
 Resets
 ------
 
-Each reset is asserted asynchronously and released synchronously to its clock. The table below
-gives what each reset clears and what it keeps.
+Each reset is asserted asynchronously at the ports and released synchronously to its clock.
+The table below gives what each reset clears and what it keeps.
 
 .. list-table:: Resets
    :header-rows: 1
@@ -270,6 +270,28 @@ gives what each reset clears and what it keeps.
      - The ring node of domain ``d``, which keeps forwarding, and the isolation state of domain
        ``d``.
 
+Inside the block the resets follow the rules below. They are checked on the synthesized
+netlist, as the synthesis document describes in its section Reset Structure.
+
+* Every asynchronous reset or set input of a register is driven by ``por_n``, ``rst_n`` or
+  ``trst_n``, or by the last flop of a reset synchronizer, through buffers and inverters only.
+* Resets are combined only at the input of a reset synchronizer. The controller reset combines
+  ``por_n`` and ``rst_n``, and the ``tck`` reset of the unlock unit combines ``trst_n`` and
+  ``por_n``. A power-down of domain ``d`` enters its cluster reset as a request sampled on
+  ``clk`` edges, two edges after the synchronized ``dom_pwr_on[d]`` falls.
+* The TAP controller is the one exception. It is reset by ``trst_n`` and ``por_n`` combined by
+  a gate with no register in its cone, because IEEE 1149.1 has TMS sampled on the first TCK
+  edge after TRST* rises.
+* A register reset by ``por_n`` alone takes its inputs only from ports, from registers reset by
+  ``por_n`` alone or not reset, from synchronizers, and from registers whose reset follows
+  ``rst_n`` on ``clk`` edges. A register that ``rst_n`` clears asynchronously must not reach
+  such an input, so that ``rst_n`` never changes it inside its setup window.
+* The scheduler and the unlock engine take the controller reset through a two-flop
+  synchronizer cleared by ``por_n``. Their registers enter reset at the second ``clk`` edge
+  after the controller reset asserts and leave it two edges after the controller reset is
+  released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
+  fail log, take the controller reset at once.
+
 The ports behave as follows during and after each reset alone.
 
 .. list-table:: Ports during and after a reset
@@ -281,10 +303,11 @@ The ports behave as follows during and after each reset alone.
      - After release
    * - ``rst_n``
      - ``apb_pready`` is low, so no APB transfer completes. ``axi_arvalid`` stays high until
-       ARREADY if an address was presented at the assertion, and no new address is presented.
-       ``axi_rready`` stays high for at least two edges after the assertion and then while any
-       read beat is owed or an address is presented, and falls on a clock edge once the count
-       is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
+       ARREADY if an address was presented at the assertion. A read that the scheduler
+       selected before its own reset asserted can still be presented at edge 1 or 2, and no
+       new address is presented after that. ``axi_rready`` stays high for at least two edges
+       after the assertion and then while any read beat is owed or an address is presented,
+       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
        ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
        ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
@@ -2009,9 +2032,10 @@ the end of every program. It contains the following blocks:
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
   ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
 
-Every register is reset by ``rst_n`` except the read port flops (ARVALID, ARADDR, ARLEN and
-RREADY) and the count of outstanding read beats, which are reset by ``por_n`` and see ``rst_n``
-only through a two-flop synchronizer. The triggers ``key_on``, ``key_off`` and ``abort_req``
+The read port flops (ARVALID, ARADDR, ARLEN and RREADY) and the count of outstanding read beats
+are reset by ``por_n`` alone. Every other register takes the controller reset through the
+scheduler's two-flop synchronizer, cleared by ``por_n``, except the report and fail log
+registers, which take it at once. The triggers ``key_on``, ``key_off`` and ``abort_req``
 must be synchronized to ``clk`` outside the scheduler. The scheduler has no reseed stall count,
 because it sees the seed credits but not the endpoint's stalls.
 
@@ -2384,21 +2408,23 @@ Memory Reads after rst_n
 
 ``rst_n`` resets the manager while the memory keeps running, so the read port is kept out of
 the controller reset. ARVALID with its address fields, RREADY and the count of outstanding read
-beats are reset by ``por_n`` only, and ``rst_n`` reaches them through a two-flop synchronizer.
-ARVALID and RREADY therefore change only on rising edges of ``clk``, and the memory and the
-count see the same transfers. The count rises by ARLEN + 1 at every address handshake and falls
-by one at every read data handshake, also while ``rst_n`` is low. It is 9 bits wide, enough for
-16 bursts of 16 beats.
-
-From the assertion of ``rst_n`` no new read address is presented. An address that is presented
-when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as AXI requires,
-and its burst is counted. RREADY stays high while any beat is owed or an address is presented,
-so every beat owed at the assertion, and every beat of the held address, is accepted and
-discarded during the reset.
+beats are reset by ``por_n`` only. Every scheduler register that feeds them takes the controller
+reset through the scheduler's two-flop synchronizer, so their inputs change only on rising edges
+of ``clk``, also when ``rst_n`` asserts. ARVALID and RREADY therefore change only on rising
+edges of ``clk``, and the memory and the count see the same transfers. The count rises by
+ARLEN + 1 at every address handshake and falls by one at every read data handshake, also while
+``rst_n`` is low. It is 9 bits wide, enough for 16 bursts of 16 beats.
 
 Edges are counted from the assertion of ``rst_n``, edge 1 being the first rising edge of
-``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later. The
-read port during ``rst_n`` is given below.
+``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later.
+
+The scheduler keeps running until its own reset asserts after edge 2. An address that is
+presented when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as
+AXI requires, and a read that the scheduler selects before its reset asserts is presented at
+edge 1 or 2. Every such read is counted. From edge 3 no new read address is presented. RREADY
+stays high while any beat is owed or an address is presented, so every beat owed at the
+assertion, and every beat of these reads, is accepted and discarded during the reset. The read
+port during ``rst_n`` is given below.
 
 .. list-table:: Read port during rst_n
    :header-rows: 1
@@ -2407,8 +2433,10 @@ read port during ``rst_n`` is given below.
    * - Signal
      - Behaviour
    * - ``axi_arvalid``
-     - Falls at the edge of the ARREADY handshake of the address presented at the assertion,
-       or stays low if none was presented. No new address is presented.
+     - At edges 1 and 2 it can rise, or stay high after a handshake, for a read that the
+       scheduler selected before its reset asserted. From edge 3 it falls at the ARREADY
+       handshake of the address shown, or stays low if none is shown, and no new address is
+       presented.
    * - ``axi_araddr``, ``axi_arlen``
      - Unchanged while ``axi_arvalid`` is high.
    * - ``axi_rready``
@@ -2428,11 +2456,10 @@ A beat that arrives while the count is zero belongs to no read and is discarded.
 in ``AXI_ERRORS.STRAY`` only when the manager has already drained, and the beats discarded in
 the drain itself are not counted in ``AXI_ERRORS``.
 
-The selection of a new read samples the requesters, which are reset by ``rst_n``. An assertion
-of ``rst_n`` within the setup time of edge 1 can meet a read that is being selected at that
-edge. The port flops then settle within the cycle to either no read or a read, and the memory
-and the count see the same outcome. A read issued so is counted and drained like any other, and
-its data is discarded.
+The requesters and the selection of a new read are reset through the scheduler's
+synchronizer, so a read that is being selected when ``rst_n`` asserts is presented with the
+fields it was selected with. It is counted and drained like any other, and its data is
+discarded.
 
 ``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
 asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
