@@ -68,7 +68,10 @@ synthesis predicts for the layout, with wires, the clock tree and port buffers. 
 is timed with ideal clocks and wires by fan-out. The ``tck`` figure is the worst slack of the
 paths that ``tck`` captures, crossing paths included under the bound of `Synthesis Flow`_, and is
 given for the two tops that hold the JTAG clock. A unit built alone has 30% of the period as
-delay on every port. Hold is not timed in synthesis.
+delay on every port. Hold is not timed in synthesis. The rows of ``jlb_top``, ``jlb_domain``,
+``jlb_sched`` and ``jlb_auth`` were measured again after the reset changes of `Reset Structure`_,
+by ``make synth`` restricted to those tops on four threads. The RTL of the other units is that of
+release 1.0.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -82,25 +85,25 @@ delay on every port. Hold is not timed in synthesis.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 192,651
+     - 192,804
      - 47,194
-     - 29,304.2
+     - 29,330.4
      - +11
-     - +201.9
+     - +144.0
      - +1,946.4
    * - ``jlb_domain``
-     - 28,009
+     - 28,002
      - 6,584
-     - 4,268.2
-     - +35
-     - +223.1
+     - 4,268.4
+     - +32
+     - +255.1
      -
    * - ``jlb_sched``
-     - 42,855
+     - 42,876
      - 10,973
-     - 6,317.9
-     - +86
-     - +178.4
+     - 6,319.9
+     - +266
+     - +155.6
      -
    * - ``jlb_regs``
      - 8,416
@@ -145,15 +148,137 @@ delay on every port. Hold is not timed in synthesis.
      - +827.9
      -
    * - ``jlb_auth``
-     - 3,854
+     - 3,786
      - 1,142
-     - 673.8
-     - +592
-     - +463.3
+     - 672.9
+     - +569
+     - +428.5
      - +1,978.8
 
 Every top meets 450 MHz on ``clk`` by both measures, ``jlb_ep`` by 1 ps in the estimate. The two
 tops with ``tck`` meet 50 MHz with the crossing bound in force.
+
+Reset Structure
+===============
+
+Rules
+-----
+
+The resets of the synthesized ``jlb_top`` are checked against the two rules below, which the
+interface specification states for the design (Ports, Clocks and Resets).
+
+* Every asynchronous reset or set pin of a register is driven by ``por_n``, ``rst_n`` or
+  ``trst_n``, or by the last flop of a reset synchronizer (``jlb_rst_sync``, or
+  ``jlb_rst_sample``, which samples a reset request on clock edges), through buffers and
+  inverters only. Logic on a reset net is accepted only ahead of a reset synchronizer's own
+  flops, and only when its inputs are reset ports and synchronizer outputs. Such an input
+  asserts the synchronizer's output at once, and the output is released two edges after the
+  input.
+* Every data and enable input of a register reset by ``por_n`` alone comes from ports, from
+  registers reset by ``por_n`` alone or not reset, from synchronizer flops, or from registers
+  reset through a ``jlb_rst_sample`` that ``por_n`` alone clears. A register that ``rst_n``
+  clears asynchronously is refused there.
+
+The TAP controller is waived from the first rule in ``syn/reset_waivers.txt``. It is reset by
+``trst_n`` and ``por_n`` through one gate with no register in the cone, because IEEE 1149.1 has
+TMS sampled on the first TCK edge after TRST* rises, so no release synchronizer may sit in front
+of it. A waiver that matches nothing fails the check.
+
+Query
+-----
+
+``make resets`` synthesizes ``jlb_top`` as ``make synth`` does and runs the query, and
+``make resets-query`` runs it on a netlist already made (``RESETS_NETLIST``, for instance one of
+reduced effort). The netlist is read as JSON with the pin directions of the libraries. The clear
+and preset pins of each register cell are taken from the Liberty files, and the synchronizer
+instances are listed from the RTL elaborated with one module per instance. The query
+(``scripts/check_resets.py``) follows every reset net back through buffers and inverters, and
+every register input back through logic to registers and ports. It writes
+``build/resets/report.txt`` and fails on any refused pin or source.
+
+Results
+-------
+
+The query was run on the ``jlb_top`` netlist of release 1.0 and on the netlist of this
+revision, both from ``make synth`` at full effort. The table below gives the reset and set pins
+by kind of driver.
+
+.. list-table:: Asynchronous reset and set pins of jlb_top
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Driver of the pin
+     - Release 1.0
+     - This revision
+   * - Reset port
+     - 210
+     - 210
+   * - Last flop of a reset synchronizer
+     - 13,865
+     - 14,635
+   * - Logic ahead of a synchronizer's own flops
+     - 16
+     - 6
+   * - ``trst_n`` and ``por_n`` at the TAP (waived)
+     - 79
+     - 79
+   * - Refused: output of a two-flop data synchronizer (unlock engine and ``tck`` resets)
+     - 758
+     - 0
+   * - Refused: ``trst_n`` and ``por_n`` through a gate, not at the TAP
+     - 2
+     - 0
+   * - All pins
+     - 14,930
+     - 14,930
+
+The unlock engine reset and the ``tck`` reset behind the TAP now come from reset synchronizers
+(``jlb_rst_sample`` and ``jlb_rst_sync``) in place of two-flop data synchronizers. The cluster
+reset of each domain no longer has a gate in front of it. It is cleared by the controller reset,
+and a power-down enters it as a sampled request, two edges after the synchronized power flag
+falls. The six pins left behind logic are the first flops of the controller reset synchronizer
+(``por_n`` with ``rst_n``) and of the two synchronizers of the TAP reset on ``clk`` and ``tck``
+(``trst_n`` with ``por_n``).
+
+The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
+once for each register and source.
+
+.. list-table:: Inputs of registers reset by por_n alone
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Source
+     - Release 1.0
+     - This revision
+   * - Register reset by ``por_n`` alone
+     - 3,439
+     - 3,439
+   * - Register reset through a synchronizer cleared by ``por_n`` alone
+     - 0
+     - 675
+   * - Synchronizer flop, register without reset, port
+     - 445
+     - 445
+   * - Refused: scheduler register that ``rst_n`` clears asynchronously (read port flops)
+     - 672
+     - 0
+   * - Refused: unlock engine register reset by a data synchronizer (failure count)
+     - 3
+     - 0
+   * - Refused: endpoint register that ``rst_n`` clears asynchronously (isolation controller)
+     - 2,288
+     - 2,288
+
+The scheduler and the unlock engine are clean, so ``make resets`` still fails on the isolation
+controller. Its registers, reset by ``por_n`` alone, read the endpoint's isolation and restore
+requests and its handshake timeout (``ep_iso_isolate_req``, ``ep_iso_restore_req`` and
+``cfg2_q``), which the cluster reset clears at once when ``rst_n`` asserts.
+
+Synthesis gave 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
+reset through a register (20 listed and 110 more counted) for release 1.0. The listed ones name
+registers of the endpoint and datapath and the stage register of the cluster reset
+synchronizer, whose input then combined ``rst_n`` with the synchronized power flag. With the
+power-down taken as a sampled request, synthesis of this revision gives none.
 
 Layout and Sign-off
 ===================
@@ -212,7 +337,9 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, on four cores. It
+The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on
+the RTL of release 1.0. The layout was not run again after the reset changes of
+`Reset Structure`_. It
 passed in 1,639 s (27 min 19 s). Synthesis ran first, then the layout of the whole ``jlb_top``
 took 1,138 s, of which the GDS merge took 39 s, and the equivalence proof took 113 s. The timing
 of both corners in the sign-off report is listed below (measured by ``make pnr``).
@@ -290,12 +417,6 @@ while the reset is held.
 ``signoff.rpt`` does not show that every port has a minimum and a maximum delay. Both constraint
 files set both on every port by construction (``jlb_unit.sdc`` from ``all_inputs`` and
 ``all_outputs``), which was checked by reading.
-
-Synthesis reports 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
-reset through a register, in the endpoint and datapath units. One was read: in ``jlb_domain`` the
-cluster reset synchronizer is cleared by ``rst_n`` combined with a flop output (the synchronized
-power flag). Its pulse lasts at least one ``clk`` cycle and its release is timed as a removal
-check in layout, so it was judged harmless. The others were not read one by one.
 
 The fast corner's library carries a timing group on the A to Y arcs of XOR2 and XNOR2 that the
 slow library lacks, and the timer passes it by with a warning. Its effect on the BC hold figures

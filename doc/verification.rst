@@ -1456,9 +1456,18 @@ with its result checked. These and the clean-up tests are listed below.
      - Four domains, P = 24, W = 8, R = 2, at most four bursts outstanding, a pause of 5,000
        cycles inside a burst once four are out, ``rst_n`` for 20 cycles 200 cycles into the
        pause, then the program again
-     - During the reset no new read address and RREADY high while beats are owed. After it no
-       read address until every owed beat has arrived, the burst of an address held across the
-       assertion included, and four PASS verdicts of the second program
+     - During the reset no new read address after edge 2 and RREADY high while beats are owed.
+       After it no read address until every owed beat has arrived, the burst of an address held
+       across the assertion included, and four PASS verdicts of the second program
+   * - ``top_rst_handshake``
+     - A read selected when ``rst_n`` asserts is issued, counted and drained (RR-2).
+     - Four domains, P = 24, W = 4, R = 2, ARREADY at 30%, ``rst_n`` for 20 cycles asserted
+       in the cycle of an address handshake after the address waited two cycles, repeated up
+       to 20 times until a read follows, then the program again
+     - A new address presented at edge 1 or 2 after the assertion, none after edge 2, every
+       beat of it and of the older bursts taken before the first read after the release, no
+       PASS for the cut sessions and four PASS verdicts of the next program. The case fails
+       on the scheduler of release 1.0, which drops the selected read.
    * - ``top_relock_trst``, ``top_relock_wrong``
      - A relock while no program runs aborts a tester session.
      - Unlock, ring writes of ``EP_CFG0`` to ``EP_CFG2`` and START with tag 0x5A to node 0
@@ -3319,8 +3328,20 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   delay of 0 against the latency of the clock tree.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
-* Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset
-  through a register. One case was read and judged harmless, and the others were not read.
+* ``make resets`` fails on the isolation controller of every domain. Its registers, reset by
+  ``por_n`` alone, read the endpoint's isolation and restore requests and its handshake timeout,
+  which ``rst_n`` clears asynchronously through the cluster reset (2,288 sources refused).
+* The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
+  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
+* In the two cycles before its own reset asserts, the scheduler still samples the host, the register
+  block and the endpoints, which ``rst_n`` clears at once. A read selected from such a partly reset
+  state is counted and drained, and its AXI rules are checked only in simulation.
+* The reset structure query finds synchronizer flops by instance path and stage register name and
+  does not judge the polarity of reset nets.
+* ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
+  drained. Simulation cannot show the setup window hazard that the change removes.
+* ``make pnr`` was not rerun after the reset changes, so the layout, equivalence and gate-level
+  figures are those of release 1.0.
 * ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
   architecture expects. The scheduler alone holds about 11,000.
 * A request that fails with a link error may still have been applied at its endpoint, when the

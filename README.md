@@ -80,6 +80,7 @@ each step.
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
+| `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
 | `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI, about 30 minutes on four cores). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
@@ -89,7 +90,9 @@ The figures below are those of release 1.0. `make lint`, `make test`, `make elab
 `make formal` and `make coverage` ran once through `bash .ci/run` on a clean clone of the release.
 `make synth` and `make pnr` ran on a revision whose RTL, constraints and layout settings equal the
 release's (later commits changed only checkers, tests, proofs and documents). The synthesis
-document gives the details of both.
+document gives the details of both. The reset changes made since then alter the RTL of the
+scheduler, the unlock unit and the domain cluster. The synthesis document gives the figures of
+`make synth` for those tops and of `make resets`, and `make pnr` was not rerun.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -157,8 +160,20 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   delay of 0 against the latency of the clock tree.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
-- Synthesis warns 130 times that a `clk` edge can start and end a pulse on an asynchronous reset
-  through a register. One case was read and judged harmless, and the others were not read.
+- `make resets` fails on the isolation controller of every domain. Its registers, reset by `por_n`
+  alone, read the endpoint's isolation and restore requests and its handshake timeout, which `rst_n`
+  clears asynchronously through the cluster reset (2,288 sources refused).
+- The TAP controller is reset by `trst_n` and `por_n` through one gate, waived from the reset
+  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
+- In the two cycles before its own reset asserts, the scheduler still samples the host, the register
+  block and the endpoints, which `rst_n` clears at once. A read selected from such a partly reset
+  state is counted and drained, and its AXI rules are checked only in simulation.
+- The reset structure query finds synchronizer flops by instance path and stage register name and
+  does not judge the polarity of reset nets.
+- `top_rst_handshake` shows that the read selected at the assertion of `rst_n` is issued and
+  drained. Simulation cannot show the setup window hazard that the change removes.
+- `make pnr` was not rerun after the reset changes, so the layout, equivalence and gate-level
+  figures are those of release 1.0.
 - `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the
   architecture expects. The scheduler alone holds about 11,000.
 - A request that fails with a link error may still have been applied at its endpoint, when the
