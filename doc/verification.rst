@@ -236,6 +236,10 @@ unit testbench in ``dv/tb/common_tb``. The checkers are listed below.
      - Reset value in reset, output equal to the input two edges earlier
    * - ``jlb_rst_sync_chk``
      - Output low while the input is low, release exactly at the second edge after the input
+   * - ``jlb_rst_sample_chk``
+     - Output low at every edge that sees the asynchronous reset low, otherwise equal to the
+       reset request two edges earlier, in both directions. A copy whose output followed the
+       request one edge early failed ``top_rst_mid`` through this checker.
    * - ``jlb_cdc_hs_chk``
      - Reset values, ``src_ready`` only in an open session, a new request only after the last
        acknowledge, held data stable, ``dst_valid`` and ``dst_data`` held until taken, capture
