@@ -78,7 +78,7 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
     end
     "rst_handshake": begin
       resets_kind             = ResetsHandshake;
-      u_mem.arready_percent   = field[2];
+      u_device.u_mem.arready_percent = field[2];
       resets_option           = field[0];
       resets_cycles           = field[1];
     end
@@ -642,37 +642,37 @@ task automatic reset_at_handshake();
     wait_cycles = 0;
     for (int k = 0; k < RecoveryCycles; k++) begin
       @(negedge clk);
-      if (axi_arvalid && axi_arready && wait_cycles >= resets_option) break;
-      wait_cycles = (axi_arvalid && !axi_arready) ? wait_cycles + 1 : 0;
+      if (u_device.axi_arvalid && u_device.axi_arready && wait_cycles >= resets_option) break;
+      wait_cycles = (u_device.axi_arvalid && !u_device.axi_arready) ? wait_cycles + 1 : 0;
     end
-    if (!(axi_arvalid && axi_arready)) begin
+    if (!(u_device.axi_arvalid && u_device.axi_arready)) begin
       fail($sformatf("handshake: no address waited %0d cycles for ARREADY", resets_option));
       break;
     end
 
     $display("handshake: attempt %0d, rst_n asserted at cycle %0d, ARADDR 0x%08h taken at edge 1",
-             attempts, cycle, axi_araddr);
+             attempts, cycle, u_device.axi_araddr);
     rst_n   = 1'b0;
-    valid_q = axi_arvalid;
-    ready_q = axi_arready;
+    valid_q = u_device.axi_arvalid;
+    ready_q = u_device.axi_arready;
     for (int edge_index = 1; edge_index <= 2; edge_index++) begin
       @(negedge clk);
-      if (axi_arvalid && !(valid_q && !ready_q)) begin
+      if (u_device.axi_arvalid && !(valid_q && !ready_q)) begin
         late_reads++;
-        $display("handshake: ARADDR 0x%08h ARLEN %0d presented at edge %0d", axi_araddr,
-                 axi_arlen, edge_index);
+        $display("handshake: ARADDR 0x%08h ARLEN %0d presented at edge %0d", u_device.axi_araddr,
+                 u_device.axi_arlen, edge_index);
       end
-      valid_q = axi_arvalid;
-      ready_q = axi_arready;
+      valid_q = u_device.axi_arvalid;
+      ready_q = u_device.axi_arready;
     end
     repeat (resets_cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    for (int k = 0; k < u_fc.events.size(); k++) begin
-      if (u_fc.events[k].verdict == VerdictPass)
+    for (int k = 0; k < u_device.u_fc.events.size(); k++) begin
+      if (u_device.u_fc.events[k].verdict == VerdictPass)
         fail("handshake: interrupted session reported PASS");
     end
-    u_fc.clear();
+    u_device.u_fc.clear();
   end
   if (late_reads == 0)
     fail($sformatf("handshake: no read selected at the assertion in %0d attempts",
@@ -682,8 +682,8 @@ task automatic reset_at_handshake();
   pulse_key_off();
   wait_program_end(watchdog_cycles);
   repeat (50) @(posedge clk);
-  if (u_mem.stale_beats != 0)
-    fail($sformatf("handshake: %0d owed beats never taken", u_mem.stale_beats));
+  if (u_device.u_mem.stale_beats != 0)
+    fail($sformatf("handshake: %0d owed beats never taken", u_device.u_mem.stale_beats));
   $display("MEASURE late_reads=%0d attempts=%0d", late_reads, attempts - 1);
   resets_finish();
 endtask
