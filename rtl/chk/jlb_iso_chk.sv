@@ -27,7 +27,10 @@ module jlb_iso_chk #(
     input logic error,
     input logic in_function,
     input logic [3:0] state_q,
-    input logic [3:0] state_d
+    input logic [3:0] state_d,
+    input logic pwr_on_por_sync,
+    input logic dom_rep_update,
+    input logic dom_repair_done
 );
 
   // ==========================================================================
@@ -138,6 +141,39 @@ module jlb_iso_chk #(
   else $error("jlb_iso: in function while isolated");
 
   // ==========================================================================
+  // Repair-loaded flag
+  // ==========================================================================
+
+  a_repair_done_por :
+  assert property (@(posedge clk) in_por_q |-> !dom_repair_done)
+  else $error("jlb_iso: repair done set at power-on reset");
+
+  a_repair_done_clear :
+  assert property (@(posedge clk) disable iff (in_por_q || !por_n)
+      !pwr_on_por_sync |=> !dom_repair_done)
+  else $error("jlb_iso: repair done kept with the domain powered down");
+
+  a_repair_done_set :
+  assert property (@(posedge clk) disable iff (in_por_q || !por_n)
+      pwr_on_por_sync && dom_rep_update |=> dom_repair_done)
+  else $error("jlb_iso: repair done not set by the update strobe");
+
+  a_repair_done_hold :
+  assert property (@(posedge clk) disable iff (in_por_q || !por_n)
+      pwr_on_por_sync && !dom_rep_update |=> $stable(dom_repair_done))
+  else $error("jlb_iso: repair done changed without update or power-down");
+
+  c_repair_done_set :
+  cover property (@(posedge clk) disable iff (in_por_q || !por_n)
+      pwr_on_por_sync && dom_rep_update && !dom_repair_done);
+  c_repair_done_clear :
+  cover property (@(posedge clk) disable iff (in_por_q || !por_n)
+      !pwr_on_por_sync && dom_repair_done);
+  c_repair_done_set_and_clear :
+  cover property (@(posedge clk) disable iff (in_por_q || !por_n)
+      !pwr_on_por_sync && dom_rep_update);
+
+  // ==========================================================================
   // Progress with a prompt domain
   // ==========================================================================
 
@@ -246,6 +282,9 @@ bind jlb_iso jlb_iso_chk u_iso_chk (
     .force_clk   (iso_seq_force_clk),
     .error       (iso_ep_error),
     .in_function (iso_ep_in_function),
-    .state_q     (state_q),
-    .state_d     (state_d)
+    .state_q        (state_q),
+    .state_d        (state_d),
+    .pwr_on_por_sync(pwr_on_por_sync),
+    .dom_rep_update (dom_rep_update),
+    .dom_repair_done(dom_repair_done)
 );

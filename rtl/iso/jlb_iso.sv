@@ -10,6 +10,7 @@ module jlb_iso
     input  logic                por_n,
     input  logic                rst_n,
     input  logic                dom_pwr_on,
+    input  logic                dom_pwr_on_async,
     input  logic [TimeoutW-1:0] ep_iso_timeout,
     input  logic                ep_iso_isolate_req,
     input  logic                ep_iso_restore_req,
@@ -21,7 +22,9 @@ module jlb_iso
     output logic                dom_iso_req,
     output logic                dom_rst_req,
     input  logic                dom_iso_ack,
-    input  logic                dom_rst_ack
+    input  logic                dom_rst_ack,
+    input  logic                dom_rep_update,
+    output logic                dom_repair_done
 );
 
   localparam int unsigned PrescaleW = 4;
@@ -117,6 +120,42 @@ module jlb_iso
   end
 
   assign dom_iso_req = iso_req_q;
+
+  // ==========================================================================
+  // Repair-loaded flag
+  // ==========================================================================
+
+  // Power is synchronized here on por_n alone, so a controller reset neither
+  // clears the flag nor hides a power-down that happens during it
+  logic pwr_on_por_sync;
+  logic repair_done_q;
+  logic repair_done_set;
+  logic repair_done_clear;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_repair_pwr_sync (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .async_in(dom_pwr_on_async),
+      .sync_out(pwr_on_por_sync)
+  );
+
+  assign repair_done_clear = !pwr_on_por_sync;
+  assign repair_done_set   = dom_rep_update;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      repair_done_q <= 1'b0;
+    end else if (repair_done_clear) begin
+      repair_done_q <= 1'b0;
+    end else if (repair_done_set) begin
+      repair_done_q <= 1'b1;
+    end
+  end
+
+  assign dom_repair_done = repair_done_q;
 
   // ==========================================================================
   // Timeout, in units of 16 cycles

@@ -20,7 +20,9 @@ module jlb_iso_formal
     input logic                ep_iso_isolate_req,
     input logic                ep_iso_restore_req,
     input logic                dom_iso_ack,
-    input logic                dom_rst_ack
+    input logic                dom_rst_ack,
+    input logic                dom_pwr_on_async,
+    input logic                dom_rep_update
 );
 
   localparam int unsigned WaitW = 8;
@@ -32,6 +34,7 @@ module jlb_iso_formal
   logic iso_seq_force_clk;
   logic dom_iso_req;
   logic dom_rst_req;
+  logic dom_repair_done;
 
   jlb_iso u_iso (
       .clk               (clk),
@@ -49,7 +52,10 @@ module jlb_iso_formal
       .dom_iso_req       (dom_iso_req),
       .dom_rst_req       (dom_rst_req),
       .dom_iso_ack       (dom_iso_ack),
-      .dom_rst_ack       (dom_rst_ack)
+      .dom_rst_ack       (dom_rst_ack),
+      .dom_pwr_on_async  (dom_pwr_on_async),
+      .dom_rep_update    (dom_rep_update),
+      .dom_repair_done   (dom_repair_done)
   );
 
   // ==========================================================================
@@ -173,6 +179,45 @@ module jlb_iso_formal
       assert (!iso_req_fell || reset_done_q || (saw_rst_ack_q && !rst_ack_sync_prev_q));
       a_clock_forced_in_reset : assert (!dom_rst_req || iso_seq_force_clk);
       a_function_released : assert (!iso_ep_in_function || !dom_iso_req);
+    end
+  end
+
+  // ==========================================================================
+  // Repair-loaded flag, any power and update sequence
+  // ==========================================================================
+
+  logic [1:0] pwr_meta_q;
+  logic       repair_done_prev_q;
+  logic       update_prev_q;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      pwr_meta_q         <= '0;
+      repair_done_prev_q <= 1'b0;
+      update_prev_q      <= 1'b0;
+    end else begin
+      pwr_meta_q         <= {pwr_meta_q[0], dom_pwr_on_async};
+      repair_done_prev_q <= dom_repair_done;
+      update_prev_q      <= dom_rep_update;
+    end
+  end
+
+  logic pwr_prev_q;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      pwr_prev_q <= 1'b0;
+    end else begin
+      pwr_prev_q <= pwr_meta_q[1];
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      a_repair_done_clear : assert (pwr_prev_q || !dom_repair_done);
+      a_repair_done_set : assert (!pwr_prev_q || !update_prev_q || dom_repair_done);
+      a_repair_done_hold :
+      assert (!pwr_prev_q || update_prev_q || (dom_repair_done == repair_done_prev_q));
     end
   end
 

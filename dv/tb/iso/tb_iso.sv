@@ -30,6 +30,8 @@ module tb_iso;
   logic                dom_rst_req;
   logic                dom_iso_ack;
   logic                dom_rst_ack;
+  logic                dom_rep_update;
+  logic                dom_repair_done;
 
   jlb_iso u_dut (
       .clk               (clk),
@@ -47,7 +49,10 @@ module tb_iso;
       .dom_iso_req       (dom_iso_req),
       .dom_rst_req       (dom_rst_req),
       .dom_iso_ack       (dom_iso_ack),
-      .dom_rst_ack       (dom_rst_ack)
+      .dom_rst_ack       (dom_rst_ack),
+      .dom_pwr_on_async  (dom_pwr_on),
+      .dom_rep_update    (dom_rep_update),
+      .dom_repair_done   (dom_repair_done)
   );
 
   // ==========================================================================
@@ -295,6 +300,71 @@ module tb_iso;
       wait_cycles($urandom_range(5, 0));
     end
     if (resets_completed != 40 || releases != 40) fail("not every session reset and released");
+  endtask
+
+  // The update strobe is driven between edges, as from a flop of jlb_bisr
+  task automatic pulse_update();
+    @(negedge clk);
+    dom_rep_update = 1'b1;
+    @(negedge clk);
+    dom_rep_update = 1'b0;
+  endtask
+
+  // Repair-loaded flag: set by the strobe, kept by rst_n, cleared by power-down
+  task automatic scenario_repair_flag();
+    if (dom_repair_done) fail("repair done set after power-on reset");
+    pulse_update();
+    if (!dom_repair_done) fail("repair done not set in the cycle after the update");
+
+    pulse_rst_n(5);
+    wait_cycles(8);
+    if (!dom_repair_done) fail("repair done lost by a controller reset");
+
+    // Power-down: the flag falls two to three cycles after the power input
+    @(negedge clk);
+    dom_pwr_on = 1'b0;
+    wait_cycles(3);
+    #0.1ns;
+    if (dom_repair_done) fail("repair done kept after a power-down");
+
+    // An update while the synchronized power is low loses to the clear
+    pulse_update();
+    if (dom_repair_done) fail("repair done set while powered down");
+
+    // Power-down during a controller reset is seen too
+    @(negedge clk);
+    dom_pwr_on = 1'b1;
+    wait_cycles(4);
+    pulse_update();
+    if (!dom_repair_done) fail("repair done not set after power returned");
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    dom_pwr_on = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    dom_pwr_on = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (dom_repair_done) fail("power-down during a controller reset missed");
+
+    // Power-on reset clears it
+    wait_cycles(8);
+    pulse_update();
+    if (!dom_repair_done) fail("repair done not set again");
+    @(negedge clk);
+    por_n = 1'b0;
+    #0.1ns;
+    if (dom_repair_done) fail("repair done kept through power-on reset");
+    wait_cycles(2);
+    @(negedge clk);
+    por_n = 1'b1;
+    wait_cycles(8);
+    if (dom_repair_done) fail("repair done set after power-on reset");
+    session(5, 1'b0);
+    wait_in_function(200);
   endtask
 
   task automatic scenario_late_iso_ack();
@@ -702,6 +772,7 @@ module tb_iso;
     iso_count = 0;
     rst_count = 0;
     rst_ack_stuck_high = 1'b0;
+    dom_rep_update = 1'b0;
     ep_iso_timeout = 16'd4;
     ep_iso_isolate_req = 1'b0;
     ep_iso_restore_req = 1'b0;
@@ -729,6 +800,7 @@ module tb_iso;
       "boot_release": scenario_boot_release();
       "rst_ack_no_fall": scenario_rst_ack_no_fall();
       "late_release": scenario_late_release();
+      "repair_flag": scenario_repair_flag();
       default: fail({"unknown scenario ", scenario});
     endcase
 
