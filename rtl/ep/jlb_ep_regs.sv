@@ -8,54 +8,75 @@ module jlb_ep_regs
 #(
     parameter logic [NodeW-1:0] DomainId = '0
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // link requests
-    input  logic                                     link_ep_wr_valid,
-    input  logic                                     link_ep_wr_last,
-    input  logic         [  RegAddrW-1:0]            link_ep_wr_addr,
-    input  logic         [     RingW-1:0]            link_ep_wr_data,
-    output resp_code_e                               ep_link_wr_code,
-    input  logic                                     link_ep_rd_valid,
-    input  logic         [  RegAddrW-1:0]            link_ep_rd_addr,
-    input  logic         [           2:0]            link_ep_rd_len,
-    output logic         [MaxReadLen-1:0][RingW-1:0] ep_link_rd_data,
-    output resp_code_e                               ep_link_rd_code,
+    input  logic                                            link_ep_wr_valid,
+    input  logic                                            link_ep_wr_last,
+    input  logic            [      RegAddrW-1:0]            link_ep_wr_addr,
+    input  logic            [         RingW-1:0]            link_ep_wr_data,
+    output resp_code_e                                      ep_link_wr_code,
+    input  logic                                            link_ep_rd_valid,
+    input  logic            [      RegAddrW-1:0]            link_ep_rd_addr,
+    input  logic            [               2:0]            link_ep_rd_len,
+    output logic            [    MaxReadLen-1:0][RingW-1:0] ep_link_rd_data,
+    output resp_code_e                                      ep_link_rd_code,
     // session
-    input  logic                                     sess_regs_active,
-    input  logic                                     sess_regs_abort,
-    input  logic                                     sess_regs_end_p,
-    input  status_word_t                             sess_regs_status,
-    input  logic         [      TagW-1:0]            sess_regs_tag,
-    input  logic         [  PatternW-1:0]            sess_regs_seeds_used,
-    input  logic         [   WindowW-1:0]            sess_regs_goldens_used,
-    input  logic         [   WindowW-1:0]            sess_regs_windows_failed,
-    input  logic         [  PatternW-1:0]            sess_regs_patterns_done,
-    input  logic                                     sess_regs_dp_started,
-    output logic                                     regs_sess_start_p,
-    output logic         [      TagW-1:0]            regs_sess_start_tag,
-    output logic                                     regs_sess_overflow_p,
+    input  logic                                            sess_regs_active,
+    input  logic                                            sess_regs_abort,
+    input  logic                                            sess_regs_end_p,
+    input  status_word_t                                    sess_regs_status,
+    input  logic            [          TagW-1:0]            sess_regs_tag,
+    input  logic            [      PatternW-1:0]            sess_regs_seeds_used,
+    input  logic            [       WindowW-1:0]            sess_regs_goldens_used,
+    input  logic            [       WindowW-1:0]            sess_regs_windows_failed,
+    input  logic            [      PatternW-1:0]            sess_regs_patterns_done,
+    input  logic                                            sess_regs_dp_started,
+    input  logic                                            sess_regs_mem_started,
+    output logic                                            regs_sess_start_p,
+    output logic            [          TagW-1:0]            regs_sess_start_tag,
+    output sess_kind_e                                      regs_sess_start_kind,
+    output logic                                            regs_sess_overflow_p,
     // datapath
-    output session_cfg_t                             ep_dp_cfg,
-    output logic         [  TimeoutW-1:0]            ep_iso_timeout,
-    output logic                                     ep_dp_seed_valid,
-    output seed_entry_t                              ep_dp_seed,
-    input  logic                                     seq_ep_seed_pop_p,
-    input  logic                                     seq_ep_busy,
-    input  logic                                     seq_ep_stall,
-    output logic                                     ep_cmp_golden_valid,
-    output logic         [     MisrW-1:0]            ep_cmp_golden,
-    input  logic                                     cmp_ep_golden_pop_p,
-    input  logic                                     cmp_ep_idle,
-    input  logic                                     cmp_ep_fail_valid,
-    input  fail_entry_t                              cmp_ep_fail_head,
-    input  logic         [FailIndexW-1:0]            cmp_ep_fail_head_index,
-    input  logic         [FailCountW-1:0]            cmp_ep_fail_count,
-    input  logic                                     cmp_ep_fail_overflow,
-    input  logic         [     MisrW-1:0]            cmp_ep_snapshot,
-    output logic                                     ep_cmp_fail_remove_p,
-    output logic         [FailIndexW-1:0]            ep_cmp_fail_remove_index,
-    output logic         [ NumChains-1:0]            ep_dp_static_mask
+    output session_cfg_t                                    ep_dp_cfg,
+    output logic            [      TimeoutW-1:0]            ep_iso_timeout,
+    output logic                                            ep_dp_seed_valid,
+    output seed_entry_t                                     ep_dp_seed,
+    input  logic                                            seq_ep_seed_pop_p,
+    input  logic                                            seq_ep_busy,
+    input  logic                                            seq_ep_stall,
+    output logic                                            ep_cmp_golden_valid,
+    output logic            [         MisrW-1:0]            ep_cmp_golden,
+    input  logic                                            cmp_ep_golden_pop_p,
+    input  logic                                            cmp_ep_idle,
+    input  logic                                            cmp_ep_fail_valid,
+    input  fail_entry_t                                     cmp_ep_fail_head,
+    input  logic            [    FailIndexW-1:0]            cmp_ep_fail_head_index,
+    input  logic            [    FailCountW-1:0]            cmp_ep_fail_count,
+    input  logic                                            cmp_ep_fail_overflow,
+    input  logic            [         MisrW-1:0]            cmp_ep_snapshot,
+    output logic                                            ep_cmp_fail_remove_p,
+    output logic            [    FailIndexW-1:0]            ep_cmp_fail_remove_index,
+    output logic            [     NumChains-1:0]            ep_dp_static_mask,
+    // memory engine
+    output mem_setup_t                                      ep_mbist_setup,
+    output logic            [   NumMemories-1:0]            ep_mbist_mem_enable,
+    output logic            [NumBackgrounds-1:0]            ep_mbist_bg_enable,
+    input  logic            [   NumMemories-1:0]            mbist_ep_fail_flags,
+    input  logic            [ MemFailReadsW-1:0]            mbist_ep_fail_reads,
+    input  logic                                            mbist_ep_fail_valid,
+    input  mem_fail_entry_t                                 mbist_ep_fail_head,
+    input  logic            [    FailIndexW-1:0]            mbist_ep_fail_head_index,
+    input  logic            [    FailCountW-1:0]            mbist_ep_fail_count,
+    input  logic                                            mbist_ep_fail_overflow,
+    output logic                                            ep_mbist_fail_remove_p,
+    output logic            [    FailIndexW-1:0]            ep_mbist_fail_remove_index,
+    // repair chain
+    output logic            [  RepairLenMax-1:0]            ep_bisr_image,
+    output logic            [    RepairLenW-1:0]            ep_bisr_len_m1,
+    input  logic                                            bisr_ep_mismatch,
+    input  logic                                            bisr_ep_updated,
+    input  logic            [    RepairLenW-1:0]            bisr_ep_first_mismatch
 );
 
   // ==========================================================================
@@ -66,6 +87,10 @@ module jlb_ep_regs
   localparam logic [TimeoutW-1:0] TimeoutReset = 16'hFFFF;
   localparam int unsigned MaskWordW = 32;
   localparam int unsigned MaskIdxW = $clog2(StaticMaskWords);
+  localparam int unsigned SetupIdxW = $clog2(SetupWords);
+  localparam int unsigned ImageIdxW = $clog2(ImageWords);
+  localparam int unsigned ElemWordBase = NumMemories;
+  localparam int unsigned ElemCountWord = ElemWordBase + MaxElements / 2;
 
   localparam ep_cfg0_t Cfg0Reset = '{
       reseed_interval: ReseedW'(1),
@@ -98,13 +123,20 @@ module jlb_ep_regs
   logic       [                1:0]                golden_count;
   logic                                            golden_full;
   logic                                            wr_mask;
+  logic                                            wr_setup;
+  logic                                            wr_image;
   logic                                            cfg_invalid;
+  logic                                            mem_start_invalid;
+  logic                                            start_invalid;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved EP_CTRL fields ignored on write
   ep_ctrl_t                                        wr_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
   resp_code_e                                      word_code;
   logic                                            cfg_write;
   logic                                            mask_write;
+  logic                                            setup_write;
+  logic                                            image_write;
+  logic                                            len_write;
   logic                                            seed_lo_write;
   logic                                            seed_hi_write;
   logic                                            seed_push;
@@ -114,15 +146,48 @@ module jlb_ep_regs
   logic                                            remove_write;
   logic                                            push_refused;
 
+  mem_setup_t                                      setup_q;
+
   assign wr_mask = (link_ep_wr_addr[RegAddrW-1:MaskIdxW] == EpMaskBase[RegAddrW-1:MaskIdxW]);
+  assign wr_setup = (link_ep_wr_addr[RegAddrW-1:SetupIdxW] == EpMemSetupBase[RegAddrW-1:SetupIdxW]);
+  assign wr_image = (link_ep_wr_addr[RegAddrW-1:ImageIdxW] ==
+      EpRepairImageBase[RegAddrW-1:ImageIdxW]);
   assign wr_ctrl = ep_ctrl_t'(link_ep_wr_data);
   assign cfg_invalid = (cfg1_q.pattern_count == '0) || (cfg1_q.window_len == '0) ||
       (cfg0_q.reseed_interval == '0);
+
+  // START checks of the session kinds
+  logic [MaxElements-1:0] elem_invalid;
+
+  for (genvar elem = 0; elem < MaxElements; elem++) begin : g_elem_check
+    logic used;
+    if (elem == 0) begin : g_first
+      assign used = 1'b1;
+    end else begin : g_later
+      assign used = (setup_q.elem_count_m1 >= ElemIdxW'(elem));
+    end
+    assign elem_invalid[elem] = used && (setup_q.elements[elem].op_count_m1 >= 3'(MaxElemOps));
+  end
+
+  assign mem_start_invalid = (wr_ctrl.mem_enable == '0) || (wr_ctrl.bg_enable == '0) ||
+      (elem_invalid != '0);
+
+  always_comb begin
+    unique case (wr_ctrl.kind)
+      KIND_LOGIC:  start_invalid = cfg_invalid;
+      KIND_MEMORY: start_invalid = mem_start_invalid;
+      KIND_REPAIR: start_invalid = 1'b0;
+      default:     start_invalid = 1'b1;
+    endcase
+  end
 
   always_comb begin
     word_code       = RESP_OK;
     cfg_write       = 1'b0;
     mask_write      = 1'b0;
+    setup_write     = 1'b0;
+    image_write     = 1'b0;
+    len_write       = 1'b0;
     seed_lo_write   = 1'b0;
     seed_hi_write   = 1'b0;
     seed_push       = 1'b0;
@@ -131,11 +196,13 @@ module jlb_ep_regs
     start_write     = 1'b0;
     remove_write    = 1'b0;
     push_refused    = 1'b0;
-    if (wr_mask) begin
+    if (wr_mask || wr_setup || wr_image) begin
       if (sess_regs_active) begin
         word_code = RESP_BUSY;
       end else begin
-        mask_write = 1'b1;
+        mask_write  = wr_mask;
+        setup_write = wr_setup;
+        image_write = wr_image;
       end
     end else begin
       unique case (link_ep_wr_addr)
@@ -144,6 +211,13 @@ module jlb_ep_regs
             word_code = RESP_BUSY;
           end else begin
             cfg_write = 1'b1;
+          end
+        end
+        EpRepairLen: begin
+          if (sess_regs_active) begin
+            word_code = RESP_BUSY;
+          end else begin
+            len_write = 1'b1;
           end
         end
         EpSeedLo: seed_lo_write = 1'b1;
@@ -168,7 +242,7 @@ module jlb_ep_regs
         EpCtrl: begin
           if (!wr_ctrl.start) begin
             word_code = RESP_OK;
-          end else if (sess_regs_abort || cfg_invalid) begin
+          end else if (sess_regs_abort || start_invalid) begin
             word_code = RESP_REFUSED;
           end else if (sess_regs_active) begin
             word_code = RESP_BUSY;
@@ -259,6 +333,62 @@ module jlb_ep_regs
   end
 
   // ==========================================================================
+  // Memory setup block and repair image
+  // ==========================================================================
+
+  // Reserved bits of the setup block are not kept and read as zero
+  localparam logic [RingW-1:0] MemCfgWordMask = 32'h333F_FFFF;
+  localparam logic [RingW-1:0] ElemWordMask = 32'hFFFF_FFFF;
+  localparam logic [RingW-1:0] ElemCountMask = RingW'((1 << ElemIdxW) - 1);
+
+  logic [SetupWords-1:0][RingW-1:0] setup_words;
+  logic [     RingW-1:0]            setup_word_mask;
+  logic [ImageWords-1:0][RingW-1:0] image_q;
+  logic [RepairLenW-1:0]            len_m1_q;
+
+  assign setup_words = setup_q;
+
+  always_comb begin
+    if (link_ep_wr_addr[SetupIdxW-1:0] < SetupIdxW'(ElemWordBase)) begin
+      setup_word_mask = MemCfgWordMask;
+    end else if (link_ep_wr_addr[SetupIdxW-1:0] < SetupIdxW'(ElemCountWord)) begin
+      setup_word_mask = ElemWordMask;
+    end else if (link_ep_wr_addr[SetupIdxW-1:0] == SetupIdxW'(ElemCountWord)) begin
+      setup_word_mask = ElemCountMask;
+    end else begin
+      setup_word_mask = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q <= '0;
+    end else if (wr_applied && setup_write) begin
+      setup_q[RingW*link_ep_wr_addr[SetupIdxW-1:0]+:RingW] <= link_ep_wr_data & setup_word_mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_q <= '0;
+    end else if (wr_applied && image_write) begin
+      image_q[link_ep_wr_addr[ImageIdxW-1:0]] <= link_ep_wr_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_m1_q <= '0;
+    end else if (wr_applied && len_write) begin
+      len_m1_q <= link_ep_wr_data[RepairLenW-1:0];
+    end
+  end
+
+  assign ep_mbist_setup = setup_q;
+  assign ep_bisr_image  = image_q;
+  assign ep_bisr_len_m1 = len_m1_q;
+
+  // ==========================================================================
   // Seed and golden buffers
   // ==========================================================================
 
@@ -327,23 +457,64 @@ module jlb_ep_regs
   // Control, overflow and fail FIFO removal
   // ==========================================================================
 
+  sess_kind_e                      ctrl_kind_q;
+  logic       [   NumMemories-1:0] ctrl_mem_enable_q;
+  logic       [NumBackgrounds-1:0] ctrl_bg_enable_q;
+  ep_ctrl_t                        ctrl_word;
+  sess_kind_e                      kind_next;
+  logic                            remove_mem;
+
   assign regs_sess_start_p = wr_applied && start_write;
   assign regs_sess_start_tag = wr_ctrl.tag;
+  assign regs_sess_start_kind = wr_ctrl.kind;
   assign regs_sess_overflow_p = wr_applied && push_refused;
+
+  // Fields of the last accepted START; the tag is kept by the session
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_kind_q       <= KIND_LOGIC;
+      ctrl_mem_enable_q <= '0;
+      ctrl_bg_enable_q  <= '0;
+    end else if (regs_sess_start_p) begin
+      ctrl_kind_q       <= wr_ctrl.kind;
+      ctrl_mem_enable_q <= wr_ctrl.mem_enable;
+      ctrl_bg_enable_q  <= wr_ctrl.bg_enable;
+    end
+  end
+
+  always_comb begin
+    ctrl_word = '0;
+    ctrl_word.kind = ctrl_kind_q;
+    ctrl_word.tag = sess_regs_tag;
+    ctrl_word.mem_enable = ctrl_mem_enable_q;
+    ctrl_word.bg_enable = ctrl_bg_enable_q;
+  end
+
+  assign ep_mbist_mem_enable = ctrl_mem_enable_q;
+  assign ep_mbist_bg_enable = ctrl_bg_enable_q;
+
+  // A remove goes to the fail FIFO of the kind of the last accepted START,
+  // including a START applied earlier in the same WRITE
+  assign kind_next = regs_sess_start_p ? wr_ctrl.kind : ctrl_kind_q;
+  assign remove_mem = (kind_next == KIND_MEMORY);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ep_cmp_fail_remove_p <= 1'b0;
+      ep_cmp_fail_remove_p   <= 1'b0;
+      ep_mbist_fail_remove_p <= 1'b0;
     end else begin
-      ep_cmp_fail_remove_p <= wr_applied && remove_write;
+      ep_cmp_fail_remove_p   <= wr_applied && remove_write && !remove_mem;
+      ep_mbist_fail_remove_p <= wr_applied && remove_write && remove_mem;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ep_cmp_fail_remove_index <= '0;
+      ep_cmp_fail_remove_index   <= '0;
+      ep_mbist_fail_remove_index <= '0;
     end else if (wr_applied && remove_write) begin
-      ep_cmp_fail_remove_index <= link_ep_wr_data[FailIndexW-1:0];
+      ep_cmp_fail_remove_index   <= link_ep_wr_data[FailIndexW-1:0];
+      ep_mbist_fail_remove_index <= link_ep_wr_data[FailIndexW-1:0];
     end
   end
 
@@ -355,8 +526,54 @@ module jlb_ep_regs
   logic [MaxReadLen-1:0]            rd_unmapped;
   logic                             fail_visible;
   logic [     RingW-1:0]            buffers_word;
+  logic [           3:0][RingW-1:0] logic_head_words;
+  logic [           3:0][RingW-1:0] mem_head_words;
+  logic [           3:0][RingW-1:0] fail_head_words;
+  logic [     RingW-1:0]            mem_result_word;
+  logic [     RingW-1:0]            repair_result_word;
 
   assign fail_visible = sess_regs_dp_started && cmp_ep_fail_valid;
+
+  // Fail head of each kind
+  always_comb begin
+    logic_head_words = '0;
+    logic_head_words[0][31] = fail_visible;
+    logic_head_words[0][30] = sess_regs_dp_started && cmp_ep_fail_overflow;
+    logic_head_words[0][23:16] = cmp_ep_fail_head_index;
+    logic_head_words[0][15:0] = cmp_ep_fail_head.window_index;
+    logic_head_words[1][19:16] = sess_regs_dp_started ? cmp_ep_fail_count : FailCountW'(0);
+    logic_head_words[1][15:0] = cmp_ep_fail_head.last_pattern;
+    logic_head_words[2] = cmp_ep_fail_head.signature[31:0];
+    logic_head_words[3] = cmp_ep_fail_head.signature[63:32];
+  end
+
+  always_comb begin
+    mem_head_words = '0;
+    mem_head_words[0][31] = sess_regs_mem_started && mbist_ep_fail_valid;
+    mem_head_words[0][30] = sess_regs_mem_started && mbist_ep_fail_overflow;
+    mem_head_words[0][29] = 1'b1;
+    mem_head_words[0][23:16] = mbist_ep_fail_head_index;
+    mem_head_words[0][15:0] = mbist_ep_fail_head.address;
+    mem_head_words[1][19:16] = sess_regs_mem_started ? mbist_ep_fail_count : FailCountW'(0);
+    mem_head_words[1][14:12] = mbist_ep_fail_head.operation;
+    mem_head_words[1][10:8] = mbist_ep_fail_head.element;
+    mem_head_words[1][5:4] = mbist_ep_fail_head.background;
+    mem_head_words[1][2:0] = mbist_ep_fail_head.memory;
+    mem_head_words[2] = mbist_ep_fail_head.fail_bits[31:0];
+    mem_head_words[3] = mbist_ep_fail_head.fail_bits[63:32];
+  end
+
+  assign fail_head_words = (ctrl_kind_q == KIND_MEMORY) ? mem_head_words : logic_head_words;
+
+  always_comb begin
+    mem_result_word = '0;
+    mem_result_word[31:8] = mbist_ep_fail_reads;
+    mem_result_word[7:0] = mbist_ep_fail_flags;
+    repair_result_word = '0;
+    repair_result_word[24:16] = bisr_ep_first_mismatch;
+    repair_result_word[1] = bisr_ep_mismatch;
+    repair_result_word[0] = bisr_ep_updated;
+  end
 
   always_comb begin
     buffers_word = '0;
@@ -379,6 +596,10 @@ module jlb_ep_regs
       rd_unmapped[port] = 1'b0;
       if (addr[RegAddrW-1:MaskIdxW] == EpMaskBase[RegAddrW-1:MaskIdxW]) begin
         rd_word[port] = mask_q[addr[MaskIdxW-1:0]];
+      end else if (addr[RegAddrW-1:SetupIdxW] == EpMemSetupBase[RegAddrW-1:SetupIdxW]) begin
+        rd_word[port] = setup_words[addr[SetupIdxW-1:0]];
+      end else if (addr[RegAddrW-1:ImageIdxW] == EpRepairImageBase[RegAddrW-1:ImageIdxW]) begin
+        rd_word[port] = image_q[addr[ImageIdxW-1:0]];
       end else begin
         unique case (addr)
           EpId: rd_word[port] = IdValue | RingW'(DomainId);
@@ -390,32 +611,21 @@ module jlb_ep_regs
           EpSeedPush: rd_word[port] = '0;
           EpGoldenLo: rd_word[port] = golden_lo_q;
           EpGoldenPush: rd_word[port] = '0;
-          EpCtrl: rd_word[port] = {16'h0, sess_regs_tag, 8'h0};
+          EpCtrl: rd_word[port] = ctrl_word;
           EpStatus: rd_word[port] = sess_regs_status;
           EpCounts0: rd_word[port] = {sess_regs_goldens_used, sess_regs_seeds_used};
           EpCounts1: rd_word[port] = {sess_regs_windows_failed, sess_regs_patterns_done};
           EpFailRemove: rd_word[port] = '0;
           EpBuffers: rd_word[port] = buffers_word;
-          EpFailHead: begin
-            rd_word[port] = {
-              fail_visible,
-              sess_regs_dp_started && cmp_ep_fail_overflow,
-              6'h0,
-              cmp_ep_fail_head_index,
-              cmp_ep_fail_head.window_index
-            };
-          end
-          EpFailHead + RegAddrW'(1): begin
-            rd_word[port] = {
-              12'h0,
-              sess_regs_dp_started ? cmp_ep_fail_count : FailCountW'(0),
-              cmp_ep_fail_head.last_pattern
-            };
-          end
-          EpFailHead + RegAddrW'(2): rd_word[port] = cmp_ep_fail_head.signature[31:0];
-          EpFailHead + RegAddrW'(3): rd_word[port] = cmp_ep_fail_head.signature[63:32];
+          EpFailHead: rd_word[port] = fail_head_words[0];
+          EpFailHead + RegAddrW'(1): rd_word[port] = fail_head_words[1];
+          EpFailHead + RegAddrW'(2): rd_word[port] = fail_head_words[2];
+          EpFailHead + RegAddrW'(3): rd_word[port] = fail_head_words[3];
           EpSignature: rd_word[port] = cmp_ep_snapshot[31:0];
           EpSignature + RegAddrW'(1): rd_word[port] = cmp_ep_snapshot[63:32];
+          EpRepairLen: rd_word[port] = RingW'(len_m1_q);
+          EpMemResult: rd_word[port] = mem_result_word;
+          EpRepairResult: rd_word[port] = repair_result_word;
           default: rd_unmapped[port] = 1'b1;
         endcase
       end

@@ -6,47 +6,65 @@
 module jlb_ep_session
   import jlb_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // scheduler
-    input  logic                          sched_ep_abort,
-    output logic                          ep_sched_idle,
+    input  logic                           sched_ep_abort,
+    output logic                           ep_sched_idle,
     // register file
-    input  logic                          regs_sess_start_p,
-    input  logic         [      TagW-1:0] regs_sess_start_tag,
-    input  logic                          regs_sess_overflow_p,
-    output logic                          sess_regs_active,
-    output logic                          sess_regs_abort,
-    output logic                          sess_regs_end_p,
-    output status_word_t                  sess_regs_status,
-    output logic         [      TagW-1:0] sess_regs_tag,
-    output logic         [  PatternW-1:0] sess_regs_seeds_used,
-    output logic         [   WindowW-1:0] sess_regs_goldens_used,
-    output logic         [   WindowW-1:0] sess_regs_windows_failed,
-    output logic         [  PatternW-1:0] sess_regs_patterns_done,
-    output logic                          sess_regs_dp_started,
+    input  logic                           regs_sess_start_p,
+    input  logic         [       TagW-1:0] regs_sess_start_tag,
+    input  sess_kind_e                     regs_sess_start_kind,
+    input  logic                           regs_sess_overflow_p,
+    output logic                           sess_regs_active,
+    output logic                           sess_regs_abort,
+    output logic                           sess_regs_end_p,
+    output status_word_t                   sess_regs_status,
+    output logic         [       TagW-1:0] sess_regs_tag,
+    output logic         [   PatternW-1:0] sess_regs_seeds_used,
+    output logic         [    WindowW-1:0] sess_regs_goldens_used,
+    output logic         [    WindowW-1:0] sess_regs_windows_failed,
+    output logic         [   PatternW-1:0] sess_regs_patterns_done,
+    output logic                           sess_regs_dp_started,
+    output logic                           sess_regs_mem_started,
     // link
-    output logic                          ep_link_status_req_p,
+    output logic                           ep_link_status_req_p,
     // datapath
-    output logic                          ep_seq_start_p,
-    output logic                          ep_seq_abort,
-    input  logic                          seq_ep_seed_pop_p,
-    input  logic                          seq_ep_busy,
-    input  logic                          seq_ep_done_p,
-    input  logic                          seq_ep_pattern_p,
-    input  logic                          cmp_ep_golden_pop_p,
-    input  logic                          cmp_ep_compare_p,
-    input  logic                          cmp_ep_compare_fail,
-    input  logic                          cmp_ep_idle,
-    input  logic         [FailCountW-1:0] cmp_ep_fail_count,
-    input  logic                          cmp_ep_fail_overflow,
+    output logic                           ep_seq_start_p,
+    output logic                           ep_seq_abort,
+    input  logic                           seq_ep_seed_pop_p,
+    input  logic                           seq_ep_busy,
+    input  logic                           seq_ep_done_p,
+    input  logic                           seq_ep_pattern_p,
+    input  logic                           cmp_ep_golden_pop_p,
+    input  logic                           cmp_ep_compare_p,
+    input  logic                           cmp_ep_compare_fail,
+    input  logic                           cmp_ep_idle,
+    input  logic         [ FailCountW-1:0] cmp_ep_fail_count,
+    input  logic                           cmp_ep_fail_overflow,
+    // memory engine
+    output logic                           ep_mbist_clear_p,
+    output logic                           ep_mbist_start_p,
+    output logic                           ep_mbist_abort,
+    input  logic                           mbist_ep_busy,
+    input  logic                           mbist_ep_done_p,
+    input  logic         [NumMemories-1:0] mbist_ep_fail_flags,
+    input  logic         [ FailCountW-1:0] mbist_ep_fail_count,
+    input  logic                           mbist_ep_fail_overflow,
+    // repair chain
+    output logic                           ep_bisr_clear_p,
+    output logic                           ep_bisr_start_p,
+    output logic                           ep_bisr_abort,
+    input  logic                           bisr_ep_busy,
+    input  logic                           bisr_ep_done_p,
+    input  logic                           bisr_ep_mismatch,
     // isolation
-    output logic                          ep_iso_isolate_req,
-    output logic                          ep_iso_restore_req,
-    input  logic                          iso_ep_isolated,
-    input  logic                          iso_ep_restored,
-    input  logic                          iso_ep_error,
-    input  logic                          iso_ep_in_function
+    output logic                           ep_iso_isolate_req,
+    output logic                           ep_iso_restore_req,
+    input  logic                           iso_ep_isolated,
+    input  logic                           iso_ep_restored,
+    input  logic                           iso_ep_error,
+    input  logic                           iso_ep_in_function
 );
 
   // ==========================================================================
@@ -85,6 +103,33 @@ module jlb_ep_session
   end
 
   assign active = (state_q != SESS_IDLE) && (state_q != SESS_ENDED);
+
+  // ==========================================================================
+  // Session kind and its engine
+  // ==========================================================================
+
+  sess_kind_e kind_q;
+  logic       kind_logic;
+  logic       kind_memory;
+  logic       kind_repair;
+  logic       engine_done_p;
+  logic       engine_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q <= KIND_LOGIC;
+    end else if (regs_sess_start_p) begin
+      kind_q <= regs_sess_start_kind;
+    end
+  end
+
+  assign kind_logic = (kind_q == KIND_LOGIC);
+  assign kind_memory = (kind_q == KIND_MEMORY);
+  assign kind_repair = (kind_q == KIND_REPAIR);
+
+  assign engine_done_p = (kind_logic && seq_ep_done_p) || (kind_memory && mbist_ep_done_p) ||
+      (kind_repair && bisr_ep_done_p);
+  assign engine_busy = seq_ep_busy || mbist_ep_busy || bisr_ep_busy;
   assign abort_now = active && abort_q;
   assign error_now = active && (regs_sess_overflow_p || iso_ep_error);
   assign stopping = abort_seen_q || error_q || abort_now || error_now;
@@ -96,7 +141,16 @@ module jlb_ep_session
   logic [DrainW-1:0] drain_wait_q;
   logic              drain_done;
 
-  assign drain_done = (drain_wait_q == '0) && cmp_ep_idle && !seq_ep_busy;
+  // The memory and repair engines are idle once their last compare is over
+  always_comb begin
+    if (kind_memory) begin
+      drain_done = !mbist_ep_busy;
+    end else if (kind_repair) begin
+      drain_done = !bisr_ep_busy;
+    end else begin
+      drain_done = (drain_wait_q == '0) && cmp_ep_idle && !seq_ep_busy;
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -116,7 +170,7 @@ module jlb_ep_session
       SESS_RUN: begin
         if (stopping) begin
           state_d = SESS_RESTORE;
-        end else if (seq_ep_done_p) begin
+        end else if (engine_done_p) begin
           state_d = SESS_DRAIN;
         end
       end
@@ -159,11 +213,24 @@ module jlb_ep_session
   verdict_e            verdict_q;
   logic     [TagW-1:0] tag_q;
   logic                dp_started_q;
+  logic                mem_started_q;
+  logic                done_seen_q;
+  logic                fail_now;
   logic                seq_start;
   logic                session_end;
 
   assign seq_start   = (state_q == SESS_ISOLATE) && (state_d == SESS_RUN);
   assign session_end = (state_q == SESS_RESTORE) && (state_d == SESS_ENDED);
+
+  always_comb begin
+    if (kind_memory) begin
+      fail_now = (mbist_ep_fail_flags != '0);
+    end else if (kind_repair) begin
+      fail_now = bisr_ep_mismatch;
+    end else begin
+      fail_now = fail_q || (cmp_ep_compare_p && cmp_ep_compare_fail);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,14 +250,28 @@ module jlb_ep_session
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ran_q        <= 1'b0;
-      dp_started_q <= 1'b0;
+      ran_q         <= 1'b0;
+      dp_started_q  <= 1'b0;
+      mem_started_q <= 1'b0;
     end else if (regs_sess_start_p) begin
-      ran_q        <= 1'b0;
-      dp_started_q <= 1'b0;
+      ran_q         <= 1'b0;
+      dp_started_q  <= 1'b0;
+      mem_started_q <= 1'b0;
     end else if (seq_start) begin
-      ran_q        <= 1'b1;
-      dp_started_q <= 1'b1;
+      ran_q         <= 1'b1;
+      dp_started_q  <= kind_logic;
+      mem_started_q <= kind_memory;
+    end
+  end
+
+  // PASS needs the engine to have reported done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen_q <= 1'b0;
+    end else if (regs_sess_start_p) begin
+      done_seen_q <= 1'b0;
+    end else if ((state_q == SESS_RUN) && (state_d == SESS_DRAIN)) begin
+      done_seen_q <= 1'b1;
     end
   end
 
@@ -213,10 +294,12 @@ module jlb_ep_session
         verdict_q <= VERDICT_ABORT;
       end else if (error_q || error_now) begin
         verdict_q <= VERDICT_ERROR;
-      end else if (fail_q || (cmp_ep_compare_p && cmp_ep_compare_fail)) begin
+      end else if (fail_now) begin
         verdict_q <= VERDICT_FAIL;
-      end else begin
+      end else if (done_seen_q) begin
         verdict_q <= VERDICT_PASS;
+      end else begin
+        verdict_q <= VERDICT_ERROR;
       end
     end
   end
@@ -225,9 +308,9 @@ module jlb_ep_session
   // Datapath and isolation requests
   // ==========================================================================
 
-  logic seq_abort_d;
+  logic engine_abort_d;
 
-  assign seq_abort_d = ran_q && stopping &&
+  assign engine_abort_d = ran_q && stopping &&
       ((state_d == SESS_RUN) || (state_d == SESS_DRAIN) || (state_d == SESS_RESTORE));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,10 +320,29 @@ module jlb_ep_session
       ep_iso_isolate_req <= 1'b0;
       ep_iso_restore_req <= 1'b0;
     end else begin
-      ep_seq_start_p     <= seq_start;
-      ep_seq_abort       <= seq_abort_d;
+      ep_seq_start_p     <= seq_start && kind_logic;
+      ep_seq_abort       <= engine_abort_d && kind_logic;
       ep_iso_isolate_req <= (state_d != SESS_IDLE) && (state_d != SESS_ENDED);
       ep_iso_restore_req <= (state_d == SESS_RESTORE);
+    end
+  end
+
+  // Both engines are cleared by every accepted START
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ep_mbist_clear_p <= 1'b0;
+      ep_mbist_start_p <= 1'b0;
+      ep_mbist_abort   <= 1'b0;
+      ep_bisr_clear_p  <= 1'b0;
+      ep_bisr_start_p  <= 1'b0;
+      ep_bisr_abort    <= 1'b0;
+    end else begin
+      ep_mbist_clear_p <= regs_sess_start_p;
+      ep_mbist_start_p <= seq_start && kind_memory;
+      ep_mbist_abort   <= engine_abort_d && kind_memory;
+      ep_bisr_clear_p  <= regs_sess_start_p;
+      ep_bisr_start_p  <= seq_start && kind_repair;
+      ep_bisr_abort    <= engine_abort_d && kind_repair;
     end
   end
 
@@ -248,7 +350,7 @@ module jlb_ep_session
     if (!rst_n) begin
       ep_sched_idle <= 1'b1;
     end else begin
-      ep_sched_idle <= ((state_d == SESS_IDLE) || (state_d == SESS_ENDED)) && !seq_ep_busy;
+      ep_sched_idle <= ((state_d == SESS_IDLE) || (state_d == SESS_ENDED)) && !engine_busy;
     end
   end
 
@@ -306,11 +408,19 @@ module jlb_ep_session
     status_d.state = state_q;
     status_d.verdict = verdict_q;
     status_d.in_function = iso_ep_in_function;
-    status_d.fail_overflow = dp_started_q && cmp_ep_fail_overflow;
-    status_d.fail_count = dp_started_q ? cmp_ep_fail_count : '0;
-    status_d.windows_failed_low = windows_failed_q[3:0];
-    status_d.goldens_used_low = goldens_used_q[3:0];
-    status_d.seeds_used_low = seeds_used_q[3:0];
+    if (kind_memory) begin
+      // The fail flags ride in place of the counts, with the verdict they make
+      status_d.fail_overflow = mem_started_q && mbist_ep_fail_overflow;
+      status_d.fail_count = mem_started_q ? mbist_ep_fail_count : '0;
+      status_d.goldens_used_low = mem_started_q ? mbist_ep_fail_flags[7:4] : '0;
+      status_d.seeds_used_low = mem_started_q ? mbist_ep_fail_flags[3:0] : '0;
+    end else if (kind_logic) begin
+      status_d.fail_overflow = dp_started_q && cmp_ep_fail_overflow;
+      status_d.fail_count = dp_started_q ? cmp_ep_fail_count : '0;
+      status_d.windows_failed_low = windows_failed_q[3:0];
+      status_d.goldens_used_low = goldens_used_q[3:0];
+      status_d.seeds_used_low = seeds_used_q[3:0];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -363,5 +473,6 @@ module jlb_ep_session
   assign sess_regs_windows_failed = windows_failed_q;
   assign sess_regs_patterns_done = patterns_done_q;
   assign sess_regs_dp_started = dp_started_q;
+  assign sess_regs_mem_started = mem_started_q;
 
 endmodule
