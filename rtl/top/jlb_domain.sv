@@ -27,7 +27,19 @@ module jlb_domain
     output logic                       dom_iso_req,
     output logic                       dom_rst_req,
     input  logic                       dom_iso_ack,
-    input  logic                       dom_rst_ack
+    input  logic                       dom_rst_ack,
+    output logic                       dom_mem_test_en,
+    output logic       [  MemIdxW-1:0] dom_mem_sel,
+    output logic       [ MemAddrW-1:0] dom_mem_addr,
+    output logic                       dom_mem_we,
+    output logic                       dom_mem_re,
+    output logic       [ MemDataW-1:0] dom_mem_wdata,
+    input  logic       [ MemDataW-1:0] dom_mem_rdata,
+    output logic                       dom_rep_shift,
+    output logic                       dom_rep_update,
+    output logic                       dom_rep_si,
+    input  logic                       dom_rep_so,
+    output logic                       dom_repair_done
 );
 
   // ==========================================================================
@@ -85,89 +97,145 @@ module jlb_domain
   // Endpoint
   // ==========================================================================
 
-  session_cfg_t                  ep_dp_cfg;
-  logic                          ep_seq_start_p;
-  logic                          ep_seq_abort;
-  logic                          ep_dp_seed_valid;
-  seed_entry_t                   ep_dp_seed;
-  logic                          seq_ep_seed_pop_p;
-  logic                          seq_ep_busy;
-  logic                          seq_ep_done_p;
-  logic                          seq_ep_pattern_p;
-  logic         [  PatternW-1:0] seq_ep_patterns_done;
-  logic                          seq_ep_stall;
-  logic                          ep_cmp_golden_valid;
-  logic         [     MisrW-1:0] ep_cmp_golden;
-  logic                          cmp_ep_golden_pop_p;
-  logic                          cmp_ep_compare_p;
-  logic                          cmp_ep_compare_fail;
-  logic                          cmp_ep_idle;
-  logic         [   WindowW-1:0] cmp_ep_windows_done;
-  logic         [   WindowW-1:0] cmp_ep_windows_failed;
-  logic                          cmp_ep_fail_valid;
-  fail_entry_t                   cmp_ep_fail_head;
-  logic         [FailIndexW-1:0] cmp_ep_fail_head_index;
-  logic         [FailCountW-1:0] cmp_ep_fail_count;
-  logic                          cmp_ep_fail_overflow;
-  logic         [     MisrW-1:0] cmp_ep_snapshot;
-  logic                          ep_cmp_fail_remove_p;
-  logic         [FailIndexW-1:0] ep_cmp_fail_remove_index;
-  logic         [ NumChains-1:0] ep_dp_static_mask;
-  logic         [  TimeoutW-1:0] ep_iso_timeout;
-  logic                          ep_iso_isolate_req;
-  logic                          ep_iso_restore_req;
-  logic                          iso_ep_isolated;
-  logic                          iso_ep_restored;
-  logic                          iso_ep_error;
-  logic                          iso_ep_in_function;
-  logic                          iso_seq_force_clk;
+  session_cfg_t                         ep_dp_cfg;
+  logic                                 ep_seq_start_p;
+  logic                                 ep_seq_abort;
+  logic                                 ep_dp_seed_valid;
+  seed_entry_t                          ep_dp_seed;
+  logic                                 seq_ep_seed_pop_p;
+  logic                                 seq_ep_busy;
+  logic                                 seq_ep_done_p;
+  logic                                 seq_ep_pattern_p;
+  logic            [      PatternW-1:0] seq_ep_patterns_done;
+  logic                                 seq_ep_stall;
+  logic                                 ep_cmp_golden_valid;
+  logic            [         MisrW-1:0] ep_cmp_golden;
+  logic                                 cmp_ep_golden_pop_p;
+  logic                                 cmp_ep_compare_p;
+  logic                                 cmp_ep_compare_fail;
+  logic                                 cmp_ep_idle;
+  logic            [       WindowW-1:0] cmp_ep_windows_done;
+  logic            [       WindowW-1:0] cmp_ep_windows_failed;
+  logic                                 cmp_ep_fail_valid;
+  fail_entry_t                          cmp_ep_fail_head;
+  logic            [    FailIndexW-1:0] cmp_ep_fail_head_index;
+  logic            [    FailCountW-1:0] cmp_ep_fail_count;
+  logic                                 cmp_ep_fail_overflow;
+  logic            [         MisrW-1:0] cmp_ep_snapshot;
+  logic                                 ep_cmp_fail_remove_p;
+  logic            [    FailIndexW-1:0] ep_cmp_fail_remove_index;
+  logic            [     NumChains-1:0] ep_dp_static_mask;
+  logic            [      TimeoutW-1:0] ep_iso_timeout;
+  logic                                 ep_iso_isolate_req;
+  logic                                 ep_iso_restore_req;
+  logic                                 iso_ep_isolated;
+  logic                                 iso_ep_restored;
+  logic                                 iso_ep_error;
+  logic                                 iso_ep_in_function;
+  logic                                 iso_seq_force_clk;
+
+  mem_setup_t                           ep_mbist_setup;
+  logic            [   NumMemories-1:0] ep_mbist_mem_enable;
+  logic            [NumBackgrounds-1:0] ep_mbist_bg_enable;
+  logic                                 ep_mbist_clear_p;
+  logic                                 ep_mbist_start_p;
+  logic                                 ep_mbist_abort;
+  logic                                 mbist_ep_busy;
+  logic                                 mbist_ep_done_p;
+  logic            [   NumMemories-1:0] mbist_ep_fail_flags;
+  logic            [ MemFailReadsW-1:0] mbist_ep_fail_reads;
+  logic                                 mbist_ep_fail_valid;
+  mem_fail_entry_t                      mbist_ep_fail_head;
+  logic            [    FailIndexW-1:0] mbist_ep_fail_head_index;
+  logic            [    FailCountW-1:0] mbist_ep_fail_count;
+  logic                                 mbist_ep_fail_overflow;
+  logic                                 ep_mbist_fail_remove_p;
+  logic            [    FailIndexW-1:0] ep_mbist_fail_remove_index;
+
+  logic            [  RepairLenMax-1:0] ep_bisr_image;
+  logic            [    RepairLenW-1:0] ep_bisr_len_m1;
+  logic                                 ep_bisr_clear_p;
+  logic                                 ep_bisr_start_p;
+  logic                                 ep_bisr_abort;
+  logic                                 bisr_ep_busy;
+  logic                                 bisr_ep_done_p;
+  logic                                 bisr_ep_mismatch;
+  logic                                 bisr_ep_updated;
+  logic            [    RepairLenW-1:0] bisr_ep_first_mismatch;
 
   jlb_ep #(
       .DomainId(DomainId)
   ) u_ep (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ep_rst_n                (cluster_rst_n),
-      .node_ep_rx_flit         (node_ep_rx_flit),
-      .ep_node_tx_flit         (ep_node_tx_flit),
-      .node_ep_tx_ready        (node_ep_tx_ready),
-      .sched_ep_abort          (sched_ep_abort),
-      .ep_sched_idle           (ep_sched_idle),
-      .ep_dp_cfg               (ep_dp_cfg),
-      .ep_seq_start_p          (ep_seq_start_p),
-      .ep_seq_abort            (ep_seq_abort),
-      .ep_dp_seed_valid        (ep_dp_seed_valid),
-      .ep_dp_seed              (ep_dp_seed),
-      .seq_ep_seed_pop_p       (seq_ep_seed_pop_p),
-      .seq_ep_busy             (seq_ep_busy),
-      .seq_ep_done_p           (seq_ep_done_p),
-      .seq_ep_pattern_p        (seq_ep_pattern_p),
-      .seq_ep_patterns_done    (seq_ep_patterns_done),
-      .seq_ep_stall            (seq_ep_stall),
-      .ep_cmp_golden_valid     (ep_cmp_golden_valid),
-      .ep_cmp_golden           (ep_cmp_golden),
-      .cmp_ep_golden_pop_p     (cmp_ep_golden_pop_p),
-      .cmp_ep_compare_p        (cmp_ep_compare_p),
-      .cmp_ep_compare_fail     (cmp_ep_compare_fail),
-      .cmp_ep_idle             (cmp_ep_idle),
-      .cmp_ep_windows_done     (cmp_ep_windows_done),
-      .cmp_ep_windows_failed   (cmp_ep_windows_failed),
-      .cmp_ep_fail_valid       (cmp_ep_fail_valid),
-      .cmp_ep_fail_head        (cmp_ep_fail_head),
-      .cmp_ep_fail_head_index  (cmp_ep_fail_head_index),
-      .cmp_ep_fail_count       (cmp_ep_fail_count),
-      .cmp_ep_fail_overflow    (cmp_ep_fail_overflow),
-      .cmp_ep_snapshot         (cmp_ep_snapshot),
-      .ep_cmp_fail_remove_p    (ep_cmp_fail_remove_p),
-      .ep_cmp_fail_remove_index(ep_cmp_fail_remove_index),
-      .ep_dp_static_mask       (ep_dp_static_mask),
-      .ep_iso_timeout          (ep_iso_timeout),
-      .ep_iso_isolate_req      (ep_iso_isolate_req),
-      .ep_iso_restore_req      (ep_iso_restore_req),
-      .iso_ep_isolated         (iso_ep_isolated),
-      .iso_ep_restored         (iso_ep_restored),
-      .iso_ep_error            (iso_ep_error),
-      .iso_ep_in_function      (iso_ep_in_function)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ep_rst_n                  (cluster_rst_n),
+      .node_ep_rx_flit           (node_ep_rx_flit),
+      .ep_node_tx_flit           (ep_node_tx_flit),
+      .node_ep_tx_ready          (node_ep_tx_ready),
+      .sched_ep_abort            (sched_ep_abort),
+      .ep_sched_idle             (ep_sched_idle),
+      .ep_dp_cfg                 (ep_dp_cfg),
+      .ep_seq_start_p            (ep_seq_start_p),
+      .ep_seq_abort              (ep_seq_abort),
+      .ep_dp_seed_valid          (ep_dp_seed_valid),
+      .ep_dp_seed                (ep_dp_seed),
+      .seq_ep_seed_pop_p         (seq_ep_seed_pop_p),
+      .seq_ep_busy               (seq_ep_busy),
+      .seq_ep_done_p             (seq_ep_done_p),
+      .seq_ep_pattern_p          (seq_ep_pattern_p),
+      .seq_ep_patterns_done      (seq_ep_patterns_done),
+      .seq_ep_stall              (seq_ep_stall),
+      .ep_cmp_golden_valid       (ep_cmp_golden_valid),
+      .ep_cmp_golden             (ep_cmp_golden),
+      .cmp_ep_golden_pop_p       (cmp_ep_golden_pop_p),
+      .cmp_ep_compare_p          (cmp_ep_compare_p),
+      .cmp_ep_compare_fail       (cmp_ep_compare_fail),
+      .cmp_ep_idle               (cmp_ep_idle),
+      .cmp_ep_windows_done       (cmp_ep_windows_done),
+      .cmp_ep_windows_failed     (cmp_ep_windows_failed),
+      .cmp_ep_fail_valid         (cmp_ep_fail_valid),
+      .cmp_ep_fail_head          (cmp_ep_fail_head),
+      .cmp_ep_fail_head_index    (cmp_ep_fail_head_index),
+      .cmp_ep_fail_count         (cmp_ep_fail_count),
+      .cmp_ep_fail_overflow      (cmp_ep_fail_overflow),
+      .cmp_ep_snapshot           (cmp_ep_snapshot),
+      .ep_cmp_fail_remove_p      (ep_cmp_fail_remove_p),
+      .ep_cmp_fail_remove_index  (ep_cmp_fail_remove_index),
+      .ep_dp_static_mask         (ep_dp_static_mask),
+      .ep_mbist_setup            (ep_mbist_setup),
+      .ep_mbist_mem_enable       (ep_mbist_mem_enable),
+      .ep_mbist_bg_enable        (ep_mbist_bg_enable),
+      .ep_mbist_clear_p          (ep_mbist_clear_p),
+      .ep_mbist_start_p          (ep_mbist_start_p),
+      .ep_mbist_abort            (ep_mbist_abort),
+      .mbist_ep_busy             (mbist_ep_busy),
+      .mbist_ep_done_p           (mbist_ep_done_p),
+      .mbist_ep_fail_flags       (mbist_ep_fail_flags),
+      .mbist_ep_fail_reads       (mbist_ep_fail_reads),
+      .mbist_ep_fail_valid       (mbist_ep_fail_valid),
+      .mbist_ep_fail_head        (mbist_ep_fail_head),
+      .mbist_ep_fail_head_index  (mbist_ep_fail_head_index),
+      .mbist_ep_fail_count       (mbist_ep_fail_count),
+      .mbist_ep_fail_overflow    (mbist_ep_fail_overflow),
+      .ep_mbist_fail_remove_p    (ep_mbist_fail_remove_p),
+      .ep_mbist_fail_remove_index(ep_mbist_fail_remove_index),
+      .ep_bisr_image             (ep_bisr_image),
+      .ep_bisr_len_m1            (ep_bisr_len_m1),
+      .ep_bisr_clear_p           (ep_bisr_clear_p),
+      .ep_bisr_start_p           (ep_bisr_start_p),
+      .ep_bisr_abort             (ep_bisr_abort),
+      .bisr_ep_busy              (bisr_ep_busy),
+      .bisr_ep_done_p            (bisr_ep_done_p),
+      .bisr_ep_mismatch          (bisr_ep_mismatch),
+      .bisr_ep_updated           (bisr_ep_updated),
+      .bisr_ep_first_mismatch    (bisr_ep_first_mismatch),
+      .ep_iso_timeout            (ep_iso_timeout),
+      .ep_iso_isolate_req        (ep_iso_isolate_req),
+      .ep_iso_restore_req        (ep_iso_restore_req),
+      .iso_ep_isolated           (iso_ep_isolated),
+      .iso_ep_restored           (iso_ep_restored),
+      .iso_ep_error              (iso_ep_error),
+      .iso_ep_in_function        (iso_ep_in_function)
   );
 
   // ==========================================================================
@@ -215,6 +283,58 @@ module jlb_domain
   );
 
   // ==========================================================================
+  // Memory BIST and repair chain
+  // ==========================================================================
+
+  jlb_mbist u_mbist (
+      .clk                       (clk),
+      .rst_n                     (cluster_rst_n),
+      .ep_mbist_setup            (ep_mbist_setup),
+      .ep_mbist_mem_enable       (ep_mbist_mem_enable),
+      .ep_mbist_bg_enable        (ep_mbist_bg_enable),
+      .ep_mbist_clear_p          (ep_mbist_clear_p),
+      .ep_mbist_start_p          (ep_mbist_start_p),
+      .ep_mbist_abort            (ep_mbist_abort),
+      .mbist_ep_busy             (mbist_ep_busy),
+      .mbist_ep_done_p           (mbist_ep_done_p),
+      .mbist_ep_fail_flags       (mbist_ep_fail_flags),
+      .mbist_ep_fail_reads       (mbist_ep_fail_reads),
+      .mbist_ep_fail_valid       (mbist_ep_fail_valid),
+      .mbist_ep_fail_head        (mbist_ep_fail_head),
+      .mbist_ep_fail_head_index  (mbist_ep_fail_head_index),
+      .mbist_ep_fail_count       (mbist_ep_fail_count),
+      .mbist_ep_fail_overflow    (mbist_ep_fail_overflow),
+      .ep_mbist_fail_remove_p    (ep_mbist_fail_remove_p),
+      .ep_mbist_fail_remove_index(ep_mbist_fail_remove_index),
+      .dom_mem_test_en           (dom_mem_test_en),
+      .dom_mem_sel               (dom_mem_sel),
+      .dom_mem_addr              (dom_mem_addr),
+      .dom_mem_we                (dom_mem_we),
+      .dom_mem_re                (dom_mem_re),
+      .dom_mem_wdata             (dom_mem_wdata),
+      .dom_mem_rdata             (dom_mem_rdata)
+  );
+
+  jlb_bisr u_bisr (
+      .clk                   (clk),
+      .rst_n                 (cluster_rst_n),
+      .ep_bisr_image         (ep_bisr_image),
+      .ep_bisr_len_m1        (ep_bisr_len_m1),
+      .ep_bisr_clear_p       (ep_bisr_clear_p),
+      .ep_bisr_start_p       (ep_bisr_start_p),
+      .ep_bisr_abort         (ep_bisr_abort),
+      .bisr_ep_busy          (bisr_ep_busy),
+      .bisr_ep_done_p        (bisr_ep_done_p),
+      .bisr_ep_mismatch      (bisr_ep_mismatch),
+      .bisr_ep_updated       (bisr_ep_updated),
+      .bisr_ep_first_mismatch(bisr_ep_first_mismatch),
+      .dom_rep_shift         (dom_rep_shift),
+      .dom_rep_si            (dom_rep_si),
+      .dom_rep_update        (dom_rep_update),
+      .dom_rep_so            (dom_rep_so)
+  );
+
+  // ==========================================================================
   // Isolation
   // ==========================================================================
 
@@ -234,7 +354,10 @@ module jlb_domain
       .dom_iso_req       (dom_iso_req),
       .dom_rst_req       (dom_rst_req),
       .dom_iso_ack       (dom_iso_ack),
-      .dom_rst_ack       (dom_rst_ack)
+      .dom_rst_ack       (dom_rst_ack),
+      .dom_pwr_on_async  (dom_pwr_on_async),
+      .dom_rep_update    (dom_rep_update),
+      .dom_repair_done   (dom_repair_done)
   );
 
 endmodule

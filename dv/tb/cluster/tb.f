@@ -7,4 +7,6 @@ rtl/snet/jlb_snet_host_rx.sv
 rtl/snet/jlb_snet_host.sv
 dv/tb/cluster/tb_cluster_plant.sv
 dv/tb/cluster/tb_cluster_responder.sv
+dv/tb/cluster/tb_cluster_memory.sv
+dv/tb/cluster/tb_cluster_chain.sv
 dv/tb/cluster/tb_cluster.sv

@@ -73,6 +73,29 @@ module tb_cluster;
   logic                                 plant_xprone_en;
   logic         [  NumChains-1:0]       plant_xprone_chains;
 
+  logic                                 dom_mem_test_en;
+  logic         [    MemIdxW-1:0]       dom_mem_sel;
+  logic         [   MemAddrW-1:0]       dom_mem_addr;
+  logic                                 dom_mem_we;
+  logic                                 dom_mem_re;
+  logic         [   MemDataW-1:0]       dom_mem_wdata;
+  logic         [   MemDataW-1:0]       dom_mem_rdata;
+  logic                                 dom_rep_shift;
+  logic                                 dom_rep_update;
+  logic                                 dom_rep_si;
+  logic                                 dom_rep_so;
+  logic                                 dom_repair_done;
+
+  int unsigned                          mem_read_latency   [NumMemories];
+  logic                                 mem_stuck_en;
+  int unsigned                          mem_stuck_memory;
+  int unsigned                          mem_stuck_address;
+  int unsigned                          mem_stuck_bit;
+  logic                                 mem_stuck_value;
+  int unsigned                          chain_len;
+  logic                                 chain_break_en;
+  int unsigned                          chain_break_stage;
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -122,7 +145,47 @@ module tb_cluster;
       .dom_iso_req     (dom_iso_req),
       .dom_rst_req     (dom_rst_req),
       .dom_iso_ack     (dom_iso_ack),
-      .dom_rst_ack     (dom_rst_ack)
+      .dom_rst_ack     (dom_rst_ack),
+      .dom_mem_test_en (dom_mem_test_en),
+      .dom_mem_sel     (dom_mem_sel),
+      .dom_mem_addr    (dom_mem_addr),
+      .dom_mem_we      (dom_mem_we),
+      .dom_mem_re      (dom_mem_re),
+      .dom_mem_wdata   (dom_mem_wdata),
+      .dom_mem_rdata   (dom_mem_rdata),
+      .dom_rep_shift   (dom_rep_shift),
+      .dom_rep_update  (dom_rep_update),
+      .dom_rep_si      (dom_rep_si),
+      .dom_rep_so      (dom_rep_so),
+      .dom_repair_done (dom_repair_done)
+  );
+
+  tb_cluster_memory u_memory (
+      .clk            (clk),
+      .dom_mem_test_en(dom_mem_test_en),
+      .dom_mem_sel    (dom_mem_sel),
+      .dom_mem_addr   (dom_mem_addr),
+      .dom_mem_we     (dom_mem_we),
+      .dom_mem_re     (dom_mem_re),
+      .dom_mem_wdata  (dom_mem_wdata),
+      .dom_mem_rdata  (dom_mem_rdata),
+      .read_latency   (mem_read_latency),
+      .stuck_en       (mem_stuck_en),
+      .stuck_memory   (mem_stuck_memory),
+      .stuck_address  (mem_stuck_address),
+      .stuck_bit      (mem_stuck_bit),
+      .stuck_value    (mem_stuck_value)
+  );
+
+  tb_cluster_chain u_chain (
+      .clk           (clk),
+      .dom_rep_shift (dom_rep_shift),
+      .dom_rep_si    (dom_rep_si),
+      .dom_rep_update(dom_rep_update),
+      .dom_rep_so    (dom_rep_so),
+      .chain_len     (chain_len),
+      .break_en      (chain_break_en),
+      .break_stage   (chain_break_stage)
   );
 
   tb_cluster_plant u_plant (
@@ -966,6 +1029,15 @@ module tb_cluster;
     plant_stuck_capture_only = 1'b0;
     plant_xprone_en = 1'b0;
     plant_xprone_chains = '0;
+    for (int n = 0; n < NumMemories; n++) mem_read_latency[n] = 1;
+    mem_stuck_en = 1'b0;
+    mem_stuck_memory = 0;
+    mem_stuck_address = 0;
+    mem_stuck_bit = 0;
+    mem_stuck_value = 1'b0;
+    chain_len = 1;
+    chain_break_en = 1'b0;
+    chain_break_stage = 0;
 
     if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
     if (!$value$plusargs("case=%s", case_name)) begin
