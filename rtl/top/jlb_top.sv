@@ -6,7 +6,10 @@
 module jlb_top
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-(
+#(
+    parameter logic [31:0] RepairBaseReset = '0,
+    parameter logic [ 3:0] RepairAutoReset = '0
+) (
     input  logic                                 clk,
     input  logic                                 tck,
     input  logic                                 por_n,
@@ -71,7 +74,21 @@ module jlb_top
     output logic [NumDomains-1:0]                dom_rst_req,
     input  logic [NumDomains-1:0]                dom_iso_ack,
     input  logic [NumDomains-1:0]                dom_rst_ack,
-    input  logic [NumDomains-1:0]                dom_pwr_on
+    input  logic [NumDomains-1:0]                dom_pwr_on,
+    // memory test bus and repair chains
+    output logic [NumDomains-1:0]                dom_mem_test_en,
+    output logic [NumDomains-1:0][  MemIdxW-1:0] dom_mem_sel,
+    output logic [NumDomains-1:0][ MemAddrW-1:0] dom_mem_addr,
+    output logic [NumDomains-1:0]                dom_mem_we,
+    output logic [NumDomains-1:0]                dom_mem_re,
+    output logic [NumDomains-1:0][ MemDataW-1:0] dom_mem_wdata,
+    input  logic [NumDomains-1:0][ MemDataW-1:0] dom_mem_rdata,
+    output logic [NumDomains-1:0]                dom_rep_shift,
+    output logic [NumDomains-1:0]                dom_rep_update,
+    output logic [NumDomains-1:0]                dom_rep_si,
+    input  logic [NumDomains-1:0]                dom_rep_so,
+    output logic [NumDomains-1:0]                dom_repair_done,
+    input  logic                                 fuse_shadow_valid
 );
 
   // ==========================================================================
@@ -98,6 +115,18 @@ module jlb_top
       .rst_n   (ctrl_rst_n),
       .async_in({abort_req, key_off, key_on}),
       .sync_out(trigger_sync)
+  );
+
+  logic fuse_shadow_valid_sync;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_fuse_sync (
+      .clk     (clk),
+      .rst_n   (ctrl_rst_n),
+      .async_in(fuse_shadow_valid),
+      .sync_out(fuse_shadow_valid_sync)
   );
 
   // ==========================================================================
@@ -146,103 +175,140 @@ module jlb_top
   logic                                         auth_regs_lockout;
   logic            [            1:0]            auth_regs_fail_count;
 
-  jlb_regs u_regs (
-      .clk                       (clk),
-      .rst_n                     (ctrl_rst_n),
-      .apb_psel                  (apb_psel),
-      .apb_penable               (apb_penable),
-      .apb_pwrite                (apb_pwrite),
-      .apb_paddr                 (apb_paddr),
-      .apb_pwdata                (apb_pwdata),
-      .apb_pstrb                 (apb_pstrb),
-      .apb_pprot                 (apb_pprot),
-      .apb_prdata                (apb_prdata),
-      .apb_pready                (apb_pready),
-      .apb_pslverr               (apb_pslverr),
-      .regs_host_cfg             (regs_host_cfg),
-      .host_regs_inject_done_p   (host_regs_inject_done_p),
-      .host_regs_undeliverable_p (host_regs_undeliverable_p),
-      .host_regs_link_error_p    (host_regs_link_error_p),
-      .host_regs_power_fail_p    (host_regs_power_fail_p),
-      .regs_sched_cfg            (regs_sched_cfg),
-      .regs_sched_sw_start_p     (regs_sched_sw_start_p),
-      .regs_sched_sw_abort_p     (regs_sched_sw_abort_p),
-      .sched_regs_state          (sched_regs_state),
-      .sched_regs_start_refused_p(sched_regs_start_refused_p),
-      .sched_regs_overrun_p      (sched_regs_overrun_p),
-      .sched_regs_prog_end_p     (sched_regs_prog_end_p),
-      .sched_regs_prog_result    (sched_regs_prog_result),
-      .sched_regs_prog_alarm_p   (sched_regs_prog_alarm_p),
-      .sched_regs_verdict_p      (sched_regs_verdict_p),
-      .sched_regs_verdict_domain (sched_regs_verdict_domain),
-      .sched_regs_verdict        (sched_regs_verdict),
-      .sched_regs_fail_valid_p   (sched_regs_fail_valid_p),
-      .sched_regs_fail           (sched_regs_fail),
-      .sched_regs_axi_error_p    (sched_regs_axi_error_p),
-      .sched_regs_axi_stray_p    (sched_regs_axi_stray_p),
-      .auth_regs_unlocked        (auth_regs_unlocked),
-      .auth_regs_lockout         (auth_regs_lockout),
-      .auth_regs_fail_count      (auth_regs_fail_count),
-      .irq                       (irq),
-      .fc_alarm                  (fc_alarm)
+  logic            [ NumDomains-1:0]            regs_sched_repair_req_p;
+  logic            [ NumDomains-1:0]            sched_regs_repair_pending;
+  logic                                         sched_regs_repair_p;
+  logic            [    DomIdxW-1:0]            sched_regs_repair_domain;
+  verdict_e                                     sched_regs_repair_verdict;
+  logic                                         sched_regs_mem_flags_p;
+  logic            [    DomIdxW-1:0]            sched_regs_mem_flags_domain;
+  logic            [NumMemories-1:0]            sched_regs_mem_flags;
+  logic            [ NumDomains-1:0]            sched_regs_mem_flags_clear_p;
+  logic            [ NumDomains-1:0]            sched_regs_power_return_p;
+
+  jlb_regs #(
+      .RepairBaseReset(RepairBaseReset),
+      .RepairAutoReset(RepairAutoReset)
+  ) u_regs (
+      .clk                         (clk),
+      .rst_n                       (ctrl_rst_n),
+      .apb_psel                    (apb_psel),
+      .apb_penable                 (apb_penable),
+      .apb_pwrite                  (apb_pwrite),
+      .apb_paddr                   (apb_paddr),
+      .apb_pwdata                  (apb_pwdata),
+      .apb_pstrb                   (apb_pstrb),
+      .apb_pprot                   (apb_pprot),
+      .apb_prdata                  (apb_prdata),
+      .apb_pready                  (apb_pready),
+      .apb_pslverr                 (apb_pslverr),
+      .regs_host_cfg               (regs_host_cfg),
+      .host_regs_inject_done_p     (host_regs_inject_done_p),
+      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
+      .host_regs_link_error_p      (host_regs_link_error_p),
+      .host_regs_power_fail_p      (host_regs_power_fail_p),
+      .regs_sched_cfg              (regs_sched_cfg),
+      .regs_sched_sw_start_p       (regs_sched_sw_start_p),
+      .regs_sched_sw_abort_p       (regs_sched_sw_abort_p),
+      .sched_regs_state            (sched_regs_state),
+      .sched_regs_start_refused_p  (sched_regs_start_refused_p),
+      .sched_regs_overrun_p        (sched_regs_overrun_p),
+      .sched_regs_prog_end_p       (sched_regs_prog_end_p),
+      .sched_regs_prog_result      (sched_regs_prog_result),
+      .sched_regs_prog_alarm_p     (sched_regs_prog_alarm_p),
+      .sched_regs_verdict_p        (sched_regs_verdict_p),
+      .sched_regs_verdict_domain   (sched_regs_verdict_domain),
+      .sched_regs_verdict          (sched_regs_verdict),
+      .sched_regs_fail_valid_p     (sched_regs_fail_valid_p),
+      .sched_regs_fail             (sched_regs_fail),
+      .sched_regs_axi_error_p      (sched_regs_axi_error_p),
+      .sched_regs_axi_stray_p      (sched_regs_axi_stray_p),
+      .auth_regs_unlocked          (auth_regs_unlocked),
+      .auth_regs_lockout           (auth_regs_lockout),
+      .auth_regs_fail_count        (auth_regs_fail_count),
+      .regs_sched_repair_req_p     (regs_sched_repair_req_p),
+      .sched_regs_repair_pending   (sched_regs_repair_pending),
+      .sched_regs_repair_p         (sched_regs_repair_p),
+      .sched_regs_repair_domain    (sched_regs_repair_domain),
+      .sched_regs_repair_verdict   (sched_regs_repair_verdict),
+      .sched_regs_mem_flags_p      (sched_regs_mem_flags_p),
+      .sched_regs_mem_flags_domain (sched_regs_mem_flags_domain),
+      .sched_regs_mem_flags        (sched_regs_mem_flags),
+      .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
+      .sched_regs_power_return_p   (sched_regs_power_return_p),
+      .dom_repair_done             (dom_repair_done),
+      .irq                         (irq),
+      .fc_alarm                    (fc_alarm)
   );
 
   jlb_sched u_sched (
-      .clk                       (clk),
-      .rst_n                     (ctrl_rst_n),
-      .por_n                     (por_n),
-      .axi_arvalid               (axi_arvalid),
-      .axi_arready               (axi_arready),
-      .axi_arid                  (axi_arid),
-      .axi_araddr                (axi_araddr),
-      .axi_arlen                 (axi_arlen),
-      .axi_arsize                (axi_arsize),
-      .axi_arburst               (axi_arburst),
-      .axi_arlock                (axi_arlock),
-      .axi_arcache               (axi_arcache),
-      .axi_arprot                (axi_arprot),
-      .axi_arqos                 (axi_arqos),
-      .axi_rvalid                (axi_rvalid),
-      .axi_rready                (axi_rready),
-      .axi_rid                   (axi_rid),
-      .axi_rdata                 (axi_rdata),
-      .axi_rresp                 (axi_rresp),
-      .axi_rlast                 (axi_rlast),
-      .chan_host_req_valid       (chan_host_req_valid[NumDomains-1:0]),
-      .chan_host_req_last        (chan_host_req_last[NumDomains-1:0]),
-      .chan_host_req_data        (chan_host_req_data[NumDomains-1:0]),
-      .host_chan_req_ready       (host_chan_req_ready[NumDomains-1:0]),
-      .host_chan_cpl_valid       (host_chan_cpl_valid[NumDomains-1:0]),
-      .host_chan_cpl             (host_chan_cpl[NumDomains-1:0]),
-      .host_sched_status_valid   (host_sched_status_valid),
-      .host_sched_status         (host_sched_status),
-      .host_sched_idle           (host_sched_idle),
-      .sched_ep_abort            (sched_ep_abort),
-      .ep_sched_idle             (ep_sched_idle),
-      .dom_pwr_on                (dom_pwr_on_sync),
-      .key_on                    (trigger_sync[0]),
-      .key_off                   (trigger_sync[1]),
-      .abort_req                 (trigger_sync[2]),
-      .auth_sched_relock_p       (auth_sched_relock_p),
-      .regs_sched_cfg            (regs_sched_cfg),
-      .regs_sched_sw_start_p     (regs_sched_sw_start_p),
-      .regs_sched_sw_abort_p     (regs_sched_sw_abort_p),
-      .sched_regs_state          (sched_regs_state),
-      .sched_regs_start_refused_p(sched_regs_start_refused_p),
-      .sched_regs_overrun_p      (sched_regs_overrun_p),
-      .sched_regs_prog_end_p     (sched_regs_prog_end_p),
-      .sched_regs_prog_result    (sched_regs_prog_result),
-      .sched_regs_prog_alarm_p   (sched_regs_prog_alarm_p),
-      .sched_regs_verdict_p      (sched_regs_verdict_p),
-      .sched_regs_verdict_domain (sched_regs_verdict_domain),
-      .sched_regs_verdict        (sched_regs_verdict),
-      .sched_regs_fail_valid_p   (sched_regs_fail_valid_p),
-      .sched_regs_fail           (sched_regs_fail),
-      .sched_regs_axi_error_p    (sched_regs_axi_error_p),
-      .sched_regs_axi_stray_p    (sched_regs_axi_stray_p),
-      .fc_event_valid            (fc_event_valid),
-      .fc_event_domain           (fc_event_domain),
-      .fc_event_verdict          (fc_event_verdict)
+      .clk                         (clk),
+      .rst_n                       (ctrl_rst_n),
+      .por_n                       (por_n),
+      .axi_arvalid                 (axi_arvalid),
+      .axi_arready                 (axi_arready),
+      .axi_arid                    (axi_arid),
+      .axi_araddr                  (axi_araddr),
+      .axi_arlen                   (axi_arlen),
+      .axi_arsize                  (axi_arsize),
+      .axi_arburst                 (axi_arburst),
+      .axi_arlock                  (axi_arlock),
+      .axi_arcache                 (axi_arcache),
+      .axi_arprot                  (axi_arprot),
+      .axi_arqos                   (axi_arqos),
+      .axi_rvalid                  (axi_rvalid),
+      .axi_rready                  (axi_rready),
+      .axi_rid                     (axi_rid),
+      .axi_rdata                   (axi_rdata),
+      .axi_rresp                   (axi_rresp),
+      .axi_rlast                   (axi_rlast),
+      .chan_host_req_valid         (chan_host_req_valid[NumDomains-1:0]),
+      .chan_host_req_last          (chan_host_req_last[NumDomains-1:0]),
+      .chan_host_req_data          (chan_host_req_data[NumDomains-1:0]),
+      .host_chan_req_ready         (host_chan_req_ready[NumDomains-1:0]),
+      .host_chan_cpl_valid         (host_chan_cpl_valid[NumDomains-1:0]),
+      .host_chan_cpl               (host_chan_cpl[NumDomains-1:0]),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .sched_ep_abort              (sched_ep_abort),
+      .ep_sched_idle               (ep_sched_idle),
+      .dom_pwr_on                  (dom_pwr_on_sync),
+      .key_on                      (trigger_sync[0]),
+      .key_off                     (trigger_sync[1]),
+      .abort_req                   (trigger_sync[2]),
+      .auth_sched_relock_p         (auth_sched_relock_p),
+      .regs_sched_cfg              (regs_sched_cfg),
+      .regs_sched_sw_start_p       (regs_sched_sw_start_p),
+      .regs_sched_sw_abort_p       (regs_sched_sw_abort_p),
+      .sched_regs_state            (sched_regs_state),
+      .sched_regs_start_refused_p  (sched_regs_start_refused_p),
+      .sched_regs_overrun_p        (sched_regs_overrun_p),
+      .sched_regs_prog_end_p       (sched_regs_prog_end_p),
+      .sched_regs_prog_result      (sched_regs_prog_result),
+      .sched_regs_prog_alarm_p     (sched_regs_prog_alarm_p),
+      .sched_regs_verdict_p        (sched_regs_verdict_p),
+      .sched_regs_verdict_domain   (sched_regs_verdict_domain),
+      .sched_regs_verdict          (sched_regs_verdict),
+      .sched_regs_fail_valid_p     (sched_regs_fail_valid_p),
+      .sched_regs_fail             (sched_regs_fail),
+      .sched_regs_axi_error_p      (sched_regs_axi_error_p),
+      .sched_regs_axi_stray_p      (sched_regs_axi_stray_p),
+      .dom_repair_done             (dom_repair_done),
+      .fuse_shadow_valid           (fuse_shadow_valid_sync),
+      .regs_sched_repair_req_p     (regs_sched_repair_req_p),
+      .sched_regs_repair_pending   (sched_regs_repair_pending),
+      .sched_regs_repair_p         (sched_regs_repair_p),
+      .sched_regs_repair_domain    (sched_regs_repair_domain),
+      .sched_regs_repair_verdict   (sched_regs_repair_verdict),
+      .sched_regs_mem_flags_p      (sched_regs_mem_flags_p),
+      .sched_regs_mem_flags_domain (sched_regs_mem_flags_domain),
+      .sched_regs_mem_flags        (sched_regs_mem_flags),
+      .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
+      .sched_regs_power_return_p   (sched_regs_power_return_p),
+      .fc_event_valid              (fc_event_valid),
+      .fc_event_domain             (fc_event_domain),
+      .fc_event_verdict            (fc_event_verdict)
   );
 
   // ==========================================================================
@@ -325,7 +391,19 @@ module jlb_top
         .dom_iso_req     (dom_iso_req[domain]),
         .dom_rst_req     (dom_rst_req[domain]),
         .dom_iso_ack     (dom_iso_ack[domain]),
-        .dom_rst_ack     (dom_rst_ack[domain])
+        .dom_rst_ack     (dom_rst_ack[domain]),
+        .dom_mem_test_en (dom_mem_test_en[domain]),
+        .dom_mem_sel     (dom_mem_sel[domain]),
+        .dom_mem_addr    (dom_mem_addr[domain]),
+        .dom_mem_we      (dom_mem_we[domain]),
+        .dom_mem_re      (dom_mem_re[domain]),
+        .dom_mem_wdata   (dom_mem_wdata[domain]),
+        .dom_mem_rdata   (dom_mem_rdata[domain]),
+        .dom_rep_shift   (dom_rep_shift[domain]),
+        .dom_rep_update  (dom_rep_update[domain]),
+        .dom_rep_si      (dom_rep_si[domain]),
+        .dom_rep_so      (dom_rep_so[domain]),
+        .dom_repair_done (dom_repair_done[domain])
     );
   end
 

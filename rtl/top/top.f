@@ -20,6 +20,7 @@ rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv
+-f rtl/mbist/mbist.f
 rtl/ep/jlb_ep_buf.sv
 rtl/ep/jlb_ep_link.sv
 rtl/ep/jlb_ep_regs.sv
