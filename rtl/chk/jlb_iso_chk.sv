@@ -160,7 +160,9 @@ module jlb_iso_chk #(
 
   a_repair_done_hold :
   assert property (@(posedge clk) disable iff (in_por_q || !por_n)
-      pwr_on_por_sync && !dom_rep_update |=> $stable(dom_repair_done))
+      pwr_on_por_sync && !dom_rep_update |=> $stable(
+      dom_repair_done
+  ))
   else $error("jlb_iso: repair done changed without update or power-down");
 
   c_repair_done_set :
@@ -264,24 +266,24 @@ module jlb_iso_chk #(
 endmodule
 
 bind jlb_iso jlb_iso_chk u_iso_chk (
-    .clk         (clk),
-    .por_n       (por_n),
-    .rst_n       (rst_n),
-    .dom_pwr_on  (dom_pwr_on),
-    .isolate_req (ep_iso_isolate_req),
-    .restore_req (ep_iso_restore_req),
-    .isolated    (iso_ep_isolated),
-    .dom_iso_ack (dom_iso_ack),
-    .dom_rst_ack (dom_rst_ack),
-    .dom_iso_req (dom_iso_req),
-    .dom_rst_req (dom_rst_req),
-    .iso_ack_sync(iso_ack_sync),
-    .rst_ack_sync(rst_ack_sync),
-    .keep_en     (keep_en_q),
-    .ctrl_run    (ctrl_run_q),
-    .force_clk   (iso_seq_force_clk),
-    .error       (iso_ep_error),
-    .in_function (iso_ep_in_function),
+    .clk            (clk),
+    .por_n          (por_n),
+    .rst_n          (rst_n),
+    .dom_pwr_on     (dom_pwr_on),
+    .isolate_req    (ep_iso_isolate_req),
+    .restore_req    (ep_iso_restore_req),
+    .isolated       (iso_ep_isolated),
+    .dom_iso_ack    (dom_iso_ack),
+    .dom_rst_ack    (dom_rst_ack),
+    .dom_iso_req    (dom_iso_req),
+    .dom_rst_req    (dom_rst_req),
+    .iso_ack_sync   (iso_ack_sync),
+    .rst_ack_sync   (rst_ack_sync),
+    .keep_en        (keep_en_q),
+    .ctrl_run       (ctrl_run_q),
+    .force_clk      (iso_seq_force_clk),
+    .error          (iso_ep_error),
+    .in_function    (iso_ep_in_function),
     .state_q        (state_q),
     .state_d        (state_d),
     .pwr_on_por_sync(pwr_on_por_sync),
