@@ -20,7 +20,12 @@ module jlb_ep_chk
     input logic                   ep_iso_restore_req,
     input logic                   ep_iso_isolate_req,
     input logic                   ep_sched_idle,
-    input logic                   abort_q
+    input logic                   abort_q,
+    input sess_kind_e             kind_q,
+    input logic                   ep_mbist_start_p,
+    input logic                   ep_mbist_abort,
+    input logic                   ep_bisr_start_p,
+    input logic                   ep_bisr_abort
 );
 
   // ==========================================================================
@@ -100,8 +105,35 @@ module jlb_ep_chk
 
   a_abort_seq_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (abort_q && (state_q == SESS_RUN)) |=> ep_seq_abort)
+      (abort_q && (state_q == SESS_RUN) && (kind_q == KIND_LOGIC)) |=> ep_seq_abort)
   else $error("sequencer not stopped on abort");
+
+  a_abort_mbist_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abort_q && (state_q == SESS_RUN) && (kind_q == KIND_MEMORY)) |=> ep_mbist_abort)
+  else $error("memory engine not stopped on abort");
+
+  a_abort_bisr_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abort_q && (state_q == SESS_RUN) && (kind_q == KIND_REPAIR)) |=> ep_bisr_abort)
+  else $error("repair chain not stopped on abort");
+
+  // Only the engine of the session kind is started, and only in an isolated run
+  a_engine_start_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ep_seq_start_p -> (kind_q == KIND_LOGIC)) && (ep_mbist_start_p -> (kind_q == KIND_MEMORY))
+      && (ep_bisr_start_p -> (kind_q == KIND_REPAIR)))
+  else $error("engine started for another session kind");
+
+  a_engine_start_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ep_mbist_start_p || ep_bisr_start_p) |-> ep_iso_isolate_req && (state_q == SESS_RUN))
+  else $error("engine started outside an isolated run");
+
+  a_seq_quiet_other_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kind_q != KIND_LOGIC) |-> !ep_seq_start_p && !ep_seq_abort)
+  else $error("sequencer driven in a memory or repair session");
 
   a_idle_only_when_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) ep_sched_idle |-> !active)
@@ -134,6 +166,23 @@ module jlb_ep_chk
   c_abort_in_restore :
   cover property (@(posedge clk) disable iff (!rst_n) abort_rise && (state_q == SESS_RESTORE));
 
+  // Kinds and their verdicts
+  c_memory_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (kind_q == KIND_MEMORY) && (verdict_q == VERDICT_PASS));
+  c_memory_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (kind_q == KIND_MEMORY) && (verdict_q == VERDICT_FAIL));
+  c_memory_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (kind_q == KIND_MEMORY) && (verdict_q == VERDICT_ABORT));
+  c_repair_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (kind_q == KIND_REPAIR) && (verdict_q == VERDICT_PASS));
+  c_repair_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ENDED) && (kind_q == KIND_REPAIR) && (verdict_q == VERDICT_FAIL));
+
   // Verdicts
   c_verdict_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -165,5 +214,10 @@ bind jlb_ep_session jlb_ep_chk u_jlb_ep_chk (
     .ep_iso_restore_req (ep_iso_restore_req),
     .ep_iso_isolate_req (ep_iso_isolate_req),
     .ep_sched_idle      (ep_sched_idle),
-    .abort_q            (abort_q)
+    .abort_q            (abort_q),
+    .kind_q             (kind_q),
+    .ep_mbist_start_p   (ep_mbist_start_p),
+    .ep_mbist_abort     (ep_mbist_abort),
+    .ep_bisr_start_p    (ep_bisr_start_p),
+    .ep_bisr_abort      (ep_bisr_abort)
 );

@@ -1005,6 +1005,525 @@ module tb_cluster;
   endtask
 
   // ==========================================================================
+  // Memory and repair sessions
+  // ==========================================================================
+
+  localparam int unsigned MemEndBudget = 200000;
+  localparam int unsigned MemAbortLatency = 4;
+  localparam int unsigned UpdateDelay = 3;
+
+  typedef struct {
+    int unsigned memory;
+    int unsigned background;
+    int unsigned element;
+    int unsigned operation;
+    int unsigned address;
+    logic [MemDataW-1:0] fail_bits;
+  } mem_fail_t;
+
+  mem_setup_t  mem_setup;
+  int unsigned mem_test_cycles;
+  int unsigned mem_test_runs;
+  logic        mem_test_prev;
+  int unsigned rep_shift_cycles;
+  int unsigned rep_last_shift;
+  int unsigned rep_update_cycle;
+  int unsigned rep_updates;
+  logic        mem_abort_watch;
+  int unsigned mem_abort_cycle;
+  logic        bench_ready;
+
+  initial begin
+    bench_ready = 1'b0;
+    mem_setup = '0;
+    mem_test_cycles = 0;
+    mem_test_runs = 0;
+    mem_test_prev = 1'b0;
+    rep_shift_cycles = 0;
+    rep_last_shift = 0;
+    rep_update_cycle = 0;
+    rep_updates = 0;
+    mem_abort_watch = 1'b0;
+    mem_abort_cycle = 0;
+  end
+
+  // Memory bus and chain monitor, from the end of the first reset
+  always @(posedge clk) begin
+    if (!bench_ready) begin
+    end else if (dom_mem_test_en) begin
+      mem_test_cycles++;
+      if (!mem_test_prev) mem_test_runs++;
+      if (!(dom_iso_req && dom_iso_ack)) report("memory test enable on a domain not isolated");
+      if (dom_rst_req) report("memory test enable during the domain reset");
+      if (dom_mem_we && dom_mem_re) report("write and read enable in one cycle");
+      if (mem_abort_watch && cycle > mem_abort_cycle + MemAbortLatency)
+        report($sformatf("memory test enable %0d cycles after the abort", cycle - mem_abort_cycle));
+    end else if (dom_mem_we || dom_mem_re) begin
+      report("memory enable without test enable");
+    end
+    mem_test_prev = dom_mem_test_en;
+    if (bench_ready && dom_rep_shift) begin
+      rep_shift_cycles++;
+      rep_last_shift = cycle;
+      if (!(dom_iso_req && dom_iso_ack)) report("repair chain shifted on a domain not isolated");
+    end
+    if (bench_ready && dom_rep_update) begin
+      rep_updates++;
+      rep_update_cycle = cycle;
+    end
+  end
+
+  // Background word of the specification, zero at and above the width
+  function automatic logic [MemDataW-1:0] background_word(input int unsigned background,
+                                                         input int unsigned address,
+                                                         input int unsigned col_bits,
+                                                         input int unsigned width);
+    logic [MemDataW-1:0] word;
+    int unsigned row, column;
+    row = address >> col_bits;
+    column = address % (1 << col_bits);
+    word = '0;
+    for (int j = 0; j < width; j++) begin
+      case (background)
+        0: word[j] = 1'b0;
+        1: word[j] = 1'((row + column + j) % 2);
+        2: word[j] = 1'(row % 2);
+        default: word[j] = 1'((column + j) % 2);
+      endcase
+    end
+    return word;
+  endfunction
+
+  // Failing reads of the whole run, in read order, for the memory model's
+  // stuck cell. Cells are taken as written before they are read.
+  task automatic expected_mem_fails(input logic [NumMemories-1:0] mem_enable,
+                                    input logic [NumBackgrounds-1:0] bg_enable,
+                                    output mem_fail_t fails[$], output int unsigned cycles);
+    logic [MemDataW-1:0] shadow[int unsigned];
+    fails.delete();
+    cycles = 0;
+    for (int m = 0; m < NumMemories; m++) begin
+      mem_cfg_t cfg;
+      int unsigned words, width, ops_total, backgrounds;
+      logic [MemDataW-1:0] width_mask;
+      if (!mem_enable[m]) continue;
+      cfg = mem_setup.mems[m];
+      words = cfg.words_m1 + 1;
+      width = cfg.width_m1 + 1;
+      width_mask = (width == MemDataW) ? '1 : (MemDataW'(1) << width) - 1;
+      ops_total = 0;
+      for (int e = 0; e <= mem_setup.elem_count_m1; e++)
+        ops_total += mem_setup.elements[e].op_count_m1 + 1;
+      backgrounds = $countones(bg_enable);
+      cycles += backgrounds * ops_total * words + cfg.read_latency_m1 + 1 + 3;
+      shadow.delete();
+      for (int b = 0; b < NumBackgrounds; b++) begin
+        if (!bg_enable[b]) continue;
+        for (int e = 0; e <= mem_setup.elem_count_m1; e++) begin
+          march_elem_t elem;
+          elem = mem_setup.elements[e];
+          for (int i = 0; i < words; i++) begin
+            int unsigned address;
+            address = elem.down ? words - 1 - i : i;
+            for (int o = 0; o <= elem.op_count_m1; o++) begin
+              logic [MemDataW-1:0] value, actual;
+              value = background_word(b, address, cfg.col_bits, width);
+              if (elem.ops[o].invert) value = ~value & width_mask;
+              if (elem.ops[o].write) begin
+                shadow[address] = value;
+              end else begin
+                actual = shadow.exists(address) ? shadow[address] : '0;
+                if (mem_stuck_en && m == mem_stuck_memory && address == mem_stuck_address)
+                  actual[mem_stuck_bit] = mem_stuck_value;
+                if (((actual ^ value) & width_mask) != '0)
+                  fails.push_back('{m, b, e, o, address, (actual ^ value) & width_mask});
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // March C-: up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)
+  task automatic set_march_c_minus();
+    march_elem_t elements[6];
+    for (int e = 0; e < 6; e++) elements[e] = '0;
+    elements[0].ops[0] = '{write: 1'b1, invert: 1'b0};
+    elements[1].op_count_m1 = 3'd1;
+    elements[1].ops[0] = '{write: 1'b0, invert: 1'b0};
+    elements[1].ops[1] = '{write: 1'b1, invert: 1'b1};
+    elements[2].op_count_m1 = 3'd1;
+    elements[2].ops[0] = '{write: 1'b0, invert: 1'b1};
+    elements[2].ops[1] = '{write: 1'b1, invert: 1'b0};
+    elements[3] = elements[1];
+    elements[3].down = 1'b1;
+    elements[4] = elements[2];
+    elements[4].down = 1'b1;
+    elements[5].ops[0] = '{write: 1'b0, invert: 1'b0};
+    mem_setup.elements = '0;
+    for (int e = 0; e < 6; e++) mem_setup.elements[e] = elements[e];
+    mem_setup.elem_count_m1 = 3'd5;
+  endtask
+
+  task automatic set_memory(input int unsigned memory, input int unsigned words,
+                            input int unsigned width, input int unsigned col_bits,
+                            input int unsigned latency);
+    mem_setup.mems[memory] = '0;
+    mem_setup.mems[memory].words_m1 = MemAddrW'(words - 1);
+    mem_setup.mems[memory].width_m1 = MemWidthW'(width - 1);
+    mem_setup.mems[memory].col_bits = ColBitsW'(col_bits);
+    mem_setup.mems[memory].read_latency_m1 = ReadLatW'(latency - 1);
+    mem_read_latency[memory] = latency;
+  endtask
+
+  task automatic write_setup(input resp_code_e expect_code);
+    logic [31:0] words[$];
+    int unsigned index;
+    for (int n = 0; n < SetupWords; n++) words.push_back(mem_setup[32*n+:32]);
+    send_request(OP_WRITE, EpMemSetupBase, SetupWords, words, expect_code, index);
+  endtask
+
+  task automatic send_start(input sess_kind_e kind, input logic [NumMemories-1:0] mem_enable,
+                            input logic [NumBackgrounds-1:0] bg_enable,
+                            input resp_code_e expect_code);
+    ep_ctrl_t ctrl;
+    logic [31:0] words[$];
+    int unsigned index;
+    chan_cpl_t cpl;
+    ctrl = '0;
+    ctrl.start = 1'b1;
+    ctrl.kind = kind;
+    ctrl.tag = (expect_code == RESP_OK) ? session_tag + 1 : session_tag;
+    ctrl.mem_enable = mem_enable;
+    ctrl.bg_enable = bg_enable;
+    words = {ctrl};
+    if (expect_code == RESP_OK) begin
+      session_tag = session_tag + 1;
+      session_open = 1'b1;
+      status_fresh = 1'b0;
+    end
+    send_request(OP_WRITE, EpCtrl, 1, words, expect_code, index);
+    if (expect_code == RESP_OK) end_watch = 1'b1;
+    wait_completion(index, cpl);
+  endtask
+
+  // Waits for ENDED from STATUS or a poll and returns the final word
+  task automatic wait_ended(output status_word_t final_status);
+    logic [MaxReadLen-1:0][31:0] data;
+    int unsigned start;
+    logic ended;
+    ended = 1'b0;
+    start = cycle;
+    last_status_cycle = cycle;
+    while (!ended) begin
+      @(negedge clk);
+      if (status_fresh) begin
+        status_fresh = 1'b0;
+        if (latest_status.state != SESS_ENDED && latest_status.verdict != VERDICT_NONE)
+          report("verdict shown before ENDED");
+        if (latest_status.state == SESS_ENDED) begin
+          ended = 1'b1;
+          final_status = latest_status;
+        end
+      end
+      if (!ended && cycle - last_status_cycle > StatusPoll) begin
+        last_status_cycle = cycle;
+        read_words(EpStatus, 1, data);
+        if (status_word_t'(data[0]).tag == session_tag &&
+            status_word_t'(data[0]).state == SESS_ENDED) begin
+          ended = 1'b1;
+          final_status = data[0];
+        end
+      end
+      if (cycle - start > MemEndBudget) abandon("memory or repair session did not end");
+    end
+    while (end_due) @(negedge clk);
+    session_open = 1'b0;
+    if (!final_status.in_function) report("ENDED without the domain back in function");
+  endtask
+
+  task automatic finish_session();
+    int unsigned index;
+    chan_cpl_t cpl;
+    index = req_issued;
+    if (index > 0) wait_completion(index - 1, cpl);
+    repeat (4) @(negedge clk);
+    if (!ep_idle) report("endpoint not idle after the session");
+    if (dom_iso_req) report("domain still isolated after the session");
+  endtask
+
+  // Runs one memory session and checks it against the expected fails
+  task automatic mem_session(input logic [NumMemories-1:0] mem_enable,
+                             input logic [NumBackgrounds-1:0] bg_enable);
+    mem_fail_t fails[$];
+    int unsigned exp_cycles, logged;
+    logic [NumMemories-1:0] exp_flags;
+    status_word_t final_status;
+    logic [MaxReadLen-1:0][31:0] data;
+    logic [31:0] words[$];
+    verdict_e exp_verdict;
+
+    expected_mem_fails(mem_enable, bg_enable, fails, exp_cycles);
+    exp_flags = '0;
+    foreach (fails[n]) exp_flags[fails[n].memory] = 1'b1;
+    exp_verdict = (exp_flags != '0) ? VERDICT_FAIL : VERDICT_PASS;
+    logged = (fails.size() > MemFailFifoDepth) ? MemFailFifoDepth : fails.size();
+
+    write_setup(RESP_OK);
+    mem_test_cycles = 0;
+    mem_test_runs = 0;
+    send_start(KIND_MEMORY, mem_enable, bg_enable, RESP_OK);
+    read_words(EpCtrl, 1, data);
+    if (data[0] != {4'h0, bg_enable, mem_enable, session_tag, 8'(KIND_MEMORY) << 1})
+      report($sformatf("EP_CTRL reads %08h after the START", data[0]));
+
+    // The setup is locked while the session runs
+    write_setup(RESP_BUSY);
+    words = {32'h0};
+    write_words_code(EpRepairLen, words, RESP_BUSY);
+    send_start(KIND_MEMORY, mem_enable, bg_enable, RESP_BUSY);
+
+    wait_ended(final_status);
+    $display("[%0d] memory session: verdict %s, %0d test cycles, %0d failing reads expected",
+             cycle, final_status.verdict.name(), mem_test_cycles, fails.size());
+
+    if (final_status.verdict != exp_verdict)
+      report($sformatf("verdict %s, expected %s", final_status.verdict.name(), exp_verdict.name()));
+    if (mem_test_runs != 1) report($sformatf("%0d runs of test enable", mem_test_runs));
+    if (mem_test_cycles != exp_cycles)
+      report($sformatf("test enable high %0d cycles, expected %0d", mem_test_cycles, exp_cycles));
+    if ({final_status.goldens_used_low, final_status.seeds_used_low} != exp_flags)
+      report($sformatf("status flags %02h, expected %02h",
+                       {final_status.goldens_used_low, final_status.seeds_used_low}, exp_flags));
+    if (final_status.windows_failed_low != '0) report("windows failed shown in a memory session");
+    if (final_status.fail_count != FailCountW'(logged))
+      report($sformatf("fail count %0d, expected %0d", final_status.fail_count, logged));
+    if (final_status.fail_overflow != (fails.size() > MemFailFifoDepth))
+      report("fail overflow differs");
+
+    read_words(EpMemResult, 1, data);
+    if (data[0] != {24'(fails.size()), exp_flags})
+      report($sformatf("EP_MEM_RESULT %08h, expected %06h%02h", data[0], fails.size(), exp_flags));
+
+    // Memory fail entries, oldest first, with the kind bit set
+    for (int n = 0; n < logged; n++) begin
+      read_words(EpFailHead, 4, data);
+      if (!data[0][31]) begin
+        report($sformatf("memory fail entry %0d missing", n));
+        break;
+      end
+      if (!data[0][29]) report($sformatf("fail entry %0d without the memory kind", n));
+      if (data[0][23:16] != 8'(n)) report($sformatf("fail entry %0d has index %0d", n, data[0][23:16]));
+      if (data[0][30] != (fails.size() > MemFailFifoDepth)) report("fail entry overflow flag");
+      if (data[1][19:16] != 4'(logged - n)) report($sformatf("fail entry %0d count %0d", n, data[1][19:16]));
+      if (data[0][15:0] != 16'(fails[n].address) || data[1][2:0] != 3'(fails[n].memory)
+          || data[1][5:4] != 2'(fails[n].background) || data[1][10:8] != 3'(fails[n].element)
+          || data[1][14:12] != 3'(fails[n].operation) || {data[3], data[2]} != fails[n].fail_bits)
+        report($sformatf(
+               "fail entry %0d: mem %0d bg %0d elem %0d op %0d addr %0d bits %08h%08h, expected %0d %0d %0d %0d %0d %016h",
+               n, data[1][2:0], data[1][5:4], data[1][10:8], data[1][14:12], data[0][15:0],
+               data[3], data[2], fails[n].memory, fails[n].background, fails[n].element,
+               fails[n].operation, fails[n].address, fails[n].fail_bits));
+      words = {32'(n)};
+      write_words(EpFailRemove, words);
+    end
+    read_words(EpFailHead, 4, data);
+    if (data[0][31]) report("memory fail FIFO holds more entries than expected");
+    finish_session();
+  endtask
+
+  task automatic write_words_code(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$],
+                                  input resp_code_e expect_code);
+    int unsigned index;
+    send_request(OP_WRITE, addr, words.size(), words, expect_code, index);
+  endtask
+
+  // Chain as the specification describes it, to find the first bit that
+  // reads back wrong. Image bit k enters in shift cycle k of each pass, which
+  // leaves image bit i in stage i after the first pass and shows image bit k
+  // at the serial output in shift cycle k of the second.
+  function automatic int first_mismatch(input logic [RepairLenMax-1:0] image,
+                                        input int unsigned n,
+                                        input logic [RepairLenMax-1:0] start_stages);
+    logic [RepairLenMax-1:0] stages;
+    stages = start_stages;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < n; k++) begin
+        if (pass == 1 && stages[0] != image[k]) return k;
+        for (int i = 0; i < chain_len; i++) begin
+          if (i == chain_len - 1) stages[i] = image[k];
+          else stages[i] = stages[i+1];
+          if (chain_break_en && i == chain_break_stage) stages[i] = 1'b0;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic repair_session(input logic [RepairLenMax-1:0] image, input int unsigned n);
+    logic [31:0] words[$];
+    logic [MaxReadLen-1:0][31:0] data;
+    status_word_t final_status;
+    int mismatch;
+    logic done_before;
+    int unsigned updates_before;
+
+    mismatch = first_mismatch(image, n, u_chain.shift_q);
+    done_before = dom_repair_done;
+    for (int w = 0; w < ImageWords; w++) words.push_back(image[32*w+:32]);
+    write_words(EpRepairImageBase, words);
+    words = {32'(n - 1)};
+    write_words(EpRepairLen, words);
+    rep_shift_cycles = 0;
+    updates_before = rep_updates;
+    send_start(KIND_REPAIR, '0, '0, RESP_OK);
+    words = {32'h0};
+    write_words_code(EpRepairImageBase, words, RESP_BUSY);
+    wait_ended(final_status);
+    $display("[%0d] repair session: verdict %s, %0d shift cycles, first mismatch %0d", cycle,
+             final_status.verdict.name(), rep_shift_cycles, mismatch);
+
+    if (rep_shift_cycles != 2 * n)
+      report($sformatf("%0d shift cycles, expected %0d", rep_shift_cycles, 2 * n));
+    if ({final_status.windows_failed_low, final_status.goldens_used_low,
+         final_status.seeds_used_low, final_status.fail_count} != '0)
+      report("count fields set in a repair session");
+    read_words(EpRepairResult, 1, data);
+    if (mismatch < 0) begin
+      if (final_status.verdict != VERDICT_PASS)
+        report($sformatf("verdict %s, expected PASS", final_status.verdict.name()));
+      if (rep_updates != updates_before + 1) report("no single update strobe");
+      else if (rep_update_cycle != rep_last_shift + UpdateDelay)
+        report($sformatf("update %0d cycles after the last shift", rep_update_cycle - rep_last_shift));
+      for (int i = 0; i < n; i++)
+        if (u_chain.update_q[i] != image[i]) begin
+          report($sformatf("chain update stage %0d differs from the image", i));
+          break;
+        end
+      if (!dom_repair_done) report("repair done low after a passing repair");
+      if (data[0] != 32'h1) report($sformatf("EP_REPAIR_RESULT %08h, expected 00000001", data[0]));
+    end else begin
+      if (final_status.verdict != VERDICT_FAIL)
+        report($sformatf("verdict %s, expected FAIL", final_status.verdict.name()));
+      if (rep_updates != updates_before) report("update strobe on a failing repair");
+      if (dom_repair_done != done_before) report("repair done changed by a failing repair");
+      if (data[0] != {7'h0, 9'(mismatch), 16'h2})
+        report($sformatf("EP_REPAIR_RESULT %08h, expected first mismatch %0d", data[0], mismatch));
+    end
+    finish_session();
+  endtask
+
+  // ==========================================================================
+  // Memory and repair cases
+  // ==========================================================================
+
+  task automatic mem_case();
+    logic [RepairLenMax-1:0] image;
+    logic [31:0] words[$];
+    status_word_t final_status;
+    outside_check = 1'b1;
+    mem_setup = '0;
+    set_march_c_minus();
+    set_memory(0, 32, 16, 2, 1);
+    set_memory(1, 16, 8, 1, 2);
+    set_memory(2, 8, 64, 0, 4);
+    set_memory(5, 64, 13, 3, 3);
+    words = {32'h0000_FFFF};
+    write_words(EpCfg2, words);
+    case (case_name)
+      "mem_pass": begin
+        mem_session(8'b0010_0111, 4'b1111);
+        mem_session(8'b0000_0001, 4'b0001);
+      end
+      "mem_stuck": begin
+        mem_stuck_en = 1'b1;
+        mem_stuck_memory = 1;
+        mem_stuck_address = 5;
+        mem_stuck_bit = 3;
+        mem_stuck_value = 1'b1;
+        mem_session(8'b0000_0011, 4'b0011);
+        // Every background gives failing reads, so the FIFO overflows
+        mem_session(8'b0000_0010, 4'b1111);
+        mem_stuck_en = 1'b0;
+        mem_session(8'b0000_0010, 4'b0001);
+      end
+      "repair_pass": begin
+        image = '0;
+        for (int w = 0; w < ImageWords; w++) image[32*w+:32] = $urandom();
+        chain_len = 37;
+        if (dom_repair_done) report("repair done high before any repair");
+        if (first_mismatch(image, 37, u_chain.shift_q) >= 0) report("passing chain expected to fail");
+        repair_session(image, 37);
+        chain_len = 512;
+        repair_session(image, 512);
+        if (rep_updates != 2) report($sformatf("%0d update strobes, expected 2", rep_updates));
+      end
+      "repair_broken": begin
+        image = '0;
+        for (int w = 0; w < ImageWords; w++) image[32*w+:32] = $urandom() | 32'h0101_0101;
+        chain_len = 40;
+        chain_break_en = 1'b1;
+        chain_break_stage = 17;
+        if (first_mismatch(image, 40, u_chain.shift_q) < 0) report("broken chain expected to pass");
+        repair_session(image, 40);
+        chain_break_en = 1'b0;
+        chain_len = 41;
+        repair_session(image, 40);
+        if (rep_updates != 0) report("update strobe on a broken chain");
+        if (dom_repair_done) report("repair done set without a passing repair");
+      end
+      "mem_abort": begin
+        set_memory(3, 4096, 32, 2, 2);
+        write_setup(RESP_OK);
+        mem_test_cycles = 0;
+        send_start(KIND_MEMORY, 8'b0000_1000, 4'b0001, RESP_OK);
+        while (mem_test_cycles < 500) @(negedge clk);
+        sched_abort = 1'b1;
+        mem_abort_cycle = cycle;
+        mem_abort_watch = 1'b1;
+        wait_ended(final_status);
+        $display("[%0d] memory session: verdict %s after abort, %0d test cycles", cycle,
+                 final_status.verdict.name(), mem_test_cycles);
+        if (final_status.verdict != VERDICT_ABORT)
+          report($sformatf("verdict %s, expected ABORT", final_status.verdict.name()));
+        while (!(ep_idle && host_idle[0])) @(negedge clk);
+        sched_abort = 1'b0;
+        mem_abort_watch = 1'b0;
+        finish_session();
+        mem_session(8'b0000_0001, 4'b0001);
+      end
+      "mem_refusals": begin
+        march_elem_t bad;
+        write_setup(RESP_OK);
+        send_start(sess_kind_e'(2'd3), 8'h01, 4'h1, RESP_REFUSED);
+        send_start(KIND_MEMORY, 8'h00, 4'h1, RESP_REFUSED);
+        send_start(KIND_MEMORY, 8'h01, 4'h0, RESP_REFUSED);
+        bad = mem_setup.elements[3];
+        mem_setup.elements[3].op_count_m1 = 3'd6;
+        write_setup(RESP_OK);
+        send_start(KIND_MEMORY, 8'h01, 4'h1, RESP_REFUSED);
+        mem_setup.elements[3].op_count_m1 = 3'd7;
+        write_setup(RESP_OK);
+        send_start(KIND_MEMORY, 8'h01, 4'h1, RESP_REFUSED);
+        // An invalid element past the element count is not used
+        mem_setup.elements[3] = bad;
+        mem_setup.elements[6].op_count_m1 = 3'd7;
+        // The LOGIC limits do not apply to other kinds
+        words = {32'h0000_0000};
+        write_words(EpCfg1, words);
+        send_start(KIND_LOGIC, 8'h00, 4'h0, RESP_REFUSED);
+        mem_session(8'b0000_0001, 4'b0001);
+        image = '0;
+        image[7:0] = 8'hA5;
+        chain_len = 8;
+        repair_session(image, 8);
+      end
+      default: abandon({"unknown case ", case_name});
+    endcase
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -1044,6 +1563,21 @@ module tb_cluster;
       $display("TEST FAILED: no +case given");
       $fatal(1, "no case");
     end
+    // Memory and repair cases need no case file
+    if (case_name.substr(0, 3) == "mem_" || case_name.substr(0, 5) == "repair") begin
+      #1ps;
+      rst_n = 1'b0;
+      por_n = 1'b0;
+      repeat (10) @(negedge clk);
+      por_n = 1'b1;
+      rst_n = 1'b1;
+      repeat (20) @(negedge clk);
+      bench_ready = 1'b1;
+      mem_case();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+      $finish;
+    end
     for (int n = 0; n < CaseWords; n++) case_mem[n] = '0;
     $readmemh({casedir, "/", case_name, ".hex"}, case_mem);
     case_ptr = 0;
@@ -1061,6 +1595,7 @@ module tb_cluster;
     por_n = 1'b1;
     rst_n = 1'b1;
     repeat (20) @(negedge clk);
+    bench_ready = 1'b1;
     outside_check = 1'b1;
 
     for (session_index = 0; session_index < sessions; session_index++) begin
