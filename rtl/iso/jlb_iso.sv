@@ -122,42 +122,6 @@ module jlb_iso
   assign dom_iso_req = iso_req_q;
 
   // ==========================================================================
-  // Repair-loaded flag
-  // ==========================================================================
-
-  // Power is synchronized here on por_n alone, so a controller reset neither
-  // clears the flag nor hides a power-down that happens during it
-  logic pwr_on_por_sync;
-  logic repair_done_q;
-  logic repair_done_set;
-  logic repair_done_clear;
-
-  jlb_sync2 #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_repair_pwr_sync (
-      .clk     (clk),
-      .rst_n   (por_n),
-      .async_in(dom_pwr_on_async),
-      .sync_out(pwr_on_por_sync)
-  );
-
-  assign repair_done_clear = !pwr_on_por_sync;
-  assign repair_done_set   = dom_rep_update;
-
-  always_ff @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
-      repair_done_q <= 1'b0;
-    end else if (repair_done_clear) begin
-      repair_done_q <= 1'b0;
-    end else if (repair_done_set) begin
-      repair_done_q <= 1'b1;
-    end
-  end
-
-  assign dom_repair_done = repair_done_q;
-
-  // ==========================================================================
   // Timeout, in units of 16 cycles
   // ==========================================================================
 
@@ -379,5 +343,41 @@ module jlb_iso
   assign iso_ep_error       = error_q;
   assign iso_ep_in_function = in_function_q;
   assign iso_seq_force_clk  = force_clk_q;
+
+  // ==========================================================================
+  // Repair-loaded flag
+  // ==========================================================================
+
+  // Power is synchronized here on por_n alone, so a controller reset neither
+  // clears the flag nor hides a power-down that happens during it
+  logic pwr_on_por_sync;
+  logic repair_done_q;
+  logic repair_done_set;
+  logic repair_done_clear;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_repair_pwr_sync (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .async_in(dom_pwr_on_async),
+      .sync_out(pwr_on_por_sync)
+  );
+
+  assign repair_done_clear = !pwr_on_por_sync;
+  assign repair_done_set   = dom_rep_update;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      repair_done_q <= 1'b0;
+    end else if (repair_done_clear) begin
+      repair_done_q <= 1'b0;
+    end else if (repair_done_set) begin
+      repair_done_q <= 1'b1;
+    end
+  end
+
+  assign dom_repair_done = repair_done_q;
 
 endmodule
