@@ -50,7 +50,7 @@ EXTRA_CHECKERS = {
     "dv/tb/ring/tb.f": ["rtl/chk/snet_chk.f", "rtl/chk/jlb_ep_link_chk.sv"],
     "dv/tb/cluster/tb.f": ["rtl/chk/ep_chk.f", "rtl/chk/dp_chk.f",
                            "rtl/chk/iso_chk.f", "rtl/chk/common_chk.f",
-                           "rtl/chk/snet_chk.f"],
+                           "rtl/chk/snet_chk.f", "rtl/chk/mbist_chk.f"],
 }
 
 # Shipped top, run once without stimulus, so that every RTL coverage point is
