@@ -1519,6 +1519,41 @@ module tb_cluster;
         chain_len = 8;
         repair_session(image, 8);
       end
+      "mem_reset": begin
+        // Load the repair, then cut a memory session with the controller reset
+        image = '0;
+        image[31:0] = 32'h5A3C_0F96;
+        chain_len = 32;
+        repair_session(image, 32);
+        set_memory(3, 2048, 32, 2, 2);
+        write_setup(RESP_OK);
+        mem_test_cycles = 0;
+        send_start(KIND_MEMORY, 8'b0000_1000, 4'b0001, RESP_OK);
+        while (mem_test_cycles < 300) @(negedge clk);
+        rst_n = 1'b0;
+        #1;
+        if (dom_mem_test_en || dom_mem_we || dom_mem_re || dom_rep_shift)
+          report("memory or repair outputs not dropped at once by the controller reset");
+        if (!dom_repair_done) report("repair done lost by the controller reset");
+        repeat (10) @(negedge clk);
+        rst_n = 1'b1;
+        session_open = 1'b0;
+        end_watch = 1'b0;
+        end_due = 1'b0;
+        cpl_received = req_issued;
+        begin
+          int unsigned start;
+          start = cycle;
+          while (dom_iso_req) begin
+            @(negedge clk);
+            if (cycle - start > 20000) abandon("domain not released after the controller reset");
+          end
+        end
+        if (!dom_repair_done) report("repair done lost after the recovery");
+        repeat (20) @(negedge clk);
+        mem_session(8'b0000_0001, 4'b0011);
+        if (!dom_repair_done) report("repair done lost by a later session");
+      end
       default: abandon({"unknown case ", case_name});
     endcase
   endtask
