@@ -1211,6 +1211,7 @@ module tb_cluster;
   // Waits for ENDED from STATUS or a poll and returns the final word
   task automatic wait_ended(output status_word_t final_status);
     logic [MaxReadLen-1:0][31:0] data;
+    status_word_t polled;
     int unsigned start;
     logic ended;
     ended = 1'b0;
@@ -1230,10 +1231,10 @@ module tb_cluster;
       if (!ended && cycle - last_status_cycle > StatusPoll) begin
         last_status_cycle = cycle;
         read_words(EpStatus, 1, data);
-        if (status_word_t'(data[0]).tag == session_tag &&
-            status_word_t'(data[0]).state == SESS_ENDED) begin
+        polled = data[0];
+        if (polled.tag == session_tag && polled.state == SESS_ENDED) begin
           ended = 1'b1;
-          final_status = data[0];
+          final_status = polled;
         end
       end
       if (cycle - start > MemEndBudget) abandon("memory or repair session did not end");
@@ -1565,6 +1566,9 @@ module tb_cluster;
   initial begin
     string       casedir;
     int unsigned sessions;
+    logic        memory_case;
+
+    sessions = 0;
 
     rst_n = 1'b1;
     por_n = 1'b1;
@@ -1599,28 +1603,17 @@ module tb_cluster;
       $fatal(1, "no case");
     end
     // Memory and repair cases need no case file
-    if (case_name.substr(0, 3) == "mem_" || case_name.substr(0, 5) == "repair") begin
-      #1ps;
-      rst_n = 1'b0;
-      por_n = 1'b0;
-      repeat (10) @(negedge clk);
-      por_n = 1'b1;
-      rst_n = 1'b1;
-      repeat (20) @(negedge clk);
-      bench_ready = 1'b1;
-      mem_case();
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-      $finish;
+    memory_case = case_name.substr(0, 3) == "mem_" || case_name.substr(0, 5) == "repair";
+    if (!memory_case) begin
+      for (int n = 0; n < CaseWords; n++) case_mem[n] = '0;
+      $readmemh({casedir, "/", case_name, ".hex"}, case_mem);
+      case_ptr = 0;
+      if (next_word() != CaseMagic) begin
+        $display("TEST FAILED: case file %s/%s.hex not readable", casedir, case_name);
+        $fatal(1, "case file");
+      end
+      sessions = next_word();
     end
-    for (int n = 0; n < CaseWords; n++) case_mem[n] = '0;
-    $readmemh({casedir, "/", case_name, ".hex"}, case_mem);
-    case_ptr = 0;
-    if (next_word() != CaseMagic) begin
-      $display("TEST FAILED: case file %s/%s.hex not readable", casedir, case_name);
-      $fatal(1, "case file");
-    end
-    sessions = next_word();
 
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     #1ps;
@@ -1633,15 +1626,20 @@ module tb_cluster;
     bench_ready = 1'b1;
     outside_check = 1'b1;
 
-    for (session_index = 0; session_index < sessions; session_index++) begin
-      run_session();
-      repeat (10) @(negedge clk);
-    end
+    if (memory_case) mem_case();
+    else sessions_loop(sessions);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
     $finish;
   end
+
+  task automatic sessions_loop(input int unsigned sessions);
+    for (session_index = 0; session_index < sessions; session_index++) begin
+      run_session();
+      repeat (10) @(negedge clk);
+    end
+  endtask
 
   // ==========================================================================
   // Watchdog
