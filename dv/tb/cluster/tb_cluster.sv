@@ -1021,7 +1021,20 @@ module tb_cluster;
     logic [MemDataW-1:0] fail_bits;
   } mem_fail_t;
 
+  typedef struct {
+    int unsigned memory;
+    int unsigned address;
+    logic write;
+    logic [MemDataW-1:0] data;
+  } mem_op_t;
+
   mem_setup_t  mem_setup;
+  mem_op_t     mem_ops_expected[$];
+  logic        mem_ops_check;
+  int unsigned mem_ops_seen;
+  int unsigned mem_op_last_cycle;
+  int unsigned mem_op_gaps;
+  logic [MemIdxW-1:0] mem_op_last_sel;
   int unsigned mem_test_cycles;
   int unsigned mem_test_runs;
   logic        mem_test_prev;
@@ -1035,6 +1048,10 @@ module tb_cluster;
 
   initial begin
     bench_ready = 1'b0;
+    mem_ops_check = 1'b0;
+    mem_ops_seen = 0;
+    mem_op_last_cycle = 0;
+    mem_op_gaps = 0;
     mem_setup = '0;
     mem_test_cycles = 0;
     mem_test_runs = 0;
@@ -1056,6 +1073,27 @@ module tb_cluster;
       if (!(dom_iso_req && dom_iso_ack)) report("memory test enable on a domain not isolated");
       if (dom_rst_req) report("memory test enable during the domain reset");
       if (dom_mem_we && dom_mem_re) report("write and read enable in one cycle");
+      // Operations in the order of the specification, one per cycle within a memory
+      if (mem_ops_check && (dom_mem_we || dom_mem_re)) begin
+        if (mem_ops_expected.size() == 0) begin
+          report("memory operation beyond the expected run");
+        end else begin
+          mem_op_t op;
+          op = mem_ops_expected.pop_front();
+          if (dom_mem_sel != MemIdxW'(op.memory) || dom_mem_addr != MemAddrW'(op.address) ||
+              dom_mem_we != op.write || (op.write && dom_mem_wdata != op.data))
+            report($sformatf(
+                   "operation %0d: mem %0d addr %0d we %0d data %016h, expected %0d %0d %0d %016h",
+                   mem_ops_seen, dom_mem_sel, dom_mem_addr, dom_mem_we, dom_mem_wdata,
+                   op.memory, op.address, op.write, op.data));
+          if (mem_ops_seen > 0 && mem_op_last_sel == dom_mem_sel &&
+              cycle != mem_op_last_cycle + 1)
+            mem_op_gaps++;
+          mem_ops_seen++;
+          mem_op_last_cycle = cycle;
+          mem_op_last_sel = dom_mem_sel;
+        end
+      end
       if (mem_abort_watch && cycle > mem_abort_cycle + MemAbortLatency)
         report($sformatf("memory test enable %0d cycles after the abort", cycle - mem_abort_cycle));
     end else if (dom_mem_we || dom_mem_re) begin
@@ -1101,6 +1139,7 @@ module tb_cluster;
                                     output mem_fail_t fails[$], output int unsigned cycles);
     logic [MemDataW-1:0] shadow[int unsigned];
     fails.delete();
+    mem_ops_expected.delete();
     cycles = 0;
     for (int m = 0; m < NumMemories; m++) begin
       mem_cfg_t cfg;
@@ -1129,6 +1168,7 @@ module tb_cluster;
               logic [MemDataW-1:0] value, actual;
               value = background_word(b, address, cfg.col_bits, width);
               if (elem.ops[o].invert) value = ~value & width_mask;
+              mem_ops_expected.push_back('{m, address, elem.ops[o].write, value});
               if (elem.ops[o].write) begin
                 shadow[address] = value;
               end else begin
@@ -1274,6 +1314,9 @@ module tb_cluster;
     write_setup(RESP_OK);
     mem_test_cycles = 0;
     mem_test_runs = 0;
+    mem_ops_seen = 0;
+    mem_op_gaps = 0;
+    mem_ops_check = 1'b1;
     send_start(KIND_MEMORY, mem_enable, bg_enable, RESP_OK);
     read_words(EpCtrl, 1, data);
     if (data[0] != {4'h0, bg_enable, mem_enable, session_tag, 8'(KIND_MEMORY) << 1})
@@ -1291,6 +1334,10 @@ module tb_cluster;
 
     if (final_status.verdict != exp_verdict)
       report($sformatf("verdict %s, expected %s", final_status.verdict.name(), exp_verdict.name()));
+    mem_ops_check = 1'b0;
+    if (mem_ops_expected.size() != 0)
+      report($sformatf("%0d memory operations missing", mem_ops_expected.size()));
+    if (mem_op_gaps != 0) report($sformatf("%0d idle cycles between operations", mem_op_gaps));
     if (mem_test_runs != 1) report($sformatf("%0d runs of test enable", mem_test_runs));
     if (mem_test_cycles != exp_cycles)
       report($sformatf("test enable high %0d cycles, expected %0d", mem_test_cycles, exp_cycles));
