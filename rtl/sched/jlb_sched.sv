@@ -130,8 +130,9 @@ module jlb_sched
   verdict_e        [   NumDomains-1:0]              ctx_report_verdict;
   logic            [   NumDomains-1:0]              report_ctx_ready;
   logic            [   NumDomains-1:0]              ctx_report_repair;
-  logic            [   NumDomains-1:0]              ctx_report_flags_valid;
-  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_report_flags;
+  logic            [   NumDomains-1:0]              ctx_regs_flags_valid;
+  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_regs_flags;
+  logic            [   NumDomains-1:0]              regs_ctx_flags_ready;
 
   // ==========================================================================
   // AXI read manager
@@ -381,9 +382,10 @@ module jlb_sched
         .ctx_report_valid(ctx_report_valid[d]),
         .ctx_report_verdict(ctx_report_verdict[d]),
         .ctx_report_repair(ctx_report_repair[d]),
-        .ctx_report_mem_flags_valid(ctx_report_flags_valid[d]),
-        .ctx_report_mem_flags(ctx_report_flags[d]),
-        .report_ctx_ready(report_ctx_ready[d])
+        .report_ctx_ready(report_ctx_ready[d]),
+        .ctx_regs_mem_flags_valid(ctx_regs_flags_valid[d]),
+        .ctx_regs_mem_flags(ctx_regs_flags[d]),
+        .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d])
     );
   end
 
@@ -395,20 +397,16 @@ module jlb_sched
 
   // Reports are rare and every source waits for its grant, so a fixed
   // priority cannot starve anyone.
-  logic                       report_any;
-  logic     [    DomIdxW-1:0] report_domain;
-  verdict_e                   report_verdict;
-  logic                       report_repair;
-  logic                       report_flags_valid;
-  logic     [NumMemories-1:0] report_flags;
+  logic                   report_any;
+  logic     [DomIdxW-1:0] report_domain;
+  verdict_e               report_verdict;
+  logic                   report_repair;
 
   always_comb begin
     report_any         = 1'b0;
     report_domain      = admit_report_domain;
     report_verdict     = admit_report_verdict;
     report_repair      = 1'b0;
-    report_flags_valid = 1'b0;
-    report_flags       = ctx_report_flags[0];
     report_ctx_ready   = '0;
     report_admit_ready = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -417,8 +415,6 @@ module jlb_sched
         report_domain       = DomIdxW'(d);
         report_verdict      = ctx_report_verdict[d];
         report_repair       = ctx_report_repair[d];
-        report_flags_valid  = ctx_report_flags_valid[d];
-        report_flags        = ctx_report_flags[d];
         report_ctx_ready[d] = 1'b1;
       end
     end
@@ -428,36 +424,63 @@ module jlb_sched
     end
   end
 
-  logic                   report_flags_valid_q;
-  logic [NumMemories-1:0] report_flags_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_event_q       <= 1'b0;
-      report_repair_q      <= 1'b0;
-      report_flags_valid_q <= 1'b0;
-      report_domain_q      <= '0;
-      report_verdict_q     <= VERDICT_NONE;
-      report_flags_q       <= '0;
+      report_event_q   <= 1'b0;
+      report_repair_q  <= 1'b0;
+      report_domain_q  <= '0;
+      report_verdict_q <= VERDICT_NONE;
     end else begin
       report_event_q <= report_any;
       if (report_any) begin
-        report_domain_q      <= report_domain;
-        report_verdict_q     <= report_verdict;
-        report_repair_q      <= report_repair;
-        report_flags_valid_q <= report_flags_valid;
-        report_flags_q       <= report_flags;
+        report_domain_q  <= report_domain;
+        report_verdict_q <= report_verdict;
+        report_repair_q  <= report_repair;
       end
     end
   end
 
-  // Memory flags go with the report of their session, one domain per cycle
-  assign sched_regs_repair_p          = report_event_q && report_repair_q;
-  assign sched_regs_repair_domain     = report_domain_q;
-  assign sched_regs_repair_verdict    = report_verdict_q;
-  assign sched_regs_mem_flags_p       = report_event_q && report_flags_valid_q;
-  assign sched_regs_mem_flags_domain  = report_domain_q;
-  assign sched_regs_mem_flags         = report_flags_q;
+  assign sched_regs_repair_p       = report_event_q && report_repair_q;
+  assign sched_regs_repair_domain  = report_domain_q;
+  assign sched_regs_repair_verdict = report_verdict_q;
+
+  // ==========================================================================
+  // Memory fail flags
+  // ==========================================================================
+
+  // Each context holds its flags until granted, one domain per cycle
+  logic                   flags_any;
+  logic [    DomIdxW-1:0] flags_domain;
+  logic [NumMemories-1:0] flags_value;
+
+  always_comb begin
+    flags_any            = 1'b0;
+    flags_domain         = '0;
+    flags_value          = ctx_regs_flags[0];
+    regs_ctx_flags_ready = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (!flags_any && ctx_regs_flags_valid[d]) begin
+        flags_any               = 1'b1;
+        flags_domain            = DomIdxW'(d);
+        flags_value             = ctx_regs_flags[d];
+        regs_ctx_flags_ready[d] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_regs_mem_flags_p      <= 1'b0;
+      sched_regs_mem_flags_domain <= '0;
+      sched_regs_mem_flags        <= '0;
+    end else begin
+      sched_regs_mem_flags_p <= flags_any;
+      if (flags_any) begin
+        sched_regs_mem_flags_domain <= flags_domain;
+        sched_regs_mem_flags        <= flags_value;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin

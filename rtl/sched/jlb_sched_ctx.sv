@@ -56,9 +56,11 @@ module jlb_sched_ctx
     output logic                           ctx_report_valid,
     output verdict_e                       ctx_report_verdict,
     output logic                           ctx_report_repair,
-    output logic                           ctx_report_mem_flags_valid,
-    output logic            [NumMemories-1:0] ctx_report_mem_flags,
-    input  logic                           report_ctx_ready
+    input  logic                           report_ctx_ready,
+    // memory fail flags
+    output logic                           ctx_regs_mem_flags_valid,
+    output logic            [NumMemories-1:0] ctx_regs_mem_flags,
+    input  logic                           regs_ctx_mem_flags_ready
 );
 
   localparam int unsigned CplDepth = 8;
@@ -127,6 +129,7 @@ module jlb_sched_ctx
 
   sess_kind_e                kind_q;
   desc_mem_word0_t           mem_word0;
+  logic                      flags_pending_q;
 
   assign session_active = (state_q == CTX_ENTRY) || (state_q == CTX_CFG) ||
                           (state_q == CTX_MASK) || (state_q == CTX_PRELOAD) ||
@@ -148,7 +151,7 @@ module jlb_sched_ctx
                 (admit_ctx_desc.word0.kind == DESC_MEMORY) ? KIND_MEMORY : KIND_LOGIC;
   end
 
-  assign ctx_admit_idle        = (state_q == CTX_IDLE);
+  assign ctx_admit_idle        = (state_q == CTX_IDLE) && !flags_pending_q;
   assign ctx_sched_setup_busy  = (state_q == CTX_CFG) || (state_q == CTX_MASK);
   assign ctx_admit_weight_held = session_active || (state_q == CTX_ABORT);
   assign ctx_admit_weight      = desc_q.word0.weight;
@@ -822,25 +825,40 @@ module jlb_sched_ctx
   assign ctx_report_verdict = verdict_q;
   assign ctx_report_repair  = (kind_q == KIND_REPAIR);
 
-  // Memory fail flags ride in the seed and golden fields of the ENDED word
-  logic                   mem_flags_valid_q;
-  logic [NumMemories-1:0] mem_flags_q;
+  // ==========================================================================
+  // Memory fail flags
+  // ==========================================================================
+
+  // The flags of the first tagged ENDED word go to the registers whatever the
+  // verdict, because a power loss or an abort can meet that word on its way in
+  logic                   flags_take;
+  logic                   flags_taken_q;
+  logic [NumMemories-1:0] flags_q;
+
+  assign flags_take = ended_seen && (kind_q == KIND_MEMORY) && !flags_taken_q &&
+                      !admit_ctx_start_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mem_flags_valid_q <= 1'b0;
-    else if (admit_ctx_start_p) mem_flags_valid_q <= 1'b0;
-    else if ((state_q == CTX_RUN) && ended_seen && (kind_q == KIND_MEMORY) &&
-             !prog_ctx_abort && !session_error)
-      mem_flags_valid_q <= 1'b1;
+    if (!rst_n) begin
+      flags_taken_q   <= 1'b0;
+      flags_pending_q <= 1'b0;
+    end else if (admit_ctx_start_p) begin
+      flags_taken_q   <= 1'b0;
+      flags_pending_q <= 1'b0;
+    end else if (flags_take) begin
+      flags_taken_q   <= 1'b1;
+      flags_pending_q <= 1'b1;
+    end else if (regs_ctx_mem_flags_ready) begin
+      flags_pending_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == CTX_RUN) && ended_seen)
-      mem_flags_q <= {status_in.goldens_used_low, status_in.seeds_used_low};
+    if (flags_take) flags_q <= {status_in.goldens_used_low, status_in.seeds_used_low};
   end
 
-  assign ctx_report_mem_flags_valid = mem_flags_valid_q;
-  assign ctx_report_mem_flags       = mem_flags_q;
+  assign ctx_regs_mem_flags_valid = flags_pending_q;
+  assign ctx_regs_mem_flags       = flags_q;
 
   // Table addresses are taken into the fetch pointers at admission
   logic unused_inputs;

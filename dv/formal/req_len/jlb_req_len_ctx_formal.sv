@@ -29,7 +29,8 @@ module jlb_req_len_ctx_formal
     input logic                         ep_idle,
     input logic                         pwr_on,
     input logic                         fail_ready,
-    input logic                         report_ready
+    input logic                         report_ready,
+    input logic                         flags_ready
 );
 
   // ==========================================================================
@@ -63,8 +64,8 @@ module jlb_req_len_ctx_formal
   logic                            report_valid;
   logic                            repair;
   logic                            report_repair;
-  logic                            report_flags_valid;
-  logic            [NumMemories-1:0] report_flags;
+  logic                            flags_valid;
+  logic            [NumMemories-1:0] flags;
   verdict_e                        report_verdict;
 
   jlb_sched_ctx u_ctx (
@@ -106,9 +107,10 @@ module jlb_req_len_ctx_formal
       .ctx_report_valid          (report_valid),
       .ctx_report_verdict        (report_verdict),
       .ctx_report_repair         (report_repair),
-      .ctx_report_mem_flags_valid(report_flags_valid),
-      .ctx_report_mem_flags      (report_flags),
-      .report_ctx_ready          (report_ready)
+      .report_ctx_ready          (report_ready),
+      .ctx_regs_mem_flags_valid  (flags_valid),
+      .ctx_regs_mem_flags        (flags),
+      .regs_ctx_mem_flags_ready  (flags_ready)
   );
 
   // ==========================================================================
@@ -125,7 +127,7 @@ module jlb_req_len_ctx_formal
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{repair, report_repair, report_flags_valid, report_flags, idle, weight_held, weight, setup_busy, fetch_req_valid, fetch_req,
+  assign unused_outputs = ^{repair, report_repair, flags_valid, flags, idle, weight_held, weight, setup_busy, fetch_req_valid, fetch_req,
                             ep_abort, fail_valid, fail, report_valid, report_verdict};
 
 endmodule
