@@ -159,7 +159,8 @@ module jlb_sched_prog
   logic [NumDomains-1:0] clean_q;
   logic                  contexts_idle;
 
-  assign contexts_idle = (ctx_prog_idle == '1) && admit_prog_idle;
+  // Repairs are not part of the program, so its end never waits for them
+  assign contexts_idle = ((ctx_prog_idle | ctx_prog_repair) == '1) && admit_prog_idle;
 
   always_comb begin
     state_d = state_q;
