@@ -747,11 +747,76 @@ module tb_sched;
     if (reads_seen.size() != 3) fail($sformatf("%0d reads for three entries", reads_seen.size()));
   endtask
 
+  // A program ends while a repair beside it still runs, because repairs are
+  // not part of programs
+  task automatic test_program_beside_repair();
+    fuse_shadow_valid = 1'b1;
+    ended_hold[0] = 1'b1;
+    put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
+    @(negedge clk);
+    repair_req_p = 4'b0001;
+    @(negedge clk);
+    repair_req_p = '0;
+    while (requests[0].size() < 4) @(posedge clk);
+    start_program();
+    wait_program();
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program result beside the repair");
+    if (repairs.size() != 0) fail("repair reported before the program ended");
+    if (events.size() != 1) fail($sformatf("%0d events at the program end", events.size()));
+    else expect_event(0, 1, VERDICT_PASS, "memory session beside the repair");
+    wait_cycles(20);
+    ended_hold[0] = 1'b0;
+    wait_cycles(200);
+    if (repairs.size() != 1 || repairs[0].domain != 0 || repairs[0].verdict != VERDICT_PASS)
+      fail("repair after the program");
+    if (results.size() != 1) fail("second program result");
+  endtask
+
+  // The power of a domain drops around the arrival of the tagged ENDED word of
+  // its MEMORY session. Offset is the cycle in which the scheduler sees the
+  // power low, counted from the cycle in which it sees the word.
+  task automatic test_flags_power(input int offset);
+    int       release_at;
+    int       drop_at;
+    verdict_e expected;
+    ended_verdict[2] = VERDICT_FAIL;
+    ended_flags[2] = 8'hA6;
+    ended_hold[2] = 1'b1;
+    put_memory_desc(0, 2, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
+    start_program();
+    while (requests[2].size() < 3) @(posedge clk);
+    wait_cycles(EndedDelay + 10);
+    if (events.size() != 0 || flag_reports.size() != 0) fail("report before the ENDED word");
+
+    // A release at one negedge is seen one cycle later than a drop there
+    release_at = (offset < -1) ? -offset - 1 : 0;
+    drop_at = release_at + offset + 1;
+    for (int n = 0; n <= ((release_at > drop_at) ? release_at : drop_at); n++) begin
+      @(negedge clk);
+      if (n == release_at) ended_hold[2] = 1'b0;
+      if (n == drop_at) dom_pwr_on[2] = 1'b0;
+    end
+    wait_program();
+    wait_cycles(50);
+
+    expected = (offset > 0) ? VERDICT_FAIL : VERDICT_ERROR;
+    if (events.size() != 1) fail($sformatf("%0d events", events.size()));
+    else expect_event(0, 2, expected, "memory session with the power drop");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    if (flag_reports.size() != 1) fail($sformatf("%0d memory flags reports", flag_reports.size()));
+    else if (flag_reports[0].domain != 2 || flag_values[0] != 8'hA6)
+      fail($sformatf("memory flags of domain %0d 0x%02h, expected domain 2 0x%02h",
+                     flag_reports[0].domain, flag_values[0], 8'hA6));
+    if (flag_clears[2] != 1) fail("memory flags clear at admission");
+    dom_pwr_on[2] = 1'b1;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
 
   string test_name;
+  int    power_offset;
 
   initial begin
     cycle = 0;
@@ -781,6 +846,7 @@ module tb_sched;
     cfg.repair_base = RepairBase;
     cfg.repair_weight = 8'd16;
     if (!$value$plusargs("test=%s", test_name)) test_name = "repair_boot";
+    if (!$value$plusargs("power_offset=%d", power_offset)) power_offset = 0;
 
     case (test_name)
       "repair_boot": begin
@@ -817,6 +883,8 @@ module tb_sched;
       "power_return":        test_power_return();
       "repair_abort":        test_repair_abort();
       "entry_errors":        test_entry_errors();
+      "flags_power":         test_flags_power(power_offset);
+      "program_beside_repair": test_program_beside_repair();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 
