@@ -402,6 +402,7 @@ module jlb_sched_chk
   typedef struct packed {
     logic               error;
     logic               invalid;
+    logic               memory;
     logic [DomIdxW-1:0] domain;
     logic [WeightW-1:0] weight;
   } program_desc_t;
@@ -430,10 +431,22 @@ module jlb_sched_chk
   assign program_pop = ((admit_ctx_start_p != '0) && !admit_ctx_repair) || desc_skipped;
   assign program_head = program_q[program_rd_q];
 
+  desc_mem_word0_t desc_mem_word0;
+
+  assign desc_mem_word0 = desc_mem_word0_t'(desc_word0_q);
+
+  // Kinds 2 and 3 are skipped like invalid descriptors
   always_comb begin
-    desc_new.error = desc_error_q || fetch_req_beat_q.error;
-    desc_new.invalid = desc_window_zero_q || (desc_word0_q.pattern_count == '0) ||
-                       (desc_word0_q.reseed_interval == '0) || (desc_word0_q.kind != DESC_LOGIC);
+    desc_new.error  = desc_error_q || fetch_req_beat_q.error;
+    desc_new.memory = (desc_word0_q.kind == DESC_MEMORY);
+    unique case (desc_word0_q.kind)
+      DESC_LOGIC:
+      desc_new.invalid = desc_window_zero_q || (desc_word0_q.pattern_count == '0) ||
+                         (desc_word0_q.reseed_interval == '0);
+      DESC_MEMORY:
+      desc_new.invalid = (desc_mem_word0.mem_enable == '0) || (desc_mem_word0.bg_enable == '0);
+      default: desc_new.invalid = 1'b1;
+    endcase
     desc_new.domain = desc_word0_q.domain;
     desc_new.weight = desc_word0_q.weight;
   end
@@ -489,15 +502,44 @@ module jlb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_skipped |-> ((program_count_q != '0) && (admit_report_domain == program_head.domain)));
 
-  // A head that fits under a steady budget is admitted within five cycles
+  // Repair requests raised or pending, which hold a MEMORY head of their domain
+  logic                  first_cycle_q;
+  logic [NumDomains-1:0] power_low_q;
+  logic [NumDomains-1:0] repair_raised;
+  logic [NumDomains-1:0] repair_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_q <= 1'b1;
+      power_low_q   <= '0;
+    end else begin
+      first_cycle_q <= 1'b0;
+      power_low_q   <= ~dom_pwr_on;
+    end
+  end
+
+  assign repair_raised = (first_cycle_q ? (regs_sched_cfg.repair_auto_enable & ~dom_repair_done) :
+                                          '0) |
+                         (dom_pwr_on & power_low_q & regs_sched_cfg.repair_auto_enable) |
+                         regs_sched_repair_req_p;
+  assign repair_held = sched_regs_repair_pending | repair_raised;
+
+  // A head that fits under a steady budget is admitted within five cycles. A
+  // MEMORY head also needs its domain repaired, or automatic repair off, and
+  // no repair request of its domain.
   logic               head_ready;
+  logic               head_memory_ready;
   logic [        2:0] head_wait_q;
   logic [BudgetW-1:0] budget_prev_q;
   logic [   SumW-1:0] held_with_head;
 
   assign held_with_head = weight_held_sum + SumW'(program_head.weight);
+  assign head_memory_ready = !repair_held[program_head.domain] &&
+                             (dom_repair_done[program_head.domain] ||
+                              !regs_sched_cfg.repair_auto_enable[program_head.domain]);
   assign head_ready = prog_admit_enable && !prog_admit_flush && (program_count_q != '0) &&
                       !program_head.error && !program_head.invalid &&
+                      (!program_head.memory || head_memory_ready) &&
                       dom_pwr_on[program_head.domain] && ctx_admit_idle[program_head.domain] &&
                       ep_sched_idle[program_head.domain] &&
                       host_sched_idle[program_head.domain] &&
@@ -649,14 +691,6 @@ module jlb_sched_chk
       (admit_ctx_start_p[d] && admit_ctx_repair) |=> (ctx_admit_weight[d] == $past(
         repair_weight_q
     )));
-  end
-
-  // Sources of repair requests
-  logic first_cycle_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) first_cycle_q <= 1'b1;
-    else first_cycle_q <= 1'b0;
   end
 
   // ==========================================================================
