@@ -184,6 +184,7 @@ module jlb_sched_admit_formal
   typedef struct packed {
     logic                 error;
     logic                 invalid;
+    logic                 memory;
     logic [DomIdxW-1:0]   domain;
     logic [WeightW-1:0]   weight;
     logic [TagFieldW-1:0] number;
@@ -209,11 +210,17 @@ module jlb_sched_admit_formal
   assign beat_word0  = desc_word0_t'(beat_data);
   assign shadow_push = beat_valid && beat_last && (prog_state_q == PROG_RUN);
 
-  // The program's descriptors are logic ones here; memory admission is covered
-  // by the repair properties and the simulation checker
-  always_comb begin
-    if (beat_valid && (beat_count_q == 3'd0)) assume (beat_word0.kind == DESC_LOGIC);
-  end
+  // Kinds 2 and 3 are refused like invalid descriptors
+  function automatic logic desc_invalid(input desc_word0_t word0, input logic window_zero);
+    desc_mem_word0_t mem_word0;
+    mem_word0 = desc_mem_word0_t'(word0);
+    unique case (word0.kind)
+      DESC_LOGIC:
+      return window_zero || (word0.pattern_count == '0) || (word0.reseed_interval == '0);
+      DESC_MEMORY: return (mem_word0.mem_enable == '0) || (mem_word0.bg_enable == '0);
+      default: return 1'b1;
+    endcase
+  endfunction
 
   always_comb begin
     if (beat_valid && (beat_count_q == 3'd4)) begin
@@ -231,8 +238,8 @@ module jlb_sched_admit_formal
 
   always_comb begin
     shadow_new.error = shadow_error_q || beat_error;
-    shadow_new.invalid = shadow_window_zero_q || (shadow_word0_q.pattern_count == '0) ||
-                         (shadow_word0_q.reseed_interval == '0);
+    shadow_new.invalid = desc_invalid(shadow_word0_q, shadow_window_zero_q);
+    shadow_new.memory = (shadow_word0_q.kind == DESC_MEMORY);
     shadow_new.domain = shadow_word0_q.domain;
     shadow_new.weight = shadow_word0_q.weight;
     shadow_new.number = push_number_q;
@@ -354,33 +361,43 @@ module jlb_sched_admit_formal
   // Head conditions of the cycle before
   // ==========================================================================
 
+  // A MEMORY head waits while its domain has a repair request, and is refused
+  // when automatic repair is on and the repair is not loaded
   logic head_present;
   logic head_fits;
   logic head_heavy;
+  logic head_repair_wait;
+  logic head_unrepaired;
   logic head_ready;
   logic head_ready_q;
   logic head_fits_q;
   logic head_refused_q;
   logic head_unpowered_q;
+  logic head_unrepaired_q;
 
   assign head_present = (shadow_count_q != '0) && (prog_state_q == PROG_RUN);
   assign head_heavy = BudgetW'(head.weight) > budget;
   assign head_fits = (held_sum + SumW'(head.weight)) <= SumW'(budget);
+  assign head_repair_wait = head.memory && repair_wait[head.domain];
+  assign head_unrepaired = head.memory && repair_auto[head.domain] && !repair_loaded[head.domain];
   assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
+                        !head_repair_wait && !head_unrepaired &&
                         ctx_idle_q[head.domain] && ep_idle[head.domain] &&
                         host_idle[head.domain] && head_fits && !repair_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_ready_q     <= 1'b0;
-      head_fits_q      <= 1'b0;
-      head_refused_q   <= 1'b0;
-      head_unpowered_q <= 1'b0;
+      head_ready_q      <= 1'b0;
+      head_fits_q       <= 1'b0;
+      head_refused_q    <= 1'b0;
+      head_unpowered_q  <= 1'b0;
+      head_unrepaired_q <= 1'b0;
     end else begin
-      head_ready_q     <= head_ready;
-      head_fits_q      <= head_fits;
-      head_refused_q   <= head.invalid || head_heavy;
-      head_unpowered_q <= !pwr_on[head.domain];
+      head_ready_q      <= head_ready;
+      head_fits_q       <= head_fits;
+      head_refused_q    <= head.invalid || head_heavy;
+      head_unpowered_q  <= !pwr_on[head.domain];
+      head_unrepaired_q <= !head_repair_wait && head_unrepaired;
     end
   end
 
@@ -423,10 +440,12 @@ module jlb_sched_admit_formal
       // a repair goes to an idle, powered domain that asked for one
       a_repair_wanted : assert (!(any_admitted && admit_ctx_repair) || repair_ready_q);
 
-      // a skip is an error for an invalid or too heavy descriptor, not run
-      // for an unpowered domain, and never hides a descriptor that fits
+      // a skip is an error for an invalid or too heavy descriptor or an
+      // unrepaired memory domain, not run for an unpowered domain, and never
+      // hides a descriptor that fits
       a_skip_error :
-      assert (!(skipped && (admit_report_verdict == VERDICT_ERROR)) || head_refused_q);
+      assert (!(skipped && (admit_report_verdict == VERDICT_ERROR)) || head_refused_q ||
+              (!head_unpowered_q && head_unrepaired_q));
       a_skip_not_run :
       assert (!(skipped && (admit_report_verdict == VERDICT_NOT_RUN)) ||
               (!head_refused_q && head_unpowered_q));
@@ -494,7 +513,7 @@ module jlb_sched_admit_formal
                 (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
                 (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
                 (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval) &&
-                (u_admit.assembly_q.word0.kind == DESC_LOGIC));
+                (u_admit.assembly_q.word0.kind == shadow_word0_q.kind));
         h_error : assert (u_admit.assembly_error_q == shadow_error_q);
       end
       if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd1)) begin
@@ -519,11 +538,11 @@ module jlb_sched_admit_formal
         h_slot :
         assert ((rtl_entry.word0.weight == shadow_mem_q[p].weight) &&
                 (rtl_entry.word0.domain == shadow_mem_q[p].domain) &&
-                (rtl_entry.word0.kind == DESC_LOGIC) &&
+                ((rtl_entry.word0.kind == DESC_MEMORY) == shadow_mem_q[p].memory) &&
                 (rtl_error == shadow_mem_q[p].error) &&
                 (rtl_entry.mask_addr[TagFieldW-1:0] == shadow_mem_q[p].number) &&
-                (((rtl_entry.word0.pattern_count == '0) || (rtl_entry.window_len == '0) ||
-                  (rtl_entry.word0.reseed_interval == '0)) == shadow_mem_q[p].invalid));
+                (desc_invalid(rtl_entry.word0, rtl_entry.window_len == '0) ==
+                 shadow_mem_q[p].invalid));
       end
     end
   end
