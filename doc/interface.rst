@@ -2275,8 +2275,8 @@ A program passes through the following states.
        the last flag has been admitted or skipped, or when a descriptor with a read error
        reaches the head of the queue.
    * - DRAIN
-     - Admits nothing more and waits until every session has been reported and no descriptor
-       read is outstanding.
+     - Admits nothing more and waits until every session of the program has been reported and
+       no descriptor read is outstanding.
    * - ABORT
      - Entered from CLEAN, RUN or DRAIN on an abort (`Program Abort`_).
    * - END
@@ -2573,8 +2573,8 @@ Program Abort
 program aborts a program in CLEAN, RUN or DRAIN. The scheduler then stops reading descriptors,
 drops the queued descriptors without a report, and moves every active session to the abort path
 with verdict ABORT. A session whose tagged ENDED has already been seen keeps its verdict and
-stops its fail drain. The program ends with ABORTED when every session has been reported, no
-descriptor read is outstanding and every clean-up abort line has fallen. ``abort_req`` is a
+stops its fail drain. The program ends with ABORTED when every session of the program has been
+reported, no descriptor read is outstanding and every clean-up abort line has fallen. ``abort_req`` is a
 level, and while it is high no program starts.
 
 Session Abort Path
@@ -3774,8 +3774,16 @@ WRITE of 1 word at ``EP_CFG2``, a WRITE of 16 words at ``EP_MEM_SETUP0`` once th
 setup block have arrived, and the START with kind MEMORY, the tag and both masks. The START is
 held while another domain has its configuration, mask, setup or image write still to send. It
 then waits for the tagged ENDED and drains the fail FIFO as a LOGIC session does. Fail log
-entries carry the kind. The memory fail flags of the ENDED status word go to ``MEM_FLAGS`` of
-the domain, which is cleared when the domain's next MEMORY session is admitted.
+entries carry the kind.
+
+The memory fail flags of the first tagged ENDED status word of the session go to ``MEM_FLAGS`` of
+the domain when that word is taken, and the register shows them at most six cycles after the
+word reaches the scheduler. This holds also when the session has taken the abort path in the same
+cycle or earlier (power loss, program abort), as long as the word arrives before the domain's
+next admission, because a STATUS sent before a power loss can still be on the ring when the loss
+is seen. The verdict is then ERROR or ABORT (`Session Abort Path`_). The domain is not admitted
+again, and the program does not end, before the flags have been written. ``MEM_FLAGS`` of the
+domain is cleared when the domain's next MEMORY session is admitted.
 
 Repair Requests
 ---------------
@@ -3790,11 +3798,17 @@ Repairs are not part of test programs. Each domain has a repair request, which i
 
 A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
 ahead of the program's head descriptor and whether or not a program runs, when its domain has no
-session, its endpoint and channel are idle, its power is on, ``abort_req`` is low, and the
-budget allows ``REPAIR_WEIGHT`` (sampled at admission) on top of the admitted weight. Requests
-of several domains are admitted in domain order. The request stays pending through an ABORT
-verdict and is cleared when its session ends with any other verdict. A program's CLEAN state
-leaves a domain with a repair session alone, and a program abort aborts every repair session.
+session, its endpoint and channel are idle, its power is on, ``abort_req`` is low, no program is
+in its ABORT state (``STATUS.ABORTING`` low), and the budget allows ``REPAIR_WEIGHT`` (sampled at
+admission) on top of the admitted weight. Repairs wait during a program abort because the abort
+aborts every repair session, so a repair admitted then would be aborted at once and admitted
+again. Requests of several domains are admitted in domain order. The request stays pending
+through an ABORT verdict and is cleared when its session ends with any other verdict.
+
+A program's CLEAN state leaves a domain with a repair session alone, and a program abort aborts
+every repair session. The DRAIN and ABORT states of a program do not wait for repair sessions,
+because repairs are not part of programs. A program can therefore end, and a new one start,
+while a repair session runs or is still on its abort path.
 
 The repair table holds one 128-byte entry per domain at ``REPAIR_BASE + 128*d``, read as one
 16-beat burst. Its layout is given below.
@@ -3925,6 +3939,11 @@ The cases below meet in the memory and repair paths.
      - Both are applied, and the push sees the count before the remove.
    * - ``fuse_shadow_valid`` falls while a request is admitted
      - The admitted session runs on. Requests not yet admitted wait again.
+   * - Power loss or program abort around the tagged ENDED word of a MEMORY session
+     - The verdict follows `Session Abort Path`_. The flags of the word go to ``MEM_FLAGS`` if
+       the word arrives before the domain's next admission (`Memory Descriptor`_).
+   * - A repair request during a program abort
+     - Admitted after the program has left its ABORT state and ``abort_req`` is low.
 
 Requests that Meet
 ==================
