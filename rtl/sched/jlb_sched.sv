@@ -218,7 +218,11 @@ module jlb_sched
   // Repair requests
   // ==========================================================================
 
+  localparam int unsigned PowerSettleCycles = 7;
+
   logic [NumDomains-1:0] first_cycle_q;
+  logic [           2:0] power_settle_q;
+  logic                  power_settled;
   logic [NumDomains-1:0] power_low_q;
   logic [NumDomains-1:0] power_return;
   logic [NumDomains-1:0] repair_raise;
@@ -228,12 +232,20 @@ module jlb_sched
   logic [NumDomains-1:0] repair_ended;
   logic                  repair_keep;
 
-  assign power_return = dom_pwr_on & power_low_q;
+  assign power_settled = (power_settle_q == 3'(PowerSettleCycles));
+  assign power_return  = dom_pwr_on & power_low_q;
   assign repair_raise = (first_cycle_q & regs_sched_cfg.repair_auto_enable & ~dom_repair_done) |
                         (power_return & regs_sched_cfg.repair_auto_enable) |
                         regs_sched_repair_req_p;
   assign repair_ended = report_repair_q ? (NumDomains'(report_event_q) << report_domain_q) : '0;
   assign repair_keep  = (report_verdict_q == VERDICT_ABORT);
+
+  // The power flags rise a few cycles after every controller reset, when the
+  // cluster resets are released, so a low flag is not counted until then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) power_settle_q <= '0;
+    else if (!power_settled) power_settle_q <= power_settle_q + 1'b1;
+  end
 
   // A request raised while its own repair runs is served after that session
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,7 +257,7 @@ module jlb_sched
       repair_running_q <= '0;
     end else begin
       first_cycle_q <= '0;
-      power_low_q   <= ~dom_pwr_on;
+      power_low_q   <= ~dom_pwr_on & {NumDomains{power_settled}};
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (repair_ended[d]) begin
           repair_pending_q[d] <= repair_keep || repair_again_q[d] || repair_raise[d];
