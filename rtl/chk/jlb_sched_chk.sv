@@ -503,20 +503,32 @@ module jlb_sched_chk
     desc_skipped |-> ((program_count_q != '0) && (admit_report_domain == program_head.domain)));
 
   // Repair requests raised or pending, which hold a MEMORY head of their domain
+  // A low power flag counts from the eighth cycle after the reset release
   logic                  first_cycle_q;
+  logic [           3:0] since_reset_q;
   logic [NumDomains-1:0] power_low_q;
+  logic [NumDomains-1:0] power_return_q;
   logic [NumDomains-1:0] repair_raised;
   logic [NumDomains-1:0] repair_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_cycle_q <= 1'b1;
-      power_low_q   <= '0;
+      since_reset_q  <= 4'd1;
+      power_low_q    <= '0;
+      power_return_q <= '0;
     end else begin
       first_cycle_q <= 1'b0;
-      power_low_q   <= ~dom_pwr_on;
+      if (since_reset_q != '1) since_reset_q <= since_reset_q + 1'b1;
+      power_low_q    <= (since_reset_q >= 4'd8) ? ~dom_pwr_on : '0;
+      power_return_q <= dom_pwr_on & power_low_q;
     end
   end
+
+  // A power return is reported exactly when a counted low flag rises
+  a_power_return_after_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_power_return_p == power_return_q);
 
   assign repair_raised = (first_cycle_q ? (regs_sched_cfg.repair_auto_enable & ~dom_repair_done) :
                                           '0) |
