@@ -747,6 +747,31 @@ module tb_sched;
     if (reads_seen.size() != 3) fail($sformatf("%0d reads for three entries", reads_seen.size()));
   endtask
 
+  // Power flags that rise in the first cycles after the reset release, as they
+  // do when the cluster resets end, are no power return. A flag still low
+  // after them and rising later is one.
+  task automatic test_power_settle();
+    int unsigned pulses;
+    pulses = 0;
+    fuse_shadow_valid = 1'b1;
+    for (int n = 1; n <= 30; n++) begin
+      @(negedge clk);
+      if (power_return_p != '0) begin
+        pulses++;
+        if (power_return_p != 4'b1000)
+          fail($sformatf("power return 0x%0h at %0d cycles after the release", power_return_p, n));
+      end
+      if (n == 3) dom_pwr_on[2] = 1'b1;
+      if (n == 6) dom_pwr_on[1] = 1'b1;
+      if (n == 20) dom_pwr_on[3] = 1'b1;
+    end
+    if (pulses != 1) fail($sformatf("%0d power return pulses", pulses));
+    wait_cycles(1000);
+    if (repairs.size() != 1 || repairs[0].domain != 3 || repairs[0].verdict != VERDICT_PASS)
+      fail("repair after the late power rise");
+    if (requests[1].size() != 0 || requests[2].size() != 0) fail("repair of a domain at reset");
+  endtask
+
   // A program ends while a repair beside it still runs, because repairs are
   // not part of programs
   task automatic test_program_beside_repair();
@@ -859,6 +884,11 @@ module tb_sched;
         cfg.repair_auto_enable = 4'b1000;
         dom_repair_done = 4'b1111;
       end
+      "power_settle": begin
+        cfg.repair_auto_enable = 4'b1110;
+        dom_repair_done = 4'b1111;
+        dom_pwr_on = 4'b0001;
+      end
       default: ;
     endcase
 
@@ -885,6 +915,7 @@ module tb_sched;
       "entry_errors":        test_entry_errors();
       "flags_power":         test_flags_power(power_offset);
       "program_beside_repair": test_program_beside_repair();
+      "power_settle":        test_power_settle();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 
