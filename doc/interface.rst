@@ -3792,9 +3792,14 @@ Repairs are not part of test programs. Each domain has a repair request, which i
 
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set and whose ``dom_repair_done`` is low,
   in the first cycle after the controller reset (``por_n`` or ``rst_n``) is released;
-* for every domain whose bit in ``REPAIR_AUTO_EN`` is set, when its synchronized power flag rises
-  after having been low;
+* for every domain whose bit in ``REPAIR_AUTO_EN`` is set, at a power return of the domain;
 * by a write of 1 to its bit of ``REPAIR_REQ``.
+
+A power return is a rise of the domain's power flag as the scheduler sees it
+(``dom_pwr_on_sync`` of `Domain Cluster`_) after the flag has been low. That flag rises a few
+cycles after every release of the controller reset, when the cluster reset ends, so a low flag
+in the first seven cycles after the release is not counted. A flag that is still low after them
+and rises later is a power return, also when the domain was never powered since the reset.
 
 A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
 ahead of the program's head descriptor and whether or not a program runs, when its domain has no
@@ -3895,7 +3900,7 @@ The fail log gains ``FAIL_LOG0[29]`` KIND. For a memory entry ``FAIL_LOG0[15:0]`
 address, ``FAIL_LOG1[15:0]`` the memory, background, element and operation in the layout of
 ``EP_FAIL_HEAD1``, and ``FAIL_LOG2`` and ``FAIL_LOG3`` the failing bits. ``INT_STATUS``,
 ``INT_ENABLE`` and ``INT_CLEAR`` gain bit 6 REPAIR_FAIL (a repair ended FAIL or ERROR) and bit 7
-POWER_RETURN (a domain's synchronized power flag rose after having been low).
+POWER_RETURN (a power return of any domain, as defined in `Repair Requests`_).
 ``ALARM_STATUS`` and ``ALARM_CLEAR`` gain bit 2 REPAIR and bit 3 POWER_RETURN for the same
 events. ``PARITY_STATUS`` grows to bits 15:0.
 
