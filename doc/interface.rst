@@ -2574,8 +2574,8 @@ program aborts a program in CLEAN, RUN or DRAIN. The scheduler then stops readin
 drops the queued descriptors without a report, and moves every active session to the abort path
 with verdict ABORT. A session whose tagged ENDED has already been seen keeps its verdict and
 stops its fail drain. The program ends with ABORTED when every session of the program has been
-reported, no descriptor read is outstanding and every clean-up abort line has fallen. ``abort_req`` is a
-level, and while it is high no program starts.
+reported, no descriptor read is outstanding and every clean-up abort line has fallen.
+``abort_req`` is a level, and while it is high no program starts.
 
 Session Abort Path
 ~~~~~~~~~~~~~~~~~~
@@ -3945,8 +3945,9 @@ The cases below meet in the memory and repair paths.
    * - ``fuse_shadow_valid`` falls while a request is admitted
      - The admitted session runs on. Requests not yet admitted wait again.
    * - Power loss or program abort around the tagged ENDED word of a MEMORY session
-     - The verdict follows `Session Abort Path`_. The flags of the word go to ``MEM_FLAGS`` if
-       the word arrives before the domain's next admission (`Memory Descriptor`_).
+     - The verdict is that of the word if the word is taken first, and ERROR or ABORT otherwise
+       (`Session Abort Path`_). The flags of the word go to ``MEM_FLAGS`` in both cases if the
+       word arrives before the domain's next admission (`Memory Descriptor`_).
    * - A repair request during a program abort
      - Admitted after the program has left its ABORT state and ``abort_req`` is low.
 
