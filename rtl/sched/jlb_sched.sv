@@ -130,8 +130,9 @@ module jlb_sched
   verdict_e        [   NumDomains-1:0]              ctx_report_verdict;
   logic            [   NumDomains-1:0]              report_ctx_ready;
   logic            [   NumDomains-1:0]              ctx_report_repair;
-  logic            [   NumDomains-1:0]              ctx_report_flags_valid;
-  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_report_flags;
+  logic            [   NumDomains-1:0]              ctx_regs_flags_valid;
+  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_regs_flags;
+  logic            [   NumDomains-1:0]              regs_ctx_flags_ready;
 
   // ==========================================================================
   // Scheduler reset
@@ -237,7 +238,11 @@ module jlb_sched
   // Repair requests
   // ==========================================================================
 
+  localparam int unsigned PowerSettleCycles = 7;
+
   logic [NumDomains-1:0] first_cycle_q;
+  logic [           2:0] power_settle_q;
+  logic                  power_settled;
   logic [NumDomains-1:0] power_low_q;
   logic [NumDomains-1:0] power_return;
   logic [NumDomains-1:0] repair_raise;
@@ -247,12 +252,20 @@ module jlb_sched
   logic [NumDomains-1:0] repair_ended;
   logic                  repair_keep;
 
-  assign power_return = dom_pwr_on & power_low_q;
+  assign power_settled = (power_settle_q == 3'(PowerSettleCycles));
+  assign power_return  = dom_pwr_on & power_low_q;
   assign repair_raise = (first_cycle_q & regs_sched_cfg.repair_auto_enable & ~dom_repair_done) |
                         (power_return & regs_sched_cfg.repair_auto_enable) |
                         regs_sched_repair_req_p;
   assign repair_ended = report_repair_q ? (NumDomains'(report_event_q) << report_domain_q) : '0;
   assign repair_keep  = (report_verdict_q == VERDICT_ABORT);
+
+  // The power flags rise a few cycles after every controller reset, when the
+  // cluster resets are released, so a low flag is not counted until then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) power_settle_q <= '0;
+    else if (!power_settled) power_settle_q <= power_settle_q + 1'b1;
+  end
 
   // A request raised while its own repair runs is served after that session
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,7 +277,7 @@ module jlb_sched
       repair_running_q <= '0;
     end else begin
       first_cycle_q <= '0;
-      power_low_q   <= ~dom_pwr_on;
+      power_low_q   <= ~dom_pwr_on & {NumDomains{power_settled}};
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (repair_ended[d]) begin
           repair_pending_q[d] <= repair_keep || repair_again_q[d] || repair_raise[d];
@@ -401,9 +414,10 @@ module jlb_sched
         .ctx_report_valid(ctx_report_valid[d]),
         .ctx_report_verdict(ctx_report_verdict[d]),
         .ctx_report_repair(ctx_report_repair[d]),
-        .ctx_report_mem_flags_valid(ctx_report_flags_valid[d]),
-        .ctx_report_mem_flags(ctx_report_flags[d]),
-        .report_ctx_ready(report_ctx_ready[d])
+        .report_ctx_ready(report_ctx_ready[d]),
+        .ctx_regs_mem_flags_valid(ctx_regs_flags_valid[d]),
+        .ctx_regs_mem_flags(ctx_regs_flags[d]),
+        .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d])
     );
   end
 
@@ -415,20 +429,16 @@ module jlb_sched
 
   // Reports are rare and every source waits for its grant, so a fixed
   // priority cannot starve anyone.
-  logic                       report_any;
-  logic     [    DomIdxW-1:0] report_domain;
-  verdict_e                   report_verdict;
-  logic                       report_repair;
-  logic                       report_flags_valid;
-  logic     [NumMemories-1:0] report_flags;
+  logic                   report_any;
+  logic     [DomIdxW-1:0] report_domain;
+  verdict_e               report_verdict;
+  logic                   report_repair;
 
   always_comb begin
     report_any         = 1'b0;
     report_domain      = admit_report_domain;
     report_verdict     = admit_report_verdict;
     report_repair      = 1'b0;
-    report_flags_valid = 1'b0;
-    report_flags       = ctx_report_flags[0];
     report_ctx_ready   = '0;
     report_admit_ready = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -437,8 +447,6 @@ module jlb_sched
         report_domain       = DomIdxW'(d);
         report_verdict      = ctx_report_verdict[d];
         report_repair       = ctx_report_repair[d];
-        report_flags_valid  = ctx_report_flags_valid[d];
-        report_flags        = ctx_report_flags[d];
         report_ctx_ready[d] = 1'b1;
       end
     end
@@ -448,36 +456,63 @@ module jlb_sched
     end
   end
 
-  logic                   report_flags_valid_q;
-  logic [NumMemories-1:0] report_flags_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_event_q       <= 1'b0;
-      report_repair_q      <= 1'b0;
-      report_flags_valid_q <= 1'b0;
-      report_domain_q      <= '0;
-      report_verdict_q     <= VERDICT_NONE;
-      report_flags_q       <= '0;
+      report_event_q   <= 1'b0;
+      report_repair_q  <= 1'b0;
+      report_domain_q  <= '0;
+      report_verdict_q <= VERDICT_NONE;
     end else begin
       report_event_q <= report_any;
       if (report_any) begin
-        report_domain_q      <= report_domain;
-        report_verdict_q     <= report_verdict;
-        report_repair_q      <= report_repair;
-        report_flags_valid_q <= report_flags_valid;
-        report_flags_q       <= report_flags;
+        report_domain_q  <= report_domain;
+        report_verdict_q <= report_verdict;
+        report_repair_q  <= report_repair;
       end
     end
   end
 
-  // Memory flags go with the report of their session, one domain per cycle
-  assign sched_regs_repair_p          = report_event_q && report_repair_q;
-  assign sched_regs_repair_domain     = report_domain_q;
-  assign sched_regs_repair_verdict    = report_verdict_q;
-  assign sched_regs_mem_flags_p       = report_event_q && report_flags_valid_q;
-  assign sched_regs_mem_flags_domain  = report_domain_q;
-  assign sched_regs_mem_flags         = report_flags_q;
+  assign sched_regs_repair_p       = report_event_q && report_repair_q;
+  assign sched_regs_repair_domain  = report_domain_q;
+  assign sched_regs_repair_verdict = report_verdict_q;
+
+  // ==========================================================================
+  // Memory fail flags
+  // ==========================================================================
+
+  // Each context holds its flags until granted, one domain per cycle
+  logic                   flags_any;
+  logic [    DomIdxW-1:0] flags_domain;
+  logic [NumMemories-1:0] flags_value;
+
+  always_comb begin
+    flags_any            = 1'b0;
+    flags_domain         = '0;
+    flags_value          = ctx_regs_flags[0];
+    regs_ctx_flags_ready = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (!flags_any && ctx_regs_flags_valid[d]) begin
+        flags_any               = 1'b1;
+        flags_domain            = DomIdxW'(d);
+        flags_value             = ctx_regs_flags[d];
+        regs_ctx_flags_ready[d] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_regs_mem_flags_p      <= 1'b0;
+      sched_regs_mem_flags_domain <= '0;
+      sched_regs_mem_flags        <= '0;
+    end else begin
+      sched_regs_mem_flags_p <= flags_any;
+      if (flags_any) begin
+        sched_regs_mem_flags_domain <= flags_domain;
+        sched_regs_mem_flags        <= flags_value;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
