@@ -27,7 +27,9 @@ LINT_BUILDS := \
 	rtl/dp/dp.f:jlb_dp \
 	rtl/sched/sched.f:jlb_sched \
 	rtl/iso/iso.f:jlb_iso \
-	rtl/auth/auth.f:jlb_auth
+	rtl/auth/auth.f:jlb_auth \
+	rtl/mbist/mbist.f:jlb_mbist \
+	rtl/mbist/mbist.f:jlb_bisr
 
 # Units whose own tests pass; their share of the mutants runs in CI
 MUTANT_UNITS := snet ep dp iso common auth sched
@@ -38,6 +40,7 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/ring/tests.txt \
 	dv/tb/auth/tests.txt \
 	dv/tb/cluster/tests.txt \
+	dv/tb/mbist/tests.txt \
 	dv/tb/top/tests.txt \
 	dv/tb/sched_extra/tests.txt \
 	dv/tests_random_init.txt \

@@ -14,7 +14,7 @@ failed=0
 for entry in "$@"; do
   list=${entry%%:*}
   top=${entry##*:}
-  name=$(basename "$list" .f)
+  name=$(basename "$list" .f)_$top
   if [ ! -f "$list" ]; then
     echo "FAIL   lint $name: missing file list $list"
     failed=$((failed + 1))

@@ -21,7 +21,10 @@ rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv
--f rtl/mbist/mbist.f
+rtl/mbist/jlb_mbist_fail_fifo.sv
+rtl/mbist/jlb_mbist_log.sv
+rtl/mbist/jlb_mbist.sv
+rtl/mbist/jlb_bisr.sv
 rtl/ep/jlb_ep_buf.sv
 rtl/ep/jlb_ep_link.sv
 rtl/ep/jlb_ep_regs.sv
