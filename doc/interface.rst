@@ -3586,7 +3586,7 @@ push sees the count before the remove.
      - Element index.
    * - ``operation``
      - 3
-     - Index of the read within its element (0 to 5).
+     - Position of the failing read among the operations of its element (0 to 5).
    * - ``address``
      - 16
      - Word address.
@@ -3727,7 +3727,8 @@ In a MEMORY or REPAIR session the endpoint starts ``jlb_mbist`` or ``jlb_bisr`` 
 session starts the sequencer, and enters DRAIN in the cycle after the engine reports done. DRAIN
 then waits for the engine to be idle. The verdict of a MEMORY session is FAIL when any fail flag
 is set, and of a REPAIR session when any bit mismatched, with ABORT and ERROR before them as in
-`Verdicts`_. PASS needs the engine to have reported done.
+`Verdicts`_. PASS needs the engine to have reported done, and a session that ends without it
+and with no other verdict is given ERROR.
 
 The fail read registers serve the fail FIFO of the kind of the last accepted START. A memory entry
 is shown as follows, and ``kind`` (``EP_FAIL_HEAD0[29]``) is 1 for it and 0 for a logic entry.
