@@ -302,6 +302,8 @@ module jlb_sched_ctx_fetch
   logic [31:0]           crc_low_q;
   logic [31:0]           crc_high_q;
   logic                  crc_data_valid_q;
+  logic [31:0]           header_word_q;
+  logic                  header_valid_q;
   logic [31:0]           header_crc_q;
   logic [31:0]           entry_crc_q;
   logic [31:0]           crc_stored_q;
@@ -334,9 +336,17 @@ module jlb_sched_ctx_fetch
     end
   end
 
+  // The header word is taken off the shared bus before its CRC term, which
+  // is folded in the next cycle; no image beat falls between them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) header_valid_q <= 1'b0;
+    else header_valid_q <= entry_header_beat;
+  end
+
   always_ff @(posedge clk) begin
+    if (entry_header_beat) header_word_q <= fetch_queue_beat.data[31:0];
+    if (header_valid_q) header_crc_q <= crc32_word(Crc32Init, header_word_q) ^ image_crc_q;
     if (entry_header_beat) begin
-      header_crc_q <= crc32_word(Crc32Init, fetch_queue_beat.data[31:0]) ^ image_crc_q;
       crc_stored_q <= fetch_queue_beat.data[63:32];
       len_m1_q     <= RepairLenW'(fetch_queue_beat.data[RepairLenFieldW-1:0] - 1'b1);
       len_ok_q     <= (fetch_queue_beat.data[RepairLenFieldW-1:0] != '0) &&
