@@ -38,6 +38,7 @@ TEST_LISTS := dv/tests.txt \
 	dv/tb/auth/tests.txt \
 	dv/tb/cluster/tests.txt \
 	dv/tb/top/tests.txt \
+	dv/tb/memmodel/tests.txt \
 	dv/tb/sched_extra/tests.txt \
 	dv/tests_random_init.txt \
 	dv/tb/cov_extra/tests.txt

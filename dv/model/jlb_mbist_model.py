@@ -657,8 +657,9 @@ def entry_bits(entry, length):
 # ============================================================================
 
 def repair_for(cfg, faults):
-    """Spare allocation that covers every fault cell, or None. Faults on one
-    data bit in several rows take the spare column, the rest take rows."""
+    """Spare allocation that covers every fault, or None. Faults on one data
+    bit in several rows take the spare column, the rest take rows. An alias
+    needs the row of its address."""
     cells = []
     for f in faults:
         if isinstance(f, (StuckAt, Transition)):
@@ -666,21 +667,21 @@ def repair_for(cfg, faults):
         elif isinstance(f, Coupling):
             cells.append((f.victim, f.victim_bit))
         else:
-            return RepairRegister(row0_en=1, row0=f.address >> cfg.col_bits)
-    rows = sorted({a >> cfg.col_bits for a, _ in cells})
-    if len(rows) <= 2:
-        register = RepairRegister()
+            cells.append((f.address, None))
+
+    def with_rows(register, rows):
+        if len(rows) > 2:
+            return None
         for index, row in enumerate(rows):
             setattr(register, f"row{index}_en", 1)
             setattr(register, f"row{index}", row)
         return register
-    bits = {b for _, b in cells}
-    for bit in bits:
+
+    rows = sorted({a >> cfg.col_bits for a, _ in cells})
+    if len(rows) <= 2:
+        return with_rows(RepairRegister(), rows)
+    for bit in sorted({b for _, b in cells if b is not None}):
         rest = sorted({a >> cfg.col_bits for a, b in cells if b != bit})
         if len(rest) <= 2:
-            register = RepairRegister(col_en=1, col=bit)
-            for index, row in enumerate(rest):
-                setattr(register, f"row{index}_en", 1)
-                setattr(register, f"row{index}", row)
-            return register
+            return with_rows(RepairRegister(col_en=1, col=bit), rest)
     return None
