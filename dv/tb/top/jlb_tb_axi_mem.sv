@@ -24,7 +24,8 @@ module jlb_tb_axi_mem #(
     output logic [ 3:0] axi_rid,
     output logic [63:0] axi_rdata,
     output logic [ 1:0] axi_rresp,
-    output logic        axi_rlast
+    output logic        axi_rlast,
+    output logic        fuse_shadow_valid
 );
 
   // ==========================================================================
@@ -55,6 +56,16 @@ module jlb_tb_axi_mem #(
   logic        [31:0] release_low;
   logic        [31:0] release_high;
   bit                 hold_enable;
+
+  // Fuse shadow: the repair table, filled by the fuse controller once
+  // fuse_valid is set by the test. Before that it reads as zero.
+  logic        [31:0] fuse_low;
+  logic        [31:0] fuse_high;
+  bit                 fuse_enable;
+  bit                 fuse_valid;
+  int unsigned        fuse_beats;
+  int unsigned        fuse_early_beats;
+  int unsigned        fuse_entry_beats      [4];
 
   int unsigned        errors;
   int unsigned        bursts;
@@ -106,6 +117,19 @@ module jlb_tb_axi_mem #(
     region_label[num_regions] = label;
     num_regions++;
   endtask
+
+  task automatic set_fuse_shadow(input logic [31:0] low, input logic [31:0] high);
+    fuse_low    = low;
+    fuse_high   = high;
+    fuse_enable = 1'b1;
+    add_region(low, high, "fuse_shadow");
+  endtask
+
+  function automatic bit in_fuse(input logic [31:0] address);
+    return fuse_enable && address >= fuse_low && address <= fuse_high;
+  endfunction
+
+  assign fuse_shadow_valid = fuse_valid;
 
   function automatic bit in_hold(input logic [31:0] address);
     return hold_enable && address >= hold_low && address <= hold_high;
@@ -272,6 +296,14 @@ module jlb_tb_axi_mem #(
           axi_rvalid <= 1'b1;
           axi_rid <= '0;
           axi_rdata <= mem[(address>>3)%MemWords];
+          if (in_fuse(address)) begin
+            fuse_beats++;
+            fuse_entry_beats[((address-fuse_low)>>7)%4]++;
+            if (!fuse_valid) begin
+              fuse_early_beats++;
+              axi_rdata <= '0;
+            end
+          end
           axi_rresp  <= (slverr_enable && address >= slverr_low && address <= slverr_high)
                         ? 2'b10 : 2'b00;
           axi_rlast <= (beat_index + 1 == current.length);
