@@ -19,6 +19,7 @@ module jlb_tb_mem_collar
     input  logic                       iso_req,
     input  logic                       rst_req,
     input  logic                       present,
+    input  logic                       storage_clear,
     input  mem_geometry_t              geometry,
     input  mem_fault_t                 faults      [MaxFaults],
     input  int unsigned                num_faults,
@@ -158,6 +159,12 @@ module jlb_tb_mem_collar
     if (col_en) word[col] = spare_col.exists(address) ? spare_col[address] : 1'b0;
     return word & width_mask();
   endfunction
+
+  always @(posedge storage_clear) begin
+    array.delete();
+    spare_col.delete();
+    spare_row = '{default: '{default: '0}};
+  end
 
   // ==========================================================================
   // Test bus and read pipeline

@@ -30,32 +30,20 @@ module jlb_tb_mem_domain
   // Settings, written by the tests
   // ==========================================================================
 
-  int unsigned   num_memories;
-  mem_geometry_t geometry          [MaxMemories];
+  // Settings are written by the bench at time zero, so their defaults are
+  // initial values rather than an initial block
+  int unsigned   num_memories                    = 0;
+  mem_geometry_t geometry          [MaxMemories] = '{default: '{17'd16, 7'd8, 2'd0, 3'd1}};
   mem_fault_t    fault_table       [MaxMemories] [MaxFaults];
-  int unsigned   num_faults        [MaxMemories];
-  chain_fault_t  collar_chain_fault[MaxMemories];
-  int unsigned   extra_stages;
-  logic   [63:0] rdata_stuck_mask;
-  logic   [63:0] rdata_stuck_value;
-  logic          check_enable;
-  logic          memory_allowed;
-  logic          repair_allowed;
-
-  initial begin
-    num_memories      = 0;
-    extra_stages      = 0;
-    rdata_stuck_mask  = '0;
-    rdata_stuck_value = '0;
-    check_enable      = 1'b0;
-    memory_allowed    = 1'b0;
-    repair_allowed    = 1'b0;
-    for (int m = 0; m < MaxMemories; m++) begin
-      geometry[m]           = '{words: 17'd16, width: 7'd8, col_bits: 2'd0, latency: 3'd1};
-      num_faults[m]         = 0;
-      collar_chain_fault[m] = '{kind: ChainGood, stage: '0, value: 1'b0};
-    end
-  end
+  int unsigned   num_faults        [MaxMemories] = '{default: 0};
+  chain_fault_t  collar_chain_fault[MaxMemories] = '{default: '{ChainGood, 6'd0, 1'b0}};
+  int unsigned   extra_stages                    = 0;
+  logic   [63:0] rdata_stuck_mask                = '0;
+  logic   [63:0] rdata_stuck_value               = '0;
+  logic          check_enable                    = 1'b0;
+  logic          memory_allowed                  = 1'b0;
+  logic          repair_allowed                  = 1'b0;
+  logic          storage_clear                   = 1'b0;
 
   task automatic set_geometry(input int unsigned m, input int unsigned words,
                               input int unsigned width, input int unsigned col_bits,
@@ -73,7 +61,13 @@ module jlb_tb_mem_domain
 
   task automatic clear_faults();
     for (int m = 0; m < MaxMemories; m++) num_faults[m] = 0;
-    rdata_stuck_mask = '0;
+  endtask
+
+  // Every word and spare back to zero, repair registers kept
+  task automatic clear_storage();
+    storage_clear = 1'b1;
+    #0;
+    storage_clear = 1'b0;
   endtask
 
   // Stage 0 drives rep_so. Collar m holds stages 41m to 41m + 40 and the
@@ -128,6 +122,7 @@ module jlb_tb_mem_domain
         .iso_req        (iso_req),
         .rst_req        (rst_req),
         .present        (present[m]),
+        .storage_clear  (storage_clear),
         .geometry       (geometry[m]),
         .faults         (fault_table[m]),
         .num_faults     (num_faults[m]),
@@ -185,11 +180,13 @@ module jlb_tb_mem_domain
 
   longint      op_cycles;
   longint      test_en_cycles;
+  int unsigned update_pulses;
   int unsigned errors;
 
   always @(posedge clk) begin
     if (test_en) test_en_cycles++;
     if (we || re) op_cycles++;
+    if (rep_update) update_pulses++;
     if (check_enable && $countones(collar_valid) > 1) begin
       errors++;
       $error("%m: read data from two collars in one cycle");
