@@ -392,7 +392,7 @@ class SessionResult:
     flags: int = 0
     fail_reads: int = 0          # saturating, as the endpoint shows it
     total_fail_reads: int = 0
-    records: list = field(default_factory=list)   # first 16 failing reads
+    records: list = field(default_factory=list)   # first failing reads
     fifo: list = field(default_factory=list)      # FIFO content, no remove
     overflow: bool = False
     cycles: int = 0
@@ -406,7 +406,9 @@ class SessionResult:
         return (self.fail_reads & 0xFF_FFFF) << 8 | self.flags
 
 
-KEEP_RECORDS = 16
+# The register log can take more than the FIFO holds when the scheduler
+# drains the FIFO during the session
+KEEP_RECORDS = 256
 
 
 def engine_cycles(configs, elements, mem_enable, bg_enable):

@@ -141,9 +141,11 @@ def session_lines(domain, elements, mem_enable, bg_enable, label):
     result = domain.run(elements, mem_enable, bg_enable)
     out = setup_lines(domain.configs8(), elements)
     out.append(line("session", [mem_enable, bg_enable], label))
+    # The bench keeps the first 16 records
+    records = result.records[:16]
     out.append(line("expect_session", [result.flags, result.total_fail_reads, result.cycles,
-                                       len(result.records)], label))
-    for r in result.records:
+                                       len(records)], label))
+    for r in records:
         out.append(line("expect_record", [r.memory, r.background, r.element, r.operation,
                                           r.address, r.fail_bits], label))
     return out, result

@@ -57,6 +57,9 @@ PHASE_UPDATE = 3
 PHASE_ENDED = 4
 PHASE_IN_RST = 5
 
+# Cycles from the EP_CFG2 WRITE offered on the channel to the INJECT write
+INJECT_DELAY = 0
+
 # ============================================================================
 # Test plan geometries, per domain
 # ============================================================================
@@ -140,6 +143,7 @@ class MemCase:
         self.repair_domains = 0
         self.slot_faults = {}
         self.tables = {}
+        self.watchdog = 0
 
     # ------------------------------------------------------------------
     # Settings
@@ -254,6 +258,8 @@ class MemCase:
                 if "repair table" not in label:
                     f.write(line("region", [low, high], label.replace(" ", "_")))
             f.write(line("plant", [1, 8]))
+            if self.watchdog:
+                f.write(line("watchdog", [self.watchdog]))
             f.write(line("end"))
         with open(os.path.join(directory, f"{self.name}.exp"), "w") as f:
             f.write(line("end"))
@@ -346,7 +352,7 @@ def case_big(rng):
     assert result.flags == 1 and cfg.words == 65536
     sw_program(case, base)
     case.expect("exp_mem_flags", 2, 1)
-    case.set("watchdog", 900000)
+    case.watchdog = 900000
     return case
 
 
@@ -408,7 +414,7 @@ def case_campaign(rng):
     for d in range(NUM_DOMAINS):
         case.expect("exp_mem_flags", d, last_flags[d])
     case.expect("exp_alarm", ALARM_PROGRAM, ALARM_PROGRAM)
-    case.set("watchdog", 600000)
+    case.watchdog = 600000
     print(f"top_gen_mem: campaign of {total} faults, per class {counts}")
     return case
 
@@ -541,6 +547,15 @@ def case_disturb(kind, phase, rng):
         case.fuse(REPAIR_BASE)
         case.step("step_fuse_valid", 1)
         case.step("step_apb_write", REG_REPAIR_BASE, REPAIR_BASE)
+        if kind == ABORT_PIN:
+            # A program abort aborts every repair session, so a program runs
+            case.domains[0] = Domain([mb.MemConfig(512, 16, 0, 2)])
+            base, _ = case.memory_program([(0, mb.MARCH_C_MINUS, 0b1, 0b0011, 0x10)], name)
+            case.step("step_sw_start", base)
+            case.step("step_wait_test_en", 0, 20)
+            case.event(0, 1 << VERDICT["ABORT"], "ABORT")
+            case.memory_domains |= 1
+            case.expect("exp_alarm", ALARM_PROGRAM, ALARM_PROGRAM)
         case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
         case.step("step_disturb", kind, phase, d, 40, 0)
         if cut is not None:
@@ -549,7 +564,7 @@ def case_disturb(kind, phase, rng):
             # The request stays pending through ABORT and is served again
             case.step("step_wait_events", d, 2)
         else:
-            if kind == POR:
+            if kind in (POR, RST):
                 case.step("step_apb_write", REG_REPAIR_BASE, REPAIR_BASE)
             case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
             case.step("step_wait_events", d, 2 if cut else 1)
@@ -571,7 +586,7 @@ def case_crc(kind, rng):
         case.set_faults(d, {0: [mb.Transition(7, 4, False)]})
         base, _ = case.memory_program([(d, mb.MARCH_SS, 0b11, 0b0110, 0x10)], "crc")
         assert case.run_memory(d, mb.MARCH_SS, 0b11, 0b0110).flags == 1
-        case.step("step_arm_inject", d)
+        case.step("step_arm_inject", d, INJECT_DELAY)
         sw_program(case, base)
         case.expect("exp_writes", d, EP_MEM_SETUP, 2)
         case.expect("exp_mem_flags", d, 1)
@@ -583,7 +598,7 @@ def case_crc(kind, rng):
         case.fuse(REPAIR_BASE)
         case.step("step_fuse_valid", 1)
         case.step("step_apb_write", REG_REPAIR_BASE, REPAIR_BASE)
-        case.step("step_arm_inject", d)
+        case.step("step_arm_inject", d, INJECT_DELAY)
         case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
         case.step("step_wait_events", d, 1)
         assert case.run_repair(d, bits).verdict == "PASS"
@@ -633,7 +648,7 @@ def case_mr1_boot(rng):
     for d in range(NUM_DOMAINS):
         assert case.run_repair(d, images[d]).verdict == "PASS"
         case.expect_collars(d)
-    case.step("step_expect_reg", REG_REPAIR_STATUS, 0xFFFF,
+    case.step("step_expect_reg", REG_REPAIR_STATUS, 0xFFFFF,
               0xF | sum(VERDICT["PASS"] << 8 + 3 * d for d in range(4)), label="boot")
     sessions = [(d, mb.MARCH_C_MINUS, full_mask(d, SMALL), 0b1001, 0x10) for d in range(4)]
     base, _ = case.memory_program(sessions, "after boot")
@@ -647,21 +662,35 @@ def case_mr1_boot(rng):
 
 
 def case_mr1_power(rng):
+    """Domain 1 loses power while the head of a key-off program is another
+    domain's descriptor, because a head on a powered-down domain is skipped
+    NOT_RUN. The fuse shadow is held invalid until domain 1's MEMORY
+    descriptor waits at the head behind the pending repair."""
     plan = [[mb.MemConfig(512, 16, 0, 2), SMALL[0][1]]] + SMALL[1:]
     case, images = boot_case("mem_mr1_power", rng, plan=plan)
     case.step("step_fuse_valid", 1)
     case.step("step_wait_done", 0xF, 0xF)
     for d in range(NUM_DOMAINS):
         case.run_repair(d, images[d])
+
+    # Budget 0x18: the first two sessions cannot run together, a repair of
+    # weight 8 fits beside either
     sessions = [(0, mb.MARCH_C_MINUS, 0b01, 0b0011, 0x10),
+                (2, mb.MARCH_C_MINUS, 0b11, 0b0011, 0x10),
                 (1, mb.MARCH_C_MINUS, 0b11, 0b0011, 0x10)]
     base, _ = case.memory_program(sessions, "keyoff")
-    case.step("step_apb_write", REG_BUDGET, 0x20)
+    case.step("step_apb_write", REG_BUDGET, 0x18)
+    case.step("step_apb_write", REG_REPAIR_WEIGHT, 0x08)
     case.step("step_guard_done", 0xF)
+    case.step("step_fuse_valid", 0)
     case.step("step_keyoff_program", base)
     case.step("step_wait_test_en", 0, 200)
     case.step("step_power_cycle", 1, 50)
+    case.step("step_wait_test_en", 2, 100)
+    case.step("step_expect_waiting", 1, 300)
+    case.step("step_fuse_valid", 1)
     assert case.run_memory(0, mb.MARCH_C_MINUS, 0b01, 0b0011).flags == 0
+    assert case.run_memory(2, mb.MARCH_C_MINUS, 0b11, 0b0011).flags == 0
     case.domains[1].power_down()
     case.run_repair(1, images[1])
     assert case.run_memory(1, mb.MARCH_C_MINUS, 0b11, 0b0011).flags == 0
@@ -735,6 +764,7 @@ def case_mr3_rst_keep(rng):
     d = 1
     case, bits = sw_repair_case("mem_mr3_rst_keep", rng, d)
     case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
+    case.step("step_wait_events", d, 1)
     case.step("step_wait_done", 1 << d, 1 << d)
     case.run_repair(d, bits)
     case.step("step_disturb", RST, 0, d, 20, 0)
@@ -748,6 +778,7 @@ def case_mr3_pwr_rst(rng):
     d = 1
     case, bits = sw_repair_case("mem_mr3_pwr_rst", rng, d)
     case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
+    case.step("step_wait_events", d, 1)
     case.step("step_wait_done", 1 << d, 1 << d)
     case.run_repair(d, bits)
     case.step("step_disturb", POWER, PHASE_IN_RST, d, 10, 0)

@@ -37,9 +37,10 @@ module jlb_tb_mem_collar
     input  logic                       rep_shift,
     input  logic                       rep_update,
     input  logic                       rep_si,
+    input  logic                       chain_si,
     output logic                       rep_so,
-    output logic         [RepairW-1:0] repair_shift_q,
-    output logic         [RepairW-1:0] repair_update_q
+    output logic         [RepairW-1:0] repair_shift_q  = '0,
+    output logic         [RepairW-1:0] repair_update_q = '0
 );
 
   // ==========================================================================
@@ -268,17 +269,23 @@ module jlb_tb_mem_collar
     logic        bus_quiet;
     logic        si_last;
     logic        chain_quiet;
+    logic [2:0]  pwr_history;
+    logic        pwr_recent;
 
     // Quiet: no enable, and the other outputs hold or return to zero
     assign bus_value = {sel, addr, wdata};
     always @(posedge clk) begin
       bus_last     <= bus_value;
       test_en_last <= test_en;
-      si_last      <= rep_si;
+      si_last      <= chain_si;
+      pwr_history  <= {pwr_history[1:0], pwr_on};
     end
+
+    // A power loss reaches the design through a two-flop synchronizer
+    assign pwr_recent = pwr_on || pwr_history != '0;
     assign bus_quiet = !test_en && !we && !re &&
         (bus_value == bus_last || bus_value == '0 || test_en_last);
-    assign chain_quiet = !rep_shift && !rep_update && (rep_si == si_last || !rep_si);
+    assign chain_quiet = !rep_shift && !rep_update && (chain_si == si_last || !chain_si);
 
     a_no_op_without_test_en :
     assert property (@(posedge clk) disable iff (!check_enable) (we || re) |-> test_en)
@@ -299,7 +306,7 @@ module jlb_tb_mem_collar
 
     a_test_en_isolated :
     assert property (@(posedge clk) disable iff (!check_enable)
-        test_en |-> iso_req && !rst_req && pwr_on)
+        test_en |-> iso_req && !rst_req && pwr_recent)
     else $error("%m: test enable high while the domain is not isolated or in a handshake");
 
     a_chain_quiet_outside_repair :
@@ -308,7 +315,7 @@ module jlb_tb_mem_collar
 
     a_chain_isolated :
     assert property (@(posedge clk) disable iff (!check_enable)
-        (rep_shift || rep_update) |-> iso_req && pwr_on)
+        (rep_shift || rep_update) |-> iso_req && pwr_recent)
     else $error("%m: repair chain moved while the domain is not isolated");
 
     a_update_apart :

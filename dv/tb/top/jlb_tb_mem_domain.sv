@@ -33,10 +33,10 @@ module jlb_tb_mem_domain
   // Settings are written by the bench at time zero, so their defaults are
   // initial values rather than an initial block
   int unsigned   num_memories                    = 0;
-  mem_geometry_t geometry          [MaxMemories] = '{default: '{17'd16, 7'd8, 2'd0, 3'd1}};
+  mem_geometry_t geometry          [MaxMemories] = '{default: mem_geometry_t'{17'd16, 7'd8, 2'd0, 3'd1}};
   mem_fault_t    fault_table       [MaxMemories] [MaxFaults];
   int unsigned   num_faults        [MaxMemories] = '{default: 0};
-  chain_fault_t  collar_chain_fault[MaxMemories] = '{default: '{ChainGood, 6'd0, 1'b0}};
+  chain_fault_t  collar_chain_fault[MaxMemories] = '{default: chain_fault_t'{ChainGood, 6'd0, 1'b0}};
   int unsigned   extra_stages                    = 0;
   logic   [63:0] rdata_stuck_mask                = '0;
   logic   [63:0] rdata_stuck_value               = '0;
@@ -138,6 +138,7 @@ module jlb_tb_mem_domain
         .rep_shift      (rep_shift),
         .rep_update     (rep_update),
         .rep_si         (collar_si[m]),
+        .chain_si       (rep_si),
         .rep_so         (collar_so[m]),
         .repair_shift_q (repair_shift[m]),
         .repair_update_q(repair_loaded[m])

@@ -539,9 +539,13 @@ task automatic mem_wait_phase(input int unsigned phase, input int unsigned d,
         end else begin
           index++;
           word = status_word_t'(flit.data);
-          if (status_packet && index == 1 && word.state == SESS_ENDED && word.tag != '0) break;
+          if (status_packet && index == 1 && word.state == SESS_ENDED && word.tag != '0) begin
+            $display("memory: ENDED status 0x%08h of domain %0d on the return link", flit.data, d);
+            break;
+          end
         end
       end
+      repeat (offset) @(posedge clk);
     end
     default: ;
   endcase
@@ -569,6 +573,7 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
 
   case (kind)
     MemAbortPin: begin
+      @(negedge clk);
       u_device.abort_req = 1'b1;
       start = cycle;
       while (u_device.dom_mem_test_en[d] || u_device.dom_rep_shift[d]) begin
@@ -649,18 +654,21 @@ task automatic mem_measure(input int unsigned d, input longint expected);
                    high, expected));
 endtask
 
-task automatic mem_arm_inject(input int unsigned d);
-  ring_flit_t flit;
-  pkt_hdr_t   header;
+// The request after the EP_CFG2 WRITE is the one to corrupt. INJECT is
+// written when the scheduler channel offers that WRITE, delayed by the
+// case, because the host takes the next request within a few cycles and
+// an APB write takes about as long.
+task automatic mem_arm_inject(input int unsigned d, input int unsigned delay);
+  chan_cmd_t command;
 
   forever begin
     @(posedge clk);
-    flit = u_device.u_dut.u_host.host_ring_flit;
-    header = pkt_hdr_t'(flit.data);
-    if (flit.valid && flit.sop && header.op == OP_WRITE && header.dst == d &&
-        header.addr == EpCfg2)
+    command = chan_cmd_t'(u_device.u_dut.u_host.chan_host_req_data[d]);
+    if (u_device.u_dut.u_host.chan_host_req_valid[d] && command.op == OP_WRITE &&
+        command.addr == EpCfg2)
       break;
   end
+  repeat (delay) @(posedge clk);
   mem_write(RegInject, 32'h1 | (32'(OpWrite) << 4) | (32'(d) << 8));
   $display("memory: INJECT armed for domain %0d at cycle %0d", d, cycle);
 endtask
@@ -671,7 +679,10 @@ task automatic mem_run_step(input mem_line_t s);
 
   d = s.field[0];
   case (s.key)
-    "step_fuse_valid": u_device.u_mem.fuse_valid = s.field[0][0];
+    "step_fuse_valid": begin
+      @(negedge clk);
+      u_device.u_mem.fuse_valid = s.field[0][0];
+    end
     "step_fuse_hold": begin
       for (int k = 0; k < s.field[0]; k++) begin
         @(posedge clk);
@@ -734,9 +745,20 @@ task automatic mem_run_step(input mem_line_t s);
       mem_measure(s.field[0], s.field[1]);
     join_none
     "step_arm_inject": fork
-      mem_arm_inject(s.field[0]);
+      mem_arm_inject(s.field[0], s.field[1]);
     join_none
     "step_guard_done": mem_guard_done = s.field[0][3:0];
+    "step_expect_waiting": begin
+      // The domain's descriptor waits at the head behind its pending repair
+      for (int k = 0; k < s.field[1]; k++) begin
+        @(posedge clk);
+        if (u_device.dom_iso_req[d] || u_device.dom_repair_done[d])
+          fail($sformatf("domain %0d left waiting while its repair is pending", d));
+      end
+      if (u_device.u_fc.count(d) != 1)
+        fail($sformatf("domain %0d: %0d reports while its descriptor waits", d,
+                       u_device.u_fc.count(d)));
+    end
     "step_flags_each": mem_flags_each = 1'b1;
     "step_expect_done_port": begin
       if ((u_device.dom_repair_done & s.field[0][3:0]) != s.field[1][3:0])
