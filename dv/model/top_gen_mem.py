@@ -793,10 +793,13 @@ def case_mr3_pwr_update(rng):
     d = 0
     case, bits = sw_repair_case("mem_mr3_pwr_update", rng, d)
     allowed = 1 << VERDICT["PASS"] | 1 << VERDICT["ERROR"]
-    for offset in range(4):
+    # Power drops from three cycles before the last shift cycle to two after
+    # the cycle that follows it, across the update
+    shifts = 2 * len(bits)
+    for index, offset in enumerate(range(5, 11)):
         case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
-        case.step("step_disturb", POWER, PHASE_UPDATE, d, 10, offset)
-        case.step("step_wait_events", d, offset + 1)
+        case.step("step_disturb", POWER, PHASE_UPDATE, d, 10, offset, shifts)
+        case.step("step_wait_events", d, index + 1)
         case.step("step_expect_done_port", 1 << d, 0)
         case.event(d, allowed, "repair_cut")
     case.repair_domains |= 1 << d

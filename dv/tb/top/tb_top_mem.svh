@@ -279,7 +279,7 @@ task automatic mem_read_settings();
       "mem_chain_fault":
       mem_set_chain(entry.field[0], entry.field[1], entry.field[2], entry.field[3], 0);
       "mem_rdata_stuck": mem_set_stuck(entry.field[0], entry.field[1], entry.field[2]);
-      "mem_allow": mem_set_allowed(entry.field[0][3:0], entry.field[1][3:0]);
+      "mem_allow": ;
       "mem_fault": begin
         if (entry.field[1] == 'hFF) mem_add_fault(entry.field[0], entry.field[2],
                                                    mem_fault_of(entry.field));
@@ -333,6 +333,52 @@ endtask
 // ==========================================================================
 // Port observation
 // ==========================================================================
+
+// Kind of the session each domain runs, from the START WRITE on the host
+// link, until its isolation ends. The collars allow bus and chain moves in
+// MEMORY and REPAIR sessions only.
+logic [1:0]            mem_kind      [NumDomains];
+bit                    mem_kind_seen [NumDomains];
+logic [10:0]           mem_pkt_addr;
+logic [3:0]            mem_pkt_dst;
+bit                    mem_pkt_write;
+int unsigned           mem_pkt_word;
+
+always @(posedge clk) begin
+  ring_flit_t flit;
+  pkt_hdr_t   header;
+  ep_ctrl_t   ctrl;
+
+  flit = u_device.u_dut.u_host.host_ring_flit;
+  if (mem_mode && flit.valid) begin
+    if (flit.sop) begin
+      header        = pkt_hdr_t'(flit.data);
+      mem_pkt_write = header.op == OP_WRITE && header.dst < NumDomains;
+      mem_pkt_addr  = header.addr;
+      mem_pkt_dst   = header.dst;
+      mem_pkt_word  = 0;
+    end else if (mem_pkt_write && !flit.eop) begin
+      ctrl = ep_ctrl_t'(flit.data);
+      if (32'(mem_pkt_addr) + mem_pkt_word == 32'(EpCtrl) && ctrl.start) begin
+        mem_kind[mem_pkt_dst] = ctrl.kind;
+        mem_kind_seen[mem_pkt_dst] = 1'b1;
+      end
+      mem_pkt_word++;
+    end
+  end
+  for (int d = 0; d < NumDomains; d++)
+    if (mem_mode && mem_iso_q[d] && !u_device.dom_iso_req[d]) mem_kind_seen[d] = 1'b0;
+  if (mem_mode) begin
+    mem_set_allowed({mem_kind_seen[3] && mem_kind[3] == KIND_MEMORY,
+                     mem_kind_seen[2] && mem_kind[2] == KIND_MEMORY,
+                     mem_kind_seen[1] && mem_kind[1] == KIND_MEMORY,
+                     mem_kind_seen[0] && mem_kind[0] == KIND_MEMORY},
+                    {mem_kind_seen[3] && mem_kind[3] == KIND_REPAIR,
+                     mem_kind_seen[2] && mem_kind[2] == KIND_REPAIR,
+                     mem_kind_seen[1] && mem_kind[1] == KIND_REPAIR,
+                     mem_kind_seen[0] && mem_kind[0] == KIND_REPAIR});
+  end
+end
 
 always @(posedge clk) begin
   pkt_hdr_t header;
@@ -499,7 +545,8 @@ task automatic mem_first_access(input int unsigned kind, input int unsigned d);
 endtask
 
 task automatic mem_wait_phase(input int unsigned phase, input int unsigned d,
-                              input int unsigned length, input int unsigned offset);
+                              input int unsigned length, input int unsigned offset,
+                              input int unsigned shifts);
   ring_flit_t   flit;
   pkt_hdr_t     header;
   status_word_t word;
@@ -519,10 +566,11 @@ task automatic mem_wait_phase(input int unsigned phase, input int unsigned d,
       repeat (length) @(posedge clk);
       if (!u_device.dom_rep_shift[d]) fail("disturbance: repair chain not shifting");
     end
+    // Offset 8 drops the power in the cycle after the last shift cycle, so
+    // offsets around it place the synchronized power flag on the update
     MemPhaseUpdate: begin
       while (!u_device.dom_rep_shift[d] && cycle - start < watchdog_cycles) @(posedge clk);
-      while (u_device.dom_rep_shift[d]) @(posedge clk);
-      repeat (offset) @(posedge clk);
+      repeat (shifts + offset - 8) @(posedge clk);
     end
     MemPhaseEnded: begin
       status_packet = 1'b0;
@@ -554,7 +602,7 @@ endtask
 
 task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
                            input int unsigned d, input int unsigned length,
-                           input int unsigned offset);
+                           input int unsigned offset, input int unsigned shifts);
   logic [NumDomains-1:0] done_before;
   int unsigned           updates;
   longint                start;
@@ -564,7 +612,7 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
   end else begin
-    mem_wait_phase(phase, d, length, offset);
+    mem_wait_phase(phase, d, length, offset, shifts);
   end
   done_before = u_device.dom_repair_done;
   updates = mem_model_counts(d, 1'b1);
@@ -610,6 +658,16 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
     MemPower: begin
       @(negedge clk);
       u_device.dom_pwr_on[d] = 1'b0;
+      if (phase == MemPhaseUpdate)
+        fork
+          begin
+            for (int k = 0; k < 8; k++) begin
+              @(posedge clk);
+              if (u_device.dom_rep_update[d])
+                $display("memory: repair update at edge %0d after the power drop", k + 1);
+            end
+          end
+        join_none
       repeat (MemPowerDropCycles) @(posedge clk);
       #0.1;
       mem_check_quiet(d, 1'b0, "power-down");
@@ -736,7 +794,8 @@ task automatic mem_run_step(input mem_line_t s);
       u_device.dom_pwr_on[d] = 1'b1;
       $display("memory: domain %0d power cycled at cycle %0d", d, cycle);
     end
-    "step_disturb": mem_disturb(s.field[0], s.field[1], s.field[2], s.field[3], s.field[4]);
+    "step_disturb":
+    mem_disturb(s.field[0], s.field[1], s.field[2], s.field[3], s.field[4], s.field[5]);
     "step_inrun": begin
       inrun_tested = s.field[0];
       inrun_check  = 1'b1;
