@@ -573,11 +573,7 @@ class RepairRun:
 
 def load_chain(chain, image):
     """Two passes of n shift cycles, readback compare, update on a match.
-
-    Image bit k enters in shift cycle k of each pass, so that stage i holds
-    image bit i after a pass and dom_rep_so shows bit k in cycle k of the
-    second. The specification's sentence that gives bit n-1-k in cycle k
-    contradicts both of those and is not followed."""
+    Image bit k enters in shift cycle k of each pass."""
     n = len(image)
     assert 1 <= n <= REPAIR_LEN_MAX
     for k in range(n):
