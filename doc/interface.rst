@@ -244,8 +244,8 @@ through the bundled-data handshake of `Handshake Clock Crossing`_.
 Resets
 ------
 
-Each reset is asserted asynchronously and released synchronously to its clock. The table below
-gives what each reset clears and what it keeps.
+Each reset is asserted asynchronously at the ports and released synchronously to its clock.
+The table below gives what each reset clears and what it keeps.
 
 .. list-table:: Resets
    :header-rows: 1
@@ -270,6 +270,28 @@ gives what each reset clears and what it keeps.
      - The ring node of domain ``d``, which keeps forwarding, and the isolation state of domain
        ``d``.
 
+Inside the block the resets follow the rules below. They are checked on the synthesized
+netlist, as the synthesis document describes in its section Reset Structure.
+
+* Every asynchronous reset or set input of a register is driven by ``por_n``, ``rst_n`` or
+  ``trst_n``, or by the last flop of a reset synchronizer, through buffers and inverters only.
+* Resets are combined only at the input of a reset synchronizer. The controller reset combines
+  ``por_n`` and ``rst_n``, and the ``tck`` reset of the unlock unit combines ``trst_n`` and
+  ``por_n``. A power-down of domain ``d`` enters its cluster reset as a request sampled on
+  ``clk`` edges, two edges after the synchronized ``dom_pwr_on[d]`` falls.
+* The TAP controller is the one exception. It is reset by ``trst_n`` and ``por_n`` combined by
+  a gate with no register in its cone, because IEEE 1149.1 has TMS sampled on the first TCK
+  edge after TRST* rises.
+* A register reset by ``por_n`` alone takes its inputs only from ports, from registers reset by
+  ``por_n`` alone or not reset, from synchronizers, and from registers whose reset follows
+  ``rst_n`` on ``clk`` edges. A register that ``rst_n`` clears asynchronously must not reach
+  such an input, so that ``rst_n`` never changes it inside its setup window.
+* The scheduler and the unlock engine take the controller reset through a two-flop
+  synchronizer cleared by ``por_n``. Their registers enter reset at the second ``clk`` edge
+  after the controller reset asserts and leave it two edges after the controller reset is
+  released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
+  fail log, take the controller reset at once.
+
 The ports behave as follows during and after each reset alone.
 
 .. list-table:: Ports during and after a reset
@@ -281,10 +303,11 @@ The ports behave as follows during and after each reset alone.
      - After release
    * - ``rst_n``
      - ``apb_pready`` is low, so no APB transfer completes. ``axi_arvalid`` stays high until
-       ARREADY if an address was presented at the assertion, and no new address is presented.
-       ``axi_rready`` stays high for at least two edges after the assertion and then while any
-       read beat is owed or an address is presented, and falls on a clock edge once the count
-       is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
+       ARREADY if an address was presented at the assertion. A read that the scheduler
+       selected before its own reset asserted can still be presented at edge 1 or 2, and no
+       new address is presented after that. ``axi_rready`` stays high for at least two edges
+       after the assertion and then while any read beat is owed or an address is presented,
+       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
        ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
        ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
@@ -2009,9 +2032,10 @@ the end of every program. It contains the following blocks:
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
   ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
 
-Every register is reset by ``rst_n`` except the read port flops (ARVALID, ARADDR, ARLEN and
-RREADY) and the count of outstanding read beats, which are reset by ``por_n`` and see ``rst_n``
-only through a two-flop synchronizer. The triggers ``key_on``, ``key_off`` and ``abort_req``
+The read port flops (ARVALID, ARADDR, ARLEN and RREADY) and the count of outstanding read beats
+are reset by ``por_n`` alone. Every other register takes the controller reset through the
+scheduler's two-flop synchronizer, cleared by ``por_n``, except the report and fail log
+registers, which take it at once. The triggers ``key_on``, ``key_off`` and ``abort_req``
 must be synchronized to ``clk`` outside the scheduler. The scheduler has no reseed stall count,
 because it sees the seed credits but not the endpoint's stalls.
 
@@ -2275,8 +2299,8 @@ A program passes through the following states.
        the last flag has been admitted or skipped, or when a descriptor with a read error
        reaches the head of the queue.
    * - DRAIN
-     - Admits nothing more and waits until every session has been reported and no descriptor
-       read is outstanding.
+     - Admits nothing more and waits until every session of the program has been reported and
+       no descriptor read is outstanding.
    * - ABORT
      - Entered from CLEAN, RUN or DRAIN on an abort (`Program Abort`_).
    * - END
@@ -2384,21 +2408,23 @@ Memory Reads after rst_n
 
 ``rst_n`` resets the manager while the memory keeps running, so the read port is kept out of
 the controller reset. ARVALID with its address fields, RREADY and the count of outstanding read
-beats are reset by ``por_n`` only, and ``rst_n`` reaches them through a two-flop synchronizer.
-ARVALID and RREADY therefore change only on rising edges of ``clk``, and the memory and the
-count see the same transfers. The count rises by ARLEN + 1 at every address handshake and falls
-by one at every read data handshake, also while ``rst_n`` is low. It is 9 bits wide, enough for
-16 bursts of 16 beats.
-
-From the assertion of ``rst_n`` no new read address is presented. An address that is presented
-when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as AXI requires,
-and its burst is counted. RREADY stays high while any beat is owed or an address is presented,
-so every beat owed at the assertion, and every beat of the held address, is accepted and
-discarded during the reset.
+beats are reset by ``por_n`` only. Every scheduler register that feeds them takes the controller
+reset through the scheduler's two-flop synchronizer, so their inputs change only on rising edges
+of ``clk``, also when ``rst_n`` asserts. ARVALID and RREADY therefore change only on rising
+edges of ``clk``, and the memory and the count see the same transfers. The count rises by
+ARLEN + 1 at every address handshake and falls by one at every read data handshake, also while
+``rst_n`` is low. It is 9 bits wide, enough for 16 bursts of 16 beats.
 
 Edges are counted from the assertion of ``rst_n``, edge 1 being the first rising edge of
-``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later. The
-read port during ``rst_n`` is given below.
+``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later.
+
+The scheduler keeps running until its own reset asserts after edge 2. An address that is
+presented when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as
+AXI requires, and a read that the scheduler selects before its reset asserts is presented at
+edge 1 or 2. Every such read is counted. From edge 3 no new read address is presented. RREADY
+stays high while any beat is owed or an address is presented, so every beat owed at the
+assertion, and every beat of these reads, is accepted and discarded during the reset. The read
+port during ``rst_n`` is given below.
 
 .. list-table:: Read port during rst_n
    :header-rows: 1
@@ -2407,8 +2433,10 @@ read port during ``rst_n`` is given below.
    * - Signal
      - Behaviour
    * - ``axi_arvalid``
-     - Falls at the edge of the ARREADY handshake of the address presented at the assertion,
-       or stays low if none was presented. No new address is presented.
+     - At edges 1 and 2 it can rise, or stay high after a handshake, for a read that the
+       scheduler selected before its reset asserted. From edge 3 it falls at the ARREADY
+       handshake of the address shown, or stays low if none is shown, and no new address is
+       presented.
    * - ``axi_araddr``, ``axi_arlen``
      - Unchanged while ``axi_arvalid`` is high.
    * - ``axi_rready``
@@ -2428,11 +2456,10 @@ A beat that arrives while the count is zero belongs to no read and is discarded.
 in ``AXI_ERRORS.STRAY`` only when the manager has already drained, and the beats discarded in
 the drain itself are not counted in ``AXI_ERRORS``.
 
-The selection of a new read samples the requesters, which are reset by ``rst_n``. An assertion
-of ``rst_n`` within the setup time of edge 1 can meet a read that is being selected at that
-edge. The port flops then settle within the cycle to either no read or a read, and the memory
-and the count see the same outcome. A read issued so is counted and drained like any other, and
-its data is discarded.
+The requesters and the selection of a new read are reset through the scheduler's
+synchronizer, so a read that is being selected when ``rst_n`` asserts is presented with the
+fields it was selected with. It is counted and drained like any other, and its data is
+discarded.
 
 ``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
 asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
@@ -2573,9 +2600,9 @@ Program Abort
 program aborts a program in CLEAN, RUN or DRAIN. The scheduler then stops reading descriptors,
 drops the queued descriptors without a report, and moves every active session to the abort path
 with verdict ABORT. A session whose tagged ENDED has already been seen keeps its verdict and
-stops its fail drain. The program ends with ABORTED when every session has been reported, no
-descriptor read is outstanding and every clean-up abort line has fallen. ``abort_req`` is a
-level, and while it is high no program starts.
+stops its fail drain. The program ends with ABORTED when every session of the program has been
+reported, no descriptor read is outstanding and every clean-up abort line has fallen.
+``abort_req`` is a level, and while it is high no program starts.
 
 Session Abort Path
 ~~~~~~~~~~~~~~~~~~
@@ -3559,7 +3586,7 @@ push sees the count before the remove.
      - Element index.
    * - ``operation``
      - 3
-     - Index of the read within its element (0 to 5).
+     - Position of the failing read among the operations of its element (0 to 5).
    * - ``address``
      - 16
      - Word address.
@@ -3578,7 +3605,7 @@ takes ``dom_rep_si``. ``dom_rep_so`` shows stage 0 in the same cycle. The update
 shift stages in a cycle in which ``dom_rep_update`` is high.
 
 ``jlb_bisr`` holds ``dom_rep_shift`` high for exactly ``2n`` consecutive cycles. In shift cycle
-``k`` of each pass (``k`` from 0 to ``n-1``) ``dom_rep_si`` carries image bit ``n-1-k``, so after
+``k`` of each pass (``k`` from 0 to ``n-1``) ``dom_rep_si`` carries image bit ``k``, so after
 the first pass stage ``i`` holds image bit ``i``. In shift cycle ``k`` of the second pass
 ``dom_rep_so`` must show image bit ``k``, and it is compared with it. The second pass shifts the
 same image in again, so a chain that matches ends loaded. When every bit of the second pass
@@ -3700,7 +3727,8 @@ In a MEMORY or REPAIR session the endpoint starts ``jlb_mbist`` or ``jlb_bisr`` 
 session starts the sequencer, and enters DRAIN in the cycle after the engine reports done. DRAIN
 then waits for the engine to be idle. The verdict of a MEMORY session is FAIL when any fail flag
 is set, and of a REPAIR session when any bit mismatched, with ABORT and ERROR before them as in
-`Verdicts`_. PASS needs the engine to have reported done.
+`Verdicts`_. PASS needs the engine to have reported done, and a session that ends without it
+and with no other verdict is given ERROR.
 
 The fail read registers serve the fail FIFO of the kind of the last accepted START. A memory entry
 is shown as follows, and ``kind`` (``EP_FAIL_HEAD0[29]``) is 1 for it and 0 for a logic entry.
@@ -3774,8 +3802,16 @@ WRITE of 1 word at ``EP_CFG2``, a WRITE of 16 words at ``EP_MEM_SETUP0`` once th
 setup block have arrived, and the START with kind MEMORY, the tag and both masks. The START is
 held while another domain has its configuration, mask, setup or image write still to send. It
 then waits for the tagged ENDED and drains the fail FIFO as a LOGIC session does. Fail log
-entries carry the kind. The memory fail flags of the ENDED status word go to ``MEM_FLAGS`` of
-the domain, which is cleared when the domain's next MEMORY session is admitted.
+entries carry the kind.
+
+The memory fail flags of the first tagged ENDED status word of the session go to ``MEM_FLAGS`` of
+the domain when that word is taken, and the register shows them at most six cycles after the
+word reaches the scheduler. This holds also when the session has taken the abort path in the same
+cycle or earlier (power loss, program abort), as long as the word arrives before the domain's
+next admission, because a STATUS sent before a power loss can still be on the ring when the loss
+is seen. The verdict is then ERROR or ABORT (`Session Abort Path`_). The domain is not admitted
+again, and the program does not end, before the flags have been written. ``MEM_FLAGS`` of the
+domain is cleared when the domain's next MEMORY session is admitted.
 
 Repair Requests
 ---------------
@@ -3784,17 +3820,28 @@ Repairs are not part of test programs. Each domain has a repair request, which i
 
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set and whose ``dom_repair_done`` is low,
   in the first cycle after the controller reset (``por_n`` or ``rst_n``) is released;
-* for every domain whose bit in ``REPAIR_AUTO_EN`` is set, when its synchronized power flag rises
-  after having been low;
+* for every domain whose bit in ``REPAIR_AUTO_EN`` is set, at a power return of the domain;
 * by a write of 1 to its bit of ``REPAIR_REQ``.
+
+A power return is a rise of the domain's power flag as the scheduler sees it
+(``dom_pwr_on_sync`` of `Domain Cluster`_) after the flag has been low. That flag rises a few
+cycles after every release of the controller reset, when the cluster reset ends, so a low flag
+in the first seven cycles after the release is not counted. A flag that is still low after them
+and rises later is a power return, also when the domain was never powered since the reset.
 
 A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
 ahead of the program's head descriptor and whether or not a program runs, when its domain has no
-session, its endpoint and channel are idle, its power is on, ``abort_req`` is low, and the
-budget allows ``REPAIR_WEIGHT`` (sampled at admission) on top of the admitted weight. Requests
-of several domains are admitted in domain order. The request stays pending through an ABORT
-verdict and is cleared when its session ends with any other verdict. A program's CLEAN state
-leaves a domain with a repair session alone, and a program abort aborts every repair session.
+session, its endpoint and channel are idle, its power is on, ``abort_req`` is low, no program is
+in its ABORT state (``STATUS.ABORTING`` low), and the budget allows ``REPAIR_WEIGHT`` (sampled at
+admission) on top of the admitted weight. Repairs wait during a program abort because the abort
+aborts every repair session, so a repair admitted then would be aborted at once and admitted
+again. Requests of several domains are admitted in domain order. The request stays pending
+through an ABORT verdict and is cleared when its session ends with any other verdict.
+
+A program's CLEAN state leaves a domain with a repair session alone, and a program abort aborts
+every repair session. The DRAIN and ABORT states of a program do not wait for repair sessions,
+because repairs are not part of programs. A program can therefore end, and a new one start,
+while a repair session runs or is still on its abort path.
 
 The repair table holds one 128-byte entry per domain at ``REPAIR_BASE + 128*d``, read as one
 16-beat burst. Its layout is given below.
@@ -3881,7 +3928,7 @@ The fail log gains ``FAIL_LOG0[29]`` KIND. For a memory entry ``FAIL_LOG0[15:0]`
 address, ``FAIL_LOG1[15:0]`` the memory, background, element and operation in the layout of
 ``EP_FAIL_HEAD1``, and ``FAIL_LOG2`` and ``FAIL_LOG3`` the failing bits. ``INT_STATUS``,
 ``INT_ENABLE`` and ``INT_CLEAR`` gain bit 6 REPAIR_FAIL (a repair ended FAIL or ERROR) and bit 7
-POWER_RETURN (a domain's synchronized power flag rose after having been low).
+POWER_RETURN (a power return of any domain, as defined in `Repair Requests`_).
 ``ALARM_STATUS`` and ``ALARM_CLEAR`` gain bit 2 REPAIR and bit 3 POWER_RETURN for the same
 events. ``PARITY_STATUS`` grows to bits 15:0.
 
@@ -3925,6 +3972,12 @@ The cases below meet in the memory and repair paths.
      - Both are applied, and the push sees the count before the remove.
    * - ``fuse_shadow_valid`` falls while a request is admitted
      - The admitted session runs on. Requests not yet admitted wait again.
+   * - Power loss or program abort around the tagged ENDED word of a MEMORY session
+     - The verdict is that of the word if the word is taken first, and ERROR or ABORT otherwise
+       (`Session Abort Path`_). The flags of the word go to ``MEM_FLAGS`` in both cases if the
+       word arrives before the domain's next admission (`Memory Descriptor`_).
+   * - A repair request during a program abort
+     - Admitted after the program has left its ABORT state and ``abort_req`` is low.
 
 Requests that Meet
 ==================

@@ -8,7 +8,7 @@ module jlb_sched
   import jlb_sched_pkg::*;
 (
     input  logic                                        clk,
-    // The read manager samples the controller reset to keep its port flops on clock edges
+    // The scheduler samples the controller reset to keep its registers on clock edges
     // verilator lint_off SYNCASYNCNET
     input  logic                                        rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -45,6 +45,8 @@ module jlb_sched
     output logic            [NumDomains-1:0]            sched_ep_abort,
     input  logic            [NumDomains-1:0]            ep_sched_idle,
     input  logic            [NumDomains-1:0]            dom_pwr_on,
+    input  logic            [NumDomains-1:0]            dom_repair_done,
+    input  logic                                        fuse_shadow_valid,
     // triggers, synchronized
     input  logic                                        key_on,
     input  logic                                        key_off,
@@ -68,6 +70,16 @@ module jlb_sched
     output fail_log_entry_t                             sched_regs_fail,
     output logic                                        sched_regs_axi_error_p,
     output logic                                        sched_regs_axi_stray_p,
+    input  logic            [NumDomains-1:0]            regs_sched_repair_req_p,
+    output logic            [NumDomains-1:0]            sched_regs_repair_pending,
+    output logic                                        sched_regs_repair_p,
+    output logic            [   DomIdxW-1:0]            sched_regs_repair_domain,
+    output verdict_e                                    sched_regs_repair_verdict,
+    output logic                                        sched_regs_mem_flags_p,
+    output logic            [   DomIdxW-1:0]            sched_regs_mem_flags_domain,
+    output logic            [NumMemories-1:0]           sched_regs_mem_flags,
+    output logic            [NumDomains-1:0]            sched_regs_mem_flags_clear_p,
+    output logic            [NumDomains-1:0]            sched_regs_power_return_p,
     // fault collector
     output logic                                        fc_event_valid,
     output logic            [   DomIdxW-1:0]            fc_event_domain,
@@ -101,6 +113,10 @@ module jlb_sched
   logic            [   NumDomains-1:0]              admit_ctx_start_p;
   desc_t                                            admit_ctx_desc;
   logic            [         TagW-1:0]              admit_ctx_tag;
+  logic                                             admit_ctx_repair;
+  logic            [   NumDomains-1:0]              ctx_repair;
+  logic            [   NumDomains-1:0]              repair_want;
+  logic            [   NumDomains-1:0]              repair_wait;
   logic                                             admit_report_valid;
   logic            [      DomIdxW-1:0]              admit_report_domain;
   verdict_e                                         admit_report_verdict;
@@ -113,6 +129,30 @@ module jlb_sched
   logic            [   NumDomains-1:0]              ctx_report_valid;
   verdict_e        [   NumDomains-1:0]              ctx_report_verdict;
   logic            [   NumDomains-1:0]              report_ctx_ready;
+  logic            [   NumDomains-1:0]              ctx_report_repair;
+  logic            [   NumDomains-1:0]              ctx_regs_flags_valid;
+  logic            [   NumDomains-1:0][NumMemories-1:0] ctx_regs_flags;
+  logic            [   NumDomains-1:0]              regs_ctx_flags_ready;
+
+  // ==========================================================================
+  // Scheduler reset
+  // ==========================================================================
+
+  // Every scheduler register that can reach the por_n-only read port is reset
+  // through this synchronizer, so rst_n asserts on clock edges there and a
+  // read selected meanwhile is issued whole. Only the report and fail log
+  // registers at the end take rst_n at once, so the fault collector port is
+  // quiet from the assertion on.
+  // verilator lint_off SYNCASYNCNET
+  logic run_rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  jlb_rst_sample u_run_rst (
+      .clk        (clk),
+      .rst_async_n(por_n),
+      .rst_req_n  (rst_n),
+      .rst_sync_n (run_rst_n)
+  );
 
   // ==========================================================================
   // AXI read manager
@@ -120,7 +160,7 @@ module jlb_sched
 
   jlb_sched_fetch u_fetch (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (run_rst_n),
       .por_n                 (por_n),
       .req_fetch_valid       (req_fetch_valid),
       .req_fetch_req         (req_fetch_req),
@@ -153,12 +193,14 @@ module jlb_sched
   // Program control
   // ==========================================================================
 
-  logic     report_event_q;
-  verdict_e report_verdict_q;
+  logic               report_event_q;
+  logic               report_repair_q;
+  logic [DomIdxW-1:0] report_domain_q;
+  verdict_e           report_verdict_q;
 
   jlb_sched_prog u_prog (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (run_rst_n),
       .key_on                   (key_on),
       .key_off                  (key_off),
       .abort_req                (abort_req),
@@ -177,11 +219,12 @@ module jlb_sched
       .admit_prog_idle          (admit_prog_idle),
       .prog_ctx_abort           (prog_ctx_abort),
       .ctx_prog_idle            (ctx_admit_idle),
+      .ctx_prog_repair          (ctx_repair),
       .prog_ep_abort            (prog_ep_abort),
       .auth_prog_relock_p       (auth_sched_relock_p),
       .ep_prog_idle             (ep_sched_idle),
       .host_prog_idle           (host_sched_idle),
-      .report_prog_event_p      (report_event_q),
+      .report_prog_event_p      (report_event_q && !report_repair_q),
       .report_prog_verdict      (report_verdict_q),
       .prog_regs_state          (sched_regs_state),
       .prog_regs_start_refused_p(sched_regs_start_refused_p),
@@ -192,12 +235,81 @@ module jlb_sched
   );
 
   // ==========================================================================
+  // Repair requests
+  // ==========================================================================
+
+  localparam int unsigned PowerSettleCycles = 7;
+
+  logic [NumDomains-1:0] first_cycle_q;
+  logic [           2:0] power_settle_q;
+  logic                  power_settled;
+  logic [NumDomains-1:0] power_low_q;
+  logic [NumDomains-1:0] power_return;
+  logic [NumDomains-1:0] repair_raise;
+  logic [NumDomains-1:0] repair_pending_q;
+  logic [NumDomains-1:0] repair_again_q;
+  logic [NumDomains-1:0] repair_running_q;
+  logic [NumDomains-1:0] repair_ended;
+  logic                  repair_keep;
+
+  assign power_settled = (power_settle_q == 3'(PowerSettleCycles));
+  assign power_return  = dom_pwr_on & power_low_q;
+  assign repair_raise = (first_cycle_q & regs_sched_cfg.repair_auto_enable & ~dom_repair_done) |
+                        (power_return & regs_sched_cfg.repair_auto_enable) |
+                        regs_sched_repair_req_p;
+  assign repair_ended = report_repair_q ? (NumDomains'(report_event_q) << report_domain_q) : '0;
+  assign repair_keep  = (report_verdict_q == VERDICT_ABORT);
+
+  // The power flags rise a few cycles after every controller reset, when the
+  // cluster resets are released, so a low flag is not counted until then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) power_settle_q <= '0;
+    else if (!power_settled) power_settle_q <= power_settle_q + 1'b1;
+  end
+
+  // A request raised while its own repair runs is served after that session
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_q    <= '1;
+      power_low_q      <= '0;
+      repair_pending_q <= '0;
+      repair_again_q   <= '0;
+      repair_running_q <= '0;
+    end else begin
+      first_cycle_q <= '0;
+      power_low_q   <= ~dom_pwr_on & {NumDomains{power_settled}};
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (repair_ended[d]) begin
+          repair_pending_q[d] <= repair_keep || repair_again_q[d] || repair_raise[d];
+          repair_again_q[d]   <= 1'b0;
+          repair_running_q[d] <= 1'b0;
+        end else begin
+          if (repair_raise[d] && repair_running_q[d]) repair_again_q[d] <= 1'b1;
+          else if (repair_raise[d]) repair_pending_q[d] <= 1'b1;
+          if (admit_ctx_start_p[d] && admit_ctx_repair) repair_running_q[d] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign repair_want = repair_pending_q & ~repair_running_q &
+                       {NumDomains{fuse_shadow_valid}};
+  assign repair_wait = repair_pending_q | repair_raise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sched_regs_power_return_p <= '0;
+    else sched_regs_power_return_p <= power_return;
+  end
+
+  assign sched_regs_repair_pending = repair_pending_q;
+
+  // ==========================================================================
   // Descriptor queue and admission
   // ==========================================================================
 
   jlb_sched_admit u_admit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(run_rst_n),
       .prog_admit_start_p(prog_admit_start_p),
       .prog_admit_base(prog_admit_base),
       .prog_admit_enable(prog_admit_enable),
@@ -212,6 +324,13 @@ module jlb_sched
                             (fetch_req_beat_q.requester == RequesterW'(DescRequester))),
       .fetch_admit_beat(fetch_req_beat_q),
       .regs_admit_budget(regs_sched_cfg.budget),
+      .repair_admit_want(repair_want),
+      .repair_admit_wait(repair_wait),
+      .repair_admit_loaded(dom_repair_done),
+      .regs_admit_repair_auto(regs_sched_cfg.repair_auto_enable),
+      .regs_admit_repair_weight(regs_sched_cfg.repair_weight),
+      .regs_admit_repair_base(regs_sched_cfg.repair_base),
+      .prog_admit_repair_block(abort_req || sched_regs_state.aborting),
       .ctx_admit_idle(ctx_admit_idle),
       .ctx_admit_weight_held(ctx_admit_weight_held),
       .ctx_admit_weight(ctx_admit_weight),
@@ -221,6 +340,7 @@ module jlb_sched
       .admit_ctx_start_p(admit_ctx_start_p),
       .admit_ctx_desc(admit_ctx_desc),
       .admit_ctx_tag(admit_ctx_tag),
+      .admit_ctx_repair(admit_ctx_repair),
       .admit_report_valid(admit_report_valid),
       .admit_report_domain(admit_report_domain),
       .admit_report_verdict(admit_report_verdict),
@@ -237,8 +357,8 @@ module jlb_sched
 
   // The status timeout is taken a cycle late to keep the register port off
   // the contexts' poll and request paths
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) status_timeout_q <= '1;
+  always_ff @(posedge clk or negedge run_rst_n) begin
+    if (!run_rst_n) status_timeout_q <= '1;
     else status_timeout_q <= regs_sched_cfg.status_timeout;
   end
 
@@ -256,13 +376,15 @@ module jlb_sched
         .DomainId(DomIdxW'(d))
     ) u_ctx (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(run_rst_n),
         .admit_ctx_start_p(admit_ctx_start_p[d]),
         .admit_ctx_desc(admit_ctx_desc),
         .admit_ctx_tag(admit_ctx_tag),
+        .admit_ctx_repair(admit_ctx_repair),
         .ctx_admit_idle(ctx_admit_idle[d]),
         .ctx_admit_weight_held(ctx_admit_weight_held[d]),
         .ctx_admit_weight(ctx_admit_weight[d]),
+        .ctx_sched_repair(ctx_repair[d]),
         .prog_ctx_abort(prog_ctx_abort),
         .regs_ctx_handshake_timeout(regs_sched_cfg.handshake_timeout),
         .regs_ctx_status_timeout(status_timeout_q),
@@ -291,7 +413,11 @@ module jlb_sched
         .regs_ctx_fail_ready(regs_ctx_fail_ready[d]),
         .ctx_report_valid(ctx_report_valid[d]),
         .ctx_report_verdict(ctx_report_verdict[d]),
-        .report_ctx_ready(report_ctx_ready[d])
+        .ctx_report_repair(ctx_report_repair[d]),
+        .report_ctx_ready(report_ctx_ready[d]),
+        .ctx_regs_mem_flags_valid(ctx_regs_flags_valid[d]),
+        .ctx_regs_mem_flags(ctx_regs_flags[d]),
+        .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d])
     );
   end
 
@@ -306,11 +432,13 @@ module jlb_sched
   logic                   report_any;
   logic     [DomIdxW-1:0] report_domain;
   verdict_e               report_verdict;
+  logic                   report_repair;
 
   always_comb begin
     report_any         = 1'b0;
     report_domain      = admit_report_domain;
     report_verdict     = admit_report_verdict;
+    report_repair      = 1'b0;
     report_ctx_ready   = '0;
     report_admit_ready = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -318,6 +446,7 @@ module jlb_sched
         report_any          = 1'b1;
         report_domain       = DomIdxW'(d);
         report_verdict      = ctx_report_verdict[d];
+        report_repair       = ctx_report_repair[d];
         report_ctx_ready[d] = 1'b1;
       end
     end
@@ -327,11 +456,10 @@ module jlb_sched
     end
   end
 
-  logic [DomIdxW-1:0] report_domain_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_event_q   <= 1'b0;
+      report_repair_q  <= 1'b0;
       report_domain_q  <= '0;
       report_verdict_q <= VERDICT_NONE;
     end else begin
@@ -339,7 +467,57 @@ module jlb_sched
       if (report_any) begin
         report_domain_q  <= report_domain;
         report_verdict_q <= report_verdict;
+        report_repair_q  <= report_repair;
       end
+    end
+  end
+
+  assign sched_regs_repair_p       = report_event_q && report_repair_q;
+  assign sched_regs_repair_domain  = report_domain_q;
+  assign sched_regs_repair_verdict = report_verdict_q;
+
+  // ==========================================================================
+  // Memory fail flags
+  // ==========================================================================
+
+  // Each context holds its flags until granted, one domain per cycle
+  logic                   flags_any;
+  logic [    DomIdxW-1:0] flags_domain;
+  logic [NumMemories-1:0] flags_value;
+
+  always_comb begin
+    flags_any            = 1'b0;
+    flags_domain         = '0;
+    flags_value          = ctx_regs_flags[0];
+    regs_ctx_flags_ready = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (!flags_any && ctx_regs_flags_valid[d]) begin
+        flags_any               = 1'b1;
+        flags_domain            = DomIdxW'(d);
+        flags_value             = ctx_regs_flags[d];
+        regs_ctx_flags_ready[d] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_regs_mem_flags_p      <= 1'b0;
+      sched_regs_mem_flags_domain <= '0;
+      sched_regs_mem_flags        <= '0;
+    end else begin
+      sched_regs_mem_flags_p <= flags_any;
+      if (flags_any) begin
+        sched_regs_mem_flags_domain <= flags_domain;
+        sched_regs_mem_flags        <= flags_value;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      sched_regs_mem_flags_clear_p[d] = admit_ctx_start_p[d] && !admit_ctx_repair &&
+                                        (admit_ctx_desc.word0.kind == DESC_MEMORY);
     end
   end
 

@@ -22,7 +22,13 @@ module jlb_sched_admit_formal
     input logic [NumDomains-1:0] ep_idle,
     input logic [NumDomains-1:0] host_idle,
     input logic [NumDomains-1:0] pwr_on,
-    input logic                  report_ready
+    input logic                  report_ready,
+    input logic [NumDomains-1:0] repair_want,
+    input logic [NumDomains-1:0] repair_wait,
+    input logic [NumDomains-1:0] repair_loaded,
+    input logic [NumDomains-1:0] repair_auto,
+    input logic [   WeightW-1:0] repair_weight,
+    input logic                  repair_block
 );
 
   localparam int unsigned SumW = BudgetW + 2;
@@ -66,6 +72,7 @@ module jlb_sched_admit_formal
   logic        [NumDomains-1:0]              admit_ctx_start_p;
   desc_t                                     admit_ctx_desc;
   logic        [      TagW-1:0]              admit_ctx_tag;
+  logic                                      admit_ctx_repair;
   logic                                      admit_report_valid;
   logic        [   DomIdxW-1:0]              admit_report_domain;
   verdict_e                                  admit_report_verdict;
@@ -99,6 +106,13 @@ module jlb_sched_admit_formal
       .fetch_admit_beat_valid(beat_valid),
       .fetch_admit_beat      (fetch_beat),
       .regs_admit_budget     (budget),
+      .repair_admit_want     (repair_want),
+      .repair_admit_wait     (repair_wait),
+      .repair_admit_loaded   (repair_loaded),
+      .regs_admit_repair_auto(repair_auto),
+      .regs_admit_repair_weight(repair_weight),
+      .regs_admit_repair_base('0),
+      .prog_admit_repair_block(repair_block),
       .ctx_admit_idle        (ctx_idle_q),
       .ctx_admit_weight_held (ctx_held_q),
       .ctx_admit_weight      (ctx_weight_q),
@@ -108,6 +122,7 @@ module jlb_sched_admit_formal
       .admit_ctx_start_p     (admit_ctx_start_p),
       .admit_ctx_desc        (admit_ctx_desc),
       .admit_ctx_tag         (admit_ctx_tag),
+      .admit_ctx_repair      (admit_ctx_repair),
       .admit_report_valid    (admit_report_valid),
       .admit_report_domain   (admit_report_domain),
       .admit_report_verdict  (admit_report_verdict),
@@ -169,6 +184,7 @@ module jlb_sched_admit_formal
   typedef struct packed {
     logic                 error;
     logic                 invalid;
+    logic                 memory;
     logic [DomIdxW-1:0]   domain;
     logic [WeightW-1:0]   weight;
     logic [TagFieldW-1:0] number;
@@ -194,6 +210,18 @@ module jlb_sched_admit_formal
   assign beat_word0  = desc_word0_t'(beat_data);
   assign shadow_push = beat_valid && beat_last && (prog_state_q == PROG_RUN);
 
+  // Kinds 2 and 3 are refused like invalid descriptors
+  function automatic logic desc_invalid(input desc_word0_t word0, input logic window_zero);
+    desc_mem_word0_t mem_word0;
+    mem_word0 = desc_mem_word0_t'(word0);
+    unique case (word0.kind)
+      DESC_LOGIC:
+      return window_zero || (word0.pattern_count == '0) || (word0.reseed_interval == '0);
+      DESC_MEMORY: return (mem_word0.mem_enable == '0) || (mem_word0.bg_enable == '0);
+      default: return 1'b1;
+    endcase
+  endfunction
+
   always_comb begin
     if (beat_valid && (beat_count_q == 3'd4)) begin
       assume (beat_data[TagFieldW-1:0] == push_number_q);
@@ -210,15 +238,15 @@ module jlb_sched_admit_formal
 
   always_comb begin
     shadow_new.error = shadow_error_q || beat_error;
-    shadow_new.invalid = shadow_window_zero_q || (shadow_word0_q.pattern_count == '0) ||
-                         (shadow_word0_q.reseed_interval == '0);
+    shadow_new.invalid = desc_invalid(shadow_word0_q, shadow_window_zero_q);
+    shadow_new.memory = (shadow_word0_q.kind == DESC_MEMORY);
     shadow_new.domain = shadow_word0_q.domain;
     shadow_new.weight = shadow_word0_q.weight;
     shadow_new.number = push_number_q;
   end
 
   assign head       = shadow_mem_q[shadow_rd_q];
-  assign admitted   = admit_ctx_start_p != '0;
+  assign admitted   = (admit_ctx_start_p != '0) && !admit_ctx_repair;
   assign skipped    = admit_report_valid && !report_prev_q;
   assign shadow_pop = admitted || skipped;
 
@@ -290,48 +318,86 @@ module jlb_sched_admit_formal
     end
   end
 
+  // A repair goes ahead of the head when a domain wants one and it fits under
+  // the registered sum, as the head does
+  logic repair_go;
+
   // ==========================================================================
   // Budget of the cycle before
   // ==========================================================================
 
   logic [BudgetW-1:0] budget_q;
+  logic [WeightW-1:0] repair_weight_q;
+  logic [SumW-1:0]    held_sum_prev_q;
+  logic               repair_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) budget_q <= '0;
-    else budget_q <= budget;
+    if (!rst_n) begin
+      budget_q        <= '0;
+      repair_weight_q <= '0;
+      held_sum_prev_q <= '0;
+      repair_ready_q  <= 1'b0;
+    end else begin
+      budget_q        <= budget;
+      repair_weight_q <= repair_weight;
+      held_sum_prev_q <= held_sum;
+      repair_ready_q  <= repair_go;
+    end
   end
+
+  assign repair_go = ((repair_want & ctx_idle_q & ep_idle & host_idle & pwr_on) != '0) &&
+                     ((held_sum_prev_q + SumW'(repair_weight)) <= SumW'(budget)) &&
+                     !repair_block;
+
+  // Weight of any admission, repairs included
+  logic            any_admitted;
+  logic [SumW-1:0] admitted_weight;
+
+  assign any_admitted = admit_ctx_start_p != '0;
+  assign admitted_weight = admit_ctx_repair ? SumW'(repair_weight_q) :
+                                              SumW'(admit_ctx_desc.word0.weight);
 
   // ==========================================================================
   // Head conditions of the cycle before
   // ==========================================================================
 
+  // A MEMORY head waits while its domain has a repair request, and is refused
+  // when automatic repair is on and the repair is not loaded
   logic head_present;
   logic head_fits;
   logic head_heavy;
+  logic head_repair_wait;
+  logic head_unrepaired;
   logic head_ready;
   logic head_ready_q;
   logic head_fits_q;
   logic head_refused_q;
   logic head_unpowered_q;
+  logic head_unrepaired_q;
 
   assign head_present = (shadow_count_q != '0) && (prog_state_q == PROG_RUN);
   assign head_heavy = BudgetW'(head.weight) > budget;
   assign head_fits = (held_sum + SumW'(head.weight)) <= SumW'(budget);
+  assign head_repair_wait = head.memory && repair_wait[head.domain];
+  assign head_unrepaired = head.memory && repair_auto[head.domain] && !repair_loaded[head.domain];
   assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
+                        !head_repair_wait && !head_unrepaired &&
                         ctx_idle_q[head.domain] && ep_idle[head.domain] &&
-                        host_idle[head.domain] && head_fits;
+                        host_idle[head.domain] && head_fits && !repair_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_ready_q     <= 1'b0;
-      head_fits_q      <= 1'b0;
-      head_refused_q   <= 1'b0;
-      head_unpowered_q <= 1'b0;
+      head_ready_q      <= 1'b0;
+      head_fits_q       <= 1'b0;
+      head_refused_q    <= 1'b0;
+      head_unpowered_q  <= 1'b0;
+      head_unrepaired_q <= 1'b0;
     end else begin
-      head_ready_q     <= head_ready;
-      head_fits_q      <= head_fits;
-      head_refused_q   <= head.invalid || head_heavy;
-      head_unpowered_q <= !pwr_on[head.domain];
+      head_ready_q      <= head_ready;
+      head_fits_q       <= head_fits;
+      head_refused_q    <= head.invalid || head_heavy;
+      head_unpowered_q  <= !pwr_on[head.domain];
+      head_unrepaired_q <= !head_repair_wait && head_unrepaired;
     end
   end
 
@@ -343,7 +409,8 @@ module jlb_sched_admit_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_q <= '0;
-    else if (!head_ready || admit_report_valid || shadow_pop || (budget != budget_q)) wait_q <= '0;
+    else if (!head_ready || admit_report_valid || shadow_pop || any_admitted || (budget != budget_q))
+      wait_q <= '0;
     else if (wait_q != '1) wait_q <= wait_q + 1'b1;
   end
 
@@ -366,10 +433,19 @@ module jlb_sched_admit_formal
       // admitted against the held weight and the budget of that cycle
       a_admit_fits : assert (!admitted || (head_ready_q && head_fits_q));
 
-      // a skip is an error for an invalid or too heavy descriptor, not run
-      // for an unpowered domain, and never hides a descriptor that fits
+      // every admission, repairs included, fits the budget of its decision cycle
+      a_admit_within_budget :
+      assert (!any_admitted || ((held_sum_prev_q + admitted_weight) <= SumW'(budget_q)));
+
+      // a repair goes to an idle, powered domain that asked for one
+      a_repair_wanted : assert (!(any_admitted && admit_ctx_repair) || repair_ready_q);
+
+      // a skip is an error for an invalid or too heavy descriptor or an
+      // unrepaired memory domain, not run for an unpowered domain, and never
+      // hides a descriptor that fits
       a_skip_error :
-      assert (!(skipped && (admit_report_verdict == VERDICT_ERROR)) || head_refused_q);
+      assert (!(skipped && (admit_report_verdict == VERDICT_ERROR)) || head_refused_q ||
+              (!head_unpowered_q && head_unrepaired_q));
       a_skip_not_run :
       assert (!(skipped && (admit_report_verdict == VERDICT_NOT_RUN)) ||
               (!head_refused_q && head_unpowered_q));
@@ -397,7 +473,7 @@ module jlb_sched_admit_formal
       start_2_q  <= 1'b0;
     end else begin
       held_sum_q <= held_sum;
-      start_1_q  <= admitted;
+      start_1_q  <= any_admitted;
       start_2_q  <= start_1_q;
     end
   end
@@ -422,12 +498,13 @@ module jlb_sched_admit_formal
       h_room : assert (!outstanding_q || (u_admit.queue_count_q <= 2'd1));
       h_idle_empty : assert ((prog_state_q != PROG_IDLE) || (shadow_count_q == '0));
       h_sum : assert (u_admit.weight_sum_q == held_sum_q);
-      h_holdoff_3 : assert ((u_admit.holdoff_q == 2'd3) == admitted);
+      h_holdoff_3 : assert ((u_admit.holdoff_q == 2'd3) == any_admitted);
       h_holdoff_2 : assert ((u_admit.holdoff_q == 2'd2) == start_1_q);
       h_holdoff_1 : assert ((u_admit.holdoff_q == 2'd1) == start_2_q);
       h_no_skip_and_admit : assert (!(admitted && skipped));
       h_held_busy : assert ((ctx_held_q & ctx_idle_q) == '0);
-      if (admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
+      if (any_admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
+      h_repair_flag : assert (!admit_ctx_repair || any_admitted);
 
       if ((prog_state_q == PROG_RUN) && (beat_count_q != '0)) begin
         h_word0 :
@@ -435,7 +512,8 @@ module jlb_sched_admit_formal
                 (u_admit.assembly_q.word0.domain == shadow_word0_q.domain) &&
                 (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
                 (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
-                (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval));
+                (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval) &&
+                (u_admit.assembly_q.word0.kind == shadow_word0_q.kind));
         h_error : assert (u_admit.assembly_error_q == shadow_error_q);
       end
       if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd1)) begin
@@ -460,10 +538,11 @@ module jlb_sched_admit_formal
         h_slot :
         assert ((rtl_entry.word0.weight == shadow_mem_q[p].weight) &&
                 (rtl_entry.word0.domain == shadow_mem_q[p].domain) &&
+                ((rtl_entry.word0.kind == DESC_MEMORY) == shadow_mem_q[p].memory) &&
                 (rtl_error == shadow_mem_q[p].error) &&
                 (rtl_entry.mask_addr[TagFieldW-1:0] == shadow_mem_q[p].number) &&
-                (((rtl_entry.word0.pattern_count == '0) || (rtl_entry.window_len == '0) ||
-                  (rtl_entry.word0.reseed_interval == '0)) == shadow_mem_q[p].invalid));
+                (desc_invalid(rtl_entry.word0, rtl_entry.window_len == '0) ==
+                 shadow_mem_q[p].invalid));
       end
     end
   end

@@ -2,6 +2,7 @@
 -f rtl/top/top.f
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
+rtl/chk/jlb_rst_sample_chk.sv
 rtl/chk/jlb_cdc_hs_chk.sv
 rtl/chk/jlb_fifo_chk.sv
 rtl/chk/jlb_auth_chk.sv
@@ -29,4 +30,5 @@ dv/tb/top/jlb_tb_domain_monitor.sv
 dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
 dv/tb/top/jlb_tb_inrun_monitor.sv
+dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_top.sv

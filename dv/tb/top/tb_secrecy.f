@@ -1,6 +1,8 @@
++incdir+dv/tb/top
 -f rtl/top/top.f
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
+rtl/chk/jlb_rst_sample_chk.sv
 rtl/chk/jlb_cdc_hs_chk.sv
 rtl/chk/jlb_fifo_chk.sv
 rtl/chk/jlb_auth_chk.sv
@@ -21,6 +23,10 @@ dv/tb/top/jlb_tb_apb_driver.sv
 dv/tb/top/jlb_tb_jtag.sv
 dv/tb/top/jlb_tb_axi_mem.sv
 dv/tb/top/jlb_tb_iso_responder.sv
+dv/tb/top/jlb_tb_traffic.sv
 dv/tb/top/jlb_tb_fault_collector.sv
+dv/tb/top/jlb_tb_domain_monitor.sv
+dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
+dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_secrecy.sv
