@@ -10,7 +10,10 @@ module jlb_tb_device
   import jlb_sched_pkg::*;
 #(
     // Second device on the same inputs with a key of its own
-    parameter bit Twin = 1'b0
+    parameter bit          Twin            = 1'b0,
+    // Reset values of the repair table base and automatic repair enables
+    parameter logic [31:0] RepairBaseReset = '0,
+    parameter logic [ 3:0] RepairAutoReset = '0
 ) (
     input logic clk,
     input logic tck,
@@ -35,11 +38,14 @@ module jlb_tb_device
   // wrapper, which offers the probe points of the RTL as idle signals.
 `ifdef JLB_GATE_LEVEL
 `define JLB_TB_TOP jlb_gl_top
+  `JLB_TB_TOP u_dut (.*);
 `else
 `define JLB_TB_TOP jlb_top
+  `JLB_TB_TOP #(
+      .RepairBaseReset(RepairBaseReset),
+      .RepairAutoReset(RepairAutoReset)
+  ) u_dut (.*);
 `endif
-
-  `JLB_TB_TOP u_dut (.*);
 
   // Outputs of the twin are its own, its inputs those of the device above
   if (Twin) begin : gen_twin
@@ -205,6 +211,33 @@ module jlb_tb_device
         .dom_rst_req      (dom_rst_req[d]),
         .dom_pwr_on       (dom_pwr_on[d])
     );
+
+    jlb_tb_mem_domain u_memory (
+        .clk       (clk),
+        .gclk      (gclk[d]),
+        .pwr_on    (dom_pwr_on[d]),
+        .iso_req   (dom_iso_req[d]),
+        .rst_req   (dom_rst_req[d]),
+        .test_en   (dom_mem_test_en[d]),
+        .sel       (dom_mem_sel[d]),
+        .addr      (dom_mem_addr[d]),
+        .we        (dom_mem_we[d]),
+        .re        (dom_mem_re[d]),
+        .wdata     (dom_mem_wdata[d]),
+        .rdata     (dom_mem_rdata[d]),
+        .rep_shift (dom_rep_shift[d]),
+        .rep_update(dom_rep_update[d]),
+        .rep_si    (dom_rep_si[d]),
+        .rep_so    (dom_rep_so[d])
+    );
+
+    // The bus and chain rules hold from the first reset on, so a case that
+    // runs no memory session checks that the ports stay quiet
+    initial begin
+      wait (por_n === 1'b0);
+      @(posedge clk);
+      u_memory.check_enable = 1'b1;
+    end
 
     assign dom_scan_out[d]     = (plant_kind == 0) ? gates_scan_out[d] : chains_scan_out[d];
 

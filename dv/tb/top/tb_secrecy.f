@@ -18,6 +18,9 @@ rtl/chk/jlb_ep_link_chk.sv
 rtl/chk/jlb_ep_chk.sv
 rtl/chk/jlb_sched_chk.sv
 rtl/chk/jlb_regs_chk.sv
+rtl/chk/jlb_domain_chk.sv
+rtl/chk/jlb_mbist_chk.sv
+rtl/chk/jlb_bisr_chk.sv
 dv/tb/top/jlb_tb_clock_gate.sv
 dv/tb/top/jlb_tb_apb_driver.sv
 dv/tb/top/jlb_tb_jtag.sv
@@ -28,5 +31,8 @@ dv/tb/top/jlb_tb_fault_collector.sv
 dv/tb/top/jlb_tb_domain_monitor.sv
 dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
+dv/tb/top/jlb_tb_mem_pkg.sv
+dv/tb/top/jlb_tb_mem_collar.sv
+dv/tb/top/jlb_tb_mem_domain.sv
 dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_secrecy.sv

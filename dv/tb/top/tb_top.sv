@@ -5,7 +5,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_top;
+module tb_top #(
+    // Reset values of the repair registers, set by the boot bench
+    parameter logic [31:0] BootRepairBase = '0,
+    parameter logic [ 3:0] BootRepairAuto = '0
+);
 
   import jlb_pkg::*;
 
@@ -105,7 +109,10 @@ module tb_top;
   // Device and models
   // ==========================================================================
 
-  jlb_tb_device u_device (.*);
+  jlb_tb_device #(
+      .RepairBaseReset(BootRepairBase),
+      .RepairAutoReset(BootRepairAuto)
+  ) u_device (.*);
 
   // ==========================================================================
   // Case data
@@ -1468,6 +1475,7 @@ module tb_top;
   `include "tb_top_diag.svh"
   `include "tb_top_triggers.svh"
   `include "tb_top_resets.svh"
+  `include "tb_top_mem.svh"
 
   // ==========================================================================
   // Sequence
@@ -1488,6 +1496,7 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "TEST FAILED: no +case");
     read_settings();
     read_expected();
+    mem_read_settings();
     $readmemh({casedir, "/", case_name, ".mem"}, u_device.u_mem.mem);
     u_device.plant_dir = casedir;
     u_device.plants_loaded = 1'b1;
@@ -1504,6 +1513,7 @@ module tb_top;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (mem_mode) mem_case();
     if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
