@@ -269,7 +269,7 @@ module jlb_tb_mem_collar
     logic        bus_quiet;
     logic        si_last;
     logic        chain_quiet;
-    logic [2:0]  pwr_history;
+    logic [4:0]  pwr_history;
     logic        pwr_recent;
 
     // Quiet: no enable, and the other outputs hold or return to zero
@@ -278,10 +278,10 @@ module jlb_tb_mem_collar
       bus_last     <= bus_value;
       test_en_last <= test_en;
       si_last      <= chain_si;
-      pwr_history  <= {pwr_history[1:0], pwr_on};
+      pwr_history  <= {pwr_history[3:0], pwr_on};
     end
 
-    // A power loss reaches the design through a two-flop synchronizer
+    // A power loss reaches the cluster reset five edges after the port
     assign pwr_recent = pwr_on || pwr_history != '0;
     assign bus_quiet = !test_en && !we && !re &&
         (bus_value == bus_last || bus_value == '0 || test_en_last);

@@ -23,8 +23,9 @@ localparam int unsigned MemPhaseEnded = 4;
 localparam int unsigned MemPhaseInRst = 5;
 
 // Cycles allowed for an output to reach its reset value after a power
-// loss, which reaches the cluster through the two-flop synchronizer
-localparam int unsigned MemPowerDropCycles = 3;
+// loss: two edges through the synchronizer, two more to the cluster reset
+// request and one for the reset itself
+localparam int unsigned MemPowerDropCycles = 5;
 
 // The abort travels from the pin through the scheduler and the ring
 localparam int unsigned MemAbortCycles = 400;
