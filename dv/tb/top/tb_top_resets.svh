@@ -24,6 +24,8 @@ localparam int unsigned RelockWrongResponse = 1;
 
 localparam logic [11:0] RegAlarmClear = 12'h094;
 localparam logic [31:0] AlarmProgram = 32'h0000_0001;
+localparam logic [31:0] AlarmPowerReturn = 32'h0000_0008;
+localparam logic [31:0] IntPowerReturn = 32'h0000_0080;
 localparam logic [31:0] BudgetReset = 32'h0000_03FF;
 localparam logic [31:0] SpareBase = 32'h0001_2340;
 localparam int unsigned ProgNone = 0;
@@ -344,10 +346,21 @@ task automatic expect_program_result(input int unsigned result, input string ste
     fail($sformatf("%s: STATUS 0x%08h, expected idle with PROG_RESULT %0d", step, data, result));
 endtask
 
-// Program end, alarm and interrupt cleared before the next program
+// Program end, alarm and interrupt cleared before the next program. A
+// power-down ends with a power return, which sets POWER_RETURN in both.
 task automatic clear_program_end();
-  u_device.u_apb.write(RegAlarmClear, AlarmProgram);
-  u_device.u_apb.write(RegIntClear, IntProgEnd);
+  logic [31:0] data;
+
+  if (resets_kind == ResetsPwr) begin
+    u_device.u_apb.read(RegAlarmStatus, data);
+    if (!(data & AlarmPowerReturn))
+      fail($sformatf("ALARM_STATUS 0x%08h after a power return, POWER_RETURN not set", data));
+    u_device.u_apb.read(RegIntStatus, data);
+    if (!(data & IntPowerReturn))
+      fail($sformatf("INT_STATUS 0x%08h after a power return, POWER_RETURN not set", data));
+  end
+  u_device.u_apb.write(RegAlarmClear, AlarmProgram | AlarmPowerReturn);
+  u_device.u_apb.write(RegIntClear, IntProgEnd | IntPowerReturn);
   repeat (4) @(posedge clk);
   if (u_device.fc_alarm || u_device.irq)
     fail("fc_alarm or irq still high after ALARM_CLEAR and INT_CLEAR");
