@@ -139,8 +139,6 @@ class MemCase:
         self.programs = {}
         self.session_count = [0] * NUM_DOMAINS
         self.event_count = [0] * NUM_DOMAINS
-        self.memory_domains = 0
-        self.repair_domains = 0
         self.slot_faults = {}
         self.tables = {}
         self.watchdog = 0
@@ -193,7 +191,6 @@ class MemCase:
                                                   k == count - 1))
             for w in range(1, 8):
                 self.image.put64(desc + 8 * w, setup if w == 2 else 0)
-            self.memory_domains |= 1 << d
             results.append((d, elements, mem_enable, bg_enable))
         self.programs[label] = base
         return base, results
@@ -239,7 +236,6 @@ class MemCase:
         verdict = verdict or run.verdict
         if report:
             self.event(d, allowed or 1 << VERDICT[verdict], "repair_" + verdict)
-        self.repair_domains |= 1 << d
         return run
 
     def expect_collars(self, d):
@@ -273,7 +269,6 @@ class MemCase:
                     f.write(line("mem_extra", [d, domain.extra]))
                 if domain.chain_fault is not None:
                     f.write(line("mem_chain_fault", [d] + list(domain.chain_fault)))
-            f.write(line("mem_allow", [self.memory_domains, self.repair_domains]))
             f.writelines(self.settings)
             for base, label in sorted((v, k) for k, v in self.programs.items()):
                 f.write(line("mem_program", [base], label.replace(" ", "_")))
@@ -357,16 +352,14 @@ def case_big(rng):
 
 
 def case_campaign(rng):
-    """At least 50 faults over the four classes, a few per session so that
-    every session logs all its failing reads."""
+    """56 faults, 14 of each class, one per session and each with at most
+    eight failing reads, so that every session logs all of them."""
     case = MemCase("mem_campaign", SMALL)
     algorithms = [mb.MARCH_C_MINUS, mb.MARCH_SS, mb.MATS_PLUS, mb.MARCH_LR]
     plans = []
     total = 0
     counts = [0, 0, 0, 0]
-    kinds = []
-    for k in range(56):
-        kinds.append(k % 4)
+    kinds = [k % 4 for k in range(56)]
     rng.shuffle(kinds)
     slot = [0] * NUM_DOMAINS
     sessions = []
@@ -554,7 +547,6 @@ def case_disturb(kind, phase, rng):
             case.step("step_sw_start", base)
             case.step("step_wait_test_en", 0, 20)
             case.event(0, 1 << VERDICT["ABORT"], "ABORT")
-            case.memory_domains |= 1
             case.expect("exp_alarm", ALARM_PROGRAM, ALARM_PROGRAM)
         case.step("step_apb_write", REG_REPAIR_REQ, 1 << d)
         case.step("step_disturb", kind, phase, d, 40, 0)
@@ -735,7 +727,6 @@ def case_mr2_crc(rng):
     for d in range(NUM_DOMAINS):
         if d == bad:
             case.event(d, 1 << VERDICT["ERROR"], "repair_ERROR")
-            case.repair_domains |= 1 << d
         else:
             case.run_repair(d, images[d])
         case.expect_collars(d)
@@ -802,7 +793,6 @@ def case_mr3_pwr_update(rng):
         case.step("step_wait_events", d, index + 1)
         case.step("step_expect_done_port", 1 << d, 0)
         case.event(d, allowed, "repair_cut")
-    case.repair_domains |= 1 << d
     case.domains[d].power_down()
     case.expect_collars(d)
     case.expect("exp_done", 1 << d, 0)

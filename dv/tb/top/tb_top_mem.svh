@@ -280,7 +280,6 @@ task automatic mem_read_settings();
       "mem_chain_fault":
       mem_set_chain(entry.field[0], entry.field[1], entry.field[2], entry.field[3], 0);
       "mem_rdata_stuck": mem_set_stuck(entry.field[0], entry.field[1], entry.field[2]);
-      "mem_allow": ;
       "mem_fault": begin
         if (entry.field[1] == 'hFF) mem_add_fault(entry.field[0], entry.field[2],
                                                    mem_fault_of(entry.field));
