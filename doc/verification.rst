@@ -1760,6 +1760,184 @@ tests (every simulation entry of the common, isolation, ring, unlock, cluster an
 with random starts passed once the testbench changes above were made. No result depended on the
 start values of a design flop. That run is not part of ``make test``.
 
+Memory BIST and Repair
+======================
+
+Memory Model
+------------
+
+The memory part of the reference model (``dv/model/jlb_mbist_model.py``) is written from the
+chapter Memory BIST and Repair of the interface specification. It encodes the setup block and the
+March elements, and gives MATS+, March C-, March SS and March LR as element lists. It computes the
+four backgrounds per address, the operation sequence of the engine, the failing bits, fail flags,
+saturating failing read count and fail records of a session, and the engine run length
+``sum over m of (b*k*N_m + L_m + 3)``. A behavioral memory holds the four fault classes: stuck-at,
+transition (a cell that cannot rise or cannot fall), coupling (an aggressor transition inverts a
+victim bit or forces it to a value) and address decoder aliasing (one address reaches the word of
+another). Words without a fault are run as NumPy vectors and the others one operation at a time in
+issue order. The repair chain part shifts an image twice into a chain with optional broken or
+stuck stages, compares the readback and updates on a match. The repair table entry and its CRC-32
+are built and checked as the specification gives them.
+
+The model checks (``mem_model_checks``, ``python3 dv/model/test_mbist_model.py``) are listed below.
+
+.. list-table:: Memory model checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Content
+   * - ``element_encoding``, ``setup_round_trip``
+     - March C- words of the setup block by hand, and every algorithm and geometry through
+       encode and decode
+   * - ``background_bits``
+     - Vector and scalar backgrounds against the bit formula of the specification
+   * - ``session_time``
+     - 10,246 cycles for March C-, one background, 1,024 words, read latency 3
+   * - ``operation_order``
+     - Address order of a down element and the checkerboard with one column bit
+   * - ``fault_free_passes``
+     - Four algorithms on five geometries with four backgrounds
+   * - ``vector_engine_against_brute``
+     - 60 random fault sets and read data bus faults against an engine that runs every operation
+       through one memory, two sessions each
+   * - ``march_c_detects_each_class``
+     - 240 random faults of the four classes detected by March C-, March SS and March LR
+   * - ``fifo_overflow_and_records``, ``count_saturates``
+     - First eight records and overflow, the saturation of the count at 2^24 - 1 with a stuck read
+       data bit on eight memories of 65,536 words
+   * - ``repair_register_format``, ``repair_fixes_repairable``
+     - The 41-bit testbench collar register, repairable faults that fail before and pass after
+       the repair, and an image for the wrong row that still fails
+   * - ``chain_load``, ``crc_against_zlib``, ``repair_table_entry``
+     - Chains of the right, shorter and longer length, broken and stuck, CRC-32 against zlib, and
+       entries with a bad CRC, length 0 and length 513
+
+Collar Models
+-------------
+
+Each domain of the device harness holds a ``jlb_tb_mem_domain`` with up to eight
+``jlb_tb_mem_collar`` instances. A collar holds a sparse SRAM of up to 65,536 words with the
+geometry set by the test, the read latency pipeline, the fault table, two spare rows, a spare data
+bit and the repair register of the testbench format (41 bits, memory 0 next to ``dom_rep_so``).
+The domain model links the registers into one chain, adds extra stages on request, injects a
+broken or stuck stage, and drives noise on the read data in cycles without a read, so that a
+compare in the wrong cycle fails. Concurrent assertions check that no operation is issued while
+test enable is low, that the bus and the chain stay quiet outside MEMORY and REPAIR sessions (the
+session kind is taken from the START on the host link), that test enable is high only while the
+domain is isolated and out of the handshakes, and that every operation stays inside the memory's
+geometry. The memory model bench (``dv/tb/memmodel``) runs the collars with an engine of its own
+against the model before any RTL. The fuse shadow of ``jlb_tb_axi_mem`` reads as zero until the
+test sets it valid, and counts any beat read before that.
+
+Memory Tests
+------------
+
+The generator ``dv/model/top_gen_mem.py``, called by ``dv/tb/top/gen.sh``, writes each memory case
+as a program image, the usual settings file and a memory file (``.mcfg``) with the collar
+geometries, faults, chain settings, the steps of the case and the model's expectations. The steps
+are run by ``tb_top_mem.svh`` in ``tb_top``, or in ``tb_top_boot``, which sets ``RepairBaseReset``
+and ``RepairAutoReset`` of ``jlb_top`` for the boot cases. Every memory case checks the reports of
+each domain in order against the model, every fail log entry (read as it arrives, with ``KIND``)
+against the model's failing reads of its session, the final ``MEM_FLAGS``, ``dom_repair_done``,
+the collar repair registers, and the memory, collar, responder and traffic models. The tests are
+listed below.
+
+.. list-table:: Memory top-level tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_mem_geometries``
+     - March C- (backgrounds 0, 1) and March SS (backgrounds 2, 3) on the 13 memories of the test
+       plan, four domains at once
+   * - ``top_mem_big``
+     - March C- on a 65,536-word memory with faults at the highest addresses
+   * - ``top_mem_campaign``
+     - 56 faults, 14 of each class, one per session over the four algorithms and backgrounds,
+       one session at a time, ``MEM_FLAGS`` read after every report
+   * - ``top_mem_repair``
+     - Two repairable faults per memory: FAIL, repair from the fuse image, PASS, then an image
+       for the wrong row and FAIL
+   * - ``top_mem_chain_broken``
+     - A broken and a stuck chain: repair FAIL, no update, alarm and ``REPAIR_FAIL``
+   * - ``top_mem_inrun``
+     - MEMORY session on domain 1 under the in-run monitor while the others carry traffic
+   * - ``top_mem_abort_*``, ``top_mem_por_*``, ``top_mem_rst_*``, ``top_mem_pwr_*``
+     - Abort, ``por_n``, ``rst_n`` or power-down in mid-memory test (``_memory``) or mid-repair
+       (``_repair``), outputs at reset values, an access in the first cycle after, and a session
+       that passes afterwards
+   * - ``top_mem_crc_setup``, ``top_mem_crc_image``
+     - CRC error injected by ``INJECT`` on the setup block WRITE or the image WRITE, resent once
+   * - ``top_mem_time``
+     - Engine run of March C-, one background, 1,024 words, read latency 3, against the formula
+   * - ``top_mem_mr1_boot``, ``top_mem_mr1_power``, ``top_mem_mr1_rst``
+     - MR-1: boot repair of the four domains with no software; a power cycle of domain 1 during a
+       key-off program with the repair ahead of the head and the MEMORY descriptor waiting;
+       ``rst_n`` during a boot repair and the request raised again
+   * - ``top_mem_mr2_fuse_wait``, ``top_mem_mr2_crc``
+     - MR-2: no read of the fuse shadow and no isolation for 3,000 cycles before it is valid; a
+       corrupted entry ends ERROR with the alarm and no WRITE on the ring
+   * - ``top_mem_mr3_rst_keep``, ``top_mem_mr3_pwr_rst``, ``top_mem_mr3_pwr_update``
+     - MR-3: ``dom_repair_done`` kept through ``rst_n``, cleared by a power drop during ``rst_n``
+       and by power drops swept across the update cycle
+   * - ``top_mem_mr4_stuck_bit``
+     - MR-4: a stuck read data bit, FAIL and both memories flagged
+   * - ``top_mem_mr5_pwr_ended``
+     - MR-5: power-down right after the ENDED status of a failing session, ``MEM_FLAGS`` against
+       the model
+
+Memory Results
+--------------
+
+The figures below were measured by the memory tests on the merged design. Run times are
+wall-clock times of the simulator with two jobs on a shared eight-core machine.
+
+.. list-table:: Memory results
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Quantity
+     - Value
+     - Test
+   * - Engine run of March C-, one background, 1,024 words, read latency 3 (formula 10,246)
+     - 10,246 cycles
+     - ``top_mem_time``
+   * - Cycles from ``dom_iso_ack`` rising to ``dom_mem_test_en`` rising
+     - 6
+     - ``top_mem_time``
+   * - Faults of the campaign, fail log entries compared, ``MEM_FLAGS`` reads after a report
+     - 56 (14 per class), 186, 56
+     - ``top_mem_campaign``
+   * - Length and run time of the 65,536-word test
+     - 656,245 cycles, 203 s
+     - ``top_mem_big``
+   * - Length and run time of the geometry test
+     - 54,407 cycles, 61 s
+     - ``top_mem_geometries``
+   * - Run time of the 27 memory tests
+     - 3 min 23 s
+     - all
+
+Memory Limits
+-------------
+
+* March SS runs on every geometry of the plan but not on the 65,536-word memory, which runs March
+  C- with one background only, to keep the test list short.
+* The saturation of the failing read count is checked by the model and by the engine's unit test
+  and proof. At the top level the count is not visible, and the stuck read data bit case checks
+  the verdict, the flags and the first logged reads only.
+* The CRC error on the image WRITE is placed by writing ``INJECT`` when the scheduler channel
+  offers the ``EP_CFG2`` WRITE before it. The test counts the WRITEs at each address and fails if
+  the error hit another request, which a change of the host timing can cause.
+* The power drops of ``top_mem_mr3_pwr_update`` are placed by the shift count of the image. The
+  log shows the update one to four edges after the drop, so the synchronized power flag falls
+  before, in and after the update cycle.
+* The collar SRAM keeps its content through a power-down. Every algorithm writes each word
+  before reading it, so only a transition fault on the first write could tell the difference,
+  and no case has one there.
+
 Protocol Model Check
 ====================
 
