@@ -7,7 +7,6 @@
 // Constants
 // ==========================================================================
 
-localparam logic [11:0] MemRegBudget = 12'h020;
 localparam logic [11:0] MemRegRepairStatus = 12'h0D0;
 localparam logic [11:0] MemRegMemFlags = 12'h0D4;
 localparam logic [11:0] MemRegBaseKeyOff = 12'h018;
@@ -29,8 +28,6 @@ localparam int unsigned MemPowerDropCycles = 5;
 
 // The abort travels from the pin through the scheduler and the ring
 localparam int unsigned MemAbortCycles = 400;
-
-localparam int unsigned MemMaxExpect = 4096;
 
 // ==========================================================================
 // Case data
