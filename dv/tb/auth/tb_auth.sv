@@ -493,9 +493,18 @@ module tb_auth;
     if (!result.done) fail("ring request never completed");
   endtask
 
+  // The status is valid only once the engine has sent it after a reset of
+  // either side, so it is polled until valid
   task automatic expect_count(input int unsigned count, input logic lockout, input string where);
-    status_t status;
+    status_t     status;
+    int unsigned polls = 0;
     read_status(status);
+    while (!status.valid && polls < PollLimit) begin
+      tap_idle(4);
+      read_status(status);
+      polls++;
+    end
+    if (!status.valid) fail($sformatf("%s: status never valid", where));
     if (status.fail_count != count[1:0] || status.lockout != lockout ||
         auth_regs_fail_count != count[1:0] || auth_regs_lockout != lockout) begin
       fail($sformatf(
