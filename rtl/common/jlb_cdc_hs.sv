@@ -41,9 +41,11 @@ module jlb_cdc_hs #(
   logic                   src_dst_req_q;
   logic                   src_dst_beat_q;
   logic       [Width-1:0] src_dst_data_q;
+  logic                   src_dst_mark_q;
   logic                   dst_src_open_q;
   logic                   dst_src_ack_q;
   logic                   dst_src_beat_q;
+  logic                   dst_src_mark_q;
 
   // ==========================================================================
   // Source side
@@ -129,6 +131,28 @@ module jlb_cdc_hs #(
     end else if (!src_settled && (src_beat_sync != src_dst_beat_q)) begin
       src_dst_beat_q <= src_beat_sync;
       src_settle_q   <= src_settle_q + 1'b1;
+    end
+  end
+
+  // Mark that the destination counts after its own reset, toggled each time
+  // the destination has returned the last one
+  logic src_mark_sync;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_src_mark_sync (
+      .clk     (src_clk),
+      .rst_n   (src_rst_n),
+      .async_in(dst_src_mark_q),
+      .sync_out(src_mark_sync)
+  );
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_dst_mark_q <= 1'b0;
+    end else if (src_mark_sync == src_dst_mark_q) begin
+      src_dst_mark_q <= !src_dst_mark_q;
     end
   end
 
@@ -277,12 +301,44 @@ module jlb_cdc_hs #(
     end
   end
 
+  // After its own reset the destination stays in DST_WAIT for SettleBeats
+  // round trips of a mark that the source toggles once it sees its last value
+  // returned, as the source does with its beat. The far side has then seen
+  // the reset and closed, and every synchronized copy of the source's state
+  // holds a value sent after the release instead of its reset value. A
+  // stopped source clock keeps the destination closed.
+  logic               dst_mark_sync;
+  logic [SettleW-1:0] dst_settle_q;
+  logic               dst_settled;
+
+  jlb_sync2 #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_dst_mark_sync (
+      .clk     (dst_clk),
+      .rst_n   (dst_rst_n),
+      .async_in(src_dst_mark_q),
+      .sync_out(dst_mark_sync)
+  );
+
+  assign dst_settled = (dst_settle_q == SettleW'(SettleBeats));
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_src_mark_q <= 1'b0;
+      dst_settle_q   <= '0;
+    end else if (!dst_settled && (dst_mark_sync != dst_src_mark_q)) begin
+      dst_src_mark_q <= dst_mark_sync;
+      dst_settle_q   <= dst_settle_q + 1'b1;
+    end
+  end
+
   // Session state
   always_comb begin
     dst_state_d = dst_state_q;
     unique case (dst_state_q)
       DST_WAIT: begin
-        if (!dst_open_sync) begin
+        if (dst_settled && !dst_open_sync) begin
           dst_state_d = DST_IDLE;
         end
       end
