@@ -11,6 +11,8 @@ module tb_cdc_hs;
   localparam int unsigned Transfers = 3000;
   localparam int unsigned ResetsPerSide = 12;
   localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned SweepSteps = 32;
+  localparam int unsigned RecoveryPeriods = 80;
 
   logic             src_clk;
   logic             src_rst_n;
@@ -47,6 +49,8 @@ module tb_cdc_hs;
   int unsigned src_period_ps;
   int unsigned dst_period_ps;
   int unsigned src_cycles;
+  int unsigned slow_period_ps;
+  int unsigned sweep_window_ps;
 
   initial begin
     if (!$value$plusargs("src_ps=%d", src_period_ps)) src_period_ps = 2222;
@@ -96,6 +100,8 @@ module tb_cdc_hs;
   int unsigned dropped_first_after_dst_reset;
   int unsigned src_resets_in_flight;
   int unsigned dst_resets_in_flight;
+  int unsigned sweep_before_delivery;
+  int unsigned sweep_after_delivery;
   int unsigned first_after_src_id;
   int unsigned first_after_dst_id;
   logic        first_after_src_pending;
@@ -234,6 +240,52 @@ module tb_cdc_hs;
     src_first_offer = 1'b0;
   endtask
 
+  // Short pulse of either reset at a set delay after a fire, released
+  // between edges. The first offer after it must be taken within
+  // RecoveryPeriods periods of the slower clock.
+  task automatic pulse_short(input bit dst_side, input int unsigned delay_ps,
+                             input int unsigned length_ps);
+    realtime released;
+
+    #(1ps * delay_ps);
+    if (in_flight && !flight_delivered) sweep_before_delivery++;
+    else if (in_flight) sweep_after_delivery++;
+    if (dst_side) begin
+      if (in_flight && !flight_delivered) dst_resets_in_flight++;
+      dst_rst_n = 1'b0;
+    end else begin
+      if (in_flight && !flight_delivered) src_resets_in_flight++;
+      src_rst_n = 1'b0;
+      orphan_valid = in_flight && !flight_delivered;
+      orphan_id = flight_id;
+      if (orphan_valid) lost_to_src_reset++;
+      in_flight = 1'b0;
+    end
+    #(1ps * length_ps);
+    if (dst_side) begin
+      dst_rst_n = 1'b1;
+      first_after_dst_id = next_id;
+      first_after_dst_pending = 1'b1;
+    end else begin
+      src_rst_n = 1'b1;
+      first_after_src_id = next_id;
+      first_after_src_pending = 1'b1;
+    end
+    released = $realtime;
+    src_first_offer = 1'b1;
+    @(posedge src_clk);
+    while (!(src_valid && src_ready) &&
+           ($realtime - released < 1ps * RecoveryPeriods * slow_period_ps)) begin
+      @(posedge src_clk);
+    end
+    if (!(src_valid && src_ready)) begin
+      fail($sformatf("%s reset at %0d ps after a fire: no transfer taken after it",
+                     dst_side ? "destination" : "source", delay_ps));
+    end
+    #1ps;
+    src_first_offer = 1'b0;
+  endtask
+
   // Wait until a transfer is in flight, then reset after a random delay
   task automatic wait_in_flight(input int unsigned delay_ps);
     do begin
@@ -248,6 +300,8 @@ module tb_cdc_hs;
     delivered_first_after_dst_reset = 0;
     dropped_first_after_dst_reset = 0;
     delivered_first_after_src_reset = 0;
+    sweep_before_delivery = 0;
+    sweep_after_delivery = 0;
     next_id = 0;
     any_received = 1'b0;
     in_flight = 1'b0;
@@ -280,6 +334,27 @@ module tb_cdc_hs;
       else pulse_dst_reset();
     end
     while (delivered < Transfers) @(posedge src_clk);
+
+    // Short resets of each side, shorter than two periods of the other clock,
+    // swept over one transfer from its fire until the source has seen its
+    // acknowledge
+    slow_period_ps = src_period_ps > dst_period_ps ? src_period_ps : dst_period_ps;
+    sweep_window_ps = 12 * (src_period_ps + dst_period_ps);
+    for (int unsigned side = 0; side < 2; side++) begin
+      for (int unsigned k = 0; k < SweepSteps; k++) begin
+        int unsigned other_ps;
+        int unsigned length_ps;
+
+        other_ps  = side == 1 ? src_period_ps : dst_period_ps;
+        length_ps = $urandom_range(2 * other_ps - 1, 100);
+        wait_in_flight(0);
+        pulse_short(side == 1, k * sweep_window_ps / SweepSteps +
+                    $urandom_range(sweep_window_ps / SweepSteps), length_ps);
+      end
+    end
+    if (sweep_before_delivery == 0 || sweep_after_delivery == 0) begin
+      fail("the reset sweep missed a transfer before or after its delivery");
+    end
     stop_source = 1'b1;
 
     // let the last transfer settle
@@ -300,6 +375,8 @@ module tb_cdc_hs;
              delivered_first_after_src_reset, delivered_first_after_dst_reset);
     $display("resets in flight: source %0d destination %0d", src_resets_in_flight,
              dst_resets_in_flight);
+    $display("swept resets: before delivery %0d, after delivery %0d", sweep_before_delivery,
+             sweep_after_delivery);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
