@@ -61,10 +61,20 @@ module jlb_auth
   );
 
   // The TAP is reset by trst_n and by por_n, so a power-on reset alone also
-  // takes the TAP to Test-Logic-Reset and drops jtag_tdo_en
+  // takes the TAP to Test-Logic-Reset and drops jtag_tdo_en. por_n comes
+  // from the chip and is released at any phase of tck, so its release is
+  // synchronized to tck. Otherwise two state bits could leave reset on
+  // different edges with TMS low and put the TAP out of step with the tester.
+  logic por_tck_n;
   logic tap_rst_n;
 
-  assign tap_rst_n = trst_n && por_n;
+  jlb_rst_sync u_por_tck_sync (
+      .clk        (tck),
+      .rst_async_n(por_n),
+      .rst_sync_n (por_tck_n)
+  );
+
+  assign tap_rst_n = trst_n && por_tck_n;
 
   // TAP reset seen on clk, stretched so that a short trst_n pulse is kept
   jlb_rst_sync u_tap_rst_clk (
