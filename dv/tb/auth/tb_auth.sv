@@ -1041,6 +1041,71 @@ module tb_auth;
     if (status.unlocked) fail("open after Test-Logic-Reset");
   endtask
 
+  // por_n released at phases across one TCK period, 30 ps up to almost a
+  // period before the next rising edge. With TMS held low the TAP stays in
+  // Test-Logic-Reset through the two edges of the release synchronizer and
+  // enters Run-Test/Idle at the third. Each release is followed by the
+  // tester's own sequence of five TCK with TMS high and an IDCODE scan.
+  task automatic test_por_phases();
+    localparam int unsigned Phases = 16;
+    localparam realtime TckPeriod = 2 * TckHalf;
+    localparam int unsigned SyncEdges = 2;
+    logic [ScanBits-1:0] data;
+    logic                unused;
+    realtime             lead;
+    string               state;
+
+    for (int unsigned k = 0; k < Phases; k++) begin
+      lead = 30ps + k * TckPeriod / Phases;
+
+      // Leave the TAP in Pause-IR, then por_n alone with TMS low
+      unlock();
+      tap_ir_to_exit(IrChallenge);
+      jtag_clock(1'b0, 1'b0, unused);
+      @(posedge tck);
+      #(1ns);
+      por_n = 1'b0;
+      #(45ns);
+      if (u_dut.u_tap.state_q.name() != "TAP_RESET" || jtag_tdo_en !== 1'b0)
+        fail("TAP not in Test-Logic-Reset with jtag_tdo_en low while por_n is low");
+      @(posedge tck);
+      #(TckPeriod - lead);
+      por_n = 1'b1;
+
+      for (int unsigned edge_number = 1; edge_number <= SyncEdges + 1; edge_number++) begin
+        @(posedge tck);
+        #(1ns);
+        state = u_dut.u_tap.state_q.name();
+        if (edge_number <= SyncEdges && state != "TAP_RESET") begin
+          fail($sformatf("por_n released %0.0f ps before an edge: TAP in %s at edge %0d", lead / 1ps,
+                         state, edge_number));
+        end else if (edge_number == SyncEdges + 1 && state != "TAP_IDLE") begin
+          fail($sformatf("por_n released %0.0f ps before an edge: TAP in %s at the first TMS-low edge",
+                         lead / 1ps, state));
+        end
+        if (jtag_tdo_en !== 1'b0) fail("jtag_tdo_en high after por_n before any scan");
+      end
+      tap_dr(32, '0, data);
+      if (data[31:0] !== Idcode)
+        fail($sformatf("IDCODE %h after por_n released %0.0f ps before an edge", data[31:0], lead / 1ps));
+
+      // The tester's sequence after por_n, released at the same phase
+      @(posedge tck);
+      #(1ns);
+      por_n = 1'b0;
+      #(45ns);
+      @(posedge tck);
+      #(TckPeriod - lead);
+      por_n = 1'b1;
+      tap_reset();
+      tap_dr(32, '0, data);
+      if (data[31:0] !== Idcode)
+        fail($sformatf("IDCODE %h after the tester's reset sequence", data[31:0]));
+      expect_count(0, 1'b0, "after por_n");
+    end
+    unlock();
+  endtask
+
   // rst_n with a ring request out: it completes as a link error or normally
   task automatic test_rst_ring();
     ring_status_t result;
@@ -1165,6 +1230,7 @@ module tb_auth;
       "reset_first_access": test_reset_first_access();
       "key_scan":           test_key_scan();
       "rst_ring":           test_rst_ring();
+      "por_phases":         test_por_phases();
       default:              fail($sformatf("unknown test %s", test_name));
     endcase
 
