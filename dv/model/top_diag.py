@@ -176,4 +176,11 @@ def make_cases(gate_plant, chain_plant, tables, cases, directory, rng):
                  make_secrecy_case(chain_plant, tables, rng)]
     keys = [rng.getrandbits(80), rng.getrandbits(80)]
     write_auth_table(os.path.join(directory, "secrecy.auth"), keys, rng)
+
+    # The unlock pulse case draws its table last, so the draws above keep
+    # their values
+    for case in cases:
+        if any(key == "unlock_pulse" for key, _, _ in case.settings):
+            write_auth_table(os.path.join(directory, f"{case.name}.auth"),
+                             [rng.getrandbits(80)], rng)
     return new_cases

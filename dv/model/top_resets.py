@@ -17,6 +17,9 @@ DRAIN_PULSE = 20
 
 HOLD_CYCLES = 3000
 
+# rst_n pulse during an unlock, 5 clk cycles (11 ns), under two TCK periods
+UNLOCK_PULSE = 5
+
 
 def make_reset_cases(gate_plant, tables, rng):
     # top_gen imports this module, so it is loaded here and not at the top
@@ -84,6 +87,13 @@ def make_reset_cases(gate_plant, tables, rng):
     case.set("inject", 1, 1, 2)
     case.set("link_errors", 1 << 8)
     case.set("early_end", 1, 0, 4, HOLD_CYCLES)
+    cases.append(case)
+
+    # short rst_n pulses around a RESPONSE, then a program
+    case = gate_case("unlock_pulse")
+    session(case, 0, 6, 2, 2)
+    case.set("unlock_pulse", UNLOCK_PULSE)
+    case.set("watchdog", 400_000)
     cases.append(case)
 
     for case in cases:

@@ -15,6 +15,7 @@ localparam int unsigned ResetsPwr = 4;
 localparam int unsigned ResetsDrain = 5;
 localparam int unsigned ResetsRelock = 6;
 localparam int unsigned ResetsEarlyEnd = 7;
+localparam int unsigned ResetsUnlockPulse = 8;
 
 localparam int unsigned VerdictError = 4;
 
@@ -90,6 +91,10 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
       if (!region_of($sformatf("mask_%0d", field[1] + 1), unused, high)) return 1'b0;
       u_mem.release_low  = low;
       u_mem.release_high = high;
+    end
+    "unlock_pulse": begin
+      resets_kind   = ResetsUnlockPulse;
+      resets_cycles = field[0];
     end
     "slverr_entries": begin
       if (!region_of($sformatf("seeds_%0d", field[0]), low, high)) return 1'b0;
@@ -703,6 +708,94 @@ task automatic early_end();
 endtask
 
 // ==========================================================================
+// Short rst_n pulse during an unlock attempt
+// ==========================================================================
+
+// Pulse offsets in clk cycles after the Update-DR of the RESPONSE. Up to 40
+// the engine enters reset before the result, which comes about 48 cycles
+// after Update-DR (one TCK to send the command, five cycles to cross it, 34
+// to compute). From 70 on the result has been counted and the reply crosses
+// back while the engine is reset.
+localparam int unsigned PulseOffsets = 9;
+localparam int unsigned PulseOffset[PulseOffsets] = '{2, 8, 14, 20, 26, 32, 38, 70, 90};
+localparam int unsigned PulseCountedFrom = 70;
+
+// One attempt with rst_n pulsed for resets_cycles clk cycles, shorter than
+// two TCK periods, at the given offset after the RESPONSE is submitted. The
+// crossing's request toggles once per command, so one or two challenge
+// requests ahead of the RESPONSE leave the request line at either level.
+task automatic unlock_attempt_pulsed(input bit correct, input int unsigned requests,
+                                     input int unsigned offset, output logic [7:0] status);
+  logic [79:0] captured;
+  logic [63:0] challenge;
+  logic [63:0] response;
+  bit          ready;
+
+  ready = 1'b0;
+  for (int k = 0; k < requests; k++) u_jtag.load_ir(IrChallenge);
+  for (int k = 0; k < 20 && !ready; k++) begin
+    u_jtag.idle(10);
+    u_jtag.shift_dr(ChallengeLength, '0, captured);
+    ready = captured[64];
+  end
+  challenge = captured[63:0];
+  if (!ready) fail("pulse: challenge never ready");
+  model_response(challenge, 0, response);
+  response ^= 64'(!correct);
+
+  scan_dr(IrResponse, ResponseLength, 80'(response), captured);
+  repeat (offset) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (resets_cycles) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  unlock_status(status);
+  $display("pulse: %s response after %0d challenge requests, rst_n pulse %0d cycles after %s",
+           correct ? "right" : "wrong", requests, offset,
+           $sformatf("Update-DR, UNLOCK_STATUS 0x%02h", status));
+endtask
+
+task automatic unlock_rst_pulse();
+  logic        [7:0] status;
+  int unsigned       failures;
+  bit                counted;
+  bit                correct;
+
+  if (resets_cycles == 0 || 2.222ns * resets_cycles >= 40ns)
+    fail($sformatf("pulse: %0d cycles is not shorter than two TCK periods", resets_cycles));
+  auth_start();
+  failures = 0;
+  for (int requests = 1; requests <= 2; requests++) begin
+    for (int n = 0; n < PulseOffsets; n++) begin
+      // A wrong response where its result counts, in the first round only to
+      // stay clear of the lockout. Elsewhere a right response, which counts
+      // no failure, so a repeated delivery shows as an extra failure.
+      counted = PulseOffset[n] >= PulseCountedFrom;
+      correct = !(counted && requests == 1);
+      unlock_attempt_pulsed(correct, requests, PulseOffset[n], status);
+      if (!correct) failures++;
+      expect_status(status, 1'b0, 1'b0, failures,
+                    $sformatf("rst_n pulse %0d cycles after a %s response", PulseOffset[n],
+                              correct ? "right" : "wrong"));
+      check_auth_register(1'b0, 1'b0, failures, "after the rst_n pulse");
+
+      // The next unlock works and counts nothing
+      unlock_attempt(1'b1, 1'b1, status);
+      expect_status(status, 1'b1, 1'b0, failures, "unlock after the rst_n pulse");
+      check_auth_register(1'b1, 1'b0, failures, "unlock after the rst_n pulse");
+    end
+  end
+
+  program_registers();
+  pulse_key_off();
+  wait_program_end(watchdog_cycles);
+  repeat (50) @(posedge clk);
+  resets_finish();
+endtask
+
+// ==========================================================================
 // Entry
 // ==========================================================================
 
@@ -711,6 +804,7 @@ task automatic resets_case();
     ResetsPor, ResetsRst, ResetsTrst, ResetsPwr: reset_alone();
     ResetsDrain: drain_after_reset();
     ResetsRelock: relock_idle();
+    ResetsUnlockPulse: unlock_rst_pulse();
     default: early_end();
   endcase
 endtask
