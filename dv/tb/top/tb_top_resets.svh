@@ -402,6 +402,11 @@ task automatic after_release_tap();
   unlocks   = resets_kind == ResetsPor;
   wait (tap_done);
   if (tap_reset) begin
+    // After por_n the tester gives five TCK with TMS high before its first
+    // access, because the release reaches the TAP through a synchronizer
+    if (resets_kind == ResetsPor) begin
+      repeat (5) u_jtag.step(1'b1, 1'b0, tdo);
+    end
     u_jtag.step(1'b0, 1'b0, tdo);
     u_jtag.shift_dr(32, '0, captured);
     if (captured[31:0] != IdCode)
