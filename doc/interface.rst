@@ -2434,12 +2434,14 @@ edge. The port flops then settle within the cycle to either no read or a read, a
 and the count see the same outcome. A read issued so is counted and drained like any other, and
 its data is discarded.
 
-``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
-asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
-assert ``por_n`` only with no read outstanding. If beats of such reads still arrive after
-``por_n``, those that arrive before the first read is issued are counted as stray beats and
-discarded. Those that arrive later are taken as data of the new reads, and the program that uses
-them is corrupted.
+``por_n`` clears the count and the port flops, ARVALID included. Reads still outstanding when
+``por_n`` is asserted are forgotten. An address presented at the assertion is forgotten as well,
+because the memory may still take it in the handshake that the cleared count never sees. The
+system must therefore either reset the memory path together with ``por_n``, or assert ``por_n``
+only while no read is outstanding and ``axi_arvalid`` is low. If beats of a forgotten read still
+arrive after ``por_n``, those that arrive before the first read is issued are counted as stray
+beats and discarded. Those that arrive later are taken as data of the new reads, and the program
+that uses them is corrupted.
 
 Admission
 ---------

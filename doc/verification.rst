@@ -3341,5 +3341,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
-* Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
-  ``por_n``, or late beats corrupt the first program.
+* Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
+  must be asserted only with no read outstanding and ARVALID low, or together with a reset of
+  the memory path, or late beats corrupt the first program.
