@@ -303,7 +303,8 @@ The ports behave as follows during and after each reset alone.
      - Every output has the reset value given in the port table, and ``dom_iso_req`` is low.
        The TAP is in Test-Logic-Reset.
      - As after ``rst_n``, with no read counted as outstanding. The failure count is zero and
-       access is locked.
+       access is locked. The TAP stays in Test-Logic-Reset at least until the third rising
+       edge of ``tck`` after the release (`Unlock Resets`_).
    * - ``dom_pwr_on[d]`` low
      - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
        value. The host fails every outstanding request to ``d``, and a session on ``d`` ends
@@ -3250,6 +3251,9 @@ Each reset acts as listed below.
    * - ``por_n``
      - Resets everything, including the failure count and the lockout. The TAP is held in
        Test-Logic-Reset and ``jtag_tdo_en`` is low while ``por_n`` is low, as with ``trst_n``.
+       The release reaches the TAP through a two-flop ``tck`` reset synchronizer, so the TAP
+       stays in Test-Logic-Reset at the first two rising edges of ``tck`` after ``por_n``
+       rises and leaves it at the first edge after them with TMS low.
    * - ``rst_n``
      - Resets the engine and relocks access. It is sampled by a two-flop synchronizer, so the
        engine enters reset two ``clk`` edges after ``rst_n`` falls and leaves it two edges after
@@ -3285,6 +3289,12 @@ around the release or release it between ``tck`` edges. A scan cut by ``por_n`` 
 is lost. The tester holds TMS high from the next falling edge of ``tck`` until the release, and
 its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
 TMS low.
+
+``por_n`` comes from the chip and can be released at any phase of ``tck``, which is why its
+release is synchronized. After ``por_n`` the tester must apply at least five TCK with TMS high
+before its first access. This covers the two edges of the synchronizer and reaches
+Test-Logic-Reset from any state. While ``tck`` is stopped after ``por_n``, the TAP and every
+``tck`` register stay in reset, and the engine sees the TAP in reset.
 
 Requests that Meet
 ==================

@@ -415,6 +415,12 @@ The tests are listed below.
    * - ``auth_rst_ring``
      - ``rst_n`` with a ring request out. The request completes as a link error or normally,
        never as refused, and access is locked afterwards.
+   * - ``auth_por_phases``
+     - ``por_n`` alone, with the TAP in Pause-IR, released at 16 phases from 30 ps to almost
+       one TCK period before a rising edge, with TMS held low. The TAP is in Test-Logic-Reset
+       at the first two edges after the release and in Run-Test/Idle at the third, with
+       ``jtag_tdo_en`` low, and IDCODE is read. A second release at the same phase followed by
+       five TCK with TMS high also gives IDCODE, the failure count is zero, and an unlock works.
 
 Register Block
 --------------
