@@ -3275,7 +3275,9 @@ it. The tester sees the resets as follows.
   access locked with the failure count unchanged. A challenge that was waiting is lost and must
   be requested again, and a response submitted before the new challenge counts as a failure. An
   attempt counts only if the engine is still out of reset in the cycle after its result (34
-  cycles after its start). Otherwise it is abandoned and counts nothing.
+  cycles after its start). Otherwise it is abandoned and counts nothing. This holds for an
+  ``rst_n`` pulse of any length, also one shorter than two TCK periods, and a response is
+  never taken by the engine a second time after the reset.
 * A ring request that was out when the engine entered reset completes with link_error set. It
   may or may not have been applied at its destination.
 * After ``trst_n`` or Test-Logic-Reset the tester must request a new challenge. A computation
@@ -3626,6 +3628,20 @@ the release. By then the destination has seen the reset and dropped every reques
 level from before it, so the source register never changes while the destination may still
 sample it for an old request. While the destination clock is stopped, a source that has been
 reset stays closed. The exchange stops once the source has counted its four beats.
+
+The destination settles in the same way after its own reset, on a second pair of lines. It
+stays closed until it has exchanged four marks with the source. The source toggles its mark
+each time it sees its last mark returned, and the destination returns each new mark, so the
+exchange takes at least six source clock edges after the release. Only then can the
+destination take the source's open level as low, and it opens again only after the source has
+opened a new session with its request at zero. By then the source has seen the destination
+reset, closed its session and returned its request to zero, and every synchronized copy of the
+source's state at the destination holds a value sent after the release, not its reset value.
+A destination reset of any length, also one shorter than two source clock periods, therefore
+never presents a word a second time, never loses a word without ``src_drop_p`` and never leaves
+the source waiting for a close that does not come. While the source clock is stopped, a
+destination that has been reset stays closed. This exchange also stops once the destination
+has counted its four marks.
 
 The request and acknowledge paths are two flops longer than the path of the far reset. A reset
 that moves a toggle back to zero is therefore always seen before that toggle edge, and it is
