@@ -146,3 +146,54 @@ stood, and the table gives the outcome.
      - The mask seed of an entry is held for one pattern and loaded before the unload of its own
        pattern, including the final unload phase.
      - ``top_xmask_seed``, ``top_xmask_cleared``
+
+Reset Changes of Release 1.0
+============================
+
+The three reset changes of release 1.0 were reviewed against the reset sections of the interface
+specification, without the RTL. They are the scheduler's read port and beat count kept on
+``por_n``, the settle beats of the handshake crossing after a source reset, and the TAP reset by
+``por_n``. The findings on the crossing, the ``por_n`` rule of the memory path and the TAP are
+listed below.
+
+.. list-table:: Reset change review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RR-1 crossing destination reset
+     - A RESPONSE crosses from ``tck`` to ``clk`` and ``rst_n`` pulses for about 11 ns after the
+       engine took it. A destination that opens at once on the reset values of its
+       synchronizers sees the live request as a new toggle, presents the RESPONSE again, counts
+       it as a failure and leaves the source waiting for a close.
+     - high
+     - After its own reset the destination exchanges four settle marks with the source, as the
+       source does with its beats, and leaves its wait only when it sees the source closed. The
+       release RTL already waited for the source to close, and neither its crossing proof nor
+       ``top_unlock_pulse`` run on it showed the case. The marks remove the dependence on the
+       reset values of the destination's synchronizers.
+     - ``cdc_hs`` and ``cdc_hs_loss`` (resets of either side at any phase, no word captured or
+       taken twice, none lost without ``src_drop_p``), ``cdc_hs_progress`` (no wedge after the
+       start-up reset, bounded to depth 68), ``common_cdc_*`` with short resets of each side
+       swept over a transfer, the assertions of ``jlb_cdc_hs_chk`` (``a_take_once``,
+       ``a_no_wedge``), ``auth_rst_engine`` and ``top_unlock_pulse``
+   * - RR-3 ``por_n`` with an address presented
+     - The beat count is zero and ARVALID is high when ``por_n`` falls. The memory can take the
+       address in a handshake that the cleared count never sees, and 16 late beats corrupt the
+       first read.
+     - low
+     - The specification asks for ``por_n`` only with no read outstanding and ARVALID low, or
+       for the memory path to be reset with ``por_n``.
+     - Specification only
+   * - RR-4 TAP release from ``por_n``
+     - ``por_n`` is released into the TAP 30 ps before a ``tck`` edge with TMS low. Two state
+       bits leave reset on different edges, and the TAP lands in Capture-IR or Update-IR, out
+       of step with the tester.
+     - low
+     - ``por_n`` reaches the TAP through a ``tck`` reset synchronizer, and the specification
+       asks the tester for five TCK with TMS high before its first access after ``por_n``.
+     - ``auth_por_phases`` (16 release phases across one TCK period)
