@@ -240,7 +240,13 @@ unit testbench in ``dv/tb/common_tb``. The checkers are listed below.
      - Reset values, ``src_ready`` only in an open session, a new request only after the last
        acknowledge, held data stable, ``dst_valid`` and ``dst_data`` held until taken, capture
        only into an empty register, acknowledge toggles only on a take and then matches the
-       request
+       request. After a destination reset the destination waits for its settle marks and
+       captures nothing until it has seen the source close, a word in flight when the source
+       sees a destination reset ends with ``src_drop_p``, every word taken was offered after
+       the previous take, and the source is never closed for 96 edges of each clock with both
+       sides out of reset. Properties that look one edge back stay off for one edge after a
+       reset, because a pulse with no clock edge inside leaves their past values from before
+       it.
    * - ``jlb_fifo_chk``
      - Empty in reset, no push taken when full, no pop when empty, count within range and equal
        to a shadow queue, pop data in push order
@@ -262,9 +268,12 @@ The tests are listed below. All of them run in ``make test`` and in the Verilato
      - ``tb_cdc_hs`` with 3,000 numbered transfers with random valid and ready, at 450 MHz to
        50 MHz, 50 MHz to 450 MHz and two nearly equal clocks (2,222 ps and 2,310 ps). Twelve
        resets of each side alone, mostly while a transfer is in flight, each followed by an
-       offer in the first source cycle after the reset. Every word arrives at most once and in
-       order, a completed transfer was delivered, and every undelivered one ends with
-       ``src_drop_p`` or a source reset.
+       offer in the first source cycle after the reset. Then 32 resets of each side, shorter
+       than two periods of the other clock, at delays swept from a fire until the source has
+       seen its acknowledge. Every word arrives at most once and in order, a completed transfer
+       was delivered, every undelivered one ends with ``src_drop_p`` or a source reset, the
+       offer after each swept reset is taken within 80 periods of the slower clock, and the
+       sweep hits transfers both before and after their delivery.
    * - ``common_rst_sync``
      - ``tb_rst_sync`` with 400 reset pulses asserted anywhere in the cycle, a quarter shorter
        than a clock period. Assertion within 1 ps, release at the second edge, and ``jlb_sync2``
@@ -1473,6 +1482,16 @@ with its result checked. These and the clean-up tests are listed below.
      - Domain 0 reset and released after the relock with no program and no report,
        ``EP_STATUS`` read after a new unlock shows tag 0x5A, ENDED, ABORT, the program session
        PASS
+   * - ``top_unlock_pulse``
+     - A short ``rst_n`` pulse during an unlock never delivers the RESPONSE twice.
+     - ``rst_n`` low for 5 cycles (11 ns, under two TCK periods) at 2 to 90 cycles after the
+       Update-DR of a RESPONSE (nine offsets), with one and then two challenge requests ahead
+       of it, each followed by an unlock with no pulse, then a program with one session on
+       domain 0. Responses come from the PRESENT-80 model.
+     - Up to 38 cycles the attempt is abandoned and counts nothing, from 70 cycles a wrong
+       response counts exactly one failure (UNLOCK_STATUS and ``AUTH_STATUS``), the status is
+       valid and idle after every pulse, every following unlock succeeds with the count
+       unchanged, and the session PASS
    * - ``top_early_slverr``, ``top_early_link``
      - Late beats of a session that ended early are not taken by the next session on its
        domain.
@@ -1898,10 +1917,11 @@ it exits non-zero unless every proof passed. A proof passes only when the engine
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the three ring delivery proofs, which are bounded model checks
-(``abc bmc3``) to the depth given in `Ring Delivery`_. The FIFO, node, endpoint buffer, isolation,
-crossing and request length proofs use ``abc pdr``, which either finds an inductive invariant or a
-counterexample, so no depth applies. The admission, compaction, MISR and unlock proofs use
+Every proof is unbounded except the three ring delivery proofs and the crossing's progress
+proof, which are bounded model checks (``abc bmc3``) to the depth given in `Ring Delivery`_ and
+`Handshake Crossing`_. The FIFO, node, endpoint buffer, isolation, crossing and request length
+proofs use ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
+depth applies. The admission, compaction, MISR and unlock proofs use
 k-induction with the depth given in their sections. Each property of the other proofs also exists as
 a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator in the tests
 named in the table of `Proof Results`_. The ring delivery and endpoint buffer proofs are the
@@ -1915,7 +1935,9 @@ wall-clock times of one full run on a shared 8-core machine whose load average l
 about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
 all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
-length proofs come from a later ``make formal`` run, in which all 21 proofs passed.
+length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
+of the three crossing proofs come from runs of each proof alone after the destination's settle
+marks were added, and the proofs now number 23.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -2022,11 +2044,25 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
      - The source holds its word while the destination may capture it, and each request is
-       captured once with its own data (`Handshake Crossing`_).
+       captured once with its own data and taken at most once, across resets of either side
+       (`Handshake Crossing`_).
      - Pass
-     - 114 s
-     - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
-       tests
+     - 203 s
+     - ``a_src_quiet_under_capture``, ``a_take_once``, in ``common_cdc_*``, the unlock tests
+       and the top-level tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_loss``
+     - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
+     - Pass
+     - 537 s
+     - ``a_src_drop_at_peer_reset``, in the same tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_progress``
+     - The source opens within 32 of its edges after the start-up reset, with neither clock
+       rising twice between two edges of the other. Bounded, depth 68 (`Handshake Crossing`_).
+     - Pass
+     - 21 s
+     - ``a_no_wedge``, in the same tests
    * - ``jlb_auth_engine``
      - ``auth_unlock_tap``
      - Access is unlocked only by a matching response, failures are counted and lock out at
@@ -2277,16 +2313,20 @@ only that a push to a full buffer changes nothing.
 Handshake Crossing
 ------------------
 
-``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both resets free
-(multiclock, ``abc pdr``). No control logic reads the data, and each data bit is one flop per
+``cdc_hs`` and ``cdc_hs_loss`` prove ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both
+resets free (multiclock, ``abc pdr``), so a reset of either side can fall at any phase of either
+clock while a word crosses. No control logic reads the data, and each data bit is one flop per
 side, so the width does not change the rule. Each request carries its own number, counted over
 every reset, and the destination notes the number of each word it captures. A source reset
 clears the note, and so does the first destination edge that sees a newer request, so that
 numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
 of either side or end with ``src_drop_p``. The capture properties
 apply to a request fired after the last source reset, because a reset that coincides with the
-source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
-listed below.
+source edge of a fire loses the word although the offer saw ``src_ready``. The destination also
+notes the number of each word it hands over, and that note survives resets of either side.
+The harness holds two crossings, one in each direction between the two clock domains. They
+share only the clocks and resets, which are free or bounded alike both ways, so the proofs run
+with the first one alone (``BothWays`` selects both). The properties are listed below.
 
 .. list-table:: Crossing properties
    :header-rows: 1
@@ -2304,6 +2344,26 @@ listed below.
    * - ``a_no_overwrite``
      - No new request is taken before the last one was captured, unless a reset of either side
        or a drop came in between.
+   * - ``a_take_once``
+     - No word is handed over at the destination twice, whatever reset came in between.
+   * - ``a_no_silent_loss`` (``cdc_hs_loss``)
+     - A new request follows a word that was handed over, a ``src_drop_p`` or a source reset,
+       so a destination reset never loses a word without a drop report.
+   * - ``a_no_wedge`` (``cdc_hs_progress``)
+     - With the destination always ready and both sides out of reset, the source is ready
+       again within 32 of its edges after the last reset or word.
+
+The loss property is proved on its own, because ``abc pdr`` does not finish it within the time
+limit together with the others. The progress proof needs a bound on the clock ratio, and
+``cdc_hs_progress`` allows no clock to rise twice between two edges of the other. ``abc pdr`` did
+not finish it, so it is a bounded check to depth 68. The count of 32 source edges can only
+complete after step 64, so the check covers the opening after the start-up reset and resets in
+its first few steps. A wedge after later resets is checked in simulation by ``a_no_wedge`` of
+``jlb_cdc_hs_chk`` and by the recovery bound of ``common_cdc_*``.
+
+With a destination that opens at once after its own reset, with no settle marks and its
+synchronized view of the far reset starting released, ``cdc_hs`` fails ``a_capture_once`` at
+step 72. That run is not committed.
 
 The proof leaves out metastability, which the extra synchronizer flops and the four settle
 beats after a source reset address. With the source from before the settle beats, the proof
@@ -2446,7 +2506,9 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        a xorshift64 error stream and the error stream alone, and the window snapshots must add
        up.
    * - ``jlb_cdc_hs_chk``
-     - ``a_src_quiet_under_capture``
+     - ``a_src_quiet_under_capture``, ``a_take_once`` (across clocks, simulation only),
+       ``a_src_drop_at_peer_reset`` for the loss property, ``a_no_wedge`` (96 edges of each
+       clock with both sides out of reset) for the progress property
    * - ``jlb_auth_chk``
      - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout`` (no
        attempt runs while locked out), and ``a_ring_req_served`` and ``a_ring_req_last`` (the
@@ -3347,6 +3409,14 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
+* The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 with a clock ratio of
+  at most one edge, so it covers the opening after the start-up reset only. A wedge after later
+  resets is checked in simulation by the crossing checker and the crossing bench.
+* The crossing's loss proof (``cdc_hs_loss``) took 200 s and 537 s in two runs alone on a
+  shared machine with a load average near 28, because the engine's time-outs depend on the
+  load. A heavier load can take it past the 900 s limit of ``make formal``.
+* The top-level unlock pulse test places its pulses by the timing of the specification, with
+  about ten cycles of margin on each side of the attempt's result.
 * Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
   must be asserted only with no read outstanding and ARVALID low, or together with a reset of
   the memory path, or late beats corrupt the first program.
