@@ -106,6 +106,8 @@ set_false_path -from [get_ports {dom_pwr_on[*]}]
 # before its engine reset is released. The scheduler's read port flops and
 # beat count, cleared by por_n, change only after a handshake or once rst_n
 # has passed their synchronizer (u_run_sync), so two cycles after release.
+# The TAP sees the release of por_n only through its tck reset synchronizer
+# (u_por_tck_sync).
 set_false_path -from [get_ports {por_n rst_n}]
 
 # trst_n clears the TAP controller directly, as IEEE 1149.1 expects. Its

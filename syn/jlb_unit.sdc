@@ -91,6 +91,8 @@ if {[llength $tck_output_names] > 0} {
 #   jlb_auth    rst_n is read only by u_engine_rst_sync. por_n clears that
 #               synchronizer and the failure count, which changes only on a
 #               failed attempt, so never before the engine reset is released.
+#               The TAP sees the release of por_n only through
+#               u_por_tck_sync.
 #               trst_n clears the TAP controller directly, as IEEE 1149.1
 #               expects, and TMS is held high around its release, which keeps
 #               the controller in Test-Logic-Reset.
