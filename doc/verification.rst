@@ -2047,21 +2047,21 @@ marks were added, and the proofs now number 23.
        captured once with its own data and taken at most once, across resets of either side
        (`Handshake Crossing`_).
      - Pass
-     - 203 s
+     - 170 s
      - ``a_src_quiet_under_capture``, ``a_take_once``, in ``common_cdc_*``, the unlock tests
        and the top-level tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs_loss``
      - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
      - Pass
-     - 537 s
+     - 379 s
      - ``a_src_drop_at_peer_reset``, in the same tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs_progress``
      - The source opens within 32 of its edges after the start-up reset, with neither clock
        rising twice between two edges of the other. Bounded, depth 68 (`Handshake Crossing`_).
      - Pass
-     - 21 s
+     - 13 s
      - ``a_no_wedge``, in the same tests
    * - ``jlb_auth_engine``
      - ``auth_unlock_tap``
@@ -3412,9 +3412,9 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 with a clock ratio of
   at most one edge, so it covers the opening after the start-up reset only. A wedge after later
   resets is checked in simulation by the crossing checker and the crossing bench.
-* The crossing's loss proof (``cdc_hs_loss``) took 200 s and 537 s in two runs alone on a
-  shared machine with a load average near 28, because the engine's time-outs depend on the
-  load. A heavier load can take it past the 900 s limit of ``make formal``.
+* The crossing's loss proof (``cdc_hs_loss``) took between 200 s and 537 s in three runs
+  alone on a shared machine with a load average near 28, because the engine's time-outs depend
+  on the load. A heavier load can take it past the 900 s limit of ``make formal``.
 * The top-level unlock pulse test places its pulses by the timing of the specification, with
   about ten cycles of margin on each side of the attempt's result.
 * Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``

@@ -182,9 +182,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The crossing's progress proof (`cdc_hs_progress`) is bounded to depth 68 with a clock ratio of
   at most one edge, so it covers the opening after the start-up reset only. A wedge after later
   resets is checked in simulation by the crossing checker and the crossing bench.
-- The crossing's loss proof (`cdc_hs_loss`) took 200 s and 537 s in two runs alone on a
-  shared machine with a load average near 28, because the engine's time-outs depend on the
-  load. A heavier load can take it past the 900 s limit of `make formal`.
+- The crossing's loss proof (`cdc_hs_loss`) took between 200 s and 537 s in three runs
+  alone on a shared machine with a load average near 28, because the engine's time-outs depend
+  on the load. A heavier load can take it past the 900 s limit of `make formal`.
 - The top-level unlock pulse test places its pulses by the timing of the specification, with
   about ten cycles of margin on each side of the attempt's result.
 - Reads outstanding, or an address presented, when `por_n` is asserted are forgotten. `por_n`
