@@ -326,7 +326,8 @@ The ports behave as follows during and after each reset alone.
      - Every output has the reset value given in the port table, and ``dom_iso_req`` is low.
        The TAP is in Test-Logic-Reset.
      - As after ``rst_n``, with no read counted as outstanding. The failure count is zero and
-       access is locked.
+       access is locked. The TAP stays in Test-Logic-Reset at least until the third rising
+       edge of ``tck`` after the release (`Unlock Resets`_).
    * - ``dom_pwr_on[d]`` low
      - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
        value. The host fails every outstanding request to ``d``, and a session on ``d`` ends
@@ -2461,12 +2462,14 @@ synchronizer, so a read that is being selected when ``rst_n`` asserts is present
 fields it was selected with. It is counted and drained like any other, and its data is
 discarded.
 
-``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
-asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
-assert ``por_n`` only with no read outstanding. If beats of such reads still arrive after
-``por_n``, those that arrive before the first read is issued are counted as stray beats and
-discarded. Those that arrive later are taken as data of the new reads, and the program that uses
-them is corrupted.
+``por_n`` clears the count and the port flops, ARVALID included. Reads still outstanding when
+``por_n`` is asserted are forgotten. An address presented at the assertion is forgotten as well,
+because the memory may still take it in the handshake that the cleared count never sees. The
+system must therefore either reset the memory path together with ``por_n``, or assert ``por_n``
+only while no read is outstanding and ``axi_arvalid`` is low. If beats of a forgotten read still
+arrive after ``por_n``, those that arrive before the first read is issued are counted as stray
+beats and discarded. Those that arrive later are taken as data of the new reads, and the program
+that uses them is corrupted.
 
 Admission
 ---------
@@ -3275,6 +3278,9 @@ Each reset acts as listed below.
    * - ``por_n``
      - Resets everything, including the failure count and the lockout. The TAP is held in
        Test-Logic-Reset and ``jtag_tdo_en`` is low while ``por_n`` is low, as with ``trst_n``.
+       The release reaches the TAP through a two-flop ``tck`` reset synchronizer, so the TAP
+       stays in Test-Logic-Reset at the first two rising edges of ``tck`` after ``por_n``
+       rises and leaves it at the first edge after them with TMS low.
    * - ``rst_n``
      - Resets the engine and relocks access. It is sampled by a two-flop synchronizer, so the
        engine enters reset two ``clk`` edges after ``rst_n`` falls and leaves it two edges after
@@ -3296,7 +3302,9 @@ it. The tester sees the resets as follows.
   access locked with the failure count unchanged. A challenge that was waiting is lost and must
   be requested again, and a response submitted before the new challenge counts as a failure. An
   attempt counts only if the engine is still out of reset in the cycle after its result (34
-  cycles after its start). Otherwise it is abandoned and counts nothing.
+  cycles after its start). Otherwise it is abandoned and counts nothing. This holds for an
+  ``rst_n`` pulse of any length, also one shorter than two TCK periods, and a response is
+  never taken by the engine a second time after the reset.
 * A ring request that was out when the engine entered reset completes with link_error set. It
   may or may not have been applied at its destination.
 * After ``trst_n`` or Test-Logic-Reset the tester must request a new challenge. A computation
@@ -3311,8 +3319,6 @@ is lost. The tester holds TMS high from the next falling edge of ``tck`` until t
 its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
 TMS low.
 
-Memory BIST and Repair
-======================
 
 Each scan domain holds up to eight embedded SRAMs, reached through memory collars outside the
 block. A collar connects the domain's memory test bus to its memory while test enable is high and
@@ -3978,7 +3984,15 @@ The cases below meet in the memory and repair paths.
        word arrives before the domain's next admission (`Memory Descriptor`_).
    * - A repair request during a program abort
      - Admitted after the program has left its ABORT state and ``abort_req`` is low.
+=======
+``por_n`` comes from the chip and can be released at any phase of ``tck``, which is why its
+release is synchronized. After ``por_n`` the tester must apply at least five TCK with TMS high
+before its first access. This covers the two edges of the synchronizer and reaches
+Test-Logic-Reset from any state. While ``tck`` is stopped after ``por_n``, the TAP and every
+``tck`` register stay in reset, and the engine sees the TAP in reset.
 
+Memory BIST and Repair
+===============
 Requests that Meet
 ==================
 
@@ -4309,6 +4323,20 @@ the release. By then the destination has seen the reset and dropped every reques
 level from before it, so the source register never changes while the destination may still
 sample it for an old request. While the destination clock is stopped, a source that has been
 reset stays closed. The exchange stops once the source has counted its four beats.
+
+The destination settles in the same way after its own reset, on a second pair of lines. It
+stays closed until it has exchanged four marks with the source. The source toggles its mark
+each time it sees its last mark returned, and the destination returns each new mark, so the
+exchange takes at least six source clock edges after the release. Only then can the
+destination take the source's open level as low, and it opens again only after the source has
+opened a new session with its request at zero. By then the source has seen the destination
+reset, closed its session and returned its request to zero, and every synchronized copy of the
+source's state at the destination holds a value sent after the release, not its reset value.
+A destination reset of any length, also one shorter than two source clock periods, therefore
+never presents a word a second time, never loses a word without ``src_drop_p`` and never leaves
+the source waiting for a close that does not come. While the source clock is stopped, a
+destination that has been reset stays closed. This exchange also stops once the destination
+has counted its four marks.
 
 The request and acknowledge paths are two flops longer than the path of the far reset. A reset
 that moves a toggle back to zero is therefore always seen before that toggle edge, and it is

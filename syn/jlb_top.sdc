@@ -107,6 +107,8 @@ set_false_path -from [get_ports {dom_pwr_on[*]}]
 # beat count, cleared by por_n, change only after a handshake or once the
 # controller reset has passed the scheduler's synchronizer (u_run_rst), so
 # four cycles after release.
+# The TAP sees the release of por_n only through its tck reset synchronizer
+# (u_por_tck_sync).
 set_false_path -from [get_ports {por_n rst_n}]
 
 # trst_n clears the TAP controller directly, as IEEE 1149.1 expects. Its

@@ -20,6 +20,8 @@ HOLD_CYCLES = 3000
 HANDSHAKE_WAIT = 2
 HANDSHAKE_PULSE = 20
 HANDSHAKE_ARREADY = 30
+# rst_n pulse during an unlock, 5 clk cycles (11 ns), under two TCK periods
+UNLOCK_PULSE = 5
 
 
 def make_reset_cases(gate_plant, tables, rng):
@@ -98,6 +100,11 @@ def make_reset_cases(gate_plant, tables, rng):
     case.set("latency", 20, 40)
     case.set("rst_handshake", HANDSHAKE_WAIT, HANDSHAKE_PULSE, HANDSHAKE_ARREADY)
     case.set("watchdog", 40_000)
+    # short rst_n pulses around a RESPONSE, then a program
+    case = gate_case("unlock_pulse")
+    session(case, 0, 6, 2, 2)
+    case.set("unlock_pulse", UNLOCK_PULSE)
+    case.set("watchdog", 400_000)
     cases.append(case)
 
     for case in cases:
