@@ -3319,6 +3319,14 @@ is lost. The tester holds TMS high from the next falling edge of ``tck`` until t
 its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
 TMS low.
 
+``por_n`` comes from the chip and can be released at any phase of ``tck``, which is why its
+release is synchronized. After ``por_n`` the tester must apply at least five TCK with TMS high
+before its first access. This covers the two edges of the synchronizer and reaches
+Test-Logic-Reset from any state. While ``tck`` is stopped after ``por_n``, the TAP and every
+``tck`` register stay in reset, and the engine sees the TAP in reset.
+
+Memory BIST and Repair
+======================
 
 Each scan domain holds up to eight embedded SRAMs, reached through memory collars outside the
 block. A collar connects the domain's memory test bus to its memory while test enable is high and
@@ -3984,15 +3992,7 @@ The cases below meet in the memory and repair paths.
        word arrives before the domain's next admission (`Memory Descriptor`_).
    * - A repair request during a program abort
      - Admitted after the program has left its ABORT state and ``abort_req`` is low.
-=======
-``por_n`` comes from the chip and can be released at any phase of ``tck``, which is why its
-release is synchronized. After ``por_n`` the tester must apply at least five TCK with TMS high
-before its first access. This covers the two edges of the synchronizer and reaches
-Test-Logic-Reset from any state. While ``tck`` is stopped after ``por_n``, the TAP and every
-``tck`` register stay in reset, and the engine sees the TAP in reset.
 
-Memory BIST and Repair
-===============
 Requests that Meet
 ==================
 
