@@ -9,7 +9,7 @@ module jlb_domain
     parameter logic [NodeW-1:0] DomainId = '0
 ) (
     input  logic                       clk,
-    // The isolation unit samples the controller reset to freeze its own state first
+    // The isolation unit and the cluster reset request sample the controller reset
     // verilator lint_off SYNCASYNCNET
     input  logic                       rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -47,6 +47,7 @@ module jlb_domain
   // ==========================================================================
 
   logic pwr_on_sync;
+  logic cluster_rst_req_n;
   logic cluster_rst_n;
 
   jlb_sync2 #(
@@ -59,12 +60,18 @@ module jlb_domain
       .sync_out(pwr_on_sync)
   );
 
-  // A power-down enters the cluster reset as a request sampled on clock
-  // edges, so no logic sits on the reset net. rst_n still clears it at once.
+  // rst_n and a power-down enter the cluster reset as a request sampled on
+  // clock edges, and only por_n clears it at once. The endpoint drives the
+  // por_n-only isolation flops, so an asynchronous clear of the cluster could
+  // change their inputs inside the setup window. pwr_on_sync is cleared by
+  // rst_n and rises two edges after its release, so a pulse of rst_n that
+  // falls between two edges still reaches the request.
+  assign cluster_rst_req_n = rst_n && pwr_on_sync;
+
   jlb_rst_sample u_cluster_rst (
       .clk        (clk),
-      .rst_async_n(rst_n),
-      .rst_req_n  (pwr_on_sync),
+      .rst_async_n(por_n),
+      .rst_req_n  (cluster_rst_req_n),
       .rst_sync_n (cluster_rst_n)
   );
 
