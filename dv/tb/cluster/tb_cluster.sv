@@ -1579,11 +1579,20 @@ module tb_cluster;
         send_start(KIND_MEMORY, 8'b0000_1000, 4'b0001, RESP_OK);
         while (mem_test_cycles < 300) @(negedge clk);
         rst_n = 1'b0;
+
+        // Outputs held at the first edge, reset values from the second on
+        @(posedge clk);
         #1;
-        if (dom_mem_test_en || dom_mem_we || dom_mem_re || dom_rep_shift)
-          report("memory or repair outputs not dropped at once by the controller reset");
-        if (!dom_repair_done) report("repair done lost by the controller reset");
-        repeat (10) @(negedge clk);
+        if (!dom_mem_test_en)
+          report("memory test enable dropped before the second edge of the controller reset");
+        @(posedge clk);
+        #1;
+        for (int n = 0; n < 9; n++) begin
+          if (dom_mem_test_en || dom_mem_we || dom_mem_re || dom_rep_shift || dom_rep_update)
+            report("memory or repair outputs active from the second edge of the controller reset");
+          if (!dom_repair_done) report("repair done lost by the controller reset");
+          @(negedge clk);
+        end
         rst_n = 1'b1;
         session_open = 1'b0;
         end_watch = 1'b0;
