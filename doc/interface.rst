@@ -277,8 +277,7 @@ netlist, as the synthesis document describes in its section Reset Structure.
   ``trst_n``, or by the last flop of a reset synchronizer, through buffers and inverters only.
 * Resets are combined only at the input of a reset synchronizer. The controller reset combines
   ``por_n`` and ``rst_n``, and the ``tck`` reset of the unlock unit combines ``trst_n`` and
-  ``por_n``. A power-down of domain ``d`` enters its cluster reset as a request sampled on
-  ``clk`` edges, two edges after the synchronized ``dom_pwr_on[d]`` falls.
+  ``por_n``.
 * The TAP controller is the one exception. It is reset by ``trst_n`` and ``por_n`` combined by
   a gate with no register in its cone, because IEEE 1149.1 has TMS sampled on the first TCK
   edge after TRST* rises.
@@ -291,6 +290,11 @@ netlist, as the synthesis document describes in its section Reset Structure.
   after the controller reset asserts and leave it two edges after the controller reset is
   released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
   fail log, take the controller reset at once.
+* The endpoint, datapath, memory BIST engine and repair chain controller of domain ``d`` take
+  the cluster reset, a two-flop synchronizer cleared by ``por_n`` that samples the controller
+  reset and the synchronized ``dom_pwr_on[d]``. They enter reset at the second ``clk`` edge
+  after the controller reset asserts or the synchronized ``dom_pwr_on[d]`` falls, and leave it
+  two edges after both are high again.
 
 The ports behave as follows during and after each reset alone.
 
@@ -307,9 +311,12 @@ The ports behave as follows during and after each reset alone.
        selected before its own reset asserted can still be presented at edge 1 or 2, and no
        new address is presented after that. ``axi_rready`` stays high for at least two edges
        after the assertion and then while any read beat is owed or an address is presented,
-       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
-       ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
-       ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
+       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_).
+       ``fc_event_valid``, ``fc_alarm``, ``irq`` and ``dom_rst_req`` are low. From the second
+       ``clk`` edge after the assertion, ``dom_clk_en`` is high, ``dom_scan_en`` is low,
+       ``dom_scan_in`` is zero and the memory and repair outputs other than
+       ``dom_repair_done`` have their reset values. ``dom_iso_req`` and ``dom_repair_done``
+       keep their values. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
      - An APB access in the first cycle is served. ``axi_rready`` is high from the third edge
        after the release of the controller reset. The scheduler accepts and discards the beats
@@ -934,10 +941,10 @@ The endpoint ``jlb_ep`` terminates the ring for one domain cluster. It contains 
 * the session control ``jlb_ep_session``, which runs isolation, the sequencer and restore, and
   keeps the verdict, the counts and the status word.
 
-The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset combined with
-the domain's synchronized power flag), and ``rst_n`` is not used inside it. A power loss
-therefore returns every endpoint register to its reset value. The parameter ``DomainId`` sets
-the node address used in responses and the value of ``EP_ID``.
+The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset and the
+domain's synchronized power flag, sampled on ``clk`` edges), and ``rst_n`` is not used inside
+it. A power loss therefore returns every endpoint register to its reset value. The parameter
+``DomainId`` sets the node address used in responses and the value of ``EP_ID``.
 
 Endpoint Ports
 --------------
@@ -1325,8 +1332,10 @@ resets and power flags of the cluster are listed below.
    * - ``dom_pwr_on_async``
      - Synchronized by two flops, reset by ``rst_n``.
    * - Cluster reset
-     - ``rst_n`` and the synchronized power flag, asserted asynchronously and released
-       synchronously through the reset synchronizer. Resets the endpoint and the datapath.
+     - ``rst_n`` and the synchronized power flag, sampled as a request by a two-flop reset
+       synchronizer that only ``por_n`` clears at once. It asserts and releases at the second
+       ``clk`` edge after the request changes. Resets the endpoint, the datapath, the memory
+       BIST engine and the repair chain controller.
    * - ``dom_pwr_on_sync``
      - High when the synchronized power flag is high and the cluster reset has been released.
        Drives the node, ``jlb_iso``, the host and the scheduler, so no packet is delivered to an
@@ -1957,7 +1966,12 @@ assertion and their release are synchronous to ``clk`` and arrive two to three c
 update enable of ``dom_iso_req`` is registered and falls one cycle before the state machine is
 cleared, and it stays low until the state machine has restarted. An update under way when
 ``rst_n`` falls or the power goes down is therefore either completed or not made, and
-``dom_iso_req`` is never corrupted. ``por_n`` clears everything asynchronously.
+``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller
+reads, takes the cluster reset on ``clk`` edges. Its outputs reach their reset values at the
+second edge after ``rst_n`` asserts or the synchronized power flag falls, one edge before the
+update enable of ``dom_iso_req`` falls, so the last update sees both requests low and can only
+complete a release. ``dom_rep_update``, which sets the repair-loaded flag, also changes only on
+``clk`` edges. ``por_n`` clears everything asynchronously.
 
 When ``rst_n`` is released or ``dom_pwr_on`` rises while ``dom_iso_req`` is high, the controller
 runs the recovery without any endpoint request. It waits for ``dom_iso_ack``, because a domain
@@ -3756,8 +3770,10 @@ from the memory fail FIFO in a MEMORY session.
 Abort stops the engine or the chain at once. ``dom_mem_test_en``, the enables and
 ``dom_rep_shift`` fall in the next cycle, reads in flight are discarded and ``dom_rep_update`` is
 never given. The session then takes the reset and release path with verdict ABORT. A
-controller reset or power loss drops every memory and repair output other than
-``dom_repair_done`` to its reset value at once.
+controller reset or power loss puts every memory and repair output other than
+``dom_repair_done`` at its reset value from the second ``clk`` edge after the controller reset
+asserts or the synchronized ``dom_pwr_on`` falls (the fourth edge after ``dom_pwr_on`` falls at
+the pin).
 
 Memory Descriptor
 -----------------
@@ -3961,8 +3977,10 @@ The cases below meet in the memory and repair paths.
      - The request raised by the power return is kept (first row), so the domain is repaired
        again.
    * - ``rst_n`` during a repair session
-     - The chain outputs fall at once and no update is given. ``dom_repair_done`` keeps its
-       value, and the request is raised again at the release if automatic repair is on and the
+     - The chain outputs fall at the second ``clk`` edge after the assertion. An update is
+       given only when the chain reaches it at the first edge, and it then sets
+       ``dom_repair_done`` as in a passing session. Otherwise ``dom_repair_done`` keeps its
+       value. The request is raised again at the release if automatic repair is on and the
        flag is low.
    * - ``dom_rep_update`` and the synchronized power flag low in the same cycle
      - The flag is cleared.
