@@ -151,7 +151,8 @@ Review of the Reset Changes
 ===========================
 
 The reset changes of release 1.0 were reviewed against the reset sections of the interface
-specification. The table below gives the finding that concerns the scheduler's read port.
+specification. The table below gives the finding that concerns the scheduler's read port and
+the isolation controller.
 
 .. list-table:: Reset review findings
    :header-rows: 1
@@ -167,15 +168,26 @@ specification. The table below gives the finding that concerns the scheduler's r
        is being selected. The requesters and the tag FIFO clear asynchronously, so the inputs of
        the ``por_n``-only address flops change in their setup window and resolve independently.
        The result can be a 16-beat burst at a stale address across 4 KB, or a handshake that
-       the count misses, which leaves fetch dead until ``por_n``.
+       the count misses, which leaves fetch dead until ``por_n``. The isolation controller
+       ``jlb_iso`` has the same case. Its ``por_n``-only registers (``dom_iso_req``, the
+       handshake state and the repair-loaded flag) read the endpoint's isolation and restore
+       requests, its handshake timeout and ``dom_rep_update``, which the cluster reset cleared
+       at once.
      - medium
      - Every scheduler register takes the controller reset through the scheduler's own two-flop
        synchronizer, cleared by ``por_n``, so ``rst_n`` asserts on clock edges in the logic that
        feeds the read port. A read selected before the scheduler reset takes effect is issued,
        counted and drained like any other. Only the report registers that drive the fault
-       collector port take the controller reset at once.
+       collector port take the controller reset at once. The cluster reset of each domain
+       samples ``rst_n`` and the synchronized power flag in a two-flop synchronizer cleared by
+       ``por_n`` alone, so the endpoint, datapath, memory BIST engine and repair chain enter
+       reset at the second edge, one edge before ``jlb_iso`` freezes ``dom_iso_req``.
      - ``top_rst_handshake`` (``rst_n`` asserted in the cycle of an address handshake with the
        next read selected, that read presented at edge 1 or 2, the next program passes). The
        reset structure query of ``make resets`` lists the inputs of every register reset by
-       ``por_n`` alone, and none of the scheduler's comes from a register that ``rst_n`` clears
-       asynchronously.
+       ``por_n`` alone, and none of them comes from a register that ``rst_n`` clears
+       asynchronously. ``cluster_mem_reset`` (memory and repair outputs held at the first edge
+       after ``rst_n`` and at their reset values from the second, repair flag kept),
+       ``iso_rst_n_pulse``, ``iso_pwr_glitch``, ``top_reset_rst``, ``top_rst_mid``,
+       ``top_pwr_glitch`` and ``top_reset_pwr``. Simulation cannot show the setup window
+       hazard itself.
