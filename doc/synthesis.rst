@@ -200,8 +200,9 @@ Results
 -------
 
 The query was run on the ``jlb_top`` netlist of release 1.0 and on the netlist of this
-revision, both from ``make synth`` at full effort. The table below gives the reset and set pins
-by kind of driver.
+revision, both from ``make synth`` at full effort. This revision also contains the memory BIST
+engines and repair chain controllers, so its pin and source counts are larger. The table below
+gives the reset and set pins by kind of driver.
 
 .. list-table:: Asynchronous reset and set pins of jlb_top
    :header-rows: 1
@@ -212,10 +213,10 @@ by kind of driver.
      - This revision
    * - Reset port
      - 210
-     - 210
+     - 230
    * - Last flop of a reset synchronizer
      - 13,865
-     - 14,635
+     - 24,292
    * - Logic ahead of a synchronizer's own flops
      - 16
      - 6
@@ -230,15 +231,16 @@ by kind of driver.
      - 0
    * - All pins
      - 14,930
-     - 14,930
+     - 24,607
 
 The unlock engine reset and the ``tck`` reset behind the TAP now come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``) in place of two-flop data synchronizers. The cluster
-reset of each domain no longer has a gate in front of it. It is cleared by the controller reset,
-and a power-down enters it as a sampled request, two edges after the synchronized power flag
-falls. The six pins left behind logic are the first flops of the controller reset synchronizer
-(``por_n`` with ``rst_n``) and of the two synchronizers of the TAP reset on ``clk`` and ``tck``
-(``trst_n`` with ``por_n``).
+reset of each domain no longer has a gate in front of it. It is a ``jlb_rst_sample`` cleared at
+once by ``por_n`` alone, and the controller reset and a power-down enter it as a sampled
+request, two edges after ``rst_n`` asserts or the synchronized power flag falls. Its two stage
+flops in each domain are therefore counted with the reset ports. The six pins left behind logic
+are the first flops of the controller reset synchronizer (``por_n`` with ``rst_n``) and of the
+two synchronizers of the TAP reset on ``clk`` and ``tck`` (``trst_n`` with ``por_n``).
 
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
@@ -252,27 +254,29 @@ once for each register and source.
      - This revision
    * - Register reset by ``por_n`` alone
      - 3,439
-     - 3,439
+     - 3,443
    * - Register reset through a synchronizer cleared by ``por_n`` alone
      - 0
-     - 675
+     - 2,967
    * - Synchronizer flop, register without reset, port
      - 445
-     - 445
+     - 449
    * - Refused: scheduler register that ``rst_n`` clears asynchronously (read port flops)
      - 672
      - 0
    * - Refused: unlock engine register reset by a data synchronizer (failure count)
      - 3
      - 0
-   * - Refused: endpoint register that ``rst_n`` clears asynchronously (isolation controller)
+   * - Refused: cluster register that ``rst_n`` clears asynchronously (isolation controller)
      - 2,288
-     - 2,288
+     - 0
 
-The scheduler and the unlock engine are clean, so ``make resets`` still fails on the isolation
-controller. Its registers, reset by ``por_n`` alone, read the endpoint's isolation and restore
+``make resets`` passes with no refused pin or source besides the waived TAP. The registers of
+the isolation controller, reset by ``por_n`` alone, read the endpoint's isolation and restore
 requests and its handshake timeout (``ep_iso_isolate_req``, ``ep_iso_restore_req`` and
-``cfg2_q``), which the cluster reset clears at once when ``rst_n`` asserts.
+``cfg2_q``) and ``dom_rep_update`` of the repair chain. Before the cluster reset sampled
+``rst_n``, these 2,292 sources (573 in each domain) were refused, because the cluster reset
+cleared them at once.
 
 Synthesis gave 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
 reset through a register (20 listed and 110 more counted) for release 1.0. The listed ones name

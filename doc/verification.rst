@@ -3342,14 +3342,15 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   delay of 0 against the latency of the clock tree.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
-* ``make resets`` fails on the isolation controller of every domain. Its registers, reset by
-  ``por_n`` alone, read the endpoint's isolation and restore requests and its handshake timeout,
-  which ``rst_n`` clears asynchronously through the cluster reset (2,288 sources refused).
 * The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
-* In the two cycles before its own reset asserts, the scheduler still samples the host, the register
-  block and the endpoints, which ``rst_n`` clears at once. A read selected from such a partly reset
+* In the two cycles before its own reset asserts, the scheduler still samples the host and the
+  register block, which ``rst_n`` clears at once. A read selected from such a partly reset
   state is counted and drained, and its AXI rules are checked only in simulation.
+* The memory and repair outputs keep running until the second edge after ``rst_n`` asserts, so
+  a memory write or a repair update can still be given in that time. At that edge a register
+  loaded by the edge is cleared a moment later, which can give a short pulse on the output, and
+  no check of the netlist looks for it.
 * The reset structure query finds synchronizer flops by instance path and stage register name and
   does not judge the polarity of reset nets.
 * ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
