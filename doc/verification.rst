@@ -1419,7 +1419,7 @@ The reset tests lock the unlock engine out with three wrong responses, request a
 start a key-off program with one session on each domain (P = 96, W = 16, R = 8). A second scan
 of CHALLENGE is started, and at its bit 32, with one domain in mid-shift, the reset is asserted
 alone for 400 cycles. Every port of the reset's row in the interface specification (Resets) is
-checked at each ``clk`` edge of the reset. From the first cycle after the release an APB write
+checked at each ``clk`` edge of the reset from which the row applies to it. From the first cycle after the release an APB write
 and read back, a TAP access with an instruction load, and a new program start are made, each
 with its result checked. These and the clean-up tests are listed below.
 

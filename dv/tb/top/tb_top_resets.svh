@@ -117,6 +117,7 @@ endfunction
 bit                           resets_active;
 int unsigned                  resets_active_cycles;
 logic        [NumDomains-1:0] resets_iso_at_assert;
+logic        [NumDomains-1:0] resets_repair_at_assert;
 int unsigned                  resets_port_errors;
 
 task automatic resets_port_fail(input string reason);
@@ -139,14 +140,27 @@ always @(posedge clk) begin
         // The read port survives rst_n, and the memory model checks its rule
         if (u_device.fc_event_valid || u_device.fc_alarm || u_device.irq)
           resets_port_fail("rst_n: fault collector or irq high");
-        if (u_device.dom_clk_en != '1)
-          resets_port_fail($sformatf("rst_n: dom_clk_en %04b", u_device.dom_clk_en));
-        if (u_device.dom_scan_en != '0 || u_device.dom_rst_req != '0)
-          resets_port_fail(
-              $sformatf(
-              "rst_n: dom_scan_en %04b dom_rst_req %04b", u_device.dom_scan_en, u_device.dom_rst_req
-              ));
-        if (u_device.dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
+        if (u_device.dom_rst_req != '0)
+          resets_port_fail($sformatf("rst_n: dom_rst_req %04b", u_device.dom_rst_req));
+
+        // The cluster units enter the reset at the second edge, seen from the third
+        if (resets_active_cycles > 2) begin
+          if (u_device.dom_clk_en != '1)
+            resets_port_fail($sformatf("rst_n: dom_clk_en %04b", u_device.dom_clk_en));
+          if (u_device.dom_scan_en != '0)
+            resets_port_fail($sformatf("rst_n: dom_scan_en %04b", u_device.dom_scan_en));
+          if (u_device.dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
+          if (u_device.dom_mem_test_en != '0 || u_device.dom_mem_we != '0 ||
+              u_device.dom_mem_re != '0 || u_device.dom_rep_shift != '0 ||
+              u_device.dom_rep_update != '0)
+            resets_port_fail("rst_n: memory or repair outputs active");
+        end
+        if (u_device.dom_repair_done != resets_repair_at_assert)
+          resets_port_fail($sformatf(
+                           "rst_n: dom_repair_done %04b, was %04b",
+                           u_device.dom_repair_done,
+                           resets_repair_at_assert
+                           ));
         if (u_device.dom_iso_req != resets_iso_at_assert)
           resets_port_fail(
               $sformatf(
@@ -470,6 +484,7 @@ task automatic reset_alone();
   wait_mid_shift(d, name);
   for (int k = 0; k < NumDomains; k++) reset_counts[k] = u_device.responder_resets[k];
   resets_iso_at_assert = u_device.dom_iso_req;
+  resets_repair_at_assert = u_device.dom_repair_done;
   u_device.u_fc.clear();
   @(negedge clk);
   $display("resets: %s asserted at cycle %0d, domain %0d pattern %0d, JTAG shift under way", name,
