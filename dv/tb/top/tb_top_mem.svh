@@ -643,6 +643,9 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
       if (kind == MemPor) por_n = 1'b0;
       else rst_n = 1'b0;
       @(posedge clk);
+
+      // The cluster units take rst_n at the second edge
+      if (kind == MemRst) @(posedge clk);
       #0.1;
       for (int k = 0; k < NumDomains; k++) mem_check_quiet(k, 1'b0, "reset");
       if (kind == MemPor && u_device.dom_repair_done != '0)
