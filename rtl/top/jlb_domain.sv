@@ -60,12 +60,10 @@ module jlb_domain
       .sync_out(pwr_on_sync)
   );
 
-  // rst_n and a power-down enter the cluster reset as a request sampled on
-  // clock edges, and only por_n clears it at once. The endpoint drives the
-  // por_n-only isolation flops, so an asynchronous clear of the cluster could
-  // change their inputs inside the setup window. pwr_on_sync is cleared by
-  // rst_n and rises two edges after its release, so a pulse of rst_n that
-  // falls between two edges still reaches the request.
+  // rst_n and a power-down reach the cluster as a request sampled on clock
+  // edges, because the endpoint and repair chain feed the por_n-only
+  // isolation flops. rst_n also clears pwr_on_sync, which holds the request
+  // low for two edges after a pulse too short to be sampled.
   assign cluster_rst_req_n = rst_n && pwr_on_sync;
 
   jlb_rst_sample u_cluster_rst (
