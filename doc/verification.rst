@@ -1207,6 +1207,13 @@ never isolated and carried traffic throughout.
      - Admission under a tight budget on four domains
      - Two sessions per domain, weights 5, 4, 3 and 2, ``BUDGET`` 9
      - Eight PASS verdicts, isolated weight never above 9, two domains isolated at once
+   * - ``top_budget_race``
+     - ``BUDGET`` written in an admission decision cycle
+     - Domain 0 (weight 4) then domain 1 (weight 3) under ``BUDGET`` 9. The testbench lowers
+       ``BUDGET`` to 5 in a write whose access phase is the decision cycle of the second
+       admission, and puts back 9 eight cycles later
+     - Two PASS verdicts, the value 5 first seen in the start-pulse cycle (checked by the
+       testbench), no checker fires
    * - ``top_pwr_glitch``
      - Power loss mid-shift of a tested domain
      - Domain 1 (weight 3) and domain 0 (weight 4) under ``BUDGET`` 7, ``dom_pwr_on[1]`` low for
@@ -2459,10 +2466,10 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        ``a_resend_len`` for every domain against a table of the length allocated with each
        ``seq`` (the request lengths), on the builder and window signals of the host
 
-The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
-start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
-can make it fire on a correct design. No test writes ``BUDGET`` in that cycle.
-``a_admit_budget_in_force`` uses the decision cycle.
+``a_admit_within_budget`` of the scheduler checker adds the admitted weight to the weight held
+in the start-pulse cycle and compares the sum with ``BUDGET`` of the decision cycle, one cycle
+earlier, as ``a_admit_budget_in_force`` does. ``top_budget_race`` lowers ``BUDGET`` in a decision
+cycle, and both hold.
 
 Proof Counterexample
 --------------------
@@ -3302,9 +3309,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   window proof assumes that the builder
   allocates only into a window with room, and the payload count on the ring is checked against
   the header in simulation only.
-* The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
-  admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
-  design.
 * ``ring_queue_full_1`` does not check literally that the resend of a dropped READ is executed
   once. It checks that every execution is claimed by a delivered copy of its READ and that no
   executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,

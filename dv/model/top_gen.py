@@ -859,6 +859,18 @@ def make_review_cases(gate_plant, chain_plant, tables, rng):
         case.set("xwindow", 2, x_pattern)
         cases.append(case)
 
+    # BUDGET lowered from 9 to 5 in the decision cycle of the second admission,
+    # below the held 4 plus the admitted 3, and put back once both have started
+    case = gate_case("budget_race")
+    session(case, 0, 24, weight=4)
+    session(case, 1, 6, weight=3)
+    case.set("weight", 0, 4)
+    case.set("weight", 1, 3)
+    case.set("budget", 9)
+    case.set("budget_check", 1)
+    case.set("budget_race", 5)
+    cases.append(case)
+
     for case in cases:
         for session_item in case.sessions:
             if session_item.goldens is None:

@@ -90,10 +90,13 @@ module jlb_sched_chk
     else if (regs_sched_cfg.budget < $past(regs_sched_cfg.budget)) budget_lowered_q <= 1'b1;
   end
 
+  // The start pulse follows the decision by a cycle, and BUDGET may have been
+  // written in between, so the budget is taken from the decision cycle
   a_admit_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     (admit_ctx_start_p != '0) |->
-      ((weight_held_sum + SumW'(admit_ctx_desc.word0.weight)) <= SumW'(regs_sched_cfg.budget)));
+      ((weight_held_sum + SumW'(admit_ctx_desc.word0.weight)) <=
+       SumW'($past(regs_sched_cfg.budget))));
 
   a_held_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n || budget_lowered_q)

@@ -3,10 +3,10 @@
 // Netlist wrapper with the probe points of the top testbench
 // ============================================================================
 
-// The top testbench watches a few nets inside the host and the ring nodes.
-// A flat netlist has none of them, so this wrapper stands in for jlb_top and
-// offers them as idle signals. Only test cases that leave the link, channel
-// and status-flip probes off can run against it.
+// The top testbench watches a few nets inside the host, the scheduler and the
+// ring nodes. A flat netlist has none of them, so this wrapper stands in for
+// jlb_top and offers them as idle signals. Only test cases that leave the
+// link, channel, status-flip and budget-race probes off can run against it.
 
 module jlb_top
   import jlb_pkg::*;
@@ -153,6 +153,8 @@ module jlb_top
   assign ctrl_rst_n = 1'b0;
 
   jlb_gl_host_probe u_host ();
+
+  jlb_gl_sched_probe u_sched ();
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     jlb_gl_domain_probe u_domain ();

@@ -6,4 +6,5 @@ rtl/auth/jlb_auth_pkg.sv
 dv/tb/gl/jlb_gl_node_probe.sv
 dv/tb/gl/jlb_gl_domain_probe.sv
 dv/tb/gl/jlb_gl_host_probe.sv
+dv/tb/gl/jlb_gl_sched_probe.sv
 dv/tb/gl/jlb_gl_top.sv

@@ -348,6 +348,8 @@ module tb_top;
   int unsigned        link_limit;
   bit                 budget_check;
   int unsigned        domain_weight      [ NumDomains];
+  bit                 race_enable;
+  int unsigned        race_budget;
   int unsigned        auth_mode;
   bit                 xwindow_enable;
   int unsigned        xwindow_domain;
@@ -402,6 +404,7 @@ module tb_top;
     flip_enable = 1'b0;
     link_limit = 0;
     budget_check = 1'b0;
+    race_enable = 1'b0;
     auth_mode = 0;
     xwindow_enable = 1'b0;
     sw_start = 1'b0;
@@ -486,6 +489,10 @@ module tb_top;
         end
         "link_load":      link_limit = field[0];
         "budget_check":   budget_check = 1'b1;
+        "budget_race": begin
+          race_enable = 1'b1;
+          race_budget = field[0];
+        end
         "weight":         domain_weight[field[0]] = field[1];
         "auth":           auth_mode = field[0];
         "xwindow": begin
@@ -1028,6 +1035,51 @@ module tb_top;
     $display("MEASURE budget=%0d peak_isolated_weight=%0d peak_isolated_domains=%0d", budget,
              budget_peak, budget_concurrency);
     if (budget_concurrency < 2) fail("budget: never two sessions at once");
+  endtask
+
+  // ==========================================================================
+  // BUDGET written in the admission decision cycle
+  // ==========================================================================
+
+  // After the first admission, the write lowers BUDGET below the held weight
+  // plus the weight of the next admission. Its setup phase is the cycle in
+  // which the next descriptor's last beat reaches the queue, so its access
+  // phase is the first cycle in which that descriptor can be admitted. The
+  // monitor confirms that the new value first showed in a start-pulse cycle,
+  // that is one cycle after the decision. Sampling is on the falling edge.
+  logic [31:0] race_budget_seen;
+  bit          race_hit;
+  longint      race_cycle;
+
+  function automatic bit desc_last_beat();
+    return u_dut.u_sched.fetch_req_beat_valid_q && u_dut.u_sched.fetch_req_beat_q.last &&
+        (int'(u_dut.u_sched.fetch_req_beat_q.requester) == jlb_sched_pkg::DescRequester);
+  endfunction
+
+  always @(negedge clk) begin
+    logic [31:0] current;
+
+    current = 32'(u_dut.u_sched.regs_sched_cfg.budget);
+    if (race_enable && por_n && rst_n && !race_hit && (u_dut.u_sched.admit_ctx_start_p != '0) &&
+        (current == race_budget) && (race_budget_seen != race_budget)) begin
+      race_hit   = 1'b1;
+      race_cycle = cycle;
+    end
+    race_budget_seen = current;
+  end
+
+  task automatic run_budget_race();
+    do @(negedge clk); while (u_dut.u_sched.admit_ctx_start_p == '0);
+    do @(negedge clk); while (!desc_last_beat());
+    u_apb.write(RegBudget, race_budget);
+    repeat (8) @(negedge clk);
+    u_apb.write(RegBudget, budget);
+  endtask
+
+  task automatic check_budget_race();
+    if (!race_enable) return;
+    if (race_hit) $display("MEASURE budget_race_cycle=%0d budget=%0d", race_cycle, race_budget);
+    else fail("BUDGET write did not land in an admission decision cycle");
   endtask
 
   // ==========================================================================
@@ -1798,6 +1850,7 @@ module tb_top;
       if (abort_enable) run_abort();
       if (glitch_enable) run_glitch();
       if (auth_mode == 1) auth_during_program();
+      if (race_enable) run_budget_race();
     join_none
     if (trig_mode != 0) trig_sequence();
     else start_program();
@@ -1812,6 +1865,7 @@ module tb_top;
     check_models();
     check_flip();
     check_budget();
+    check_budget_race();
     check_channels();
     report_links();
     report_measures();

@@ -140,9 +140,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   window proof assumes that the builder
   allocates only into a window with room, and the payload count on the ring is checked against
   the header in simulation only.
-- The scheduler checker's `a_admit_within_budget` compares against `BUDGET` one cycle after the
-  admission decision, so a write of `BUDGET` in the decision cycle can make it fire on a correct
-  design.
 - `ring_queue_full_1` does not check literally that the resend of a dropped READ is executed
   once. It checks that every execution is claimed by a delivered copy of its READ and that no
   executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
