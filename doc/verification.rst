@@ -3033,6 +3033,13 @@ gone with the quiet period, which the count of outstanding read beats replaced. 
 drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
 (``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
+Row M18 (the default of the header strobe in the host transmitter) has left the table because its
+line is gone. The transmitter decoded whether a header is still wanted twice from the same window
+terms, once for the header and once per destination for the window strobes, and now keeps the
+per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its place, on a data
+line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
+30 rows.
+
 Mutant Runs
 -----------
 
@@ -3097,7 +3104,8 @@ The new checks take their expected values from the specification, never from the
      - Killed by ``ring_bad_dst_1``
      - New ring test ``bad_dst``. Under random traffic on all channels, 24 channel 4 requests
        name a node from 4 to 15. Each must be taken with all its beats, never reach the ring,
-       and complete with ``link_error`` within the ring testbench's progress bound.
+       and complete with ``link_error`` within the ring testbench's progress bound. The row
+       has since left the table with its line.
    * - M24
      - The compare pulse flop resets to 1, which gives one compare pulse after every reset.
      - Proved equivalent
@@ -3284,6 +3292,10 @@ The runs recorded for the table are listed below.
        read drain
      - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
        document.
+   * - M32 (``jlb_snet_host_window.sv`` barrier flag, line 369) against
+       ``ring_throughput_1``, on the revision that removed the line of M18
+     - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
+       to the same destination was outstanding.
 
 Known Issues
 ============

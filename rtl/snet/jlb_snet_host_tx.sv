@@ -283,12 +283,11 @@ module jlb_snet_host_tx
   assign cmd    = chan_cmd_t'(chan_word);
   assign resend = win_tx_resend[dom_q];
 
-  // Header fields by kind, and whether the header is still wanted
+  // Header fields by kind
   always_comb begin
     header        = '0;
     header.src    = HostNode;
     header.dst    = NodeW'(dom_q);
-    header_go     = 1'b1;
     header_silent = 1'b0;
     op_d          = cmd.op;
     unique case (kind_q)
@@ -298,8 +297,6 @@ module jlb_snet_host_tx
         header.len    = cmd.len;
         header.addr   = cmd.addr;
         header_silent = win_tx_discard[dom_q];
-        // A flush that ended since selection leaves a SYNC to send first
-        header_go     = win_tx_discard[dom_q] || !win_tx_sync_need[dom_q];
       end
       KIND_RESEND: begin
         header.op   = resend.op;
@@ -307,13 +304,11 @@ module jlb_snet_host_tx
         header.len  = resend.len;
         header.addr = resend.addr;
         op_d        = resend.op;
-        header_go   = win_tx_resend_ready[dom_q];
       end
       KIND_SYNC: begin
         header.op  = OP_SYNC;
         header.seq = win_tx_tail_seq[dom_q];
         op_d       = OP_SYNC;
-        header_go  = win_tx_sync_need[dom_q] && win_tx_empty[dom_q] && !win_tx_discard[dom_q];
       end
       default: begin
         header_silent = 1'b1;
@@ -479,9 +474,10 @@ module jlb_snet_host_tx
     end
   end
 
-  // The window strobes are decoded per destination from that window's own
-  // state, the same terms as header_go, so that one window's power input
-  // has no timing path into another window.
+  // Whether the header is still wanted, decoded per destination from that
+  // window's own state, so that one window's power input has no timing path
+  // into the strobes of another window. A flush that ended since selection
+  // leaves a SYNC to send ahead of a new request.
   logic [NumDomains-1:0] header_go_dom;
 
   always_comb begin
@@ -494,6 +490,8 @@ module jlb_snet_host_tx
       endcase
     end
   end
+
+  assign header_go = header_go_dom[dom_q];
 
   always_comb begin
     tx_win_alloc_p = '0;
