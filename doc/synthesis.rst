@@ -33,11 +33,17 @@ flow as well. Times are in ps.
      - 20000 ps
      - 50 MHz, JTAG. Unrelated to ``clk``.
    * - Input delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every input
+   * - Input delay
+     - min 82 ps (``clk``), 57 ps (``tck``)
+     - Insertion delay and clock to output time of the launching flop, on every input
    * - Output delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every output
+   * - Output delay
+     - min -82 ps (``clk``), -57 ps (``tck``)
+     - Insertion delay and hold time of the capturing flop, on every output
    * - Crossing bound
      - max 2222 ps
      - Every path between ``clk`` and ``tck``, clock latency not counted, no hold check
@@ -51,6 +57,42 @@ synchronizer flops and two more delay flops, so the data must settle within the 
 latency of two destination cycles, which is 4,444 ps with ``clk`` as destination and 40,000 ps
 with ``tck``. The same bound on the synchronizer and reset synchronizer inputs keeps the request
 no later than its data.
+
+Every port of the block meets a flop of the chip that sits on the same clock tree as the block's
+own flops. The layout propagates the clocks through their trees, so a minimum delay of 0 would
+let data launched at the port arrive a whole insertion delay before the capturing flop's clock,
+and hold repair would pad every input path by that much. The minimum input delay is therefore
+the insertion delay of the launching flop plus its clock to output time, and the minimum output
+delay is the negative of the insertion delay of the capturing flop plus its hold time. Both
+constraint files use the same figures, which are lower bounds at the fast corner and are listed
+below. At an input, a figure that is too small leaves hold repair more to do than needed, but
+never too little. At an output, the capturing flop's clock is taken at the same lower bound, so
+clock skew between the block's flop and the capturing flop is left to the timing of the chip.
+
+.. list-table:: Figures of the minimum port delays
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Figure
+     - Value
+     - Source
+   * - Insertion delay, ``clk``
+     - 50 ps
+     - At least four buffer levels for about 47,000 flops when no clock buffer drives more than
+       20 sinks, and no buffer of the library is faster than 12.8 ps at the fast corner
+   * - Insertion delay, ``tck``
+     - 25 ps
+     - At least two buffer levels for the JTAG flops, with the same buffer delay
+   * - Clock to output
+     - 32 ps
+     - Smallest clock to QN delay of the library's flops at the fast corner
+   * - Hold time
+     - 32 ps
+     - Largest hold time of the library's flops at the fast corner
+
+The insertion delays are estimates from the library and the tree's fan-out, not figures of a
+clock tree report. The minimum delays apply at both corners, and at the slow corner the real
+launch is later, so hold repair at that corner still pads input paths by the difference.
 
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. The asynchronous inputs (``por_n``, ``rst_n``, ``trst_n``, ``key_on``, ``key_off``,
@@ -243,8 +285,30 @@ of both corners in the sign-off report is listed below (measured by ``make pnr``
      - 0
 
 The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 20,000.0 ps for
-``tck``. The size, routing and checks of the same run are listed below (measured by
-``make pnr``).
+``tck``. That run had a minimum delay of 0 on every port. The hold buffers that its repair
+inserted are listed below, by the router's log. The count under the minimum delays of
+`Synthesis Flow`_ will come from the next layout run, which has not been made, and its row is
+left open until then.
+
+.. list-table:: Hold buffers inserted in jlb_top (make pnr)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Constraints
+     - After the clock tree
+     - After global routing
+     - Total
+   * - Minimum port delay 0
+     - 30,277
+     - 6,390
+     - 36,667
+   * - Minimum port delays of `Synthesis Flow`_
+     - PLACEHOLDER, next layout run
+     - PLACEHOLDER, next layout run
+     - PLACEHOLDER, next layout run
+
+The size, routing and checks of the same run, with a minimum delay of 0, are listed below
+(measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1

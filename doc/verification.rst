@@ -3330,9 +3330,10 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   use the link, channel or status-flip probes cannot run at gate level.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
-  by the router's log of ``make pnr``), most on input paths, because every input has a minimum
-  delay of 0 against the latency of the clock tree.
+* The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
+  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
+  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
 * Synthesis warns 130 times that a ``clk`` edge can start and end a pulse on an asynchronous reset

@@ -62,22 +62,44 @@ set tck_async_inputs [get_ports trst_n]
 set clk_port_max [expr {$port_share * $clk_period}]
 set tck_port_max [expr {$port_share * $tck_period}]
 
-# Synchronous ports
-set_input_delay  -clock clk -max $clk_port_max $clk_inputs
-set_input_delay  -clock clk -min 0             $clk_inputs
-set_output_delay -clock clk -max $clk_port_max $clk_outputs
-set_output_delay -clock clk -min 0             $clk_outputs
+# Minimum delays, fast corner. Every port meets a flop of the chip on the same
+# clock tree. An input is launched no earlier than that flop's clock insertion
+# delay plus its clock to output time, and an output must hold until the far
+# flop's insertion delay plus its hold time, so the output minimum is negative.
+# The insertion delays are lower bounds, not figures of a clock tree report.
+# With no clock buffer driving more than 20 sinks, the 47,000 flops of clk sit
+# at least four buffers deep and the flops of tck at least two, and no buffer
+# of the library is faster than 12.8 ps. The flop times are the smallest clock
+# to QN delay and the largest hold time of the library's flops. At an input, a
+# bound that is too small only leaves hold repair more to do. At an output the
+# far flop's clock is taken at the same bound, so skew between the two ends is
+# left to the timing of the chip.
+set clk_tree_min   50
+set tck_tree_min   25
+set flop_clk_to_q  32
+set flop_hold      32
 
-set_input_delay  -clock tck -max $tck_port_max $tck_inputs
-set_input_delay  -clock tck -min 0             $tck_inputs
-set_output_delay -clock tck -max $tck_port_max $tck_outputs
-set_output_delay -clock tck -min 0             $tck_outputs
+set clk_input_min  [expr {$clk_tree_min + $flop_clk_to_q}]
+set clk_output_min [expr {-($clk_tree_min + $flop_hold)}]
+set tck_input_min  [expr {$tck_tree_min + $flop_clk_to_q}]
+set tck_output_min [expr {-($tck_tree_min + $flop_hold)}]
+
+# Synchronous ports
+set_input_delay  -clock clk -max $clk_port_max   $clk_inputs
+set_input_delay  -clock clk -min $clk_input_min  $clk_inputs
+set_output_delay -clock clk -max $clk_port_max   $clk_outputs
+set_output_delay -clock clk -min $clk_output_min $clk_outputs
+
+set_input_delay  -clock tck -max $tck_port_max   $tck_inputs
+set_input_delay  -clock tck -min $tck_input_min  $tck_inputs
+set_output_delay -clock tck -max $tck_port_max   $tck_outputs
+set_output_delay -clock tck -min $tck_output_min $tck_outputs
 
 # Asynchronous inputs get delays as well, so that every port is constrained
-set_input_delay  -clock clk -max $clk_port_max $clk_async_inputs
-set_input_delay  -clock clk -min 0             $clk_async_inputs
-set_input_delay  -clock tck -max $tck_port_max $tck_async_inputs
-set_input_delay  -clock tck -min 0             $tck_async_inputs
+set_input_delay  -clock clk -max $clk_port_max   $clk_async_inputs
+set_input_delay  -clock clk -min $clk_input_min  $clk_async_inputs
+set_input_delay  -clock tck -max $tck_port_max   $tck_async_inputs
+set_input_delay  -clock tck -min $tck_input_min  $tck_async_inputs
 
 # ----------------------------------------------------------------------------
 # Asynchronous inputs

@@ -61,18 +61,37 @@ foreach port [all_outputs] {
 set clk_port_max [expr {$port_share * $clk_period}]
 set tck_port_max [expr {$port_share * $tck_period}]
 
-set_input_delay  -clock clk -max $clk_port_max [get_ports $clk_input_names]
-set_input_delay  -clock clk -min 0             [get_ports $clk_input_names]
-set_output_delay -clock clk -max $clk_port_max [get_ports $clk_output_names]
-set_output_delay -clock clk -min 0             [get_ports $clk_output_names]
+# Minimum delays, fast corner, as in the top constraints. A unit's ports meet
+# flops of the neighbouring units or of the chip on the same clock tree, so an
+# input is launched no earlier than the insertion delay plus the clock to
+# output time, and an output must hold until the insertion delay plus the hold
+# time. The insertion delays are the same lower bounds as for jlb_top (four
+# buffer levels of at least 12.8 ps on clk, two on tck), and the flop times
+# are the smallest clock to QN delay and the largest hold time of the
+# library's flops at the fast corner. Skew between the two ends of an output
+# is left to the timing of the block.
+set clk_tree_min   50
+set tck_tree_min   25
+set flop_clk_to_q  32
+set flop_hold      32
+
+set clk_input_min  [expr {$clk_tree_min + $flop_clk_to_q}]
+set clk_output_min [expr {-($clk_tree_min + $flop_hold)}]
+set tck_input_min  [expr {$tck_tree_min + $flop_clk_to_q}]
+set tck_output_min [expr {-($tck_tree_min + $flop_hold)}]
+
+set_input_delay  -clock clk -max $clk_port_max   [get_ports $clk_input_names]
+set_input_delay  -clock clk -min $clk_input_min  [get_ports $clk_input_names]
+set_output_delay -clock clk -max $clk_port_max   [get_ports $clk_output_names]
+set_output_delay -clock clk -min $clk_output_min [get_ports $clk_output_names]
 
 if {[llength $tck_input_names] > 0} {
-    set_input_delay  -clock tck -max $tck_port_max [get_ports $tck_input_names]
-    set_input_delay  -clock tck -min 0             [get_ports $tck_input_names]
+    set_input_delay  -clock tck -max $tck_port_max   [get_ports $tck_input_names]
+    set_input_delay  -clock tck -min $tck_input_min  [get_ports $tck_input_names]
 }
 if {[llength $tck_output_names] > 0} {
-    set_output_delay -clock tck -max $tck_port_max [get_ports $tck_output_names]
-    set_output_delay -clock tck -min 0             [get_ports $tck_output_names]
+    set_output_delay -clock tck -max $tck_port_max   [get_ports $tck_output_names]
+    set_output_delay -clock tck -min $tck_output_min [get_ports $tck_output_names]
 }
 
 # ----------------------------------------------------------------------------
