@@ -31,6 +31,9 @@ LINT_BUILDS := \
 # Units whose own tests pass; their share of the mutants runs in CI
 MUTANT_UNITS := snet ep dp iso common auth sched
 
+# Generated test inputs, shared by the test, mutant and coverage runs
+CASES    ?= $(BUILD)/cases
+
 TEST_LISTS := dv/tests.txt \
 	dv/tb/common_tb/tests.txt \
 	dv/tb/iso/tests.txt \
@@ -51,7 +54,8 @@ lint:
 	scripts/lint.sh $(BUILD)/lint $(LINT_BUILDS)
 
 test:
-	python3 scripts/run_tests.py --build $(BUILD)/test --summary $(BUILD)/test/summary $(TEST_LISTS)
+	python3 scripts/run_tests.py --build $(BUILD)/test --summary $(BUILD)/test/summary \
+		--shared-cases $(CASES) $(TEST_LISTS)
 
 elab: elab-run
 
@@ -59,10 +63,10 @@ synth: synth-run
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --summary $(BUILD)/mutants/summary \
-		--units $(MUTANT_UNITS) --lists $(TEST_LISTS)
+		--units $(MUTANT_UNITS) --lists $(TEST_LISTS) --cases $(CASES)
 
 coverage:
-	bash dv/coverage/run.sh $(BUILD)/coverage
+	bash dv/coverage/run.sh $(BUILD)/coverage $(CASES)
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal

@@ -65,6 +65,11 @@ State`_). A list line is ``<name> <file list> <top> <seed>
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
 model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
 the background while the tests of the other areas run, and a test of that area waits for it.
+The cases go to a folder of the build that ``make mutants`` and ``make coverage`` share
+(``CASES`` in the Makefile). Beside them is a digest of the generator's inputs (the models in
+``dv/model``, the plant in ``dv/plant`` and the area's own ``gen.sh``), and a target that finds
+the digest unchanged reuses the cases instead of generating them again. A lock keeps two targets
+from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -1894,7 +1899,9 @@ unchanged together with a harness module in ``dv/formal/<unit>/``. The harness d
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
-for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
+for ``make formal``. The proofs run side by side, as many at a time as the machine has cores
+(``FORMAL_JOBS`` sets another number), and the longest proofs start first. The runner prints one
+line per proof as it ends, then every result in the order of the proof files and the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
@@ -1913,7 +1920,7 @@ Proof Results
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
 wall-clock times of one full run on a shared 8-core machine whose load average lay between
-about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+about 5 and 14, and are given as a guide only. The proofs ran one after another then. In that run
 all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
 length proofs come from a later ``make formal`` run, in which all 21 proofs passed.
@@ -2529,9 +2536,13 @@ runs that pass are merged with ``verilator_coverage``, which also writes annotat
 the build folder. A failed run is reported and fails the target, and its data are left out of
 the merge.
 
-The shipped top (``rtl/top/top.f``, ``jlb_top``) is also built and run once without stimulus.
-This run adds no hits, but it lists every coverage point of the shipped design, so a file that
-no testbench reaches counts as uncovered instead of dropping out of the figures.
+Every coverage point of the shipped design (``rtl/top/top.f``, ``jlb_top``) must be listed, so
+that a file that no testbench reaches counts as uncovered instead of dropping out of the
+figures. The top-level testbench compiles the whole shipped list and holds an instance of
+``jlb_top``, so each of its runs lists every such point. The runner checks this from the file
+lists and the instance, and requires at least one passing run of such a testbench. Only when no
+testbench holds the shipped top is it built alone and run once without stimulus. The two top
+builds compile on every core, and the smaller builds run at a lower priority beside them.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -3045,7 +3056,9 @@ Mutant Runs
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
 (``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
-the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
+the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
+the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
+start first, beside the generation. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
 each row is given below.
@@ -3304,9 +3317,11 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* ``bash .ci/run`` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  ``make coverage`` (874 s, mostly the Verilator build of the top-level testbench) and ``make formal``
-  (about 10 minutes, proofs run one after another) take most of it.
+* The run time of ``bash .ci/run`` with its targets side by side was not measured, so the aim of
+  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
+  Its longest parts are the Verilator build of the top-level testbench, the top-level case
+  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
+  and the node proof (169 s alone).
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,

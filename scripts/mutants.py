@@ -188,7 +188,7 @@ def run_row(row, args, build, waived):
         return False, f"FAIL   {row['id']} old text no longer in {row['file']}"
     result = subprocess.run([sys.executable, "scripts/run_tests.py", "--build",
                              str(folder / "build"), "--only", row["test"], "--jobs", "1",
-                             "--cases", str(build / "_cases"), "--known", "/dev/null"]
+                             "--cases", str(args.cases), "--known", "/dev/null"]
                             + args.lists,
                             cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
@@ -205,25 +205,40 @@ def run(args):
     waived = read_known(ROOT / "dv" / "mutants_waived.txt")
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    args.cases = Path(args.cases).resolve() if args.cases else build / "_cases"
 
-    # Test inputs do not depend on the RTL, so they are generated once
-    generate = subprocess.run([sys.executable, "scripts/run_tests.py", "--build", str(build),
-                               "--generate-only", "--cases", str(build / "_cases")]
-                              + args.lists, cwd=ROOT, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True)
-    if generate.returncode != 0:
-        print(generate.stdout)
-        print("FAIL   test input generation")
-        Path(args.summary).write_text(f"0 {len(rows)} 0\n")
-        print(f"0 passed, {len(rows)} failed")
-        return 1
+    # Test inputs do not depend on the RTL, so they are generated once, or
+    # taken from a shared folder that holds them already
+    def generate():
+        result = subprocess.run([sys.executable, "scripts/run_tests.py", "--build", str(build),
+                                 "--generate-only", "--shared-cases", str(args.cases)]
+                                + args.lists, cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        if result.returncode != 0:
+            print(result.stdout)
+            print("FAIL   test input generation", flush=True)
+        return result.returncode == 0
+
+    def needs_cases(row):
+        return (row["id"] not in waived and
+                not (ROOT / "dv" / "equiv" / f"{row['id']}.eqy").exists())
+
+    def run_one(row):
+        if needs_cases(row) and not generation.result():
+            return False, f"FAIL   {row['id']} not run, no test inputs"
+        return run_row(row, args, build, waived)
 
     known = read_known(ROOT / "dv" / "known_failing.txt")
 
+    # Equivalence proofs take longest and need no test inputs, so they start
+    # at once, beside the generation
     killed = survived = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (passed, line) in zip(rows, pool.map(
-                lambda row: run_row(row, args, build, waived), rows)):
+    with ThreadPoolExecutor(max_workers=1) as generator, \
+            ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        generation = generator.submit(generate)
+        futures = {row["id"]: pool.submit(run_one, row) for row in sorted(rows, key=needs_cases)}
+        for row in rows:
+            passed, line = futures[row["id"]].result()
             if passed:
                 killed += 1
             elif row["id"] in known:
@@ -250,6 +265,7 @@ def main():
     run_parser.add_argument("--summary", default="build/mutants/summary")
     run_parser.add_argument("--lists", nargs="+", default=["dv/tests.txt"])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--cases", default="")
     args = parser.parse_args()
     if args.command == "draw":
         args.test = dict(item.split("=", 1) for item in args.test)

@@ -5,6 +5,8 @@
 # ============================================================================
 
 import argparse
+import fcntl
+import hashlib
 import os
 import shlex
 import subprocess
@@ -53,6 +55,52 @@ def read_known(path):
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+# ----------------------------------------------------------------------------
+# Test inputs
+# ----------------------------------------------------------------------------
+
+# Generated inputs depend on the models, the plant and the area's own
+# generator, never on the RTL, so one generation serves every target
+CASE_SOURCES = ["dv/model", "dv/plant"]
+
+
+def case_digest(area):
+    digest = hashlib.sha256()
+    files = [path for folder in CASE_SOURCES for path in (ROOT / folder).rglob("*")]
+    files += (ROOT / area).glob("gen*")
+    for path in sorted(set(files)):
+        if path.is_file() and "__pycache__" not in path.parts:
+            digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def generate_area(area, cases, shared=False):
+    """Runs the area's gen.sh into its folder. A shared folder keeps a digest of
+    the generator's inputs and is reused while the digest holds. A lock keeps
+    two targets from generating the same area at once."""
+    casedir = cases / area
+    casedir.mkdir(parents=True, exist_ok=True)
+    script = ROOT / area / "gen.sh"
+    if not script.exists():
+        return True, ""
+    with open(cases / f".{area.replace('/', '_')}.lock", "w") as lock:
+        if shared:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+        marker = casedir / ".inputs"
+        digest = case_digest(area)
+        if shared and marker.exists() and marker.read_text().strip() == digest:
+            return True, "reused"
+        marker.unlink(missing_ok=True)
+        result = subprocess.run(["bash", str(script), str(casedir)], cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace")
+        (casedir / "gen.log").write_text(result.stdout)
+        if result.returncode != 0:
+            return False, str(casedir / "gen.log")
+        marker.write_text(digest + "\n")
+        return True, "generated"
 
 
 # ----------------------------------------------------------------------------
@@ -137,6 +185,7 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--summary", default="")
     parser.add_argument("--cases", default="")
+    parser.add_argument("--shared-cases", default="")
     parser.add_argument("--generate-only", action="store_true")
     args = parser.parse_args()
 
@@ -146,7 +195,12 @@ def main():
     if args.only:
         tests = [t for t in tests if t["name"] == args.only]
     known = read_known(args.known)
-    cases = Path(args.cases).resolve() if args.cases else build / "_cases"
+    shared = bool(args.shared_cases)
+    if shared:
+        cases = Path(args.shared_cases).resolve()
+    else:
+        cases = Path(args.cases).resolve() if args.cases else build / "_cases"
+    cases.mkdir(parents=True, exist_ok=True)
     for test in tests:
         test["cases"] = cases
 
@@ -155,19 +209,15 @@ def main():
     areas = sorted({str(t["area"]) for t in tests if t["area"] is not None})
     scripts = {area: ROOT / area / "gen.sh" for area in areas}
     scripts = {area: script for area, script in scripts.items()
-               if script.exists() and (args.generate_only or not args.cases)}
+               if script.exists() and (args.generate_only or shared or not args.cases)}
 
     def generate(area):
-        casedir = cases / area
-        casedir.mkdir(parents=True, exist_ok=True)
-        result = subprocess.run(["bash", str(scripts[area]), str(casedir)], cwd=ROOT,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace")
-        (casedir / "gen.log").write_text(result.stdout)
-        if result.returncode != 0:
-            print(f"GENERATION FAILED  {area}: see {casedir / 'gen.log'}", flush=True)
-            return False
-        return True
+        ok, note = generate_area(area, cases, shared)
+        if not ok:
+            print(f"GENERATION FAILED  {area}: see {note}", flush=True)
+        elif note == "reused":
+            print(f"cases of {area} reused from {cases}", flush=True)
+        return ok
 
     generator_pool = ThreadPoolExecutor(max_workers=max(1, len(scripts)))
     generated = {area: generator_pool.submit(generate, area) for area in scripts}

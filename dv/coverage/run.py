@@ -6,6 +6,7 @@
 
 import argparse
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -16,7 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
-from run_tests import read_known  # noqa: E402
+from run_tests import generate_area, read_known  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Build options
@@ -53,8 +54,10 @@ EXTRA_CHECKERS = {
                            "rtl/chk/snet_chk.f"],
 }
 
-# Shipped top, run once without stimulus, so that every RTL coverage point is
-# listed even where no testbench reaches it
+# Shipped top. Every RTL coverage point must be listed even where no test
+# reaches it. A testbench that compiles the whole shipped list and instances
+# the shipped top lists them all in each of its runs, so the shipped top is
+# built and run alone without stimulus only when no testbench does.
 REFERENCE = ("rtl/top/top.f", "jlb_top")
 
 # Checkers left out of every build, each with its reason; none at present
@@ -121,26 +124,36 @@ def run_logged(command, log, timeout=None, cwd=ROOT):
 # Steps
 # ----------------------------------------------------------------------------
 
-def generate(area, build):
-    script = ROOT / area / "gen.sh"
-    casedir = build / "cases" / area
-    casedir.mkdir(parents=True, exist_ok=True)
-    if not script.exists():
-        return area, True, 0.0
-    code, _, seconds = run_logged(["bash", str(script), str(casedir)],
-                                  casedir / "gen.log")
-    return area, code == 0, seconds
+def generate(area, cases):
+    start = time.time()
+    ok, _ = generate_area(area, cases, shared=True)
+    return area, ok, time.time() - start
 
 
-def compile_bench(key, build, jobs):
-    filelist, top = key
-    folder = build / "obj" / Path(filelist).parent / top
-    folder.mkdir(parents=True, exist_ok=True)
+def bench_sources(filelist):
     sources = list_files(filelist)
     for item in EXTRA_CHECKERS.get(filelist, []):
         sources = list_files(item, sources) if item.endswith(".f") else sources + [item]
-    sources = [name for name in sources if name not in DROPPED_CHECKERS]
-    command = ["verilator"] + VERILATOR_OPTS + sources + [
+    return [name for name in sources if name not in DROPPED_CHECKERS]
+
+
+def holds_reference(key):
+    shipped = {name for name in list_files(REFERENCE[0]) if name[0] not in "+-"}
+    sources = [name for name in bench_sources(key[0]) if name[0] not in "+-"]
+    if not shipped <= set(sources):
+        return False
+    instance = re.compile(rf"^\s*{REFERENCE[1]}\s+(#\s*\(.*?\)\s*)?\w+\s*\(", re.M)
+    return any(instance.search((ROOT / name).read_text(errors="replace"))
+               for name in sources if name not in shipped)
+
+
+def compile_bench(key, build, jobs, niceness=0):
+    filelist, top = key
+    folder = build / "obj" / Path(filelist).parent / top
+    folder.mkdir(parents=True, exist_ok=True)
+    sources = bench_sources(filelist)
+    command = ["nice", "-n", str(niceness)] if niceness else []
+    command += ["verilator"] + VERILATOR_OPTS + sources + [
         "--top-module", top,
         "-Mdir", str(folder),
         "-o", "sim",
@@ -151,13 +164,13 @@ def compile_bench(key, build, jobs):
     return key, code == 0, seconds, folder / "sim"
 
 
-def run_test(test, binary, build, timeout):
+def run_test(test, binary, build, cases, timeout):
     folder = build / "runs" / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     data = folder / "coverage.dat"
     if data.exists():
         data.unlink()
-    casedir = build / "cases" / test["area"]
+    casedir = cases / test["area"]
     command = [str(binary),
                f"+verilator+seed+{test['seed']}",
                f"+verilator+coverage+file+{data}",
@@ -188,10 +201,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--reference", action="store_true")
+    parser.add_argument("--cases", default="")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cases = Path(args.cases).resolve() if args.cases else build / "cases"
+    cases.mkdir(parents=True, exist_ok=True)
     tests = []
     for path in args.lists:
         tests += read_list(Path(path).resolve())
@@ -204,12 +220,17 @@ def main():
     # cases and binary are ready
     areas = sorted({t["area"] for t in tests})
     benches = sorted({(t["filelist"], t["top"]) for t in tests})
-    if args.reference:
+    holders = [key for key in benches if holds_reference(key)] if args.reference else []
+    if args.reference and not holders:
         benches.append(REFERENCE)
-    build_jobs = max(2, args.jobs // 2)
+    # The testbenches of the whole top take longest to build and their runs
+    # end the target, so they build on every core. The smaller builds yield
+    # to them and fill the cores that the large builds leave idle.
+    large = set(holders) | ({REFERENCE} if REFERENCE in benches else set())
     slots = threading.Semaphore(args.jobs)
     lock = threading.Lock()
     counts = {"passed": 0, "failed": 0}
+    holder_passes = []
 
     def report(ok, text):
         with lock:
@@ -217,13 +238,16 @@ def main():
             print(text, flush=True)
 
     def gen_step(area):
-        area, ok, seconds = generate(area, build)
+        area, ok, seconds = generate(area, cases)
         if not ok:
             report(False, f"FAIL   generation {area}, see its gen.log")
         return ok
 
     def build_step(key):
-        key, ok, seconds, binary = compile_bench(key, build, build_jobs)
+        if key in large:
+            key, ok, seconds, binary = compile_bench(key, build, args.jobs)
+        else:
+            key, ok, seconds, binary = compile_bench(key, build, 2, niceness=10)
         with lock:
             print(f"{'BUILD' if ok else 'FAIL '}  {key[0]} {key[1]} {seconds:.1f} s", flush=True)
             if not ok:
@@ -249,12 +273,14 @@ def main():
             report(False, f"FAIL   {test['name']:34s} not run")
             return
         with slots:
-            name, ok, seconds, reason = run_test(test, binary, build, args.timeout)
+            name, ok, seconds, reason = run_test(test, binary, build, cases, args.timeout)
         if not ok and name in known:
             with lock:
                 print(f"KNOWN  {name:34s} {seconds:7.1f} s  {reason} (listed as a known issue, "
                       "not counted)", flush=True)
             return
+        if ok and (test["filelist"], test["top"]) in holders:
+            holder_passes.append(name)
         report(ok, f"{'PASS ' if ok else 'FAIL '}  {name:34s} {seconds:7.1f} s  {reason}")
 
     workers = len(areas) + 2 * len(benches) + len(tests) + 1
@@ -267,6 +293,11 @@ def main():
             steps.append(pool.submit(reference_step, builds[REFERENCE]))
         for future in steps:
             future.result()
+    if holders and not holder_passes:
+        report(False, "FAIL   no passing run lists the points of the shipped top")
+    elif holders:
+        print(f"points of the shipped top listed by {len(holder_passes)} runs of "
+              f"{', '.join(key[1] for key in holders)}", flush=True)
     passed, failures = counts["passed"], counts["failed"]
 
     for name in skipped:

@@ -5,11 +5,14 @@
 # ============================================================================
 set -uo pipefail
 
-build="${1:?usage: run.sh <build folder>}"
+build="${1:?usage: run.sh <build folder> [generated test inputs]}"
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
+cases="${2:-$build/cases}"
+mkdir -p "$cases"
+cases="$(cd "$cases" && pwd)"
 start=$(date +%s)
 
 # ----------------------------------------------------------------------------
@@ -27,7 +30,7 @@ done
 
 rm -rf "$build/runs"
 cd "$root"
-python3 "$here/run.py" --build "$build" --reference "${lists[@]}"
+python3 "$here/run.py" --build "$build" --cases "$cases" --reference "${lists[@]}"
 run_status=$?
 
 # ----------------------------------------------------------------------------

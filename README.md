@@ -66,7 +66,11 @@ Makefile was run on it (see Measured results and Known issues).
 
 The CI entry is `bash .ci/run`. It creates a Python environment with the packages of
 `dv/requirements.txt` (NumPy, kyupy and numba) and runs `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. Tests
+`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. The
+targets run side by side on the cores that `nproc` reports: coverage, the proofs (on half the
+cores), the tests, lint and the design read start at once, and the mutants start when the tests
+have ended. Each target's log is shown when it has ended. The generated test inputs are shared
+by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
 listed in `dv/known_failing.txt` run and are reported but not counted (the list is empty).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
 each step.
@@ -76,8 +80,8 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, each stopped and failed after 900 s |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
@@ -89,7 +93,19 @@ The figures below are those of release 1.0. `make lint`, `make test`, `make elab
 `make formal` and `make coverage` ran once through `bash .ci/run` on a clean clone of the release.
 `make synth` and `make pnr` ran on a revision whose RTL, constraints and layout settings equal the
 release's (later commits changed only checkers, tests, proofs and documents). The synthesis
-document gives the details of both.
+document gives the details of both. The minimum port delays and the header strobe of the host
+transmitter have changed since. `make synth` then ran on `jlb_top`, `jlb_auth` and `jlb_iso`
+only, to check that the constraints are read, and `make pnr` was not run.
+
+The run times of the CI targets were measured once more, each target run alone into its own
+build folder, with the scripts of the release (before) and of this revision (after). The machine
+has eight cores but was shared with other work throughout, with load averages between 4 and 85,
+so the figures vary widely from run to run. In the after runs, `make test` reused the test
+inputs that `make coverage` had generated into the same build folder, where the before run
+generated them itself (about 3 minutes of its 336 s). All 16 lint runs, 193 tests, 30 mutants
+and 21 proofs passed in the after runs, and `make coverage` gave the figures of the table below,
+less the four lines removed from the host transmitter. `bash .ci/run` itself was not run on this
+revision.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -116,16 +132,24 @@ document gives the details of both.
 | Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
 | `top_keyoff_one` on the synthesized `jlb_top` | passed, verdict and measures equal to the RTL | same verdicts | `make pnr` |
 | Run time of `make pnr`, four cores | 1,639 s | none | `make pnr` |
-| Run time of `bash .ci/run` | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, release scripts, targets one after another | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
+| Run time of `make lint` alone, before and after the side-by-side scripts | 74 s, 79 s | none | `make lint` |
+| Run time of `make test` alone, before and after | 336 s, 402 s | none | `make test` |
+| Run time of `make elab` alone, before and after | under 1 s, under 1 s | none | `make elab` |
+| Run time of `make mutants` alone, before and after | 537 s, 477 s | none | `make mutants` |
+| Run time of `make formal` alone, before and after | 556 s, 539 s | none | `make formal` |
+| Run time of `make coverage` alone, before and after | 2,200 s, 1,184 s | none | `make coverage` |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- `bash .ci/run` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  `make coverage` (874 s, mostly the Verilator build of the top-level testbench) and `make formal`
-  (about 10 minutes, proofs run one after another) take most of it.
+- The run time of `bash .ci/run` with its targets side by side was not measured, so the aim of
+  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
+  Its longest parts are the Verilator build of the top-level testbench, the top-level case
+  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
+  and the node proof (169 s alone).
 - Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
