@@ -756,15 +756,15 @@ module tb_top;
   longint      race_cycle;
 
   function automatic bit desc_last_beat();
-    return u_dut.u_sched.fetch_req_beat_valid_q && u_dut.u_sched.fetch_req_beat_q.last &&
-        (int'(u_dut.u_sched.fetch_req_beat_q.requester) == jlb_sched_pkg::DescRequester);
+    return u_device.u_dut.u_sched.fetch_req_beat_valid_q && u_device.u_dut.u_sched.fetch_req_beat_q.last &&
+        (int'(u_device.u_dut.u_sched.fetch_req_beat_q.requester) == jlb_sched_pkg::DescRequester);
   endfunction
 
   always @(negedge clk) begin
     logic [31:0] current;
 
-    current = 32'(u_dut.u_sched.regs_sched_cfg.budget);
-    if (race_enable && por_n && rst_n && !race_hit && (u_dut.u_sched.admit_ctx_start_p != '0) &&
+    current = 32'(u_device.u_dut.u_sched.regs_sched_cfg.budget);
+    if (race_enable && por_n && rst_n && !race_hit && (u_device.u_dut.u_sched.admit_ctx_start_p != '0) &&
         (current == race_budget) && (race_budget_seen != race_budget)) begin
       race_hit   = 1'b1;
       race_cycle = cycle;
@@ -773,11 +773,11 @@ module tb_top;
   end
 
   task automatic run_budget_race();
-    do @(negedge clk); while (u_dut.u_sched.admit_ctx_start_p == '0);
+    do @(negedge clk); while (u_device.u_dut.u_sched.admit_ctx_start_p == '0);
     do @(negedge clk); while (!desc_last_beat());
-    u_apb.write(RegBudget, race_budget);
+    u_device.u_apb.write(RegBudget, race_budget);
     repeat (8) @(negedge clk);
-    u_apb.write(RegBudget, budget);
+    u_device.u_apb.write(RegBudget, budget);
   endtask
 
   task automatic check_budget_race();
