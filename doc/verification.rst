@@ -65,6 +65,11 @@ State`_). A list line is ``<name> <file list> <top> <seed>
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
 model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
 the background while the tests of the other areas run, and a test of that area waits for it.
+The cases go to a folder of the build that ``make mutants`` and ``make coverage`` share
+(``CASES`` in the Makefile). Beside them is a digest of the generator's inputs (the models in
+``dv/model``, the plant in ``dv/plant`` and the area's own ``gen.sh``), and a target that finds
+the digest unchanged reuses the cases instead of generating them again. A lock keeps two targets
+from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -1236,6 +1241,13 @@ never isolated and carried traffic throughout.
      - Admission under a tight budget on four domains
      - Two sessions per domain, weights 5, 4, 3 and 2, ``BUDGET`` 9
      - Eight PASS verdicts, isolated weight never above 9, two domains isolated at once
+   * - ``top_budget_race``
+     - ``BUDGET`` written in an admission decision cycle
+     - Domain 0 (weight 4) then domain 1 (weight 3) under ``BUDGET`` 9. The testbench lowers
+       ``BUDGET`` to 5 in a write whose access phase is the decision cycle of the second
+       admission, and puts back 9 eight cycles later
+     - Two PASS verdicts, the value 5 first seen in the start-pulse cycle (checked by the
+       testbench), no checker fires
    * - ``top_pwr_glitch``
      - Power loss mid-shift of a tested domain
      - Domain 1 (weight 3) and domain 0 (weight 4) under ``BUDGET`` 7, ``dom_pwr_on[1]`` low for
@@ -2113,7 +2125,9 @@ unchanged together with a harness module in ``dv/formal/<unit>/``. The harness d
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
-for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
+for ``make formal``. The proofs run side by side, as many at a time as the machine has cores
+(``FORMAL_JOBS`` sets another number), and the longest proofs start first. The runner prints one
+line per proof as it ends, then every result in the order of the proof files and the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
@@ -2133,7 +2147,7 @@ Proof Results
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
 wall-clock times of one full run on a shared 8-core machine whose load average lay between
-about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+about 5 and 14, and are given as a guide only. The proofs ran one after another then. In that run
 all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
 length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
@@ -2728,10 +2742,10 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        ``a_resend_len`` for every domain against a table of the length allocated with each
        ``seq`` (the request lengths), on the builder and window signals of the host
 
-The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
-start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
-can make it fire on a correct design. No test writes ``BUDGET`` in that cycle.
-``a_admit_budget_in_force`` uses the decision cycle.
+``a_admit_within_budget`` of the scheduler checker adds the admitted weight to the weight held
+in the start-pulse cycle and compares the sum with ``BUDGET`` of the decision cycle, one cycle
+earlier, as ``a_admit_budget_in_force`` does. ``top_budget_race`` lowers ``BUDGET`` in a decision
+cycle, and both hold.
 
 Proof Counterexample
 --------------------
@@ -2791,9 +2805,13 @@ runs that pass are merged with ``verilator_coverage``, which also writes annotat
 the build folder. A failed run is reported and fails the target, and its data are left out of
 the merge.
 
-The shipped top (``rtl/top/top.f``, ``jlb_top``) is also built and run once without stimulus.
-This run adds no hits, but it lists every coverage point of the shipped design, so a file that
-no testbench reaches counts as uncovered instead of dropping out of the figures.
+Every coverage point of the shipped design (``rtl/top/top.f``, ``jlb_top``) must be listed, so
+that a file that no testbench reaches counts as uncovered instead of dropping out of the
+figures. The top-level testbench compiles the whole shipped list and holds an instance of
+``jlb_top``, so each of its runs lists every such point. The runner checks this from the file
+lists and the instance, and requires at least one passing run of such a testbench. Only when no
+testbench holds the shipped top is it built alone and run once without stimulus. The two top
+builds compile on every core, and the smaller builds run at a lower priority beside them.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -3295,12 +3313,21 @@ gone with the quiet period, which the count of outstanding read beats replaced. 
 drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
 (``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
+Row M18 (the default of the header strobe in the host transmitter) has left the table because its
+line is gone. The transmitter decoded whether a header is still wanted twice from the same window
+terms, once for the header and once per destination for the window strobes, and now keeps the
+per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its place, on a data
+line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
+30 rows.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
 (``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
-the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
+the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
+the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
+start first, beside the generation. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
 each row is given below.
@@ -3359,7 +3386,8 @@ The new checks take their expected values from the specification, never from the
      - Killed by ``ring_bad_dst_1``
      - New ring test ``bad_dst``. Under random traffic on all channels, 24 channel 4 requests
        name a node from 4 to 15. Each must be taken with all its beats, never reach the ring,
-       and complete with ``link_error`` within the ring testbench's progress bound.
+       and complete with ``link_error`` within the ring testbench's progress bound. The row
+       has since left the table with its line.
    * - M24
      - The compare pulse flop resets to 1, which gives one compare pulse after every reset.
      - Proved equivalent
@@ -3546,6 +3574,10 @@ The runs recorded for the table are listed below.
        read drain
      - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
        document.
+   * - M32 (``jlb_snet_host_window.sv`` barrier flag, line 369) against
+       ``ring_throughput_1``, on the revision that removed the line of M18
+     - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
+       to the same destination was outstanding.
 
 Known Issues
 ============
@@ -3554,9 +3586,11 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* ``bash .ci/run`` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  ``make coverage`` (874 s, mostly the Verilator build of the top-level testbench) and ``make formal``
-  (about 10 minutes, proofs run one after another) take most of it.
+* The run time of ``bash .ci/run`` with its targets side by side was not measured, so the aim of
+  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
+  Its longest parts are the Verilator build of the top-level testbench, the top-level case
+  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
+  and the node proof (169 s alone).
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
@@ -3571,9 +3605,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   window proof assumes that the builder
   allocates only into a window with room, and the payload count on the ring is checked against
   the header in simulation only.
-* The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
-  admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
-  design.
 * ``ring_queue_full_1`` does not check literally that the resend of a dropped READ is executed
   once. It checks that every execution is claimed by a delivered copy of its READ and that no
   executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
@@ -3583,9 +3614,10 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   use the link, channel or status-flip probes cannot run at gate level.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
-  by the router's log of ``make pnr``), most on input paths, because every input has a minimum
-  delay of 0 against the latency of the clock tree.
+* The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
+  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
+  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
 * The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset

@@ -66,7 +66,11 @@ Makefile was run on it (see Measured results and Known issues).
 
 The CI entry is `bash .ci/run`. It creates a Python environment with the packages of
 `dv/requirements.txt` (NumPy, kyupy and numba) and runs `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. Tests
+`make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. The
+targets run side by side on the cores that `nproc` reports: coverage, the proofs (on half the
+cores), the tests, lint and the design read start at once, and the mutants start when the tests
+have ended. Each target's log is shown when it has ended. The generated test inputs are shared
+by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
 listed in `dv/known_failing.txt` run and are reported but not counted (the list is empty).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
 each step.
@@ -76,8 +80,8 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, each stopped and failed after 900 s |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
@@ -92,7 +96,19 @@ The figures below are those of release 1.0. `make lint`, `make test`, `make elab
 release's (later commits changed only checkers, tests, proofs and documents). The synthesis
 document gives the details of both. The reset changes made since then alter the RTL of the
 scheduler, the unlock unit and the domain cluster. The synthesis document gives the figures of
-`make synth` for those tops and of `make resets`, and `make pnr` was not rerun.
+`make synth` for those tops and of `make resets`, and `make pnr` was not rerun. document gives the details of both. The minimum port delays and the header strobe of the host
+transmitter have changed since. `make synth` then ran on `jlb_top`, `jlb_auth` and `jlb_iso`
+only, to check that the constraints are read, and `make pnr` was not run.
+
+The run times of the CI targets were measured once more, each target run alone into its own
+build folder, with the scripts of the release (before) and of this revision (after). The machine
+has eight cores but was shared with other work throughout, with load averages between 4 and 85,
+so the figures vary widely from run to run. In the after runs, `make test` reused the test
+inputs that `make coverage` had generated into the same build folder, where the before run
+generated them itself (about 3 minutes of its 336 s). All 16 lint runs, 193 tests, 30 mutants
+and 21 proofs passed in the after runs, and `make coverage` gave the figures of the table below,
+less the four lines removed from the host transmitter. `bash .ci/run` itself was not run on this
+revision.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -119,16 +135,24 @@ scheduler, the unlock unit and the domain cluster. The synthesis document gives 
 | Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
 | `top_keyoff_one` on the synthesized `jlb_top` | passed, verdict and measures equal to the RTL | same verdicts | `make pnr` |
 | Run time of `make pnr`, four cores | 1,639 s | none | `make pnr` |
-| Run time of `bash .ci/run` | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, release scripts, targets one after another | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
+| Run time of `make lint` alone, before and after the side-by-side scripts | 74 s, 79 s | none | `make lint` |
+| Run time of `make test` alone, before and after | 336 s, 402 s | none | `make test` |
+| Run time of `make elab` alone, before and after | under 1 s, under 1 s | none | `make elab` |
+| Run time of `make mutants` alone, before and after | 537 s, 477 s | none | `make mutants` |
+| Run time of `make formal` alone, before and after | 556 s, 539 s | none | `make formal` |
+| Run time of `make coverage` alone, before and after | 2,200 s, 1,184 s | none | `make coverage` |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- `bash .ci/run` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  `make coverage` (874 s, mostly the Verilator build of the top-level testbench) and `make formal`
-  (about 10 minutes, proofs run one after another) take most of it.
+- The run time of `bash .ci/run` with its targets side by side was not measured, so the aim of
+  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
+  Its longest parts are the Verilator build of the top-level testbench, the top-level case
+  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
+  and the node proof (169 s alone).
 - Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
@@ -143,9 +167,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   window proof assumes that the builder
   allocates only into a window with room, and the payload count on the ring is checked against
   the header in simulation only.
-- The scheduler checker's `a_admit_within_budget` compares against `BUDGET` one cycle after the
-  admission decision, so a write of `BUDGET` in the decision cycle can make it fire on a correct
-  design.
 - `ring_queue_full_1` does not check literally that the resend of a dropped READ is executed
   once. It checks that every execution is claimed by a delivered copy of its READ and that no
   executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
@@ -155,9 +176,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   use the link, channel or status-flip probes cannot run at gate level.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
-  by the router's log of `make pnr`), most on input paths, because every input has a minimum
-  delay of 0 against the latency of the clock tree.
+- The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
+  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
+  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
 - The TAP controller is reset by `trst_n` and `por_n` through one gate, waived from the reset
