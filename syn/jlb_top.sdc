@@ -40,6 +40,7 @@ set clk_inputs [get_ports {
     apb_psel apb_penable apb_pwrite apb_paddr[*] apb_pwdata[*] apb_pstrb[*]
     apb_pprot[*] axi_arready axi_rvalid axi_rid[*] axi_rdata[*] axi_rresp[*]
     axi_rlast trng_valid trng_data[*] otp_key_valid otp_key[*] dom_scan_out[*]
+    dom_mem_rdata[*] dom_rep_so[*]
 }]
 
 set clk_outputs [get_ports {
@@ -47,7 +48,9 @@ set clk_outputs [get_ports {
     axi_arlen[*] axi_arsize[*] axi_arburst[*] axi_arlock axi_arcache[*]
     axi_arprot[*] axi_arqos[*] axi_rready trng_ready fc_event_valid
     fc_event_domain[*] fc_event_verdict[*] fc_alarm irq dom_scan_in[*]
-    dom_scan_en[*] dom_clk_en[*] dom_iso_req[*] dom_rst_req[*]
+    dom_scan_en[*] dom_clk_en[*] dom_iso_req[*] dom_rst_req[*] dom_mem_test_en[*]
+    dom_mem_sel[*] dom_mem_addr[*] dom_mem_we[*] dom_mem_re[*] dom_mem_wdata[*]
+    dom_rep_shift[*] dom_rep_update[*] dom_rep_si[*] dom_repair_done[*]
 }]
 
 set tck_inputs  [get_ports {jtag_tms jtag_tdi}]
@@ -55,7 +58,7 @@ set tck_outputs [get_ports {jtag_tdo jtag_tdo_en}]
 
 set clk_async_inputs [get_ports {
     por_n rst_n key_on key_off abort_req dom_iso_ack[*] dom_rst_ack[*]
-    dom_pwr_on[*]
+    dom_pwr_on[*] fuse_shadow_valid
 }]
 set tck_async_inputs [get_ports trst_n]
 
@@ -117,6 +120,10 @@ set_false_path -from [get_ports {dom_iso_ack[*] dom_rst_ack[*]}]
 # Domain power status changes at any time. It is read only by the first flop
 # of the power synchronizer in each domain cluster (u_pwr_sync).
 set_false_path -from [get_ports {dom_pwr_on[*]}]
+
+# Fuse shadow valid comes from the fuse controller. It is read only by the
+# first flop of its synchronizer (u_fuse_sync).
+set_false_path -from [get_ports fuse_shadow_valid]
 
 # rst_n and por_n assert asynchronously by design. Their release reaches the
 # controller and cluster flops only through the reset synchronizers
