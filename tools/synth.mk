@@ -36,7 +36,9 @@ SYNTH_BUILDS      ?= \
 	rtl/ep/ep.f:jlb_ep:syn/jlb_unit.sdc \
 	rtl/dp/dp.f:jlb_dp:syn/jlb_unit.sdc \
 	rtl/iso/iso.f:jlb_iso:syn/jlb_unit.sdc \
-	rtl/auth/auth.f:jlb_auth:syn/jlb_unit.sdc
+	rtl/auth/auth.f:jlb_auth:syn/jlb_unit.sdc \
+	rtl/mbist/mbist.f:jlb_mbist:syn/jlb_unit.sdc \
+	rtl/mbist/mbist.f:jlb_bisr:syn/jlb_unit.sdc
 
 # Restrict a run to some tops, as in make synth SYNTH_ONLY="jlb_dp jlb_ep"
 SYNTH_ONLY        ?=
