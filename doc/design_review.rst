@@ -147,13 +147,87 @@ stood, and the table gives the outcome.
        pattern, including the final unload phase.
      - ``top_xmask_seed``, ``top_xmask_cleared``
 
+Memory BIST and Repair Loading
+==============================
 
-The reset changes of release 1.0 were reviewed against the reset sections of the interface
-specification. The table below gives the finding that concerns the scheduler's read port and
-the isolation controller.
+The plan for memory BIST with repair-fuse loading was reviewed against the requirements by a
+reviewer who had no part in it. Concrete cases of normal operation, limits, errors, resets and
+budgets were worked through the plan, and each fix below was taken into the plan before the RTL
+was written. The chapter Memory BIST and Repair of the interface specification gives the rules
+as built.
 
-.. list-table:: Reset review findings
-=======
+.. list-table:: Memory BIST and repair review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - MR-1 unrepaired domain
+     - Domain 1 is powered down and up while a key-off program runs. Its repair registers are
+       empty, a software repair is refused while the program is busy, and the program's next
+       MEMORY descriptor for domain 1 fails a good, repairable part. At boot every domain runs
+       unrepaired until a program reaches it.
+     - high
+     - Each domain has a repair done output (``dom_repair_done``) for the chip's reset
+       controller. A repair request is raised in hardware when the controller leaves reset and
+       when a domain's power returns, and a pending request is admitted ahead of the program's
+       head. The reset values of the repair table base and of the automatic repair enables are
+       the ``jlb_top`` parameters ``RepairBaseReset`` and ``RepairAutoReset``. A MEMORY
+       descriptor waits while its domain has a repair pending, and is skipped with ERROR when
+       automatic repair is on and the repair is not loaded.
+     - ``top_mem_mr1_boot`` (four domains repaired after ``por_n`` with no software),
+       ``top_mem_mr1_power`` (power cycle of domain 1 in a key-off program, repair ahead of the
+       head, the MEMORY descriptor waits and passes), ``top_mem_mr1_rst`` (``rst_n`` in a boot
+       repair, request raised again), ``sched_repair_boot``, ``sched_memory_after_repair``,
+       ``sched_power_return``, ``sched_program_beside_repair``, and ``sched_admit`` with MEMORY
+       heads and free repair inputs
+   * - MR-2 unchecked image
+     - A boot repair reads the fuse shadow before the fuse controller has filled it. The
+       all-zero image reads back equal, the repair passes, repair done rises and the domain runs
+       on bad rows.
+     - high
+     - A fuse shadow valid input (``fuse_shadow_valid``) is added, and repair requests wait for
+       it. Each repair table entry carries a CRC-32 over its length and image, which the session
+       context checks before anything is sent. A mismatch ends the session with ERROR and raises
+       the alarm.
+     - ``top_mem_mr2_fuse_wait`` (no fuse shadow read and no isolation before valid),
+       ``top_mem_mr2_crc`` (corrupted entry, ERROR and alarm, no WRITE on the ring, repair done
+       stays low), ``sched_entry_errors``, and the model checks ``crc_against_zlib`` and
+       ``repair_table_entry``
+   * - MR-3 repair flag across resets
+     - ``rst_n`` clears a repair-loaded bit in the registers although the collars keep their
+       repair. A power cycle during ``rst_n`` is missed by an edge detector, and set and clear
+       can meet in one cycle.
+     - medium
+     - The repair-loaded flag is kept in ``jlb_iso`` with the isolation state and reset by
+       ``por_n`` only. It is set by the update strobe and cleared in every cycle in which the
+       synchronized ``dom_pwr_on`` is low, and clear wins.
+     - ``top_mem_mr3_rst_keep`` (repair done kept through ``rst_n``), ``top_mem_mr3_pwr_rst``
+       (power drop during ``rst_n``), ``top_mem_mr3_pwr_update`` (power drops swept across the
+       update cycle), ``iso_repair_flag``, ``cluster_mem_reset``, and ``a_repair_done_set`` and
+       ``a_repair_done_clear`` in the isolation proofs
+   * - MR-4 fail count wrap
+     - A stuck read data bit on 8 memories of 65,536 words gives over 2^26 failing reads. A
+       24-bit count wraps, and a verdict taken from it could be PASS.
+     - low
+     - The failing read count saturates, and the verdict comes from the sticky per-memory fail
+       flags only.
+     - ``mbist_count_saturate`` (unit test and proof), ``mbist_stuck_overflow``,
+       ``top_mem_mr4_stuck_bit`` (FAIL, every enabled memory flagged), and the model check
+       ``count_saturates``
+   * - MR-5 stale memory fail flags
+     - A memory session ends FAIL and the domain powers down before the scheduler's READ of the
+       flags returns. The registers show the previous session's flags beside the new verdict.
+     - low
+     - The flags travel in the ENDED status word of the session, and the register is cleared
+       when the domain's next memory session is admitted.
+     - ``top_mem_mr5_pwr_ended`` (flags equal to the model's for that session),
+       ``sched_flags_power_early``, ``sched_flags_power_before``, ``sched_flags_power_same``,
+       ``sched_flags_power_after``
+
 Reset Changes of Release 1.0
 ============================
 
