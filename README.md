@@ -6,26 +6,31 @@ running. A scheduler fetches a test program over AXI4 and streams configuration,
 golden signatures over a 32-bit packet ring to one endpoint per domain. Each endpoint isolates its
 domain, shifts pseudo-random patterns in through clock enables, compacts and compresses the
 responses, compares signatures per window and returns the domain to function through reset.
-External scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
+Each domain also has a March engine for its embedded SRAMs and a controller that loads their
+repair registers from a fuse image. External scan-network access is locked behind a PRESENT-80
+challenge-response unlock over JTAG.
 
-This is release 1.0. It holds every feature of the requirements, and every target of the
-Makefile was run on it (see Measured results and Known issues).
+This is release 1.1, which adds memory BIST with repair-fuse loading to release 1.0. Measured
+results and Known issues say which targets have run on it.
 
 ```
             APB4 --> jlb_regs <--------------+             OTP key, TRNG
                         | config, status     |                  |
  AXI4 (read) <--> jlb_sched --- verdicts ----+    JTAG --> jlb_auth (TAP, unlock engine)
-                        | four request channels                 | external channel
+ fuse shadow valid -->  | four request channels                 | external channel
                         v                                       v
                   jlb_snet_host --> node 0 --> node 1 --> node 2 --> node 3 --+
                         ^             |          |          |          |      |
                         +-------------+----------+----------+----------+------+
                                       v          v          v          v
                         jlb_domain x 4: jlb_snet_node, jlb_ep, jlb_dp (jlb_prpg, jlb_seq,
-                                        jlb_mask, jlb_cmp), jlb_iso
-                                      | scan in and out, scan enable, clock enable,
-                                      v isolation and reset handshakes
-                                 scan domain (outside the block)
+                                        jlb_mask, jlb_cmp), jlb_mbist, jlb_bisr, jlb_iso
+                          |                         |                        |
+                          | scan in and out, scan   | memory test bus        | repair chain
+                          | enable, clock enable,   | (select, address,      | (shift, update,
+                          | isolation and reset     | read, write, data)     | serial in, out),
+                          v handshakes              v                        v repair done
+                   scan domain (outside)     memory collars (outside)  collar repair registers
 ```
 
 ## Features
@@ -48,13 +53,26 @@ Makefile was run on it (see Measured results and Known issues).
   power-on reset, and single-word ring access once unlocked.
 - APB4 registers with byte parity, interrupts, fault collector alarms and counters of link
   errors and of requests failed by a domain power loss; C register header in `sw/jlb_regs.h`.
+- Memory BIST per domain of up to 8 SRAMs (1 to 65,536 words, 1 to 64 bits, read latency 1 to
+  4) through a shared memory test bus: programmable March algorithms of up to 8 elements of 1 to
+  6 operations (MATS+, March C-, March SS, March LR), four backgrounds, one operation per cycle,
+  sticky per-memory fail flags, a saturating failing read count and an 8-entry memory fail log.
+- Repair loading per domain: a 512-bit image shifted into the collars' serial repair chain,
+  read back and compared end to end before a single update strobe. Repairs run at `por_n`,
+  after `rst_n` and when a domain's power returns, ahead of the program and with no software
+  when enabled by the `jlb_top` parameters. Each table entry is checked by CRC-32, requests wait
+  for fuse shadow valid, and a repair done output per domain holds the domain's function.
+- Reset structure: the scheduler, the unlock engine, the TAP and each domain cluster take
+  `rst_n` and `por_n` through reset synchronizers, so no register kept on `por_n` sees a
+  controller reset assert inside its setup window, and the handshake crossing settles both
+  sides after a reset of either. `make resets` checks the structure in the netlist.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL by unit, with `.f` file lists; `rtl/top/top.f` is the whole block; `rtl/chk/` holds the bound checkers |
-| `dv/` | Testbenches (`dv/tb/<area>`, the gate-level bench in `dv/tb/gl`), the NumPy reference model (`dv/model`), the plant (`dv/plant`), formal proofs (`dv/formal`), coverage scripts (`dv/coverage`), mutant table and equivalence proofs (`dv/equiv`), test lists |
+| `rtl/` | RTL by unit, with `.f` file lists (`rtl/mbist` holds the March engine and repair chain controller); `rtl/top/top.f` is the whole block; `rtl/chk/` holds the bound checkers |
+| `dv/` | Testbenches (`dv/tb/<area>`, the gate-level bench in `dv/tb/gl`, the March engine and repair chain benches in `dv/tb/mbist`, the collar and SRAM model bench in `dv/tb/memmodel`), the NumPy reference model (`dv/model`), the plant (`dv/plant`), formal proofs (`dv/formal`), coverage scripts (`dv/coverage`), mutant table and equivalence proofs (`dv/equiv`), test lists |
 | `doc/` | Interface specification, verification plan and results, synthesis and layout results, design review |
 | `sw/` | C register header |
 | `syn/` | Timing constraints, layout settings and the sign-off report hook |
@@ -81,150 +99,166 @@ each step.
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
-| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI, about 30 minutes on four cores). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
+| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
 ## Measured results
 
-The figures below are those of release 1.0. `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage` ran once through `bash .ci/run` on a clean clone of the release.
-`make synth` and `make pnr` ran on a revision whose RTL, constraints and layout settings equal the
-release's (later commits changed only checkers, tests, proofs and documents). The synthesis
-document gives the details of both. The reset changes made since then alter the RTL of the
-scheduler, the unlock unit and the domain cluster. The synthesis document gives the figures of
-`make synth` for those tops and of `make resets`, and `make pnr` was not rerun. document gives the details of both. The minimum port delays and the header strobe of the host
-transmitter have changed since. `make synth` then ran on `jlb_top`, `jlb_auth` and `jlb_iso`
-only, to check that the constraints are read, and `make pnr` was not run.
-
-The run times of the CI targets were measured once more, each target run alone into its own
-build folder, with the scripts of the release (before) and of this revision (after). The machine
-has eight cores but was shared with other work throughout, with load averages between 4 and 85,
-so the figures vary widely from run to run. In the after runs, `make test` reused the test
-inputs that `make coverage` had generated into the same build folder, where the before run
-generated them itself (about 3 minutes of its 336 s). All 16 lint runs, 193 tests, 30 mutants
-and 21 proofs passed in the after runs, and `make coverage` gave the figures of the table below,
-less the four lines removed from the host transmitter. `bash .ci/run` itself was not run on this
-revision.
+The figures of release 1.1 are listed below, each with the make target that measured it.
+FIGURE-TBD: the commit and the way the figures were run (`bash .ci/run` on a clean clone, and
+`make synth`, `make resets` and `make pnr`). The synthesis document gives the details of
+`make synth`, `make resets` and `make pnr`, and the verification document those of the other
+targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Pattern time, every L, D, S of the test plan | exactly `L*D + 2 + 2*S` | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
-| Reseed stalls, four domains, L = 32, D = 1, R = 1, memory latency 100 | 0 | 0 | `make test` (`top_reseed_stall`) |
-| Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
-| Host link load with back-to-back 3-word WRITEs | 1.00 words per cycle | 20 per 38 cycles needed | `make test` (`ring_throughput_1`) |
-| Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
-| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,485 cycles | within the bounds derived from the interface specification, 2,433 to 4,096 cycles | `make test` (`top_inrun_periodic`) |
-| Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 289 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
-| Outputs of two devices with different keys, compared every cycle | no difference while both are locked | no difference | `make test` (`top_secrecy`) |
-| Lint runs, tests, mutants, proofs | 16 of 16, 192 of 192 (no known failures), 30 of 30 (27 killed, 2 proved equivalent, 1 waived), 21 of 21 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
-| RTL line and branch coverage, all units | 98.9% of lines, 97.8% of branches, every unit at least 93.8% | 90% per unit | `make coverage` |
-| Cover points of the checkers hit | 101 of 101 (100 in the checkers, 1 in the in-run monitor) | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk`, ideal clocks | `jlb_top` +201.9 ps, every unit alone at least +63.3 ps | no negative slack | `make synth` |
-| Worst setup slack of `jlb_top` by the layout estimate of synthesis | +11 ps | no negative slack | `make synth` |
-| Worst setup slack of `jlb_top`, 50 MHz `tck` and clock crossings | +1,946.4 ps | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 192,651 cells, 47,194 flops | none | `make synth` |
-| Worst setup and hold slack of `jlb_top` after routing, WC | +149.6 ps, +52.0 ps | no negative slack | `make pnr` |
-| Worst setup and hold slack of `jlb_top` after routing, BC | +928.2 ps, +23.2 ps | no negative slack | `make pnr` |
-| Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 246.1 um square, 452,067 instances, GDS of 268,434,556 bytes | GDS written, not empty | `make pnr` |
-| Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state | all known | all known | `make pnr` |
-| `top_keyoff_one` on the synthesized `jlb_top` | passed, verdict and measures equal to the RTL | same verdicts | `make pnr` |
-| Run time of `make pnr`, four cores | 1,639 s | none | `make pnr` |
-| Run time of `bash .ci/run`, release scripts, targets one after another | 37 min 25 s (`make coverage` 874 s, `make formal` about 10 min) | about 30 minutes | `.ci/run` |
-| Run time of `make lint` alone, before and after the side-by-side scripts | 74 s, 79 s | none | `make lint` |
-| Run time of `make test` alone, before and after | 336 s, 402 s | none | `make test` |
-| Run time of `make elab` alone, before and after | under 1 s, under 1 s | none | `make elab` |
-| Run time of `make mutants` alone, before and after | 537 s, 477 s | none | `make mutants` |
-| Run time of `make formal` alone, before and after | 556 s, 539 s | none | `make formal` |
-| Run time of `make coverage` alone, before and after | 2,200 s, 1,184 s | none | `make coverage` |
+| Pattern time, every L, D, S of the test plan | FIGURE-TBD | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
+| Reseed stalls, four domains, L = 32, D = 1, R = 1, memory latency 100 | FIGURE-TBD | 0 | `make test` (`top_reseed_stall`) |
+| Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | FIGURE-TBD | at least 99% | `make test` (`top_faults300`) |
+| Host link load with back-to-back 3-word WRITEs | FIGURE-TBD | 20 words per 38 cycles needed | `make test` (`ring_throughput_1`) |
+| Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | FIGURE-TBD | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
+| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | FIGURE-TBD | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
+| Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | FIGURE-TBD | equal | `make test` (`top_diag_faults`) |
+| Outputs of two devices with different keys, compared every cycle | FIGURE-TBD | no difference while both are locked | `make test` (`top_secrecy`) |
+| Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
+| Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | FIGURE-TBD | every one equal to the model's | `make test` (`top_mem_campaign`) |
+| Lint runs, tests, mutants, proofs | FIGURE-TBD | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
+| RTL line and branch coverage, all units | FIGURE-TBD | 90% per unit | `make coverage` |
+| Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | FIGURE-TBD | all | `make coverage` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | FIGURE-TBD | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | FIGURE-TBD | none | `make synth` |
+| Reset structure query of `jlb_top` | FIGURE-TBD | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | FIGURE-TBD | no negative slack | `make pnr` |
+| Unrouted nets and router DRC violations of `jlb_top` | FIGURE-TBD | 0 and 0 | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | FIGURE-TBD | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | FIGURE-TBD | GDS written, not empty | `make pnr` |
+| Routed `jlb_top` against its RTL | FIGURE-TBD | equivalent | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | FIGURE-TBD | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores | FIGURE-TBD | none | `make pnr` |
+| Run time of `bash .ci/run`, targets side by side | FIGURE-TBD | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- The run time of `bash .ci/run` with its targets side by side was not measured, so the aim of
-  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
-  Its longest parts are the Verilator build of the top-level testbench, the top-level case
-  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
-  and the node proof (169 s alone).
-- Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
-  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
-  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
-  nor of the completion bound.
-- The proof that the endpoint buffers are never pushed while full has no concurrent form in the
-  buffer checker, which checks only that such a push changes nothing.
-- The budget rule is proved in its form at admission, and its standing form was not decided.
-- The compactor proof uses an all-zero good response. With a free response the solvers do not decide
-  it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
-- The request length proofs leave out a request cut by the controller reset in the unlock unit,
-  whose wrapper gates valid with that reset two cycles before the engine's own reset arrives. The
-  window proof assumes that the builder
-  allocates only into a window with room, and the payload count on the ring is checked against
-  the header in simulation only.
-- `ring_queue_full_1` does not check literally that the resend of a dropped READ is executed
-  once. It checks that every execution is claimed by a delivered copy of its READ and that no
-  executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
-  because destination 2 filled its queue without an in-sequence drop in the one run tried.
-- Only `top_keyoff_one` runs on the synthesized netlist, without timing. The netlist wrapper
-  offers the host and node probe points of the top-level testbench as idle signals, so cases that
-  use the link, channel or status-flip probes cannot run at gate level.
+- FIGURE-TBD: run time of `bash .ci/run` on this revision with its targets side by side. If
+  it is over about 30 minutes, this line stays and says so.
+- `make pnr` has not run on this revision, so no layout, equivalence or gate-level result of
+  the memory BIST, the reset changes or the minimum port delays exists yet. The last run, with a
+  minimum port delay of 0, inserted 36,667 hold buffers.
+- The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out (50 ps on `clk`, 25 ps on `tck`), not on a clock tree report, and one
+  value serves both corners.
+- The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
+  on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- The minimum port delays rest on clock insertion delays estimated from the library and the
-  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
-  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
-  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
-- The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
-  it.
+- Only `top_keyoff_one` runs on the synthesized netlist, without timing. Cases that use the
+  link, channel or status-flip probes of the top-level testbench cannot run at gate level.
+- The named port connection of the harness to the gate-level netlist was checked only against an
+  RTL stand-in, not against a synthesized netlist.
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
+  flops of `jlb_top` in `make synth` of this revision). Each March engine adds about 340
+  flops that copy the setup and about 550 that carry expected words through the read pipeline.
 - The TAP controller is reset by `trst_n` and `por_n` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
 - In the two cycles before its own reset asserts, the scheduler still samples the host and the
-  register block, which `rst_n` clears at once. A read selected from such a partly reset
-  state is counted and drained, and its AXI rules are checked only in simulation.
-- The memory and repair outputs keep running until the second edge after `rst_n` asserts, so
-  a memory write or a repair update can still be given in that time. At that edge a register
-  loaded by the edge is cleared a moment later, which can give a short pulse on the output, and
-  no check of the netlist looks for it.
-- The reset structure query finds synchronizer flops by instance path and stage register name and
-  does not judge the polarity of reset nets.
+  register block, which `rst_n` clears at once. A read selected from that state is counted and
+  drained, and its AXI rules are checked only in simulation.
+- The memory and repair outputs keep running until the second clock edge after `rst_n`
+  asserts, so a memory write or a whole repair update, which sets `dom_repair_done`, can still
+  happen in that time.
+- At that second edge a register loaded by the edge is cleared a moment later, which can give a
+  short pulse on an output. No netlist check looks for it.
+- That `jlb_iso` cannot raise `dom_iso_req` from the endpoint requests it sees at their reset
+  values in its last update edge is argued in the specification, not proved or tested.
+- The reset structure query finds synchronizer flops by instance path and stage register name,
+  and does not judge the polarity of reset nets.
 - `top_rst_handshake` shows that the read selected at the assertion of `rst_n` is issued and
   drained. Simulation cannot show the setup window hazard that the change removes.
-- `make pnr` was not rerun after the reset changes, so the layout, equivalence and gate-level
-  figures are those of release 1.0.
-- `jlb_top` has about 47,000 flops in `make synth` against the roughly 30,000 that the
-  architecture expects. The scheduler alone holds about 11,000.
+- Reads outstanding, or an address presented, when `por_n` is asserted are forgotten. `por_n`
+  must be asserted only with no read outstanding and ARVALID low, or with a reset of the memory
+  path, or late beats corrupt the first program.
+- After a destination reset of the handshake crossing, recovery takes four more mark round
+  trips, and the specification gives no latency for the unlock status after `trst_n`.
+- With `tck` stopped after `por_n`, the TAP and the engine's view of it stay in reset until
+  `tck` runs.
+- The IDCODE manufacturer field is zero and must be set by the integrator.
 - A request that fails with a link error may still have been applied at its endpoint, when the
   STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
-- One STATUS carries the most severe response code of all writes applied since the previous STATUS,
-  so a write's own code is exact only when it was the only write in that interval.
-- The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
-  clock enables.
+- One STATUS carries the most severe response code of all writes applied since the previous
+  STATUS, so a write's own code is exact only when it was the only write in that interval.
+- The scheduler has no reseed stall counter register. Stalls are measured by the testbench from
+  the clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (`top_short_preload`). No target is set for such sessions.
+- Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
+  on a clean ring), and completion within a bound after corruption stops is not proved. The
+  checkers hold no concurrent form of the proofs' link between a request and its write, nor of
+  the completion bound.
+- The proof that the endpoint buffers are never pushed while full has no concurrent form in the
+  buffer checker, which checks only that such a push changes nothing.
+- The budget rule is proved in its form at admission, and its standing form was not decided.
+  `a_held_within_budget` can fire on a correct design if `BUDGET` is lowered in a decision
+  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
+  no test).
+- The compactor proof uses an all-zero good response, so linearity in the sample rests on the
+  compactor's structure and on the simulation checker.
+- The request length proofs leave out a request cut by the controller reset in the unlock unit.
+  The window proof assumes that the builder allocates only into a window with room, and the
+  payload count on the ring is checked against the header in simulation only.
+- The crossing's progress proof (`cdc_hs_progress`) is bounded to depth 68 at a clock ratio of
+  at most one edge, so it covers only the opening after the start-up reset. A wedge after later
+  resets is checked in simulation only.
+- `a_take_once` of the crossing checker reads a counter across the clock domains, so it holds
+  in simulation only.
+- The run time of `cdc_hs_loss` depends on the machine's load (200 s to 537 s alone), and a
+  heavily loaded machine can take it or another proof past the 900 s limit of `make formal`.
+  The longest-first order of the proofs is kept by hand in `dv/formal/run.sh` and does not
+  name `cdc_hs_loss`.
+- The address order proof of the March engine is bounded at depth 40 and small: one memory, one
+  background, up to 4 words and up to 3 elements of up to 2 operations.
+- The repair update proof uses an 8-bit chain only.
+- The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
+  the proof within 300 s, so its power to catch a fault is not shown.
+- The failing read count is not visible in the registers at the top level (only over the ring),
+  so its saturation is shown by the unit test and the proof alone.
+- March SS does not run on the 65,536-word memory, which runs March C- only.
+- The collar SRAM model keeps its content through a power-down.
+- The CRC error on the image WRITE is placed by the host's timing, and the test fails loudly if
+  the error hits another request. The power drops across the repair update are placed by the
+  image's shift count.
+- In cases with more than one session per domain, fail log entries are assigned to sessions by
+  when each report arrives.
+- The collar models take the session kind, which decides whether the memory bus and chain may
+  move, from the START seen on the host link.
+- `tb_sched` runs the scheduler against an idealized ring and endpoint. The scheduler checker
+  derives the repair pending and raise conditions itself for its MEMORY admission bound.
+- `top_budget_race` times its write from internal scheduler signals, so it fails loudly if the
+  admission timing changes.
+- `ring_queue_full_1` checks that every execution of a resent READ is claimed by a delivered
+  copy and that no sequence number runs ahead, not literally that it runs once. Only destination
+  3 reaches the state.
+- `top_unlock_pulse` places its pulses by the specification's timing, with about ten cycles of
+  margin, and cannot see a counted success because `rst_n` relocks access.
+- The port list of the device harness is kept in step with `jlb_top` by hand. A missing port
+  fails the build, and `tb_gl_reset` leaves an input without a listed idle value at X.
+- The twin device of the secrecy bench shares every input of the first device, the memory and
+  repair inputs included, and the models answer the first device only. Its per-port difference
+  report names the release 1.0 ports only, although a difference on any output fails the test.
+- The digest of the shared test inputs covers only `dv/model`, `dv/plant` and the `gen*`
+  files of each area.
 - The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
-- Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
-  and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
-  test.
-- Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
-  equivalent.
+- Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
+  handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
+  a failing test.
+- Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
+  proved equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-- The IDCODE manufacturer field is zero and must be set by the integrator.
-- The crossing's progress proof (`cdc_hs_progress`) is bounded to depth 68 with a clock ratio of
-  at most one edge, so it covers the opening after the start-up reset only. A wedge after later
-  resets is checked in simulation by the crossing checker and the crossing bench.
-- The crossing's loss proof (`cdc_hs_loss`) took between 200 s and 537 s in three runs
-  alone on a shared machine with a load average near 28, because the engine's time-outs depend
-  on the load. A heavier load can take it past the 900 s limit of `make formal`.
-- The top-level unlock pulse test places its pulses by the timing of the specification, with
-  about ten cycles of margin on each side of the attempt's result.
-- Reads outstanding, or an address presented, when `por_n` is asserted are forgotten. `por_n`
-  must be asserted only with no read outstanding and ARVALID low, or together with a reset of
-  the memory path, or late beats corrupt the first program.
