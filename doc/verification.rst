@@ -41,7 +41,8 @@ measured it.
    * - ``make formal``
      - SymbiYosys proofs of the FIFO, ring node, ring delivery, endpoint buffers, isolation
        handshakes, power-budget admission, compactor, MISR, handshake crossing, unlock engine and
-       request lengths (`Formal Proofs`_).
+       request lengths, and of the March engine, repair chain controller and fail count
+       (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers (`RTL Coverage`_).
@@ -59,7 +60,7 @@ Test Runner
 
 ``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt``,
 ``dv/tb/<area>/tests.txt`` for the areas ``common_tb``, ``iso``, ``ring``, ``auth``,
-``cluster``, ``top``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
+``cluster``, ``mbist``, ``top``, ``memmodel``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
 State`_). A list line is ``<name> <file list> <top> <seed>
 [plusargs]``, or ``<name> cmd <command>`` for a check that is not a simulation
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
@@ -507,6 +508,66 @@ the larger testbenches meet only by chance. Its tests are listed in
      - Push with removal in one cycle at every count, stale and wrong removal index, clear
        with entries held, and random traffic on seeds 1 and 2. Every removed entry and count
        must equal the reference queue.
+
+March Engine and Repair Chain
+-----------------------------
+
+``jlb_mbist`` and ``jlb_bisr`` each have a unit testbench in ``dv/tb/mbist``, with the checkers
+``jlb_mbist_chk`` and ``jlb_bisr_chk`` bound (``rtl/chk/mbist_chk.f``). ``tb_mbist`` holds up to
+eight memories with random contents, a stuck-at fault per memory at one address or at every
+address, and read data returned at the latency of each memory and random in every other cycle,
+so that a compare in the wrong cycle fails. Its reference is written from the chapter Memory BIST
+and Repair of the interface specification. It checks every operation at the bus in every cycle,
+then the fail flags, the failing read count and the fail log against the reference, and the run
+length against the specification's cycle count. ``tb_mbist_sat`` is the same bench with a 4-bit
+failing read count, so that the count reaches its maximum in a short run. ``tb_bisr`` holds a
+repair chain of settable length with an optional stuck or cut stage, and checks the shift, update
+and serial ports against the rules of the repair chain. The tests are listed below.
+
+.. list-table:: March engine and repair chain tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``mbist_march_c_minus``, ``mbist_march_ss``
+     - March C- on four memories and March SS on three, of different geometries and read
+       latencies, each with two sets of backgrounds and no fault, all passing
+   * - ``mbist_cycles_1024``
+     - March C- on one memory of 1,024 words with read latency 3, run length against the
+       specification's count
+   * - ``mbist_stuck_overflow``
+     - A stuck bit at one address of one memory and a stuck data bit at every address of another,
+       which overflows the fail log
+   * - ``mbist_count_saturate``
+     - As ``mbist_stuck_overflow`` in ``tb_mbist_sat``, the count held at its maximum
+   * - ``mbist_abort``
+     - Abort in the select cycle, mid-operation, in the drain, in the cycle before test enable
+       falls and at the second memory's select, each followed by a full run that must pass
+   * - ``mbist_reset``
+     - Reset in the select cycle, mid-operation and in the drain, the memory outputs low before
+       the next edge, and a run started in the first cycle after the release
+   * - ``mbist_log_remove``
+     - A stuck data bit with the log head removed during the run at three rates, so that pushes
+       and removes meet, also on a full log
+   * - ``mbist_random_1`` to ``mbist_random_3``
+     - Random algorithms, geometries, latencies, backgrounds and faults on three seeds, the first
+       run with all eight elements
+   * - ``bisr_pass``, ``bisr_wrong_length``
+     - Images into chains of the set length and of a shorter and a longer one
+   * - ``bisr_mismatch``, ``bisr_broken_chain``
+     - Stuck stages against an image bit of the other value, and a cut chain, with no update
+   * - ``bisr_abort``
+     - Abort in the load, in each pass and its turn, at the last shift and in the tail, up to the
+       cycle before the update of a 30-bit chain
+   * - ``bisr_reset``
+     - Reset in each pass and in the tail, then a run started in the first cycle after the
+       release
+
+The collar, SRAM and repair chain models of the top-level testbench have a bench of their own,
+``tb_memmodel`` in ``dv/tb/memmodel`` (``memmodel_march``, ``memmodel_repair``,
+``memmodel_chain``), which runs them against the memory part of the model before any RTL
+(`Collar Models`_).
 
 Ring Testbench
 ==============
@@ -1011,6 +1072,10 @@ harness parameter ``Twin`` adds a second ``jlb_top`` on the same inputs with a k
 for the secrecy bench. The gate-level file list defines ``JLB_GATE_LEVEL``, and the harness then
 holds the netlist wrapper in place of ``jlb_top``. Tests reach the device and the models through
 the harness instance ``u_device``.
+Each domain of the harness also holds a memory domain model with its collars and repair chain
+(`Collar Models`_), and the AXI memory holds the fuse shadow with its valid output.
+``tb_top_boot`` is ``tb_top`` with the ``jlb_top`` parameters ``RepairBaseReset`` and
+``RepairAutoReset`` set, for the boot repair cases.
 
 .. list-table:: Testbench models
    :header-rows: 1
@@ -2116,10 +2181,11 @@ Formal Proofs
 Proof Method
 ------------
 
-Nine blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring of
-host, nodes and endpoint link layers, the endpoint register block with its buffers, the
+Twelve blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
+of host, nodes and endpoint link layers, the endpoint register block with its buffers, the
 isolation controller, the admission stage of the scheduler, the compactor and MISR of the
-compare unit, the handshake clock crossing and the unlock engine. Four more proofs show that
+compare unit, the handshake clock crossing, the unlock engine, the March engine, its fail log
+and the repair chain controller. Four more proofs show that
 every request reaches the ring with a length that an endpoint serves. Each proof reads the RTL
 unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
@@ -2132,10 +2198,11 @@ it exits non-zero unless every proof passed. A proof passes only when the engine
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the three ring delivery proofs and the crossing's progress
-proof, which are bounded model checks (``abc bmc3``) to the depth given in `Ring Delivery`_ and
-`Handshake Crossing`_. The FIFO, node, endpoint buffer, isolation, crossing and request length
-proofs use ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
+Every proof is unbounded except the three ring delivery proofs, the crossing's progress proof
+and the March engine's address order proof, which are bounded model checks to the depth given in
+`Ring Delivery`_, `Handshake Crossing`_ and `March Engine and Repair Chain Proofs`_. The FIFO,
+node, endpoint buffer, isolation, crossing, request length, repair update and fail count proofs use
+``abc pdr``, which either finds an inductive invariant or a counterexample, so no
 depth applies. The admission, compaction, MISR and unlock proofs use
 k-induction with the depth given in their sections. Each property of the other proofs also exists as
 a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator in the tests
@@ -2152,7 +2219,8 @@ all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proo
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
 length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
 of the three crossing proofs come from runs of each proof alone after the destination's settle
-marks were added, and the proofs now number 23.
+marks were added. The proofs now number 26. FIGURE-TBD: the number of proofs passed and the run
+time of ``make formal`` on this revision, side by side on ``FORMAL_JOBS`` cores.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -2235,13 +2303,16 @@ marks were added, and the proofs now number 23.
        other ``iso_*`` tests
    * - ``jlb_sched_admit``
      - ``sched_admit``
-     - Descriptors are admitted or skipped in program order, an admitted one fitted under the
-       ``BUDGET`` of its decision cycle, and a waiting one that fits is admitted within five
-       cycles (`Power-Budget Admission`_).
-     - Pass
-     - 8 s
+     - Descriptors are admitted or skipped in program order, every admission, repairs
+       included, fits under the ``BUDGET`` of its decision cycle, a repair goes only to an
+       idle, powered domain that wants one, a MEMORY descriptor is skipped with ERROR only for
+       an unrepaired domain, and a waiting one that fits is admitted within five cycles
+       (`Power-Budget Admission`_).
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time of ``sched_admit`` with the repair inputs
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
-       ``a_admit_in_time``, in the top-level tests
+       ``a_admit_in_time`` and the repair and MEMORY admission checks of ``jlb_sched_chk``, in
+       the top-level tests and ``sched_*``
    * - ``jlb_cmp_compactor``
      - ``cmp_compactor``
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
@@ -2322,6 +2393,31 @@ marks were added, and the proofs now number 23.
      - Pass
      - 45 s
      - ``a_resend_len`` of ``jlb_snet_host_chk``, in the ring and top-level tests
+   * - ``jlb_mbist``
+     - ``mbist_address_order``
+     - Every operation falls on the address of its visit, in element order and in the
+       element's address order, each word once per element (`March Engine and Repair
+       Chain Proofs`_). Bounded, depth 40.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_element_first_address``, ``a_address_step``, ``a_element_last_address`` of
+       ``jlb_mbist_chk``, in the ``mbist_*``, memory cluster and memory top-level tests
+   * - ``jlb_bisr``
+     - ``bisr_update``
+     - The update strobe is pulsed once, only after a full second pass that matched the image
+       and without an abort.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_update_after_full_match``, ``a_update_single``, ``a_no_update_after_abort``,
+       ``a_shift_count`` of ``jlb_bisr_chk``, in the ``bisr_*``, cluster and top-level tests
+   * - ``jlb_mbist_log``
+     - ``mbist_count_saturate``
+     - The failing read count counts logged failing reads, saturates at its maximum and is zero
+       after a clear.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
+       ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
 
@@ -2360,7 +2456,9 @@ fetch unit reads one descriptor at a time, granted only while requested, in eigh
 gaps and a read error on any beat. A context holds its weight from the cycle after its start
 pulse until the session ends at any time, and returns to idle at any later time. ``BUDGET``,
 ``dom_pwr_on``, the endpoint and host idle flags and the report handshake are free in every
-cycle. Every descriptor carries its number in the program in the low bits of its mask table
+cycle, and so are the repair inputs: the repair wants and pending flags, the repair-loaded flags,
+the automatic repair enables, the repair weight and the program's repair block. A descriptor is a
+LOGIC or a MEMORY descriptor. Every descriptor carries its number in the program in the low bits of its mask table
 address, and the harness keeps its own copy of the descriptors of the running program. The
 properties are listed below.
 
@@ -2379,9 +2477,15 @@ properties are listed below.
      - In the decision cycle the domain's context, endpoint and host were idle, the domain was
        powered, the descriptor was valid, and the held weight plus its weight was at most the
        ``BUDGET`` of that cycle.
+   * - ``a_admit_within_budget``
+     - Every admission, a repair included, keeps the weight held in the cycle before plus its
+       own weight within the ``BUDGET`` of its decision cycle.
+   * - ``a_repair_wanted``
+     - A repair is admitted only for an idle, powered domain that wants one.
    * - ``a_skip_error``, ``a_skip_not_run``, ``a_skip_verdict``
-     - ERROR only for an invalid descriptor or a weight above ``BUDGET``, NOT_RUN only for an
-       unpowered domain, and no other verdict.
+     - ERROR only for an invalid descriptor, a weight above ``BUDGET`` or a MEMORY descriptor of
+       a powered domain whose automatic repair is on and whose repair is not loaded, NOT_RUN
+       only for an unpowered domain, and no other verdict.
    * - ``a_admit_in_time``
      - A descriptor at the head that is valid and powered, whose context, endpoint and host are
        idle and that fits under an unchanged ``BUDGET`` is admitted (start pulse) no later than
@@ -2696,6 +2800,41 @@ simulator, a builder whose new header length is wrong fails ``ring_random_clean_
 The cover point for ``RESP_BAD_LEN`` was removed from the endpoint link checker as unreachable
 by design, with a comment at its place naming the four proofs.
 
+March Engine and Repair Chain Proofs
+------------------------------------
+
+Three proofs cover the March engine and the repair chain controller. They are listed below.
+
+.. list-table:: March engine and repair chain proofs
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Proof
+     - Harness and properties
+   * - ``mbist_address_order``
+     - ``jlb_mbist`` with one memory of up to 4 words, one background and a free algorithm of up
+       to 3 elements of up to 2 operations, started once after reset. Every operation falls on
+       the address of its visit in element order, in the element's address order, with the
+       element's write or read. Each word is visited once per element, and each element ends
+       after all words. The run ends only after every element has passed. Bounded model check,
+       depth 40, which holds a whole run of at most 24 operations, the select cycle and the
+       drain.
+   * - ``bisr_update``
+     - ``jlb_bisr`` with an 8-bit image and a free length, the readback seen at the chain ports.
+       The update strobe is pulsed only at the end of a session that was not aborted, after
+       exactly twice the length in shift cycles, when every bit of the second pass returned the
+       image bit of its shift cycle, and never together with a shift. ``abc pdr``, unbounded.
+   * - ``mbist_count_saturate``
+     - ``jlb_mbist_log`` alone. The failing read count never decreases, grows by one for each
+       logged failing read until it reaches its maximum and then holds it, and is zero after a
+       clear. ``abc pdr``, unbounded.
+
+The concurrent forms of these properties are ``a_element_first_address``, ``a_address_step``,
+``a_element_last_address``, ``a_reads_saturate``, ``a_reads_count`` and ``a_reads_hold`` of
+``jlb_mbist_chk`` and ``a_update_after_full_match``, ``a_update_single``,
+``a_no_update_after_abort`` and ``a_shift_count`` of ``jlb_bisr_chk``. They run in the
+``mbist_*`` and ``bisr_*`` tests, the memory cluster tests and the memory top-level tests.
+
 Properties in Simulation
 ------------------------
 
@@ -2922,8 +3061,10 @@ Coverage Results
 ----------------
 
 The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on the
-release. All 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
+`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on
+release 1.0, which had no memory BIST. FIGURE-TBD: the table of this revision from
+``make coverage``, with the ``mbist`` unit, the number of simulation runs and the run time. In
+the release 1.0 run all 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
 earlier run had failed ``common_rst_sync`` in the Verilator build, because the two-state start of
 that build gives the reset synchronizer output no falling edge at the first assertion, so
 ``jlb_sync2`` takes its reset value only at the first clock. The testbench now lets that first
@@ -2998,8 +3139,10 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 100, one for each feature, mode and corner case of the
-requirements and the interface specification that a checker can observe. The testbenches hold no
+section of each checker. There are 162, one for each feature, mode and corner case of the
+requirements and the interface specification that a checker can observe. The 100 of release 1.0
+are listed first, and the 62 of memory BIST and repair loading follow in `Memory BIST Cover
+Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
 monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
@@ -3208,6 +3351,75 @@ Three points were missed in an earlier run and are dealt with as follows.
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
 `Coverage Results`_.
+
+Memory BIST Cover Points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points added with memory BIST and repair loading are listed below by checker.
+FIGURE-TBD: the points hit by ``make coverage`` on this revision, of 62, and the tests that hit
+them.
+
+.. list-table:: Memory BIST and repair cover points
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Checker
+     - Points
+     - Covers
+   * - ``jlb_mbist_chk``
+     - ``c_element_up``, ``c_element_down``, ``c_element_eighth``, ``c_operation_sixth``
+     - Both address orders, the eighth element and the sixth operation of an element
+   * - ``jlb_mbist_chk``
+     - ``c_op_read_0``, ``c_op_read_1``, ``c_op_write_0``, ``c_op_write_1``
+     - Reads and writes of the background and of its inverse
+   * - ``jlb_mbist_chk``
+     - ``c_bg_solid``, ``c_bg_checker``, ``c_bg_row_stripe``, ``c_bg_col_stripe``
+     - Each background
+   * - ``jlb_mbist_chk``
+     - ``c_latency_1`` to ``c_latency_4``
+     - A read at each read latency
+   * - ``jlb_mbist_chk``
+     - ``c_fail_memory``, ``c_fail_background``, ``c_fail_element``, ``c_fail_operation``,
+       ``c_fail_address``, ``c_fail_upper_bits``
+     - A fail record with a non-zero value in each field, and failing bits in the upper half
+       of the word
+   * - ``jlb_mbist_chk``
+     - ``c_fail_log_full``, ``c_fail_overflow``, ``c_fail_after_overflow``, ``c_fail_remove``,
+       ``c_push_meets_remove``, ``c_full_read_meets_remove``
+     - Full log, a failing read that finds it full, failing reads after the overflow, a remove,
+       and a remove that meets a push or a failing read on a full log
+   * - ``jlb_mbist_chk``
+     - ``c_abort_select``, ``c_abort_ops``, ``c_abort_drain``, ``c_abort_finish``,
+       ``c_abort_read_in_flight``, ``c_start``
+     - Abort in each engine state and with a read in flight, and a start without abort
+   * - ``jlb_bisr_chk``
+     - ``c_update``, ``c_readback_mismatch``, ``c_done_after_mismatch``, ``c_length_one``,
+       ``c_length_max``
+     - Update strobe, a wrong readback bit, a session that ends on a mismatch, and updates of
+       chains of length 1 and 512
+   * - ``jlb_bisr_chk``
+     - ``c_abort_load``, ``c_abort_first_pass``, ``c_abort_check_pass``, ``c_abort_tail``
+     - Abort in each controller state
+   * - ``jlb_domain_chk``
+     - ``c_mem_test``, ``c_rep_update``
+     - A memory read with test enable high and a repair update at the domain ports
+   * - ``jlb_ep_chk``
+     - ``c_memory_pass``, ``c_memory_fail``, ``c_memory_abort``, ``c_repair_pass``,
+       ``c_repair_fail``
+     - MEMORY and REPAIR sessions by verdict
+   * - ``jlb_iso_chk``
+     - ``c_repair_done_set``, ``c_repair_done_clear``, ``c_repair_done_set_and_clear``
+     - The repair-loaded flag set, cleared, and set and cleared in one cycle
+   * - ``jlb_regs_chk``
+     - ``c_repair_req``, ``c_repair_failed``
+     - A software repair request and a failed repair event
+   * - ``jlb_sched_chk``
+     - ``c_repair_fuse_wait``, ``c_repair_req_reset``, ``c_repair_req_power``,
+       ``c_repair_req_software``, ``c_repair_crc_mismatch``, ``c_memory_wait_repair``,
+       ``c_memory_skip_unrepaired``
+     - A repair waiting for fuse shadow valid, repair requests raised by a reset, a power
+       return and software, a repair entry with a bad CRC, and a MEMORY descriptor that waits
+       for a repair or is skipped as unrepaired
 
 Mutation Tests
 ==============
@@ -3578,6 +3790,8 @@ The runs recorded for the table are listed below.
        ``ring_throughput_1``, on the revision that removed the line of M18
      - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
        to the same destination was outstanding.
+   * - ``make mutants`` over all 30 rows of this revision
+     - FIGURE-TBD: passed and failed rows, killed, waived and proved equivalent.
 
 Known Issues
 ============
@@ -3586,83 +3800,119 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* The run time of ``bash .ci/run`` with its targets side by side was not measured, so the aim of
-  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
-  Its longest parts are the Verilator build of the top-level testbench, the top-level case
-  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
-  and the node proof (169 s alone).
-* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
-  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
-  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
-  nor of the completion bound.
-* The proof that the endpoint buffers are never pushed while full has no concurrent form in the
-  buffer checker, which checks only that such a push changes nothing.
-* The budget rule is proved in its form at admission, and its standing form was not decided.
-* The compactor proof uses an all-zero good response. With a free response the solvers do not decide
-  it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
-* The request length proofs leave out a request cut by the controller reset in the unlock unit,
-  whose wrapper gates valid with that reset two cycles before the engine's own reset arrives. The
-  window proof assumes that the builder
-  allocates only into a window with room, and the payload count on the ring is checked against
-  the header in simulation only.
-* ``ring_queue_full_1`` does not check literally that the resend of a dropped READ is executed
-  once. It checks that every execution is claimed by a delivered copy of its READ and that no
-  executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
-  because destination 2 filled its queue without an in-sequence drop in the one run tried.
-* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. The netlist wrapper
-  offers the host and node probe points of the top-level testbench as idle signals, so cases that
-  use the link, channel or status-flip probes cannot run at gate level.
+* FIGURE-TBD: run time of ``bash .ci/run`` on this revision with its targets side by side. If
+  it is over about 30 minutes, this line stays and says so.
+* ``make pnr`` has not run on this revision, so no layout, equivalence or gate-level result of
+  the memory BIST, the reset changes or the minimum port delays exists yet. The last run, with a
+  minimum port delay of 0, inserted 36,667 hold buffers.
+* The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out (50 ps on ``clk``, 25 ps on ``tck``), not on a clock tree report, and one
+  value serves both corners.
+* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
+  on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* The minimum port delays rest on clock insertion delays estimated from the library and the
-  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
-  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
-  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
-* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
-  it.
+* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
+  link, channel or status-flip probes of the top-level testbench cannot run at gate level.
+* The named port connection of the harness to the gate-level netlist was checked only against an
+  RTL stand-in, not against a synthesized netlist.
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
+  flops of ``jlb_top`` in ``make synth`` of this revision). Each March engine adds about 340
+  flops that copy the setup and about 550 that carry expected words through the read pipeline.
 * The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
 * In the two cycles before its own reset asserts, the scheduler still samples the host and the
-  register block, which ``rst_n`` clears at once. A read selected from such a partly reset
-  state is counted and drained, and its AXI rules are checked only in simulation.
-* The memory and repair outputs keep running until the second edge after ``rst_n`` asserts, so
-  a memory write or a repair update can still be given in that time. At that edge a register
-  loaded by the edge is cleared a moment later, which can give a short pulse on the output, and
-  no check of the netlist looks for it.
-* The reset structure query finds synchronizer flops by instance path and stage register name and
-  does not judge the polarity of reset nets.
+  register block, which ``rst_n`` clears at once. A read selected from that state is counted and
+  drained, and its AXI rules are checked only in simulation.
+* The memory and repair outputs keep running until the second clock edge after ``rst_n``
+  asserts, so a memory write or a whole repair update, which sets ``dom_repair_done``, can still
+  happen in that time.
+* At that second edge a register loaded by the edge is cleared a moment later, which can give a
+  short pulse on an output. No netlist check looks for it.
+* That ``jlb_iso`` cannot raise ``dom_iso_req`` from the endpoint requests it sees at their reset
+  values in its last update edge is argued in the specification, not proved or tested.
+* The reset structure query finds synchronizer flops by instance path and stage register name,
+  and does not judge the polarity of reset nets.
 * ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
   drained. Simulation cannot show the setup window hazard that the change removes.
-* ``make pnr`` was not rerun after the reset changes, so the layout, equivalence and gate-level
-  figures are those of release 1.0.
-* ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
-  architecture expects. The scheduler alone holds about 11,000.
+* Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
+  must be asserted only with no read outstanding and ARVALID low, or with a reset of the memory
+  path, or late beats corrupt the first program.
+* After a destination reset of the handshake crossing, recovery takes four more mark round
+  trips, and the specification gives no latency for the unlock status after ``trst_n``.
+* With ``tck`` stopped after ``por_n``, the TAP and the engine's view of it stay in reset until
+  ``tck`` runs.
+* The IDCODE manufacturer field is zero and must be set by the integrator.
 * A request that fails with a link error may still have been applied at its endpoint, when the
   STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
-* One STATUS carries the most severe response code of all writes applied since the previous STATUS,
-  so a write's own code is exact only when it was the only write in that interval.
-* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
-  clock enables.
+* One STATUS carries the most severe response code of all writes applied since the previous
+  STATUS, so a write's own code is exact only when it was the only write in that interval.
+* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from
+  the clock enables.
 * Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (``top_short_preload``). No target is set for such sessions.
+* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
+  on a clean ring), and completion within a bound after corruption stops is not proved. The
+  checkers hold no concurrent form of the proofs' link between a request and its write, nor of
+  the completion bound.
+* The proof that the endpoint buffers are never pushed while full has no concurrent form in the
+  buffer checker, which checks only that such a push changes nothing.
+* The budget rule is proved in its form at admission, and its standing form was not decided.
+  ``a_held_within_budget`` can fire on a correct design if ``BUDGET`` is lowered in a decision
+  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
+  no test).
+* The compactor proof uses an all-zero good response, so linearity in the sample rests on the
+  compactor's structure and on the simulation checker.
+* The request length proofs leave out a request cut by the controller reset in the unlock unit.
+  The window proof assumes that the builder allocates only into a window with room, and the
+  payload count on the ring is checked against the header in simulation only.
+* The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 at a clock ratio of
+  at most one edge, so it covers only the opening after the start-up reset. A wedge after later
+  resets is checked in simulation only.
+* ``a_take_once`` of the crossing checker reads a counter across the clock domains, so it holds
+  in simulation only.
+* The run time of ``cdc_hs_loss`` depends on the machine's load (200 s to 537 s alone), and a
+  heavily loaded machine can take it or another proof past the 900 s limit of ``make formal``.
+  The longest-first order of the proofs is kept by hand in ``dv/formal/run.sh`` and does not
+  name ``cdc_hs_loss``.
+* The address order proof of the March engine is bounded at depth 40 and small: one memory, one
+  background, up to 4 words and up to 3 elements of up to 2 operations.
+* The repair update proof uses an 8-bit chain only.
+* The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
+  the proof within 300 s, so its power to catch a fault is not shown.
+* The failing read count is not visible in the registers at the top level (only over the ring),
+  so its saturation is shown by the unit test and the proof alone.
+* March SS does not run on the 65,536-word memory, which runs March C- only.
+* The collar SRAM model keeps its content through a power-down.
+* The CRC error on the image WRITE is placed by the host's timing, and the test fails loudly if
+  the error hits another request. The power drops across the repair update are placed by the
+  image's shift count.
+* In cases with more than one session per domain, fail log entries are assigned to sessions by
+  when each report arrives.
+* The collar models take the session kind, which decides whether the memory bus and chain may
+  move, from the START seen on the host link.
+* ``tb_sched`` runs the scheduler against an idealized ring and endpoint. The scheduler checker
+  derives the repair pending and raise conditions itself for its MEMORY admission bound.
+* ``top_budget_race`` times its write from internal scheduler signals, so it fails loudly if the
+  admission timing changes.
+* ``ring_queue_full_1`` checks that every execution of a resent READ is claimed by a delivered
+  copy and that no sequence number runs ahead, not literally that it runs once. Only destination
+  3 reaches the state.
+* ``top_unlock_pulse`` places its pulses by the specification's timing, with about ten cycles of
+  margin, and cannot see a counted success because ``rst_n`` relocks access.
+* The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
+  fails the build, and ``tb_gl_reset`` leaves an input without a listed idle value at X.
+* The twin device of the secrecy bench shares every input of the first device, the memory and
+  repair inputs included, and the models answer the first device only. Its per-port difference
+  report names the release 1.0 ports only, although a difference on any output fails the test.
+* The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
+  files of each area.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
-* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
-  and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
-  test.
-* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
-  equivalent.
+* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
+  handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
+  a failing test.
+* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
+  proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* The IDCODE manufacturer field is zero and must be set by the integrator.
-* The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 with a clock ratio of
-  at most one edge, so it covers the opening after the start-up reset only. A wedge after later
-  resets is checked in simulation by the crossing checker and the crossing bench.
-* The crossing's loss proof (``cdc_hs_loss``) took between 200 s and 537 s in three runs
-  alone on a shared machine with a load average near 28, because the engine's time-outs depend
-  on the load. A heavier load can take it past the 900 s limit of ``make formal``.
-* The top-level unlock pulse test places its pulses by the timing of the specification, with
-  about ten cycles of margin on each side of the attempt's result.
-* Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
-  must be asserted only with no read outstanding and ARVALID low, or together with a reset of
-  the memory path, or late beats corrupt the first program.
