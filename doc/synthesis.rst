@@ -104,16 +104,14 @@ the reason for every exception.
 Synthesis Results
 =================
 
-The figures below were measured by ``make synth`` on eight threads, which took 78 s of wall time
-for all ten tops. Three slack figures are given for ``clk``. The estimate is the slack that
-synthesis predicts for the layout, with wires, the clock tree and port buffers. The ideal figure
-is timed with ideal clocks and wires by fan-out. The ``tck`` figure is the worst slack of the
-paths that ``tck`` captures, crossing paths included under the bound of `Synthesis Flow`_, and is
-given for the two tops that hold the JTAG clock. A unit built alone has 30% of the period as
-delay on every port. Hold is not timed in synthesis. The rows of ``jlb_top``, ``jlb_domain``,
-``jlb_sched`` and ``jlb_auth`` were measured again after the reset changes of `Reset Structure`_,
-by ``make synth`` restricted to those tops on four threads. The RTL of the other units is that of
-release 1.0.
+The figures below are measured by ``make synth`` at the slow corner, for the whole block and
+each of its units, the March engine and repair chain controller included. Three slack figures
+are given for ``clk``. The estimate is the slack that synthesis predicts for the layout, with
+wires, the clock tree and port buffers. The ideal figure is timed with ideal clocks and wires by
+fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
+included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
+clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
+synthesis. FIGURE-TBD: the threads and the wall time of the ``make synth`` run.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -127,78 +125,89 @@ release 1.0.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 192,804
-     - 47,194
-     - 29,330.4
-     - +11
-     - +144.0
-     - +1,946.4
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - ``jlb_domain``
-     - 28,002
-     - 6,584
-     - 4,268.4
-     - +32
-     - +255.1
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_sched``
-     - 42,876
-     - 10,973
-     - 6,319.9
-     - +266
-     - +155.6
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_regs``
-     - 8,416
-     - 2,112
-     - 1,271.0
-     - +189
-     - +131.7
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_snet_host``
-     - 26,395
-     - 6,908
-     - 4,058.2
-     - +29
-     - +97.3
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_snet_node``
-     - 1,321
-     - 363
-     - 197.0
-     - +651
-     - +723.4
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_ep``
-     - 13,693
-     - 3,273
-     - 2,119.0
-     - +1
-     - +63.3
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_dp``
-     - 12,933
-     - 2,951
-     - 1,967.6
-     - +456
-     - +296.5
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     -
+   * - ``jlb_mbist``
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     -
+   * - ``jlb_bisr``
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_iso``
-     - 221
-     - 40
-     - 31.1
-     - +820
-     - +827.9
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_auth``
-     - 3,786
-     - 1,142
-     - 672.9
-     - +569
-     - +428.5
-     - +1,978.8
-
-Every top meets 450 MHz on ``clk`` by both measures, ``jlb_ep`` by 1 ps in the estimate. The two
-tops with ``tck`` meet 50 MHz with the crossing bound in force.
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
 
 Reset Structure
 ===============
@@ -383,12 +392,10 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on
-the RTL of release 1.0. The layout was not run again after the reset changes of
-`Reset Structure`_. It
-passed in 1,639 s (27 min 19 s). Synthesis ran first, then the layout of the whole ``jlb_top``
-took 1,138 s, of which the GDS merge took 39 s, and the equivalence proof took 113 s. The timing
-of both corners in the sign-off report is listed below (measured by ``make pnr``).
+The figures below come from one ``make pnr`` run into an empty build folder. FIGURE-TBD: the
+cores, the wall time of ``make pnr``, and the times of the layout, the GDS merge and the
+equivalence proof. The timing of both corners in the sign-off report is listed below (measured
+by ``make pnr``).
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
    :header-rows: 1
@@ -400,26 +407,24 @@ of both corners in the sign-off report is listed below (measured by ``make pnr``
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +149.6
-     - +52.0
-     - +928.2
-     - +23.2
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - Total negative slack (ps)
-     - 0.0
-     - 0.0
-     - 0.0
-     - 0.0
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - Failing ends
-     - 0
-     - 0
-     - 0
-     - 0
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
 
-The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 20,000.0 ps for
-``tck``. That run had a minimum delay of 0 on every port. The hold buffers that its repair
-inserted are listed below, by the router's log. The count under the minimum delays of
-`Synthesis Flow`_ will come from the next layout run, which has not been made, and its row is
-left open until then.
+The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
+buffers inserted by hold repair are listed below, by the router's log. The first row is the last
+run of release 1.0, which had a minimum delay of 0 on every port.
 
 .. list-table:: Hold buffers inserted in jlb_top (make pnr)
    :header-rows: 1
@@ -429,17 +434,16 @@ left open until then.
      - After the clock tree
      - After global routing
      - Total
-   * - Minimum port delay 0
+   * - Minimum port delay 0 (release 1.0)
      - 30,277
      - 6,390
      - 36,667
    * - Minimum port delays of `Synthesis Flow`_
-     - PLACEHOLDER, next layout run
-     - PLACEHOLDER, next layout run
-     - PLACEHOLDER, next layout run
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
 
-The size, routing and checks of the same run, with a minimum delay of 0, are listed below
-(measured by ``make pnr``).
+The size, routing and checks of the same run are listed below (measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1
@@ -448,21 +452,21 @@ The size, routing and checks of the same run, with a minimum delay of 0, are lis
    * - Figure
      - Value
    * - Die
-     - 246.1 um x 246.1 um
+     - FIGURE-TBD
    * - Instances, fill included
-     - 452,067
+     - FIGURE-TBD
    * - Signal nets routed, unrouted
-     - 248,935, 0
+     - FIGURE-TBD
    * - Router DRC violations
-     - 0
+     - FIGURE-TBD
    * - ``6_final.gds``
-     - 268,434,556 bytes, 112 structures, 4,790,924 elements in the top structure
+     - FIGURE-TBD: bytes, structures, elements in the top structure
    * - Equivalence proof of the routed netlist
-     - equivalent, 113 s
+     - FIGURE-TBD
    * - Reset check of the synthesized netlist
-     - passed
+     - FIGURE-TBD
    * - ``top_keyoff_one`` on the synthesized netlist
-     - passed, its verdict and its five measures equal to the RTL run
+     - FIGURE-TBD
 
 Sign-off Limits
 ---------------
