@@ -3380,10 +3380,11 @@ Memory and Repair Ports
 -----------------------
 
 The ports below are added to ``jlb_top``, one set per domain ``d``. Every output is driven from a
-flop, is reset by the cluster reset of its domain (``rst_n`` combined with the domain's power
-flag) and takes the value given while that reset is asserted. Every input is registered before
-use. ``dom_repair_done`` is the exception to the reset rule, because it is reset by ``por_n``
-only.
+flop and is reset by the cluster reset of its domain, which samples the controller reset and the
+domain's power flag (`Ports, Clocks and Resets`_). It has the value given in the table from the
+second ``clk`` edge after the controller reset asserts or the synchronized ``dom_pwr_on`` falls,
+and while ``por_n`` is low. Every input is registered before use. ``dom_repair_done`` is the
+exception to the reset rule, because it is reset by ``por_n`` only.
 
 .. list-table:: Memory and repair ports of jlb_top
    :header-rows: 1
