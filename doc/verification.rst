@@ -50,6 +50,9 @@ measured it.
      - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
+   * - ``make resets``
+     - Synthesis of ``jlb_top`` and the query of its reset structure, outside CI. The synthesis
+       document (Reset Structure) describes it and its results.
    * - ``make pnr``
      - Synthesis, layout of the whole ``jlb_top`` at the slow and fast corners, the sign-off
        report check, the equivalence proof of the routed netlist and the gate-level runs, outside
