@@ -25,11 +25,11 @@ results and Known issues say which targets have run on it.
                                       v          v          v          v
                         jlb_domain x 4: jlb_snet_node, jlb_ep, jlb_dp (jlb_prpg, jlb_seq,
                                         jlb_mask, jlb_cmp), jlb_mbist, jlb_bisr, jlb_iso
-                          |                         |                        |
-                          | scan in and out, scan   | memory test bus        | repair chain
-                          | enable, clock enable,   | (select, address,      | (shift, update,
-                          | isolation and reset     | read, write, data)     | serial in, out),
-                          v handshakes              v                        v repair done
+                          |                         |                        |  repair done -->
+                          | scan in and out, scan   | memory test bus        |  chip reset
+                          | enable, clock enable,   | (select, address,      |  controller
+                          | isolation and reset     | read, write, data)     | repair chain (shift,
+                          v handshakes              v                        v update, serial in, out)
                    scan domain (outside)     memory collars (outside)  collar repair registers
 ```
 
