@@ -75,6 +75,7 @@ module jlb_snet_host_tx
   tx_state_e                                     state_d;
   tx_kind_e                                      kind_q;
   logic      [       DomW-1:0]                   dom_q;
+  logic      [ NumDomains-1:0]                   dom_sel_q;
   logic      [      ChanW-1:0]                   chan_q;
   logic      [       LenW-1:0]                   left_q;
   logic      [       LenW-1:0]                   left_d;
@@ -213,18 +214,21 @@ module jlb_snet_host_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q <= KIND_NEW;
-      dom_q  <= '0;
-      chan_q <= '0;
+      kind_q    <= KIND_NEW;
+      dom_q     <= '0;
+      dom_sel_q <= NumDomains'(1);
+      chan_q    <= '0;
     end else if (select_fire) begin
       if (select_resend) begin
-        kind_q <= KIND_RESEND;
-        dom_q  <= select_resend_dom;
-        chan_q <= '0;
+        kind_q    <= KIND_RESEND;
+        dom_q     <= select_resend_dom;
+        dom_sel_q <= NumDomains'(1) << select_resend_dom;
+        chan_q    <= '0;
       end else begin
-        kind_q <= select_kind;
-        dom_q  <= select_dom;
-        chan_q <= select_chan_idx;
+        kind_q    <= select_kind;
+        dom_q     <= select_dom;
+        dom_sel_q <= NumDomains'(1) << select_dom;
+        chan_q    <= select_chan_idx;
       end
     end
   end
@@ -491,7 +495,8 @@ module jlb_snet_host_tx
     end
   end
 
-  assign header_go = header_go_dom[dom_q];
+  // One-hot select keeps the strobe an AND-OR of the per-window terms
+  assign header_go = |(header_go_dom & dom_sel_q);
 
   always_comb begin
     tx_win_alloc_p = '0;
@@ -503,7 +508,7 @@ module jlb_snet_host_tx
     tx_win_alloc.chan = chan_q;
     tx_win_alloc.discard = header_silent;
     for (int d = 0; d < NumDomains; d++) begin
-      if ((state_q == TX_HEADER) && (dom_q == DomW'(d)) && header_go_dom[d]) begin
+      if ((state_q == TX_HEADER) && dom_sel_q[d] && header_go_dom[d]) begin
         tx_win_alloc_p[d] = (kind_q == KIND_NEW) || (kind_q == KIND_SYNC);
         tx_win_take_p[d]  = (kind_q == KIND_RESEND);
       end
