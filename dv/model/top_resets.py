@@ -100,6 +100,8 @@ def make_reset_cases(gate_plant, tables, rng):
     case.set("latency", 20, 40)
     case.set("rst_handshake", HANDSHAKE_WAIT, HANDSHAKE_PULSE, HANDSHAKE_ARREADY)
     case.set("watchdog", 40_000)
+    cases.append(case)
+
     # short rst_n pulses around a RESPONSE, then a program
     case = gate_case("unlock_pulse")
     session(case, 0, 6, 2, 2)
