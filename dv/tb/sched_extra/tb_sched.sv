@@ -523,8 +523,11 @@ module tb_sched;
     repeat (n) @(posedge clk);
   endtask
 
+  // The register block gives its first CTRL pulse at the third edge after the
+  // release, which is the first edge of the scheduler out of its own reset
   task automatic start_program();
     @(negedge clk);
+    while (cycle < release_cycle + 2) @(negedge clk);
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
@@ -840,8 +843,9 @@ module tb_sched;
   // Sequence
   // ==========================================================================
 
-  string test_name;
-  int    power_offset;
+  string       test_name;
+  int          power_offset;
+  int unsigned release_cycle;
 
   initial begin
     cycle = 0;
@@ -896,6 +900,7 @@ module tb_sched;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
 
     case (test_name)
       "repair_boot":         test_repair_boot();
