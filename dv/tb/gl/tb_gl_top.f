@@ -11,5 +11,8 @@ dv/tb/top/jlb_tb_domain_monitor.sv
 dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
 dv/tb/top/jlb_tb_inrun_monitor.sv
+dv/tb/top/jlb_tb_mem_pkg.sv
+dv/tb/top/jlb_tb_mem_collar.sv
+dv/tb/top/jlb_tb_mem_domain.sv
 dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_top.sv

@@ -10,7 +10,9 @@ module jlb_tb_device
   import jlb_sched_pkg::*;
 #(
     // Second device on the same inputs with a key of its own
-    parameter bit Twin = 1'b0
+    parameter bit          Twin            = 1'b0,
+    parameter logic [31:0] RepairBaseReset = '0,
+    parameter logic [ 3:0] RepairAutoReset = '0
 ) (
     input logic clk,
     input logic tck,
@@ -36,7 +38,7 @@ module jlb_tb_device
 `ifdef JLB_GATE_LEVEL
 `define JLB_TB_TOP jlb_gl_top
 `else
-`define JLB_TB_TOP jlb_top
+`define JLB_TB_TOP jlb_top #(.RepairBaseReset(RepairBaseReset), .RepairAutoReset(RepairAutoReset))
 `endif
 
   `JLB_TB_TOP u_dut (.*);
@@ -204,6 +206,25 @@ module jlb_tb_device
         .dom_iso_req      (dom_iso_req[d]),
         .dom_rst_req      (dom_rst_req[d]),
         .dom_pwr_on       (dom_pwr_on[d])
+    );
+
+    jlb_tb_mem_domain u_memory (
+        .clk       (clk),
+        .gclk      (gclk[d]),
+        .pwr_on    (dom_pwr_on[d]),
+        .iso_req   (dom_iso_req[d]),
+        .rst_req   (dom_rst_req[d]),
+        .test_en   (dom_mem_test_en[d]),
+        .sel       (dom_mem_sel[d]),
+        .addr      (dom_mem_addr[d]),
+        .we        (dom_mem_we[d]),
+        .re        (dom_mem_re[d]),
+        .wdata     (dom_mem_wdata[d]),
+        .rdata     (dom_mem_rdata[d]),
+        .rep_shift (dom_rep_shift[d]),
+        .rep_update(dom_rep_update[d]),
+        .rep_si    (dom_rep_si[d]),
+        .rep_so    (dom_rep_so[d])
     );
 
     assign dom_scan_out[d]     = (plant_kind == 0) ? gates_scan_out[d] : chains_scan_out[d];

@@ -74,3 +74,18 @@
 `JLB_TB_IN (logic [NumDomains-1:0],                dom_iso_ack)
 `JLB_TB_IN (logic [NumDomains-1:0],                dom_rst_ack)
 `JLB_TB_IN (logic [NumDomains-1:0],                dom_pwr_on)
+
+// Memory test bus, repair chain and fuse shadow
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_mem_test_en)
+`JLB_TB_OUT(logic [NumDomains-1:0][MemIdxW-1:0],   dom_mem_sel)
+`JLB_TB_OUT(logic [NumDomains-1:0][MemAddrW-1:0],  dom_mem_addr)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_mem_we)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_mem_re)
+`JLB_TB_OUT(logic [NumDomains-1:0][MemDataW-1:0],  dom_mem_wdata)
+`JLB_TB_IN (logic [NumDomains-1:0][MemDataW-1:0],  dom_mem_rdata)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_rep_shift)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_rep_update)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_rep_si)
+`JLB_TB_IN (logic [NumDomains-1:0],                dom_rep_so)
+`JLB_TB_OUT(logic [NumDomains-1:0],                dom_repair_done)
+`JLB_TB_IN (logic,                                 fuse_shadow_valid)

@@ -27,5 +27,8 @@ dv/tb/top/jlb_tb_fault_collector.sv
 dv/tb/top/jlb_tb_domain_monitor.sv
 dv/tb/top/jlb_tb_plant_gates.sv
 dv/tb/top/jlb_tb_plant_chains.sv
+dv/tb/top/jlb_tb_mem_pkg.sv
+dv/tb/top/jlb_tb_mem_collar.sv
+dv/tb/top/jlb_tb_mem_domain.sv
 dv/tb/top/jlb_tb_device.sv
 dv/tb/top/tb_secrecy.sv
