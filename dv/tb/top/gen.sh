@@ -19,3 +19,4 @@ python3 "$root/dv/model/top_gen.py" "$out" \
   --chain-len "$chain_length" \
   --long-chain-len 32 \
   --faults 300
+python3 "$root/dv/model/top_gen_repair.py" "$out"

@@ -5,7 +5,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_top;
+module tb_top #(
+    // Reset values of the repair registers of the device
+    parameter logic [31:0] BootRepairBase = '0,
+    parameter logic [ 3:0] BootRepairAuto = '0
+);
 
   import jlb_pkg::*;
 
@@ -105,7 +109,10 @@ module tb_top;
   // Device and models
   // ==========================================================================
 
-  jlb_tb_device u_device (.*);
+  jlb_tb_device #(
+      .RepairBaseReset(BootRepairBase),
+      .RepairAutoReset(BootRepairAuto)
+  ) u_device (.*);
 
   // ==========================================================================
   // Case data
@@ -324,7 +331,8 @@ module tb_top;
         end
         "trigger", "end", "unlock_table": ;
         default: begin
-          if (!trig_setting(key, field) && !resets_setting(key, field))
+          if (!trig_setting(key, field) && !resets_setting(key, field) &&
+              !repair_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -1468,6 +1476,7 @@ module tb_top;
   `include "tb_top_diag.svh"
   `include "tb_top_triggers.svh"
   `include "tb_top_resets.svh"
+  `include "tb_top_repair.svh"
 
   // ==========================================================================
   // Sequence
@@ -1504,6 +1513,7 @@ module tb_top;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (rep_kind != RepNone) repair_case();
     if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
