@@ -8,6 +8,7 @@ import argparse
 import os
 import random
 import sys
+import zlib
 
 import numpy as np
 
@@ -168,6 +169,9 @@ class RepairCase:
         for d in range(NUM_DOMAINS):
             image = self.domains[d].repair_image()
             entry = mb.repair_entry(image, reserved_fill=0x40 + d, crc_flip=crc_flip.get(d, 0))
+            checked = entry[0:4] + entry[mb.REPAIR_IMAGE_OFFSET:]
+            good = zlib.crc32(checked) == int.from_bytes(entry[4:8], "little")
+            assert good == (crc_flip.get(d, 0) == 0)
             for k in range(0, mb.REPAIR_ENTRY_BYTES, 8):
                 self.image.put64(base + mb.REPAIR_ENTRY_BYTES * d + k,
                                  int.from_bytes(entry[k:k + 8], "little"))
@@ -352,6 +356,19 @@ def case_mr3(rng, name, variant, d):
     return case
 
 
+def stuck_bit0_fails(configs):
+    """Failing reads of March C- over solid and row stripe with read data
+    bit 0 stuck at 1: every read that expects a 0 in bit 0 fails. The reads
+    of each word expect B(a) three times and its inverse twice."""
+    fails = 0
+    for cfg in configs:
+        for a in range(cfg.words):
+            row = a >> cfg.col_bits
+            for b in (0, row % 2):
+                fails += 3 if b == 0 else 2
+    return fails
+
+
 def case_mr4_stuck(rng):
     d = 3
     plan = [PLAN[0], PLAN[1], PLAN[2], WIDE]
@@ -359,7 +376,7 @@ def case_mr4_stuck(rng):
     case.domains[d].rdata_stuck = [(0, 1)]
     case.memory_program([(d, mb.MARCH_C_MINUS, 0xFF, 0x5, MEMORY_WEIGHT)])
     result = case.memory(d, mb.MARCH_C_MINUS, 0xFF, 0x5)
-    assert result.flags == 0xFF
+    assert result.flags == 0xFF and result.fail_reads == stuck_bit0_fails(WIDE)
     case.set("rep_flags", d, result.flags)
     case.set("rep_count", d, result.fail_reads)
     case.set("rep_result", gen.PROG_RESULT["FAIL"])

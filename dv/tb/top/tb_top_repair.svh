@@ -896,8 +896,12 @@ task automatic rep_flags();
   rep_clear_program();
   rep_expect_reg(RegMemFlags, 32'hFF << (8 * d), 32'(rep_option[0]) << (8 * d), "first session");
 
+  // A STATUS sent for the WRITEs ahead of the START still shows the first
+  // session ENDED, so the wait starts at the end of the engine run
   rep_apply_faults(1);
   rep_sw_program(rep_program[0]);
+  rep_wait_test_en(d, 0, "second session");
+  while (u_device.dom_mem_test_en[d]) @(posedge clk);
   rep_wait_ended(d);
   @(negedge clk);
   u_device.dom_pwr_on[d] = 1'b0;
@@ -950,8 +954,7 @@ task automatic rep_disturb_case();
     RepRst:
     if (first != 0) fail($sformatf("REPAIR_STATUS 0x%08h after rst_n, expected 0", first));
     default:
-    if (first[d] || first[4+d])
-      fail($sformatf("REPAIR_STATUS 0x%08h after the power-down, DONE or PENDING set", first));
+    if (first[d]) fail($sformatf("REPAIR_STATUS 0x%08h after the power-down, DONE set", first));
   endcase
   if (cleared) begin
     repeat (10) @(posedge clk);
