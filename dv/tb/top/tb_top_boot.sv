@@ -1,19 +1,15 @@
 // ============================================================================
 // tb_top_boot.sv
-// Top-level testbench with automatic repair after por_n
+// tb_top with automatic repair of every domain
 // ============================================================================
 
 `timescale 1ns / 1ps
 
 module tb_top_boot;
 
-  // Every domain is repaired from the table at this base with no software
-  localparam logic [31:0] RepairBase = 32'h0001_8000;
-  localparam logic [3:0] RepairAuto = 4'hF;
-
   tb_top #(
-      .BootRepairBase(RepairBase),
-      .BootRepairAuto(RepairAuto)
+      .BootRepairBase(32'h0001_8000),
+      .BootRepairAuto(4'hF)
   ) u_bench ();
 
 endmodule
