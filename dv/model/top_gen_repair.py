@@ -17,7 +17,7 @@ import jlb_mbist_model as mb  # noqa: E402
 import jlb_model as model  # noqa: E402
 
 # top_gen and top_diag import each other, which works only from top_diag's side
-import top_diag  # noqa: E402,F401
+import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
 from memmodel_gen import Domain, fault_fields, register_value  # noqa: E402
 
@@ -93,6 +93,7 @@ class RepairCase:
         self.allow_memory = 0
         self.allow_repair = 0
         self.fault_lines = []
+        self.unlock = False
 
     def set(self, key, *values):
         self.lines.append(line(key, values))
@@ -241,6 +242,9 @@ class RepairCase:
             f.write(line("end"))
         with open(os.path.join(directory, f"{self.name}.exp"), "w") as f:
             f.write(line("end"))
+        if self.unlock:
+            top_diag.write_auth_table(os.path.join(directory, f"{self.name}.auth"),
+                                      [self.rng.getrandbits(80)], self.rng)
 
 
 # ============================================================================
@@ -272,22 +276,24 @@ def case_mr1_rst(rng):
         case.repair(d, bits[d])
         case.expect_collars(d)
         case.set("rep_updates", d, 1)
-    case.expect_status(0xF, 0)
+    case.expect_status(0xF, 0, {d: 1 for d in range(NUM_DOMAINS)})
     return case
 
 
 def case_mr1_power(rng):
     march = mb.MARCH_C_MINUS
-    case, bits = boot_case("rep_mr1_power", rng, BOOT_PWR, 1, [0, 50])
+    case, bits = boot_case("rep_mr1_power", rng, BOOT_PWR, 1, [0, 50, 2, 300])
     for d in range(NUM_DOMAINS):
         case.repair(d, bits[d])
-    case.memory_program([(0, march, 0x3, 0x3, 0x20), (1, march, 0x3, 0x3, 0x20)])
-    case.set("rep_budget", 0x20)
+    case.memory_program([(0, march, 0x3, 0x3, 0x20), (2, march, 0x3, 0x3, 0x20),
+                         (1, march, 0x3, 0x3, 0x10)])
+    case.set("rep_budget", 0x30)
 
     # Domain 1 loses its repair while domain 0 runs, and is repaired again
     # before its own MEMORY session
     case.domains[1].power_down()
     case.memory(0, march, 0x3, 0x3)
+    case.memory(2, march, 0x3, 0x3)
     case.repair(1, bits[1])
     result = case.memory(1, march, 0x3, 0x3)
     assert result.verdict == "PASS"
@@ -374,6 +380,8 @@ def case_mr4_stuck(rng):
     plan = [PLAN[0], PLAN[1], PLAN[2], WIDE]
     case = RepairCase("rep_mr4_stuck", STUCK, d, plan=plan)
     case.domains[d].rdata_stuck = [(0, 1)]
+    case.unlock = True
+    case.rng = random.Random(rng.getrandbits(32))
     case.memory_program([(d, mb.MARCH_C_MINUS, 0xFF, 0x5, MEMORY_WEIGHT)])
     result = case.memory(d, mb.MARCH_C_MINUS, 0xFF, 0x5)
     assert result.flags == 0xFF and result.fail_reads == stuck_bit0_fails(WIDE)

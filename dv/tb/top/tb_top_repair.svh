@@ -87,22 +87,23 @@ int unsigned           rep_kind = RepNone;
 int unsigned           rep_domain;
 int unsigned           rep_option        [4];
 logic        [   31:0] rep_program       [4];
-logic        [   31:0] rep_table_base;
-logic        [   31:0] rep_budget;
-logic        [   31:0] rep_weight;
-logic        [   31:0] rep_fuse_low;
-logic        [   31:0] rep_fuse_high;
-logic        [    3:0] rep_allow_memory;
-logic        [    3:0] rep_allow_repair;
+logic        [   31:0] rep_table_base    = '0;
+logic        [   31:0] rep_budget        = '0;
+logic        [   31:0] rep_weight        = '0;
+logic        [   31:0] rep_fuse_low      = '0;
+logic        [   31:0] rep_fuse_high     = '0;
+logic        [    3:0] rep_allow_memory  = '0;
+logic        [    3:0] rep_allow_repair  = '0;
 rep_geometry_t         rep_geometries    [$];
 rep_fault_t            rep_faults        [$];
 int unsigned           rep_chain_kind    [NumDomains];
 int unsigned           rep_chain_stage   [NumDomains];
 int unsigned           rep_chain_value   [NumDomains];
-logic        [   63:0] rep_stuck_mask    [NumDomains];
-logic        [   63:0] rep_stuck_value   [NumDomains];
+logic        [   63:0] rep_stuck_mask    [NumDomains] = '{default: '0};
+logic        [   63:0] rep_stuck_value   [NumDomains] = '{default: '0};
 
-// Expectations from the model
+// Expectations from the model. Settings and expectations start from zero,
+// so that a case that leaves one out never compares against X.
 int unsigned           rep_expect_events [NumDomains] [$];
 logic        [   40:0] rep_expect_collar [NumDomains] [8];
 bit                    rep_collar_known  [NumDomains] [8];
@@ -112,14 +113,14 @@ longint                rep_expect_count  [NumDomains];
 bit                    rep_count_known   [NumDomains];
 int unsigned           rep_expect_updates[NumDomains];
 bit                    rep_updates_known [NumDomains];
-logic        [   31:0] rep_status_mask;
-logic        [   31:0] rep_status_value;
-logic        [    3:0] rep_done_value;
-logic        [   31:0] rep_int_mask;
-logic        [   31:0] rep_int_value;
-logic        [   31:0] rep_alarm_mask;
-logic        [   31:0] rep_alarm_value;
-logic        [    3:0] rep_silent;
+logic        [   31:0] rep_status_mask   = '0;
+logic        [   31:0] rep_status_value  = '0;
+logic        [    3:0] rep_done_value    = '0;
+logic        [   31:0] rep_int_mask      = '0;
+logic        [   31:0] rep_int_value     = '0;
+logic        [   31:0] rep_alarm_mask    = '0;
+logic        [   31:0] rep_alarm_value   = '0;
+logic        [    3:0] rep_silent        = '0;
 int unsigned           rep_result;
 
 // Settings of these cases, called for every key that read_settings does not know
@@ -234,7 +235,6 @@ task automatic rep_model_setup();
         `REP_MEMORY(3).repair_allowed = rep_allow_repair[3];
       end
     endcase
-    rep_set_chain(d, rep_chain_kind[d], rep_chain_stage[d], rep_chain_value[d]);
     rep_set_stuck(d, rep_stuck_mask[d], rep_stuck_value[d]);
   end
   foreach (rep_geometries[k]) begin
@@ -248,6 +248,8 @@ task automatic rep_model_setup();
       default: `REP_MEMORY(3).set_geometry(g.memory, g.words, g.width, g.col_bits, g.latency);
     endcase
   end
+  for (int d = 0; d < NumDomains; d++)
+    rep_set_chain(d, rep_chain_kind[d], rep_chain_stage[d], rep_chain_value[d]);
   rep_apply_faults(0);
 endtask
 
@@ -356,6 +358,7 @@ longint      rep_bad_cycle   [NumDomains] [int unsigned];
 int unsigned rep_start_kinds [NumDomains] [$];
 longint      rep_start_cycles[NumDomains] [$];
 int unsigned rep_packets     [NumDomains];
+int unsigned rep_bad_total   [NumDomains];
 
 always @(posedge clk) begin
   pkt_hdr_t    header;
@@ -392,6 +395,7 @@ always @(posedge clk) begin
         end else begin
           if (!rep_bad_writes[d].exists(header.addr)) rep_bad_writes[d][header.addr] = 0;
           rep_bad_writes[d][header.addr]++;
+          rep_bad_total[d]++;
           rep_bad_cycle[d][header.addr] = cycle;
         end
       end
@@ -421,6 +425,7 @@ int unsigned           rep_port_errors;
 longint                rep_iso_rise      [NumDomains];
 longint                rep_iso_fall      [NumDomains];
 longint                rep_test_en_rise  [NumDomains];
+longint                rep_shift_rise    [NumDomains];
 int unsigned           rep_concurrent_peak;
 bit                    rep_concurrent_check;
 int unsigned           rep_apb_before_done;
@@ -448,6 +453,8 @@ always @(posedge clk) begin
       if (!u_device.dom_iso_req[d] && rep_iso_q[d]) rep_iso_fall[d] = cycle;
       if (u_device.dom_mem_test_en[d] && rep_test_en_rise[d] < rep_iso_rise[d])
         rep_test_en_rise[d] = cycle;
+      if (u_device.dom_rep_shift[d] && rep_shift_rise[d] < rep_iso_rise[d])
+        rep_shift_rise[d] = cycle;
       if (por_n && u_device.dom_mem_test_en[d] && !u_device.dom_iso_req[d])
         rep_port_fail($sformatf("domain %0d: dom_mem_test_en high while not isolated", d));
     end
@@ -746,9 +753,17 @@ task automatic rep_boot_rst();
   u_device.u_mem.fuse_valid = 1'b1;
   rep_wait_shift(d, rep_option[0], "boot rst_n");
   rep_disturb(RepRst, d, rep_option[1], first, during);
-  if (first[3:0] != rep_done_at_assert || first[7:4] != ~rep_done_at_assert)
+  if (first[3:0] != rep_done_at_assert)
     fail($sformatf("REPAIR_STATUS 0x%08h after rst_n, DONE was %04b before it", first,
                    rep_done_at_assert));
+
+  // The controller leaves reset through its synchronizer, so the raised
+  // requests are read a few cycles after the first access
+  repeat (8) @(posedge clk);
+  rep_read(RegRepairStatus, first);
+  if (first[7:4] != (~rep_done_at_assert & ~first[3:0]))
+    fail($sformatf("REPAIR_STATUS 0x%08h after rst_n, requests not raised again for %04b",
+                   first, ~rep_done_at_assert));
   if (rep_done_at_assert[d]) fail("boot rst_n: the cut domain was already repaired");
 
   // A domain whose update came before rst_n but whose report did not is
@@ -763,19 +778,26 @@ task automatic rep_boot_rst();
   rep_wait_done('1, rep_done_value, "after rst_n");
 endtask
 
-// Power cycle of one domain while a key-off program runs
+// Power cycle of one domain while a key-off program runs. The fuse shadow
+// is invalid meanwhile, so the repair request stays pending while the
+// domain's MEMORY descriptor comes to the head.
 task automatic rep_boot_power();
+  logic [31:0] data;
   int unsigned d;
   int unsigned other;
+  int unsigned middle;
 
   d = rep_domain;
   other = rep_option[0];
+  middle = rep_option[2];
   @(negedge clk);
   u_device.u_mem.fuse_valid = 1'b1;
   rep_wait_done('1, '1, "boot");
   for (int k = 0; k < NumDomains; k++) rep_wait_events(k, 1, "boot");
 
   rep_registers();
+  @(negedge clk);
+  u_device.u_mem.fuse_valid = 1'b0;
   rep_write(RepRegBaseKeyOff, rep_program[0]);
   rep_write(RegTrigEn, TrigEnKeyOff);
   pulse_key_off();
@@ -783,6 +805,24 @@ task automatic rep_boot_power();
   rep_power_cycle(d, rep_option[1]);
   repeat (RepPowerSettle) @(posedge clk);
   if (u_device.dom_repair_done[d]) fail("dom_repair_done still high after the power cycle");
+
+  // The MEMORY descriptor of the domain waits at the head
+  rep_wait_test_en(middle, 0, "key-off program");
+  for (int k = 0; k < rep_option[3]; k++) begin
+    @(posedge clk);
+    if (u_device.dom_iso_req[d]) begin
+      fail($sformatf("domain %0d isolated with its repair pending and the fuse shadow invalid",
+                     d));
+      break;
+    end
+  end
+  rep_read(RegRepairStatus, data);
+  if (data[d] || !data[4+d])
+    fail($sformatf("REPAIR_STATUS 0x%08h while the repair waits, expected PENDING without DONE",
+                   data));
+  @(negedge clk);
+  u_device.u_mem.fuse_valid = 1'b1;
+
   wait_program_end(watchdog_cycles);
   rep_wait_done('1, rep_done_value, "after the program");
   expect_program_result(RepProgPass, "key-off program");
@@ -993,13 +1033,20 @@ task automatic rep_disturb_case();
 endtask
 
 // CRC error injected into the setup block or image WRITE
+int unsigned rep_inject_arms;
+
+task automatic rep_arm_inject(input int unsigned d);
+  rep_write(RegInject, 32'h1 | (32'(OpWrite) << 4) | (32'(d) << 8));
+  rep_inject_arms++;
+  $display("repair: INJECT armed at cycle %0d", cycle);
+endtask
+
 task automatic rep_crc();
-  longint start;
+  longint      start;
+  longint      engine;
+  longint      last_start;
   int unsigned d;
   logic [10:0] address;
-  ring_flit_t  flit;
-  pkt_hdr_t    header;
-  bit          armed;
 
   d = rep_domain;
   address = rep_option[0] == RepTargetRepair ? EpRepairImageBase : EpMemSetupBase;
@@ -1007,25 +1054,32 @@ task automatic rep_crc();
   @(negedge clk);
   u_device.u_mem.fuse_valid = 1'b1;
 
-  // Armed once the one-word EP_CFG2 WRITE ahead of the block has been sent
+  // First armed once the one-word EP_CFG2 WRITE ahead of the block has left.
+  // The host corrupts the next packet it selects after the arming, which can
+  // be a WRITE behind the block. The block is then hit on its resend, so the
+  // control is armed again after each corrupted packet, three times at most.
   fork
     begin
-      bit in_cfg2;
+      ring_flit_t  flit;
+      pkt_hdr_t    header;
+      bit          in_cfg2;
+      int unsigned bad_before;
 
       in_cfg2 = 1'b0;
-      armed = 1'b0;
       start = cycle;
-      while (!armed && cycle - start < RepWaitLimit) begin
+      while (rep_inject_arms == 0 && cycle - start < RepWaitLimit) begin
         @(posedge clk);
         flit = link_flit[0];
         header = pkt_hdr_t'(flit.data);
         if (flit.valid && flit.sop)
           in_cfg2 = header.op == OP_WRITE && header.dst == d && header.addr == EpCfg2;
-        else if (flit.valid && flit.eop && in_cfg2) begin
-          rep_write(RegInject, 32'h1 | (32'(OpWrite) << 4) | (32'(d) << 8));
-          armed = 1'b1;
-          $display("repair: INJECT armed at cycle %0d", cycle);
-        end
+        else if (flit.valid && flit.eop && in_cfg2) rep_arm_inject(d);
+      end
+      while (rep_write_count(d, address, 1'b1) == 0 && rep_inject_arms < 3 &&
+             cycle - start < RepWaitLimit) begin
+        bad_before = rep_bad_total[d];
+        while (rep_bad_total[d] == bad_before && cycle - start < RepWaitLimit) @(posedge clk);
+        if (rep_write_count(d, address, 1'b1) == 0) rep_arm_inject(d);
       end
     end
   join_none
@@ -1034,23 +1088,29 @@ task automatic rep_crc();
   rep_wait_events(d, rep_expect_events[d].size(), "session with a CRC error");
   rep_wait_released(d, "session with a CRC error");
   if (rep_option[0] != RepTargetRepair) wait_program_end(watchdog_cycles);
-
   rep_expect_reg(RegInject, 32'h1, 32'h0, "INJECT.ARM after the session");
-  if (rep_write_count(d, address, 1'b1) != 1 || rep_write_count(d, address, 1'b0) != 1)
-    fail($sformatf("block WRITE at 0x%03h: %0d corrupted and %0d good sends, expected 1 and 1",
-                   address, rep_write_count(d, address, 1'b1), rep_write_count(d, address, 1'b0)));
-  else if (rep_bad_cycle[d][address] > rep_write_cycle[d][address])
-    fail("the good send of the block came before the corrupted one");
-  if (rep_start_cycles[d].size() != 1)
-    fail($sformatf("%0d STARTs to domain %0d", rep_start_cycles[d].size(), d));
-  else if (rep_write_count(d, address, 1'b0) != 0 &&
-           rep_start_cycles[d][0] < rep_write_cycle[d][address])
-    fail("START sent before the block WRITE was resent whole");
-  if (rep_option[0] != RepTargetRepair && rep_write_count(d, address, 1'b0) != 0 &&
-      rep_test_en_rise[d] <= rep_write_cycle[d][address])
-    fail("memory test started before the setup block WRITE was resent whole");
-  $display("MEASURE block_bad_send=%0d block_good_send=%0d start=%0d", rep_bad_cycle[d][address],
-           rep_write_cycle[d][address], rep_start_cycles[d].size() ? rep_start_cycles[d][0] : 0);
+
+  // The block is sent whole before the START that the endpoint applies, the
+  // last one, and the engine starts after that START
+  engine = rep_option[0] == RepTargetRepair ? rep_shift_rise[d] : rep_test_en_rise[d];
+  last_start = rep_start_cycles[d].size() != 0 ? rep_start_cycles[d][$] : -1;
+  $display("MEASURE inject_arms=%0d block_bad_sends=%0d block_good_sends=%0d %s", rep_inject_arms,
+           rep_write_count(d, address, 1'b1), rep_write_count(d, address, 1'b0),
+           $sformatf("last_bad=%0d last_good=%0d last_start=%0d engine=%0d",
+                     rep_write_count(d, address, 1'b1) ? rep_bad_cycle[d][address] : -1,
+                     rep_write_count(d, address, 1'b0) ? rep_write_cycle[d][address] : -1,
+                     last_start, engine));
+  if (rep_write_count(d, address, 1'b1) == 0)
+    fail($sformatf("no corrupted send of the block WRITE at 0x%03h", address));
+  if (rep_write_count(d, address, 1'b0) == 0) begin
+    fail("the block WRITE was never sent whole");
+  end else begin
+    if (last_start < rep_write_cycle[d][address])
+      fail("last START sent ahead of the last good send of the block");
+    if (engine <= last_start)
+      fail($sformatf("engine started at cycle %0d, ahead of the last START at %0d", engine,
+                     last_start));
+  end
 endtask
 
 // Memory session of one domain while the others run function traffic
@@ -1138,6 +1198,14 @@ task automatic rep_fail_case();
   d = rep_domain;
   p = rep_option[0];
   rep_registers();
+
+  // Nothing has happened yet that raises an interrupt or an alarm
+  repeat (50) @(posedge clk);
+  rep_expect_reg(RegIntStatus, RepIntRepairFail | RepIntPowerReturn, '0, "before any repair");
+  rep_expect_reg(RegAlarmStatus, '1, '0, "before any repair");
+  rep_write(RegIntClear, RepIntRepairFail | RepIntPowerReturn);
+  rep_write(RepRegAlarmClear, RepAlarmRepair | RepAlarmPowerReturn);
+
   @(negedge clk);
   u_device.u_mem.fuse_valid = 1'b1;
   rep_write(RegRepairReq, 32'(1) << d);
@@ -1159,11 +1227,13 @@ task automatic rep_fail_case();
   // Domain p: repaired, powered down and repaired again on its own request
   rep_write(RegRepairAutoEn, 32'(1) << p);
   rep_write(RegRepairReq, 32'(1) << p);
+  rep_wait_events(p, 1, "first repair");
   rep_wait_done(4'(1) << p, 4'(1) << p, "first repair");
   rep_wait_released(p, "first repair");
   rep_power_cycle(p, rep_option[1]);
   repeat (RepPowerSettle) @(posedge clk);
   if (u_device.dom_repair_done[p]) fail("dom_repair_done still high after the power cycle");
+  rep_wait_events(p, 2, "repair on power return");
   rep_wait_done(4'(1) << p, 4'(1) << p, "repair on power return");
   rep_wait_released(p, "repair on power return");
   rep_expect_reg(RegIntStatus, RepIntPowerReturn, RepIntPowerReturn, "power return");
@@ -1261,6 +1331,7 @@ task automatic repair_case();
     rep_iso_rise[d] = -1;
     rep_iso_fall[d] = -1;
     rep_test_en_rise[d] = -1;
+    rep_shift_rise[d] = -1;
   end
   rep_model_setup();
   case (rep_kind)
