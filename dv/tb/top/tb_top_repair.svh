@@ -988,6 +988,8 @@ task automatic rep_disturb_case();
       if (repair && kind == RepAbortPin && during[4+d] != 1'b1)
         fail($sformatf("REPAIR_STATUS 0x%08h under abort_req, request not kept", during));
       if (first[d]) fail($sformatf("REPAIR_STATUS 0x%08h after the abort, DONE set", first));
+      if (repair && !first[4+d])
+        fail($sformatf("REPAIR_STATUS 0x%08h after the abort, request not kept", first));
     end
     RepPor:
     if (first != 0) fail($sformatf("REPAIR_STATUS 0x%08h after por_n, expected 0", first));
