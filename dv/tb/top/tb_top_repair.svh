@@ -716,7 +716,6 @@ endtask
 
 // Boot repair from the parameters, with the fuse shadow valid after a delay
 task automatic rep_boot();
-  logic [31:0] data;
   int unsigned delay;
 
   delay = rep_option[0];
@@ -955,7 +954,6 @@ endtask
 task automatic rep_disturb_case();
   logic [31:0] first;
   logic [31:0] during;
-  logic [31:0] expected;
   int unsigned d;
   int unsigned other;
   int unsigned kind;
@@ -982,7 +980,6 @@ task automatic rep_disturb_case();
   rep_disturb(kind, d, rep_option[3], first, during);
 
   // First access after the end of the reset or abort
-  expected = '0;
   case (kind)
     RepAbortPin, RepAbortSw: begin
       if (repair && kind == RepAbortPin && during[4+d] != 1'b1)
@@ -1147,8 +1144,6 @@ endtask
 
 // Software requests, the repair weight against the budget
 task automatic rep_budget_case();
-  logic [31:0] data;
-
   rep_expect_reg(RegRepairBase, '1, '0, "reset value");
   rep_expect_reg(RegRepairAutoEn, '1, '0, "reset value");
   rep_expect_reg(RegRepairWeight, '1, RepWeightReset, "reset value");
@@ -1189,7 +1184,6 @@ task automatic rep_budget_case();
                    rep_option[2]));
   if (rep_iso_rise[3] < rep_iso_rise[0] || rep_iso_rise[3] < rep_iso_rise[2])
     fail("repair of domain 3 admitted ahead of domains 0 and 2");
-  rep_read(RegRepairStatus, data);
 endtask
 
 // A failed repair, then a power return with automatic repair on
@@ -1259,6 +1253,11 @@ endtask
 task automatic rep_finish();
   logic [31:0] data;
 
+  // A repair is loaded before its report comes back, so wait for the reports
+  for (int d = 0; d < NumDomains; d++) begin
+    rep_wait_events(d, rep_expect_events[d].size(), "end");
+    rep_wait_released(d, "end");
+  end
   repeat (50) @(posedge clk);
   for (int d = 0; d < NumDomains; d++) begin
     int unsigned expected_count;
