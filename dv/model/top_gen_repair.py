@@ -344,12 +344,13 @@ def sw_case(name, rng, kind, domain, options):
     return case, bits
 
 
-def case_mr3(rng, name, variant, d):
-    case, bits = sw_case(name, rng, KEEP, d, [variant, 30])
+def case_mr3(rng, name, variant, d, offsets=4):
+    case, bits = sw_case(name, rng, KEEP, d, [variant, 30, offsets])
     first = case.repair(d, bits[d], report=False)
     if variant == 2:
-        # Cut at the update strobe: the report may come as PASS or ERROR
-        case.event(d, PASS | ERROR)
+        # Cut around the update strobe: each report may come as PASS or ERROR
+        for _ in range(offsets + 1):
+            case.event(d, PASS | ERROR)
     else:
         case.event(d, VERDICT_MASK[first.verdict])
     if variant != 0:

@@ -874,22 +874,34 @@ task automatic rep_keep();
                        u_device.dom_repair_done));
     end
     default: begin
-      longint start;
+      // The power falls at each offset from the last shift cycle and then
+      // inside the cycle of the update strobe, so that the synchronized flag
+      // meets the strobe in one of the rounds
+      for (int round = 0; round <= rep_option[2]; round++) begin
+        longint start;
 
-      // The power falls inside the cycle of the update strobe
-      start = cycle;
-      do @(negedge clk); while (!u_device.dom_rep_update[d] && cycle - start < RepWaitLimit);
-      if (!u_device.dom_rep_update[d]) fail("no repair update strobe");
-      u_device.dom_pwr_on[d] = 1'b0;
-      repeat (rep_option[1]) @(posedge clk);
-      @(negedge clk);
-      u_device.dom_pwr_on[d] = 1'b1;
-      rep_read(RegRepairStatus, first);
-      if (first[d] || u_device.dom_repair_done[d])
-        fail($sformatf("REPAIR_STATUS 0x%08h, port %04b after a power drop at the update", first,
-                       u_device.dom_repair_done));
-      rep_wait_events(d, 1, "repair cut at the update");
-      rep_wait_released(d, "repair cut at the update");
+        if (round != 0) rep_write(RegRepairReq, 32'(1) << d);
+        start = cycle;
+        if (round < rep_option[2]) begin
+          while (!u_device.dom_rep_shift[d] && cycle - start < RepWaitLimit) @(posedge clk);
+          while (u_device.dom_rep_shift[d] && cycle - start < RepWaitLimit) @(posedge clk);
+          repeat (round) @(posedge clk);
+          @(negedge clk);
+        end else begin
+          do @(negedge clk); while (!u_device.dom_rep_update[d] && cycle - start < RepWaitLimit);
+          if (!u_device.dom_rep_update[d]) fail("no repair update strobe");
+        end
+        u_device.dom_pwr_on[d] = 1'b0;
+        repeat (rep_option[1]) @(posedge clk);
+        @(negedge clk);
+        u_device.dom_pwr_on[d] = 1'b1;
+        rep_read(RegRepairStatus, first);
+        if (first[d] || u_device.dom_repair_done[d])
+          fail($sformatf("REPAIR_STATUS 0x%08h, port %04b after a power drop in round %0d", first,
+                         u_device.dom_repair_done, round));
+        rep_wait_events(d, round + 1, "repair cut at the update");
+        rep_wait_released(d, "repair cut at the update");
+      end
     end
   endcase
   repeat (20) @(posedge clk);
