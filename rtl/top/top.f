@@ -2,6 +2,7 @@ rtl/common/jlb_pkg.sv
 rtl/common/jlb_tables_pkg.sv
 rtl/common/jlb_sync2.sv
 rtl/common/jlb_rst_sync.sv
+rtl/common/jlb_rst_sample.sv
 rtl/common/jlb_cdc_hs.sv
 rtl/common/jlb_fifo.sv
 rtl/snet/jlb_snet_pkg.sv
@@ -20,6 +21,10 @@ rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv
+rtl/mbist/jlb_mbist_fail_fifo.sv
+rtl/mbist/jlb_mbist_log.sv
+rtl/mbist/jlb_mbist.sv
+rtl/mbist/jlb_bisr.sv
 rtl/ep/jlb_ep_buf.sv
 rtl/ep/jlb_ep_link.sv
 rtl/ep/jlb_ep_regs.sv

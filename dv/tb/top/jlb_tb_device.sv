@@ -11,6 +11,7 @@ module jlb_tb_device
 #(
     // Second device on the same inputs with a key of its own
     parameter bit          Twin            = 1'b0,
+    // Reset values of the repair table base and automatic repair enables
     parameter logic [31:0] RepairBaseReset = '0,
     parameter logic [ 3:0] RepairAutoReset = '0
 ) (
@@ -37,11 +38,14 @@ module jlb_tb_device
   // wrapper, which offers the probe points of the RTL as idle signals.
 `ifdef JLB_GATE_LEVEL
 `define JLB_TB_TOP jlb_gl_top
-`else
-`define JLB_TB_TOP jlb_top #(.RepairBaseReset(RepairBaseReset), .RepairAutoReset(RepairAutoReset))
-`endif
-
   `JLB_TB_TOP u_dut (.*);
+`else
+`define JLB_TB_TOP jlb_top
+  `JLB_TB_TOP #(
+      .RepairBaseReset(RepairBaseReset),
+      .RepairAutoReset(RepairAutoReset)
+  ) u_dut (.*);
+`endif
 
   // Outputs of the twin are its own, its inputs those of the device above
   if (Twin) begin : gen_twin
@@ -226,6 +230,14 @@ module jlb_tb_device
         .rep_si    (dom_rep_si[d]),
         .rep_so    (dom_rep_so[d])
     );
+
+    // The bus and chain rules hold from the first reset on, so a case that
+    // runs no memory session checks that the ports stay quiet
+    initial begin
+      wait (por_n === 1'b0);
+      @(posedge clk);
+      u_memory.check_enable = 1'b1;
+    end
 
     assign dom_scan_out[d]     = (plant_kind == 0) ? gates_scan_out[d] : chains_scan_out[d];
 

@@ -75,7 +75,7 @@
 `JLB_TB_IN (logic [NumDomains-1:0],                dom_rst_ack)
 `JLB_TB_IN (logic [NumDomains-1:0],                dom_pwr_on)
 
-// Memory test bus, repair chain and fuse shadow
+// Memory collars, repair chains and fuse shadow
 `JLB_TB_OUT(logic [NumDomains-1:0],                dom_mem_test_en)
 `JLB_TB_OUT(logic [NumDomains-1:0][MemIdxW-1:0],   dom_mem_sel)
 `JLB_TB_OUT(logic [NumDomains-1:0][MemAddrW-1:0],  dom_mem_addr)

@@ -2,6 +2,7 @@
 -f rtl/top/top.f
 rtl/chk/jlb_sync2_chk.sv
 rtl/chk/jlb_rst_sync_chk.sv
+rtl/chk/jlb_rst_sample_chk.sv
 rtl/chk/jlb_cdc_hs_chk.sv
 rtl/chk/jlb_fifo_chk.sv
 rtl/chk/jlb_auth_chk.sv
@@ -18,6 +19,9 @@ rtl/chk/jlb_snet_ring_chk.sv
 rtl/chk/jlb_ep_chk.sv
 rtl/chk/jlb_sched_chk.sv
 rtl/chk/jlb_regs_chk.sv
+rtl/chk/jlb_domain_chk.sv
+rtl/chk/jlb_mbist_chk.sv
+rtl/chk/jlb_bisr_chk.sv
 dv/tb/top/jlb_tb_clock_gate.sv
 dv/tb/top/jlb_tb_apb_driver.sv
 dv/tb/top/jlb_tb_jtag.sv
