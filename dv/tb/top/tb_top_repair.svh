@@ -55,8 +55,9 @@ localparam int unsigned RepVerdictError = 4;
 localparam int unsigned RepProgPass     = 1;
 localparam int unsigned RepProgAborted  = 3;
 
-// A power loss reaches the cluster through the two-flop synchronizer
-localparam int unsigned RepPowerSettle = 3;
+// A power-down reaches the cluster reset four edges after dom_pwr_on falls,
+// two in the synchronizer and two as a reset request
+localparam int unsigned RepPowerSettle = 4;
 
 // An abort on the pin crosses the scheduler, the ring and the endpoint
 localparam int unsigned RepAbortLimit = 400;
@@ -316,6 +317,13 @@ task automatic rep_set_stuck(input int unsigned d, input logic [63:0] mask,
       `REP_MEMORY(3).rdata_stuck_value = value;
     end
   endcase
+endtask
+
+task automatic rep_collar_checks(input bit enable);
+  `REP_MEMORY(0).check_enable = enable;
+  `REP_MEMORY(1).check_enable = enable;
+  `REP_MEMORY(2).check_enable = enable;
+  `REP_MEMORY(3).check_enable = enable;
 endtask
 
 function automatic logic [40:0] rep_collar(input int unsigned d, input int unsigned m);
@@ -697,7 +705,13 @@ task automatic rep_disturb(input int unsigned kind, input int unsigned d, input 
       rep_reset_edges = 0;
       rep_reset_kind = RepPower;
       u_device.dom_pwr_on[d] = 1'b0;
-      repeat (hold) @(posedge clk);
+
+      // The collars check their bus against their own power, so their checks
+      // are held off until the cluster reset has taken the outputs down
+      rep_collar_checks(1'b0);
+      repeat (RepPowerSettle + 1) @(posedge clk);
+      rep_collar_checks(1'b1);
+      repeat (hold - RepPowerSettle - 1) @(posedge clk);
       @(negedge clk);
       u_device.dom_pwr_on[d] = 1'b1;
       rep_reset_kind = 0;
