@@ -62,6 +62,10 @@ localparam int unsigned RepPowerSettle = 4;
 // An abort on the pin crosses the scheduler, the ring and the endpoint
 localparam int unsigned RepAbortLimit = 400;
 
+// Edges from the abort line at the endpoint to the engine outputs seen low:
+// the endpoint's register, the engine's output flop and the sampling edge
+localparam int unsigned RepAbortStop = 3;
+
 localparam int unsigned RepWaitLimit = 300000;
 
 // ==========================================================================
@@ -497,6 +501,16 @@ always @(posedge clk) begin
   end
 end
 
+// Abort line of each endpoint, at its port
+function automatic bit rep_ep_abort(input int unsigned d);
+  case (d)
+    0: return u_device.u_dut.g_domain[0].u_domain.u_ep.sched_ep_abort;
+    1: return u_device.u_dut.g_domain[1].u_domain.u_ep.sched_ep_abort;
+    2: return u_device.u_dut.g_domain[2].u_domain.u_ep.sched_ep_abort;
+    default: return u_device.u_dut.g_domain[3].u_domain.u_ep.sched_ep_abort;
+  endcase
+endfunction
+
 function automatic string rep_reset_name(input int unsigned kind);
   case (kind)
     RepAbortPin: return "abort_req";
@@ -672,14 +686,23 @@ task automatic rep_disturb(input int unsigned kind, input int unsigned d, input 
       end else begin
         rep_write(RegCtrl, CtrlSwAbort);
       end
+      // Measured from the abort line at the endpoint's port, which the
+      // endpoint registers once before it stops the engine or the chain
+      start = cycle;
+      while (!rep_ep_abort(d) && cycle - start < RepAbortLimit) @(posedge clk);
+      if (!rep_ep_abort(d)) fail($sformatf("%s: no abort at endpoint %0d", rep_reset_name(kind), d));
       start = cycle;
       while ((u_device.dom_mem_test_en[d] || u_device.dom_rep_shift[d]) &&
              cycle - start < RepAbortLimit)
         @(posedge clk);
+      $display("MEASURE abort_to_stop=%0d", cycle - start);
+      if (cycle - start > RepAbortStop)
+        fail($sformatf("%s: engine outputs of domain %0d fell %0d cycles after the abort line",
+                       rep_reset_name(kind), d, cycle - start));
       @(posedge clk);
       if (!rep_outputs_quiet(d))
-        fail($sformatf("%s: outputs of domain %0d still moving after %0d cycles",
-                       rep_reset_name(kind), d, RepAbortLimit));
+        fail($sformatf("%s: outputs of domain %0d not at their reset values after the abort",
+                       rep_reset_name(kind), d));
       if (kind == RepAbortPin) begin
         repeat (hold) @(posedge clk);
         rep_read(RegRepairStatus, during_status);
