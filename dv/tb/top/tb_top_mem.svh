@@ -23,8 +23,9 @@ localparam int unsigned MemPhaseEnded = 4;
 localparam int unsigned MemPhaseInRst = 5;
 
 // Cycles allowed for an output to reach its reset value after a power
-// loss, which reaches the cluster through the two-flop synchronizer
-localparam int unsigned MemPowerDropCycles = 3;
+// loss: two edges through the synchronizer, two more to the cluster reset
+// request and one for the reset itself
+localparam int unsigned MemPowerDropCycles = 5;
 
 // The abort travels from the pin through the scheduler and the ring
 localparam int unsigned MemAbortCycles = 400;
@@ -279,7 +280,6 @@ task automatic mem_read_settings();
       "mem_chain_fault":
       mem_set_chain(entry.field[0], entry.field[1], entry.field[2], entry.field[3], 0);
       "mem_rdata_stuck": mem_set_stuck(entry.field[0], entry.field[1], entry.field[2]);
-      "mem_allow": ;
       "mem_fault": begin
         if (entry.field[1] == 'hFF) mem_add_fault(entry.field[0], entry.field[2],
                                                    mem_fault_of(entry.field));
