@@ -1514,100 +1514,6 @@ The reset tests take the rules below where the interface specification is open.
   (Unlock Resets) requires.
 * After a drain the tests expect ``AXI_ERRORS`` to be zero.
 
-Repair Request and Memory Reset Tests
--------------------------------------
-
-These tests exercise the repair requests, the memory and repair outputs across aborts and
-resets, and the findings of the memory review (Design Review Results). Their cases come from
-``dv/model/top_gen_repair.py``, which takes every collar register, fail flag, fail count, repair
-table entry and verdict from the memory reference model ``dv/model/jlb_mbist_model.py``. It also
-checks each table CRC against Python's ``zlib.crc32`` and the stuck-bit fail count against a
-count of its own. The cases run in ``tb_top`` through ``tb_top_repair.svh``. The boot cases run
-in ``tb_top_boot``, which sets ``RepairBaseReset`` to 0x18000 and ``RepairAutoReset`` to 0xF.
-Each test waits for every report and then checks the verdicts in order per domain, the collar
-repair registers, the repair update count, ``REPAIR_STATUS``, ``dom_repair_done``, the
-interrupt and alarm bits it names, the collar, responder and traffic models, and that every
-domain is back in function. A probe on the host link recomputes the CRC of every request.
-Throughout a reset the memory and repair outputs must hold their reset values (for a power-down
-from the fifth edge after ``dom_pwr_on`` falls), and ``dom_repair_done`` must stay low through
-``por_n`` and a power-down and keep its value through ``rst_n``.
-
-.. list-table:: Repair request and memory reset tests
-   :header-rows: 1
-   :widths: 22 40 38
-
-   * - Test
-     - Stimulus
-     - Checks
-   * - ``top_rep_mr1_boot``
-     - Boot bench, fuse shadow valid, no software access
-     - Four repairs PASS, every collar loaded as the model, no APB access before the last
-       ``dom_repair_done``, no alarm
-   * - ``top_rep_mr1_rst``
-     - Boot bench, ``rst_n`` for 20 cycles 10 cycles into the shift of domain 3
-     - ``dom_repair_done`` kept through the reset, the requests of every unloaded domain
-       pending again 8 cycles after the release, one update per domain, all loaded
-   * - ``top_rep_mr1_power``
-     - Boot bench, key-off program of MEMORY sessions on domains 0, 2 and 1 under ``BUDGET``
-       0x30, domain 1 powered down for 50 cycles while domain 0 runs, fuse shadow invalid
-       until domain 2 has run 300 cycles
-     - Domain 1 not isolated while its request waits, START kinds REPAIR, REPAIR, MEMORY on
-       domain 1, every MEMORY session PASS, ``POWER_RETURN`` set, program PASS
-   * - ``top_rep_mr2_fuse``
-     - Boot bench, fuse shadow invalid for 2,000 cycles
-     - No isolation and no fuse shadow read while invalid, every request pending, then four
-       repairs PASS
-   * - ``top_rep_mr2_crc``
-     - Boot bench, CRC of the domain 2 entry corrupted
-     - Domain 2 ERROR with no request packet on the ring, its collars empty, ``REPAIR`` alarm
-       and ``REPAIR_FAIL`` interrupt, the other domains loaded
-   * - ``top_rep_mr3_rst_keep``, ``top_rep_mr3_pwr_rst``
-     - Software repair of domain 0, then ``rst_n`` for 30 cycles, or of domain 1, then a
-       30-cycle power-down during ``rst_n``
-     - ``dom_repair_done`` kept through ``rst_n``, low after the power-down, first
-       ``REPAIR_STATUS`` read agrees, a second repair PASS
-   * - ``top_rep_mr3_pwr_update``
-     - Domain 2 powered down for 30 cycles 0 to 3 cycles after the last shift cycle and inside
-       the update cycle, in five repairs
-     - ``dom_repair_done`` low after each drop, reports PASS or ERROR, a last repair PASS
-   * - ``top_rep_mr4_stuck``
-     - Read data bit 0 of domain 3 stuck at 1, eight memories of 16 words, March C- on two
-       backgrounds
-     - FAIL, ``MEM_FLAGS`` 0xFF, ``EP_MEM_RESULT`` read over JTAG with the model's count of 704
-       failing reads
-   * - ``top_rep_mr5_pwr_ended``
-     - Two MEMORY sessions on domain 2 with different faults, power-down right after the
-       second ENDED status reaches the host
-     - ``MEM_FLAGS`` equal to the model's flags of each session
-   * - ``top_rep_<abort>_mem``, ``top_rep_<abort>_rep`` for ``abort_pin``, ``abort_sw``,
-       ``por``, ``rst`` and ``pwr``
-     - ``abort_req`` (50 cycles), ``CTRL.SW_ABORT``, ``por_n``, ``rst_n`` (20 cycles) or a
-       power-down (40 cycles) 100 cycles into a MEMORY session of domain 1, or 40 cycles into
-       the repair shift of domain 2 beside a program on domain 3
-     - Outputs quiet, no update, ``REPAIR_STATUS`` read in the first cycle after the release
-       (request kept through an abort, cleared by ``por_n`` and ``rst_n``), ABORT or ERROR as
-       specified and no report of a session cut by a reset, then the program or repair again
-       PASS
-   * - ``top_rep_crc_setup``, ``top_rep_crc_image``
-     - ``INJECT`` armed for WRITEs to the domain after its ``EP_CFG2`` WRITE, and again after
-       each corrupted packet until the block WRITE is hit
-     - The block sent with a bad CRC and again whole, the applied START after it, the engine
-       after that START, PASS, collars as the model
-   * - ``top_rep_inrun``
-     - LOGIC program on domains 0, 2 and 3 (domain 2 with a wrong golden), then a MEMORY
-       session on domain 1 under the in-run monitor
-     - ``VERDICTn`` of the other domains unchanged, their clock and traffic undisturbed, PASS
-   * - ``top_rep_budget``
-     - Software requests: domain 1 while a MEMORY session holds the whole ``BUDGET`` 0x30, then
-       domains 0, 2 and 3 with ``REPAIR_WEIGHT`` 0x18
-     - Reset values of the repair registers, domain 1 held until the session ends, two
-       repairs at once at most and at least, domain 3 after domains 0 and 2
-   * - ``top_rep_fail_alarm``
-     - Broken chain on domain 2, then automatic repair on domain 0 and a power cycle of it
-     - FAIL with ``REPAIR_FAIL``, ``REPAIR``, ``irq`` and ``fc_alarm`` and their clearing,
-       ``POWER_RETURN`` and a second repair of domain 0 on its own request, domain 2 held until
-       software asks again
-
 Top-Level Results
 -----------------
 
@@ -1981,6 +1887,101 @@ listed below.
    * - ``top_mem_mr5_pwr_ended``
      - MR-5: power-down right after the ENDED status of a failing session, ``MEM_FLAGS`` against
        the model
+
+Repair Request and Memory Reset Tests
+-------------------------------------
+
+These tests exercise the repair requests, the memory and repair outputs across aborts and
+resets, and the findings of the memory review (Design Review Results). Their cases come from
+``dv/model/top_gen_repair.py``, which takes every collar register, fail flag, fail count, repair
+table entry and verdict from the memory model (`Memory Model`_). It also checks each table CRC
+against Python's ``zlib.crc32`` and the stuck-bit fail count against a count of its own. The
+failing read count of the stuck-bit case is read from ``EP_MEM_RESULT`` by a ring access over
+JTAG after an unlock. The cases run in ``tb_top`` through ``tb_top_repair.svh``. The boot cases run
+in ``tb_top_boot``, which sets ``RepairBaseReset`` to 0x18000 and ``RepairAutoReset`` to 0xF.
+Each test waits for every report and then checks the verdicts in order per domain, the collar
+repair registers, the repair update count, ``REPAIR_STATUS``, ``dom_repair_done``, the
+interrupt and alarm bits it names, the collar, responder and traffic models, and that every
+domain is back in function. A probe on the host link recomputes the CRC of every request.
+Throughout a reset the memory and repair outputs must hold their reset values (for a power-down
+from the fifth edge after ``dom_pwr_on`` falls), and ``dom_repair_done`` must stay low through
+``por_n`` and a power-down and keep its value through ``rst_n``.
+
+.. list-table:: Repair request and memory reset tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_rep_mr1_boot``
+     - Boot bench, fuse shadow valid, no software access
+     - Four repairs PASS, every collar loaded as the model, no APB access before the last
+       ``dom_repair_done``, no alarm
+   * - ``top_rep_mr1_rst``
+     - Boot bench, ``rst_n`` for 20 cycles 10 cycles into the shift of domain 3
+     - ``dom_repair_done`` kept through the reset, the requests of every unloaded domain
+       pending again 8 cycles after the release, one update per domain, all loaded
+   * - ``top_rep_mr1_power``
+     - Boot bench, key-off program of MEMORY sessions on domains 0, 2 and 1 under ``BUDGET``
+       0x30, domain 1 powered down for 50 cycles while domain 0 runs, fuse shadow invalid
+       until domain 2 has run 300 cycles
+     - Domain 1 not isolated while its request waits, START kinds REPAIR, REPAIR, MEMORY on
+       domain 1, every MEMORY session PASS, ``POWER_RETURN`` set, program PASS
+   * - ``top_rep_mr2_fuse``
+     - Boot bench, fuse shadow invalid for 2,000 cycles
+     - No isolation and no fuse shadow read while invalid, every request pending, then four
+       repairs PASS
+   * - ``top_rep_mr2_crc``
+     - Boot bench, CRC of the domain 2 entry corrupted
+     - Domain 2 ERROR with no request packet on the ring, its collars empty, ``REPAIR`` alarm
+       and ``REPAIR_FAIL`` interrupt, the other domains loaded
+   * - ``top_rep_mr3_rst_keep``, ``top_rep_mr3_pwr_rst``
+     - Software repair of domain 0, then ``rst_n`` for 30 cycles, or of domain 1, then a
+       30-cycle power-down during ``rst_n``
+     - ``dom_repair_done`` kept through ``rst_n``, low after the power-down, first
+       ``REPAIR_STATUS`` read agrees, a second repair PASS
+   * - ``top_rep_mr3_pwr_update``
+     - Domain 2 powered down for 30 cycles 0 to 3 cycles after the last shift cycle and inside
+       the update cycle, in five repairs
+     - ``dom_repair_done`` low after each drop, reports PASS or ERROR, a last repair PASS
+   * - ``top_rep_mr4_stuck``
+     - Read data bit 0 of domain 3 stuck at 1, eight memories of 16 words, March C- on two
+       backgrounds
+     - FAIL, ``MEM_FLAGS`` 0xFF, ``EP_MEM_RESULT`` read over JTAG with the model's count of 704
+       failing reads
+   * - ``top_rep_mr5_pwr_ended``
+     - Two MEMORY sessions on domain 2 with different faults, power-down right after the
+       second ENDED status reaches the host
+     - ``MEM_FLAGS`` equal to the model's flags of each session
+   * - ``top_rep_<abort>_mem``, ``top_rep_<abort>_rep`` for ``abort_pin``, ``abort_sw``,
+       ``por``, ``rst`` and ``pwr``
+     - ``abort_req`` (50 cycles), ``CTRL.SW_ABORT``, ``por_n``, ``rst_n`` (20 cycles) or a
+       power-down (40 cycles) 100 cycles into a MEMORY session of domain 1, or 40 cycles into
+       the repair shift of domain 2 beside a program on domain 3
+     - Outputs quiet, no update, ``REPAIR_STATUS`` read in the first cycle after the release
+       (request kept through an abort, cleared by ``por_n`` and ``rst_n``), ABORT or ERROR as
+       specified and no report of a session cut by a reset, then the program or repair again
+       PASS
+   * - ``top_rep_crc_setup``, ``top_rep_crc_image``
+     - ``INJECT`` armed for WRITEs to the domain after its ``EP_CFG2`` WRITE, and again after
+       each corrupted packet until the block WRITE is hit
+     - The block sent with a bad CRC and again whole, the applied START after it, the engine
+       after that START, PASS, collars as the model
+   * - ``top_rep_inrun``
+     - LOGIC program on domains 0, 2 and 3 (domain 2 with a wrong golden), then a MEMORY
+       session on domain 1 under the in-run monitor
+     - ``VERDICTn`` of the other domains unchanged, their clock and traffic undisturbed, PASS
+   * - ``top_rep_budget``
+     - Software requests: domain 1 while a MEMORY session holds the whole ``BUDGET`` 0x30, then
+       domains 0, 2 and 3 with ``REPAIR_WEIGHT`` 0x18
+     - Reset values of the repair registers, domain 1 held until the session ends, two
+       repairs at once at most and at least, domain 3 after domains 0 and 2
+   * - ``top_rep_fail_alarm``
+     - Broken chain on domain 2, then automatic repair on domain 0 and a power cycle of it
+     - FAIL with ``REPAIR_FAIL``, ``REPAIR``, ``irq`` and ``fc_alarm`` and their clearing,
+       ``POWER_RETURN`` and a second repair of domain 0 on its own request, domain 2 held until
+       software asks again
 
 Memory Results
 --------------
