@@ -33,11 +33,17 @@ flow as well. Times are in ps.
      - 20000 ps
      - 50 MHz, JTAG. Unrelated to ``clk``.
    * - Input delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every input
+   * - Input delay
+     - min 82 ps (``clk``), 57 ps (``tck``)
+     - Insertion delay and clock to output time of the launching flop, on every input
    * - Output delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every output
+   * - Output delay
+     - min -82 ps (``clk``), -57 ps (``tck``)
+     - Insertion delay and hold time of the capturing flop, on every output
    * - Crossing bound
      - max 2222 ps
      - Every path between ``clk`` and ``tck``, clock latency not counted, no hold check
@@ -52,6 +58,42 @@ latency of two destination cycles, which is 4,444 ps with ``clk`` as destination
 with ``tck``. The same bound on the synchronizer and reset synchronizer inputs keeps the request
 no later than its data.
 
+Every port of the block meets a flop of the chip that sits on the same clock tree as the block's
+own flops. The layout propagates the clocks through their trees, so a minimum delay of 0 would
+let data launched at the port arrive a whole insertion delay before the capturing flop's clock,
+and hold repair would pad every input path by that much. The minimum input delay is therefore
+the insertion delay of the launching flop plus its clock to output time, and the minimum output
+delay is the negative of the insertion delay of the capturing flop plus its hold time. Both
+constraint files use the same figures, which are lower bounds at the fast corner and are listed
+below. At an input, a figure that is too small leaves hold repair more to do than needed, but
+never too little. At an output, the capturing flop's clock is taken at the same lower bound, so
+clock skew between the block's flop and the capturing flop is left to the timing of the chip.
+
+.. list-table:: Figures of the minimum port delays
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Figure
+     - Value
+     - Source
+   * - Insertion delay, ``clk``
+     - 50 ps
+     - At least four buffer levels for about 47,000 flops when no clock buffer drives more than
+       20 sinks, and no buffer of the library is faster than 12.8 ps at the fast corner
+   * - Insertion delay, ``tck``
+     - 25 ps
+     - At least two buffer levels for the JTAG flops, with the same buffer delay
+   * - Clock to output
+     - 32 ps
+     - Smallest clock to QN delay of the library's flops at the fast corner
+   * - Hold time
+     - 32 ps
+     - Largest hold time of the library's flops at the fast corner
+
+The insertion delays are estimates from the library and the tree's fan-out, not figures of a
+clock tree report. The minimum delays apply at both corners, and at the slow corner the real
+launch is later, so hold repair at that corner still pads input paths by the difference.
+
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. The asynchronous inputs (``por_n``, ``rst_n``, ``trst_n``, ``key_on``, ``key_off``,
 ``abort_req``, ``dom_iso_ack``, ``dom_rst_ack`` and ``dom_pwr_on``) also get delays, and a false
@@ -62,16 +104,14 @@ the reason for every exception.
 Synthesis Results
 =================
 
-The figures below were measured by ``make synth`` on eight threads, which took 78 s of wall time
-for all ten tops. Three slack figures are given for ``clk``. The estimate is the slack that
-synthesis predicts for the layout, with wires, the clock tree and port buffers. The ideal figure
-is timed with ideal clocks and wires by fan-out. The ``tck`` figure is the worst slack of the
-paths that ``tck`` captures, crossing paths included under the bound of `Synthesis Flow`_, and is
-given for the two tops that hold the JTAG clock. A unit built alone has 30% of the period as
-delay on every port. Hold is not timed in synthesis. The rows of ``jlb_top``, ``jlb_domain``,
-``jlb_sched`` and ``jlb_auth`` were measured again after the reset changes of `Reset Structure`_,
-by ``make synth`` restricted to those tops on four threads. The RTL of the other units is that of
-release 1.0.
+The figures below are measured by ``make synth`` at the slow corner, for the whole block and
+each of its units, the March engine and repair chain controller included. Three slack figures
+are given for ``clk``. The estimate is the slack that synthesis predicts for the layout, with
+wires, the clock tree and port buffers. The ideal figure is timed with ideal clocks and wires by
+fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
+included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
+clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
+synthesis. FIGURE-TBD: the threads and the wall time of the ``make synth`` run.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -85,78 +125,89 @@ release 1.0.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 192,804
-     - 47,194
-     - 29,330.4
-     - +11
-     - +144.0
-     - +1,946.4
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - ``jlb_domain``
-     - 28,002
-     - 6,584
-     - 4,268.4
-     - +32
-     - +255.1
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_sched``
-     - 42,876
-     - 10,973
-     - 6,319.9
-     - +266
-     - +155.6
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_regs``
-     - 8,416
-     - 2,112
-     - 1,271.0
-     - +189
-     - +131.7
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_snet_host``
-     - 26,395
-     - 6,908
-     - 4,058.2
-     - +29
-     - +97.3
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_snet_node``
-     - 1,321
-     - 363
-     - 197.0
-     - +651
-     - +723.4
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_ep``
-     - 13,693
-     - 3,273
-     - 2,119.0
-     - +1
-     - +63.3
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_dp``
-     - 12,933
-     - 2,951
-     - 1,967.6
-     - +456
-     - +296.5
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     -
+   * - ``jlb_mbist``
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     -
+   * - ``jlb_bisr``
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_iso``
-     - 221
-     - 40
-     - 31.1
-     - +820
-     - +827.9
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
      -
    * - ``jlb_auth``
-     - 3,786
-     - 1,142
-     - 672.9
-     - +569
-     - +428.5
-     - +1,978.8
-
-Every top meets 450 MHz on ``clk`` by both measures, ``jlb_ep`` by 1 ps in the estimate. The two
-tops with ``tck`` meet 50 MHz with the crossing bound in force.
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
 
 Reset Structure
 ===============
@@ -200,8 +251,9 @@ Results
 -------
 
 The query was run on the ``jlb_top`` netlist of release 1.0 and on the netlist of this
-revision, both from ``make synth`` at full effort. The table below gives the reset and set pins
-by kind of driver.
+revision, both from ``make synth`` at full effort. This revision also contains the memory BIST
+engines and repair chain controllers, so its pin and source counts are larger. The table below
+gives the reset and set pins by kind of driver.
 
 .. list-table:: Asynchronous reset and set pins of jlb_top
    :header-rows: 1
@@ -212,10 +264,10 @@ by kind of driver.
      - This revision
    * - Reset port
      - 210
-     - 210
+     - 230
    * - Last flop of a reset synchronizer
      - 13,865
-     - 14,635
+     - 24,292
    * - Logic ahead of a synchronizer's own flops
      - 16
      - 6
@@ -230,15 +282,16 @@ by kind of driver.
      - 0
    * - All pins
      - 14,930
-     - 14,930
+     - 24,607
 
 The unlock engine reset and the ``tck`` reset behind the TAP now come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``) in place of two-flop data synchronizers. The cluster
-reset of each domain no longer has a gate in front of it. It is cleared by the controller reset,
-and a power-down enters it as a sampled request, two edges after the synchronized power flag
-falls. The six pins left behind logic are the first flops of the controller reset synchronizer
-(``por_n`` with ``rst_n``) and of the two synchronizers of the TAP reset on ``clk`` and ``tck``
-(``trst_n`` with ``por_n``).
+reset of each domain no longer has a gate in front of it. It is a ``jlb_rst_sample`` cleared at
+once by ``por_n`` alone, and the controller reset and a power-down enter it as a sampled
+request, two edges after ``rst_n`` asserts or the synchronized power flag falls. Its two stage
+flops in each domain are therefore counted with the reset ports. The six pins left behind logic
+are the first flops of the controller reset synchronizer (``por_n`` with ``rst_n``) and of the
+two synchronizers of the TAP reset on ``clk`` and ``tck`` (``trst_n`` with ``por_n``).
 
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
@@ -252,27 +305,29 @@ once for each register and source.
      - This revision
    * - Register reset by ``por_n`` alone
      - 3,439
-     - 3,439
+     - 3,443
    * - Register reset through a synchronizer cleared by ``por_n`` alone
      - 0
-     - 675
+     - 2,967
    * - Synchronizer flop, register without reset, port
      - 445
-     - 445
+     - 449
    * - Refused: scheduler register that ``rst_n`` clears asynchronously (read port flops)
      - 672
      - 0
    * - Refused: unlock engine register reset by a data synchronizer (failure count)
      - 3
      - 0
-   * - Refused: endpoint register that ``rst_n`` clears asynchronously (isolation controller)
+   * - Refused: cluster register that ``rst_n`` clears asynchronously (isolation controller)
      - 2,288
-     - 2,288
+     - 0
 
-The scheduler and the unlock engine are clean, so ``make resets`` still fails on the isolation
-controller. Its registers, reset by ``por_n`` alone, read the endpoint's isolation and restore
+``make resets`` passes with no refused pin or source besides the waived TAP. The registers of
+the isolation controller, reset by ``por_n`` alone, read the endpoint's isolation and restore
 requests and its handshake timeout (``ep_iso_isolate_req``, ``ep_iso_restore_req`` and
-``cfg2_q``), which the cluster reset clears at once when ``rst_n`` asserts.
+``cfg2_q``) and ``dom_rep_update`` of the repair chain. Before the cluster reset sampled
+``rst_n``, these 2,292 sources (573 in each domain) were refused, because the cluster reset
+cleared them at once.
 
 Synthesis gave 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
 reset through a register (20 listed and 110 more counted) for release 1.0. The listed ones name
@@ -337,12 +392,10 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on
-the RTL of release 1.0. The layout was not run again after the reset changes of
-`Reset Structure`_. It
-passed in 1,639 s (27 min 19 s). Synthesis ran first, then the layout of the whole ``jlb_top``
-took 1,138 s, of which the GDS merge took 39 s, and the equivalence proof took 113 s. The timing
-of both corners in the sign-off report is listed below (measured by ``make pnr``).
+The figures below come from one ``make pnr`` run into an empty build folder. FIGURE-TBD: the
+cores, the wall time of ``make pnr``, and the times of the layout, the GDS merge and the
+equivalence proof. The timing of both corners in the sign-off report is listed below (measured
+by ``make pnr``).
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
    :header-rows: 1
@@ -354,24 +407,43 @@ of both corners in the sign-off report is listed below (measured by ``make pnr``
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +149.6
-     - +52.0
-     - +928.2
-     - +23.2
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - Total negative slack (ps)
-     - 0.0
-     - 0.0
-     - 0.0
-     - 0.0
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
    * - Failing ends
-     - 0
-     - 0
-     - 0
-     - 0
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
 
-The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 20,000.0 ps for
-``tck``. The size, routing and checks of the same run are listed below (measured by
-``make pnr``).
+The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
+buffers inserted by hold repair are listed below, by the router's log. The first row is the last
+run of release 1.0, which had a minimum delay of 0 on every port.
+
+.. list-table:: Hold buffers inserted in jlb_top (make pnr)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Constraints
+     - After the clock tree
+     - After global routing
+     - Total
+   * - Minimum port delay 0 (release 1.0)
+     - 30,277
+     - 6,390
+     - 36,667
+   * - Minimum port delays of `Synthesis Flow`_
+     - FIGURE-TBD
+     - FIGURE-TBD
+     - FIGURE-TBD
+
+The size, routing and checks of the same run are listed below (measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1
@@ -380,21 +452,21 @@ The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 
    * - Figure
      - Value
    * - Die
-     - 246.1 um x 246.1 um
+     - FIGURE-TBD
    * - Instances, fill included
-     - 452,067
+     - FIGURE-TBD
    * - Signal nets routed, unrouted
-     - 248,935, 0
+     - FIGURE-TBD
    * - Router DRC violations
-     - 0
+     - FIGURE-TBD
    * - ``6_final.gds``
-     - 268,434,556 bytes, 112 structures, 4,790,924 elements in the top structure
+     - FIGURE-TBD: bytes, structures, elements in the top structure
    * - Equivalence proof of the routed netlist
-     - equivalent, 113 s
+     - FIGURE-TBD
    * - Reset check of the synthesized netlist
-     - passed
+     - FIGURE-TBD
    * - ``top_keyoff_one`` on the synthesized netlist
-     - passed, its verdict and its five measures equal to the RTL run
+     - FIGURE-TBD
 
 Sign-off Limits
 ---------------

@@ -41,7 +41,8 @@ measured it.
    * - ``make formal``
      - SymbiYosys proofs of the FIFO, ring node, ring delivery, endpoint buffers, isolation
        handshakes, power-budget admission, compactor, MISR, handshake crossing, unlock engine and
-       request lengths (`Formal Proofs`_).
+       request lengths, and of the March engine, repair chain controller and fail count
+       (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers (`RTL Coverage`_).
@@ -49,6 +50,9 @@ measured it.
      - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
+   * - ``make resets``
+     - Synthesis of ``jlb_top`` and the query of its reset structure, outside CI. The synthesis
+       document (Reset Structure) describes it and its results.
    * - ``make pnr``
      - Synthesis, layout of the whole ``jlb_top`` at the slow and fast corners, the sign-off
        report check, the equivalence proof of the routed netlist and the gate-level runs, outside
@@ -59,12 +63,17 @@ Test Runner
 
 ``make test`` calls ``scripts/run_tests.py`` with the lists ``dv/tests.txt``,
 ``dv/tb/<area>/tests.txt`` for the areas ``common_tb``, ``iso``, ``ring``, ``auth``,
-``cluster``, ``top``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
+``cluster``, ``mbist``, ``top``, ``memmodel``, ``sched_extra`` and ``cov_extra``, and ``dv/tests_random_init.txt`` (`Random Initial
 State`_). A list line is ``<name> <file list> <top> <seed>
 [plusargs]``, or ``<name> cmd <command>`` for a check that is not a simulation
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
 model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
 the background while the tests of the other areas run, and a test of that area waits for it.
+The cases go to a folder of the build that ``make mutants`` and ``make coverage`` share
+(``CASES`` in the Makefile). Beside them is a digest of the generator's inputs (the models in
+``dv/model``, the plant in ``dv/plant`` and the area's own ``gen.sh``), and a target that finds
+the digest unchanged reuses the cases instead of generating them again. A lock keeps two targets
+from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -244,7 +253,13 @@ unit testbench in ``dv/tb/common_tb``. The checkers are listed below.
      - Reset values, ``src_ready`` only in an open session, a new request only after the last
        acknowledge, held data stable, ``dst_valid`` and ``dst_data`` held until taken, capture
        only into an empty register, acknowledge toggles only on a take and then matches the
-       request
+       request. After a destination reset the destination waits for its settle marks and
+       captures nothing until it has seen the source close, a word in flight when the source
+       sees a destination reset ends with ``src_drop_p``, every word taken was offered after
+       the previous take, and the source is never closed for 96 edges of each clock with both
+       sides out of reset. Properties that look one edge back stay off for one edge after a
+       reset, because a pulse with no clock edge inside leaves their past values from before
+       it.
    * - ``jlb_fifo_chk``
      - Empty in reset, no push taken when full, no pop when empty, count within range and equal
        to a shadow queue, pop data in push order
@@ -266,9 +281,12 @@ The tests are listed below. All of them run in ``make test`` and in the Verilato
      - ``tb_cdc_hs`` with 3,000 numbered transfers with random valid and ready, at 450 MHz to
        50 MHz, 50 MHz to 450 MHz and two nearly equal clocks (2,222 ps and 2,310 ps). Twelve
        resets of each side alone, mostly while a transfer is in flight, each followed by an
-       offer in the first source cycle after the reset. Every word arrives at most once and in
-       order, a completed transfer was delivered, and every undelivered one ends with
-       ``src_drop_p`` or a source reset.
+       offer in the first source cycle after the reset. Then 32 resets of each side, shorter
+       than two periods of the other clock, at delays swept from a fire until the source has
+       seen its acknowledge. Every word arrives at most once and in order, a completed transfer
+       was delivered, every undelivered one ends with ``src_drop_p`` or a source reset, the
+       offer after each swept reset is taken within 80 periods of the slower clock, and the
+       sweep hits transfers both before and after their delivery.
    * - ``common_rst_sync``
      - ``tb_rst_sync`` with 400 reset pulses asserted anywhere in the cycle, a quarter shorter
        than a clock period. Assertion within 1 ps, release at the second edge, and ``jlb_sync2``
@@ -419,6 +437,12 @@ The tests are listed below.
    * - ``auth_rst_ring``
      - ``rst_n`` with a ring request out. The request completes as a link error or normally,
        never as refused, and access is locked afterwards.
+   * - ``auth_por_phases``
+     - ``por_n`` alone, with the TAP in Pause-IR, released at 16 phases from 30 ps to almost
+       one TCK period before a rising edge, with TMS held low. The TAP is in Test-Logic-Reset
+       at the first two edges after the release and in Run-Test/Idle at the third, with
+       ``jtag_tdo_en`` low, and IDCODE is read. A second release at the same phase followed by
+       five TCK with TMS high also gives IDCODE, the failure count is zero, and an unlock works.
 
 Register Block
 --------------
@@ -487,6 +511,66 @@ the larger testbenches meet only by chance. Its tests are listed in
      - Push with removal in one cycle at every count, stale and wrong removal index, clear
        with entries held, and random traffic on seeds 1 and 2. Every removed entry and count
        must equal the reference queue.
+
+March Engine and Repair Chain
+-----------------------------
+
+``jlb_mbist`` and ``jlb_bisr`` each have a unit testbench in ``dv/tb/mbist``, with the checkers
+``jlb_mbist_chk`` and ``jlb_bisr_chk`` bound (``rtl/chk/mbist_chk.f``). ``tb_mbist`` holds up to
+eight memories with random contents, a stuck-at fault per memory at one address or at every
+address, and read data returned at the latency of each memory and random in every other cycle,
+so that a compare in the wrong cycle fails. Its reference is written from the chapter Memory BIST
+and Repair of the interface specification. It checks every operation at the bus in every cycle,
+then the fail flags, the failing read count and the fail log against the reference, and the run
+length against the specification's cycle count. ``tb_mbist_sat`` is the same bench with a 4-bit
+failing read count, so that the count reaches its maximum in a short run. ``tb_bisr`` holds a
+repair chain of settable length with an optional stuck or cut stage, and checks the shift, update
+and serial ports against the rules of the repair chain. The tests are listed below.
+
+.. list-table:: March engine and repair chain tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``mbist_march_c_minus``, ``mbist_march_ss``
+     - March C- on four memories and March SS on three, of different geometries and read
+       latencies, each with two sets of backgrounds and no fault, all passing
+   * - ``mbist_cycles_1024``
+     - March C- on one memory of 1,024 words with read latency 3, run length against the
+       specification's count
+   * - ``mbist_stuck_overflow``
+     - A stuck bit at one address of one memory and a stuck data bit at every address of another,
+       which overflows the fail log
+   * - ``mbist_count_saturate``
+     - As ``mbist_stuck_overflow`` in ``tb_mbist_sat``, the count held at its maximum
+   * - ``mbist_abort``
+     - Abort in the select cycle, mid-operation, in the drain, in the cycle before test enable
+       falls and at the second memory's select, each followed by a full run that must pass
+   * - ``mbist_reset``
+     - Reset in the select cycle, mid-operation and in the drain, the memory outputs low before
+       the next edge, and a run started in the first cycle after the release
+   * - ``mbist_log_remove``
+     - A stuck data bit with the log head removed during the run at three rates, so that pushes
+       and removes meet, also on a full log
+   * - ``mbist_random_1`` to ``mbist_random_3``
+     - Random algorithms, geometries, latencies, backgrounds and faults on three seeds, the first
+       run with all eight elements
+   * - ``bisr_pass``, ``bisr_wrong_length``
+     - Images into chains of the set length and of a shorter and a longer one
+   * - ``bisr_mismatch``, ``bisr_broken_chain``
+     - Stuck stages against an image bit of the other value, and a cut chain, with no update
+   * - ``bisr_abort``
+     - Abort in the load, in each pass and its turn, at the last shift and in the tail, up to the
+       cycle before the update of a 30-bit chain
+   * - ``bisr_reset``
+     - Reset in each pass and in the tail, then a run started in the first cycle after the
+       release
+
+The collar, SRAM and repair chain models of the top-level testbench have a bench of their own,
+``tb_memmodel`` in ``dv/tb/memmodel`` (``memmodel_march``, ``memmodel_repair``,
+``memmodel_chain``), which runs them against the memory part of the model before any RTL
+(`Collar Models`_).
 
 Ring Testbench
 ==============
@@ -991,6 +1075,10 @@ harness parameter ``Twin`` adds a second ``jlb_top`` on the same inputs with a k
 for the secrecy bench. The gate-level file list defines ``JLB_GATE_LEVEL``, and the harness then
 holds the netlist wrapper in place of ``jlb_top``. Tests reach the device and the models through
 the harness instance ``u_device``.
+Each domain of the harness also holds a memory domain model with its collars and repair chain
+(`Collar Models`_), and the AXI memory holds the fuse shadow with its valid output.
+``tb_top_boot`` is ``tb_top`` with the ``jlb_top`` parameters ``RepairBaseReset`` and
+``RepairAutoReset`` set, for the boot repair cases.
 
 .. list-table:: Testbench models
    :header-rows: 1
@@ -1221,6 +1309,13 @@ never isolated and carried traffic throughout.
      - Admission under a tight budget on four domains
      - Two sessions per domain, weights 5, 4, 3 and 2, ``BUDGET`` 9
      - Eight PASS verdicts, isolated weight never above 9, two domains isolated at once
+   * - ``top_budget_race``
+     - ``BUDGET`` written in an admission decision cycle
+     - Domain 0 (weight 4) then domain 1 (weight 3) under ``BUDGET`` 9. The testbench lowers
+       ``BUDGET`` to 5 in a write whose access phase is the decision cycle of the second
+       admission, and puts back 9 eight cycles later
+     - Two PASS verdicts, the value 5 first seen in the start-pulse cycle (checked by the
+       testbench), no checker fires
    * - ``top_pwr_glitch``
      - Power loss mid-shift of a tested domain
      - Domain 1 (weight 3) and domain 0 (weight 4) under ``BUDGET`` 7, ``dom_pwr_on[1]`` low for
@@ -1419,7 +1514,7 @@ The reset tests lock the unlock engine out with three wrong responses, request a
 start a key-off program with one session on each domain (P = 96, W = 16, R = 8). A second scan
 of CHALLENGE is started, and at its bit 32, with one domain in mid-shift, the reset is asserted
 alone for 400 cycles. Every port of the reset's row in the interface specification (Resets) is
-checked at each ``clk`` edge of the reset. From the first cycle after the release an APB write
+checked at each ``clk`` edge of the reset from which the row applies to it. From the first cycle after the release an APB write
 and read back, a TAP access with an instruction load, and a new program start are made, each
 with its result checked. These and the clean-up tests are listed below.
 
@@ -1490,6 +1585,16 @@ with its result checked. These and the clean-up tests are listed below.
      - Domain 0 reset and released after the relock with no program and no report,
        ``EP_STATUS`` read after a new unlock shows tag 0x5A, ENDED, ABORT, the program session
        PASS
+   * - ``top_unlock_pulse``
+     - A short ``rst_n`` pulse during an unlock never delivers the RESPONSE twice.
+     - ``rst_n`` low for 5 cycles (11 ns, under two TCK periods) at 2 to 90 cycles after the
+       Update-DR of a RESPONSE (nine offsets), with one and then two challenge requests ahead
+       of it, each followed by an unlock with no pulse, then a program with one session on
+       domain 0. Responses come from the PRESENT-80 model.
+     - Up to 38 cycles the attempt is abandoned and counts nothing, from 70 cycles a wrong
+       response counts exactly one failure (UNLOCK_STATUS and ``AUTH_STATUS``), the status is
+       valid and idle after every pulse, every following unlock succeeds with the count
+       unchanged, and the session PASS
    * - ``top_early_slverr``, ``top_early_link``
      - Late beats of a session that ended early are not taken by the next session on its
        domain.
@@ -2174,24 +2279,29 @@ Formal Proofs
 Proof Method
 ------------
 
-Nine blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring of
-host, nodes and endpoint link layers, the endpoint register block with its buffers, the
+Twelve blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
+of host, nodes and endpoint link layers, the endpoint register block with its buffers, the
 isolation controller, the admission stage of the scheduler, the compactor and MISR of the
-compare unit, the handshake clock crossing and the unlock engine. Four more proofs show that
+compare unit, the handshake clock crossing, the unlock engine, the March engine, its fail log
+and the repair chain controller. Four more proofs show that
 every request reaches the ring with a length that an endpoint serves. Each proof reads the RTL
 unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
-for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
+for ``make formal``. The proofs run side by side, as many at a time as the machine has cores
+(``FORMAL_JOBS`` sets another number), and the longest proofs start first. The runner prints one
+line per proof as it ends, then every result in the order of the proof files and the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the three ring delivery proofs, which are bounded model checks
-(``abc bmc3``) to the depth given in `Ring Delivery`_. The FIFO, node, endpoint buffer, isolation,
-crossing and request length proofs use ``abc pdr``, which either finds an inductive invariant or a
-counterexample, so no depth applies. The admission, compaction, MISR and unlock proofs use
+Every proof is unbounded except the three ring delivery proofs, the crossing's progress proof
+and the March engine's address order proof, which are bounded model checks to the depth given in
+`Ring Delivery`_, `Handshake Crossing`_ and `March Engine and Repair Chain Proofs`_. The FIFO,
+node, endpoint buffer, isolation, crossing, request length, repair update and fail count proofs use
+``abc pdr``, which either finds an inductive invariant or a counterexample, so no
+depth applies. The admission, compaction, MISR and unlock proofs use
 k-induction with the depth given in their sections. Each property of the other proofs also exists as
 a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator in the tests
 named in the table of `Proof Results`_. The ring delivery and endpoint buffer proofs are the
@@ -2202,10 +2312,13 @@ Proof Results
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
 wall-clock times of one full run on a shared 8-core machine whose load average lay between
-about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+about 5 and 14, and are given as a guide only. The proofs ran one after another then. In that run
 all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
-length proofs come from a later ``make formal`` run, in which all 21 proofs passed.
+length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
+of the three crossing proofs come from runs of each proof alone after the destination's settle
+marks were added. The proofs now number 26. FIGURE-TBD: the number of proofs passed and the run
+time of ``make formal`` on this revision, side by side on ``FORMAL_JOBS`` cores.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -2288,13 +2401,16 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
        other ``iso_*`` tests
    * - ``jlb_sched_admit``
      - ``sched_admit``
-     - Descriptors are admitted or skipped in program order, an admitted one fitted under the
-       ``BUDGET`` of its decision cycle, and a waiting one that fits is admitted within five
-       cycles (`Power-Budget Admission`_).
-     - Pass
-     - 8 s
+     - Descriptors are admitted or skipped in program order, every admission, repairs
+       included, fits under the ``BUDGET`` of its decision cycle, a repair goes only to an
+       idle, powered domain that wants one, a MEMORY descriptor is skipped with ERROR only for
+       an unrepaired domain, and a waiting one that fits is admitted within five cycles
+       (`Power-Budget Admission`_).
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time of ``sched_admit`` with the repair inputs
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
-       ``a_admit_in_time``, in the top-level tests
+       ``a_admit_in_time`` and the repair and MEMORY admission checks of ``jlb_sched_chk``, in
+       the top-level tests and ``sched_*``
    * - ``jlb_cmp_compactor``
      - ``cmp_compactor``
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
@@ -2312,11 +2428,25 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
      - The source holds its word while the destination may capture it, and each request is
-       captured once with its own data (`Handshake Crossing`_).
+       captured once with its own data and taken at most once, across resets of either side
+       (`Handshake Crossing`_).
      - Pass
-     - 114 s
-     - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
-       tests
+     - 170 s
+     - ``a_src_quiet_under_capture``, ``a_take_once``, in ``common_cdc_*``, the unlock tests
+       and the top-level tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_loss``
+     - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
+     - Pass
+     - 379 s
+     - ``a_src_drop_at_peer_reset``, in the same tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_progress``
+     - The source opens within 32 of its edges after the start-up reset, with neither clock
+       rising twice between two edges of the other. Bounded, depth 68 (`Handshake Crossing`_).
+     - Pass
+     - 13 s
+     - ``a_no_wedge``, in the same tests
    * - ``jlb_auth_engine``
      - ``auth_unlock_tap``
      - Access is unlocked only by a matching response, failures are counted and lock out at
@@ -2361,6 +2491,31 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
      - Pass
      - 45 s
      - ``a_resend_len`` of ``jlb_snet_host_chk``, in the ring and top-level tests
+   * - ``jlb_mbist``
+     - ``mbist_address_order``
+     - Every operation falls on the address of its visit, in element order and in the
+       element's address order, each word once per element (`March Engine and Repair
+       Chain Proofs`_). Bounded, depth 40.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_element_first_address``, ``a_address_step``, ``a_element_last_address`` of
+       ``jlb_mbist_chk``, in the ``mbist_*``, memory cluster and memory top-level tests
+   * - ``jlb_bisr``
+     - ``bisr_update``
+     - The update strobe is pulsed once, only after a full second pass that matched the image
+       and without an abort.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_update_after_full_match``, ``a_update_single``, ``a_no_update_after_abort``,
+       ``a_shift_count`` of ``jlb_bisr_chk``, in the ``bisr_*``, cluster and top-level tests
+   * - ``jlb_mbist_log``
+     - ``mbist_count_saturate``
+     - The failing read count counts logged failing reads, saturates at its maximum and is zero
+       after a clear.
+     - FIGURE-TBD: result
+     - FIGURE-TBD: run time
+     - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
+       ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
 
@@ -2399,7 +2554,9 @@ fetch unit reads one descriptor at a time, granted only while requested, in eigh
 gaps and a read error on any beat. A context holds its weight from the cycle after its start
 pulse until the session ends at any time, and returns to idle at any later time. ``BUDGET``,
 ``dom_pwr_on``, the endpoint and host idle flags and the report handshake are free in every
-cycle. Every descriptor carries its number in the program in the low bits of its mask table
+cycle, and so are the repair inputs: the repair wants and pending flags, the repair-loaded flags,
+the automatic repair enables, the repair weight and the program's repair block. A descriptor is a
+LOGIC or a MEMORY descriptor. Every descriptor carries its number in the program in the low bits of its mask table
 address, and the harness keeps its own copy of the descriptors of the running program. The
 properties are listed below.
 
@@ -2418,9 +2575,15 @@ properties are listed below.
      - In the decision cycle the domain's context, endpoint and host were idle, the domain was
        powered, the descriptor was valid, and the held weight plus its weight was at most the
        ``BUDGET`` of that cycle.
+   * - ``a_admit_within_budget``
+     - Every admission, a repair included, keeps the weight held in the cycle before plus its
+       own weight within the ``BUDGET`` of its decision cycle.
+   * - ``a_repair_wanted``
+     - A repair is admitted only for an idle, powered domain that wants one.
    * - ``a_skip_error``, ``a_skip_not_run``, ``a_skip_verdict``
-     - ERROR only for an invalid descriptor or a weight above ``BUDGET``, NOT_RUN only for an
-       unpowered domain, and no other verdict.
+     - ERROR only for an invalid descriptor, a weight above ``BUDGET`` or a MEMORY descriptor of
+       a powered domain whose automatic repair is on and whose repair is not loaded, NOT_RUN
+       only for an unpowered domain, and no other verdict.
    * - ``a_admit_in_time``
      - A descriptor at the head that is valid and powered, whose context, endpoint and host are
        idle and that fits under an unchanged ``BUDGET`` is admitted (start pulse) no later than
@@ -2567,16 +2730,20 @@ only that a push to a full buffer changes nothing.
 Handshake Crossing
 ------------------
 
-``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both resets free
-(multiclock, ``abc pdr``). No control logic reads the data, and each data bit is one flop per
+``cdc_hs`` and ``cdc_hs_loss`` prove ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both
+resets free (multiclock, ``abc pdr``), so a reset of either side can fall at any phase of either
+clock while a word crosses. No control logic reads the data, and each data bit is one flop per
 side, so the width does not change the rule. Each request carries its own number, counted over
 every reset, and the destination notes the number of each word it captures. A source reset
 clears the note, and so does the first destination edge that sees a newer request, so that
 numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
 of either side or end with ``src_drop_p``. The capture properties
 apply to a request fired after the last source reset, because a reset that coincides with the
-source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
-listed below.
+source edge of a fire loses the word although the offer saw ``src_ready``. The destination also
+notes the number of each word it hands over, and that note survives resets of either side.
+The harness holds two crossings, one in each direction between the two clock domains. They
+share only the clocks and resets, which are free or bounded alike both ways, so the proofs run
+with the first one alone (``BothWays`` selects both). The properties are listed below.
 
 .. list-table:: Crossing properties
    :header-rows: 1
@@ -2594,6 +2761,26 @@ listed below.
    * - ``a_no_overwrite``
      - No new request is taken before the last one was captured, unless a reset of either side
        or a drop came in between.
+   * - ``a_take_once``
+     - No word is handed over at the destination twice, whatever reset came in between.
+   * - ``a_no_silent_loss`` (``cdc_hs_loss``)
+     - A new request follows a word that was handed over, a ``src_drop_p`` or a source reset,
+       so a destination reset never loses a word without a drop report.
+   * - ``a_no_wedge`` (``cdc_hs_progress``)
+     - With the destination always ready and both sides out of reset, the source is ready
+       again within 32 of its edges after the last reset or word.
+
+The loss property is proved on its own, because ``abc pdr`` does not finish it within the time
+limit together with the others. The progress proof needs a bound on the clock ratio, and
+``cdc_hs_progress`` allows no clock to rise twice between two edges of the other. ``abc pdr`` did
+not finish it, so it is a bounded check to depth 68. The count of 32 source edges can only
+complete after step 64, so the check covers the opening after the start-up reset and resets in
+its first few steps. A wedge after later resets is checked in simulation by ``a_no_wedge`` of
+``jlb_cdc_hs_chk`` and by the recovery bound of ``common_cdc_*``.
+
+With a destination that opens at once after its own reset, with no settle marks and its
+synchronized view of the far reset starting released, ``cdc_hs`` fails ``a_capture_once`` at
+step 72. That run is not committed.
 
 The proof leaves out metastability, which the extra synchronizer flops and the four settle
 beats after a source reset address. With the source from before the settle beats, the proof
@@ -2711,6 +2898,41 @@ simulator, a builder whose new header length is wrong fails ``ring_random_clean_
 The cover point for ``RESP_BAD_LEN`` was removed from the endpoint link checker as unreachable
 by design, with a comment at its place naming the four proofs.
 
+March Engine and Repair Chain Proofs
+------------------------------------
+
+Three proofs cover the March engine and the repair chain controller. They are listed below.
+
+.. list-table:: March engine and repair chain proofs
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Proof
+     - Harness and properties
+   * - ``mbist_address_order``
+     - ``jlb_mbist`` with one memory of up to 4 words, one background and a free algorithm of up
+       to 3 elements of up to 2 operations, started once after reset. Every operation falls on
+       the address of its visit in element order, in the element's address order, with the
+       element's write or read. Each word is visited once per element, and each element ends
+       after all words. The run ends only after every element has passed. Bounded model check,
+       depth 40, which holds a whole run of at most 24 operations, the select cycle and the
+       drain.
+   * - ``bisr_update``
+     - ``jlb_bisr`` with an 8-bit image and a free length, the readback seen at the chain ports.
+       The update strobe is pulsed only at the end of a session that was not aborted, after
+       exactly twice the length in shift cycles, when every bit of the second pass returned the
+       image bit of its shift cycle, and never together with a shift. ``abc pdr``, unbounded.
+   * - ``mbist_count_saturate``
+     - ``jlb_mbist_log`` alone. The failing read count never decreases, grows by one for each
+       logged failing read until it reaches its maximum and then holds it, and is zero after a
+       clear. ``abc pdr``, unbounded.
+
+The concurrent forms of these properties are ``a_element_first_address``, ``a_address_step``,
+``a_element_last_address``, ``a_reads_saturate``, ``a_reads_count`` and ``a_reads_hold`` of
+``jlb_mbist_chk`` and ``a_update_after_full_match``, ``a_update_single``,
+``a_no_update_after_abort`` and ``a_shift_count`` of ``jlb_bisr_chk``. They run in the
+``mbist_*`` and ``bisr_*`` tests, the memory cluster tests and the memory top-level tests.
+
 Properties in Simulation
 ------------------------
 
@@ -2736,7 +2958,9 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        a xorshift64 error stream and the error stream alone, and the window snapshots must add
        up.
    * - ``jlb_cdc_hs_chk``
-     - ``a_src_quiet_under_capture``
+     - ``a_src_quiet_under_capture``, ``a_take_once`` (across clocks, simulation only),
+       ``a_src_drop_at_peer_reset`` for the loss property, ``a_no_wedge`` (96 edges of each
+       clock with both sides out of reset) for the progress property
    * - ``jlb_auth_chk``
      - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout`` (no
        attempt runs while locked out), and ``a_ring_req_served`` and ``a_ring_req_last`` (the
@@ -2755,10 +2979,10 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        ``a_resend_len`` for every domain against a table of the length allocated with each
        ``seq`` (the request lengths), on the builder and window signals of the host
 
-The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
-start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
-can make it fire on a correct design. No test writes ``BUDGET`` in that cycle.
-``a_admit_budget_in_force`` uses the decision cycle.
+``a_admit_within_budget`` of the scheduler checker adds the admitted weight to the weight held
+in the start-pulse cycle and compares the sum with ``BUDGET`` of the decision cycle, one cycle
+earlier, as ``a_admit_budget_in_force`` does. ``top_budget_race`` lowers ``BUDGET`` in a decision
+cycle, and both hold.
 
 Proof Counterexample
 --------------------
@@ -2818,9 +3042,13 @@ runs that pass are merged with ``verilator_coverage``, which also writes annotat
 the build folder. A failed run is reported and fails the target, and its data are left out of
 the merge.
 
-The shipped top (``rtl/top/top.f``, ``jlb_top``) is also built and run once without stimulus.
-This run adds no hits, but it lists every coverage point of the shipped design, so a file that
-no testbench reaches counts as uncovered instead of dropping out of the figures.
+Every coverage point of the shipped design (``rtl/top/top.f``, ``jlb_top``) must be listed, so
+that a file that no testbench reaches counts as uncovered instead of dropping out of the
+figures. The top-level testbench compiles the whole shipped list and holds an instance of
+``jlb_top``, so each of its runs lists every such point. The runner checks this from the file
+lists and the instance, and requires at least one passing run of such a testbench. Only when no
+testbench holds the shipped top is it built alone and run once without stimulus. The two top
+builds compile on every core, and the smaller builds run at a lower priority beside them.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -2931,8 +3159,10 @@ Coverage Results
 ----------------
 
 The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on the
-release. All 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
+`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on
+release 1.0, which had no memory BIST. FIGURE-TBD: the table of this revision from
+``make coverage``, with the ``mbist`` unit, the number of simulation runs and the run time. In
+the release 1.0 run all 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
 earlier run had failed ``common_rst_sync`` in the Verilator build, because the two-state start of
 that build gives the reset synchronizer output no falling edge at the first assertion, so
 ``jlb_sync2`` takes its reset value only at the first clock. The testbench now lets that first
@@ -3007,8 +3237,10 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 100, one for each feature, mode and corner case of the
-requirements and the interface specification that a checker can observe. The testbenches hold no
+section of each checker. There are 162, one for each feature, mode and corner case of the
+requirements and the interface specification that a checker can observe. The 100 of release 1.0
+are listed first, and the 62 of memory BIST and repair loading follow in `Memory BIST Cover
+Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
 monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
@@ -3218,6 +3450,75 @@ Three points were missed in an earlier run and are dealt with as follows.
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
 `Coverage Results`_.
 
+Memory BIST Cover Points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points added with memory BIST and repair loading are listed below by checker.
+FIGURE-TBD: the points hit by ``make coverage`` on this revision, of 62, and the tests that hit
+them.
+
+.. list-table:: Memory BIST and repair cover points
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Checker
+     - Points
+     - Covers
+   * - ``jlb_mbist_chk``
+     - ``c_element_up``, ``c_element_down``, ``c_element_eighth``, ``c_operation_sixth``
+     - Both address orders, the eighth element and the sixth operation of an element
+   * - ``jlb_mbist_chk``
+     - ``c_op_read_0``, ``c_op_read_1``, ``c_op_write_0``, ``c_op_write_1``
+     - Reads and writes of the background and of its inverse
+   * - ``jlb_mbist_chk``
+     - ``c_bg_solid``, ``c_bg_checker``, ``c_bg_row_stripe``, ``c_bg_col_stripe``
+     - Each background
+   * - ``jlb_mbist_chk``
+     - ``c_latency_1`` to ``c_latency_4``
+     - A read at each read latency
+   * - ``jlb_mbist_chk``
+     - ``c_fail_memory``, ``c_fail_background``, ``c_fail_element``, ``c_fail_operation``,
+       ``c_fail_address``, ``c_fail_upper_bits``
+     - A fail record with a non-zero value in each field, and failing bits in the upper half
+       of the word
+   * - ``jlb_mbist_chk``
+     - ``c_fail_log_full``, ``c_fail_overflow``, ``c_fail_after_overflow``, ``c_fail_remove``,
+       ``c_push_meets_remove``, ``c_full_read_meets_remove``
+     - Full log, a failing read that finds it full, failing reads after the overflow, a remove,
+       and a remove that meets a push or a failing read on a full log
+   * - ``jlb_mbist_chk``
+     - ``c_abort_select``, ``c_abort_ops``, ``c_abort_drain``, ``c_abort_finish``,
+       ``c_abort_read_in_flight``, ``c_start``
+     - Abort in each engine state and with a read in flight, and a start without abort
+   * - ``jlb_bisr_chk``
+     - ``c_update``, ``c_readback_mismatch``, ``c_done_after_mismatch``, ``c_length_one``,
+       ``c_length_max``
+     - Update strobe, a wrong readback bit, a session that ends on a mismatch, and updates of
+       chains of length 1 and 512
+   * - ``jlb_bisr_chk``
+     - ``c_abort_load``, ``c_abort_first_pass``, ``c_abort_check_pass``, ``c_abort_tail``
+     - Abort in each controller state
+   * - ``jlb_domain_chk``
+     - ``c_mem_test``, ``c_rep_update``
+     - A memory read with test enable high and a repair update at the domain ports
+   * - ``jlb_ep_chk``
+     - ``c_memory_pass``, ``c_memory_fail``, ``c_memory_abort``, ``c_repair_pass``,
+       ``c_repair_fail``
+     - MEMORY and REPAIR sessions by verdict
+   * - ``jlb_iso_chk``
+     - ``c_repair_done_set``, ``c_repair_done_clear``, ``c_repair_done_set_and_clear``
+     - The repair-loaded flag set, cleared, and set and cleared in one cycle
+   * - ``jlb_regs_chk``
+     - ``c_repair_req``, ``c_repair_failed``
+     - A software repair request and a failed repair event
+   * - ``jlb_sched_chk``
+     - ``c_repair_fuse_wait``, ``c_repair_req_reset``, ``c_repair_req_power``,
+       ``c_repair_req_software``, ``c_repair_crc_mismatch``, ``c_memory_wait_repair``,
+       ``c_memory_skip_unrepaired``
+     - A repair waiting for fuse shadow valid, repair requests raised by a reset, a power
+       return and software, a repair entry with a bad CRC, and a MEMORY descriptor that waits
+       for a repair or is skipped as unrepaired
+
 Mutation Tests
 ==============
 
@@ -3322,12 +3623,21 @@ gone with the quiet period, which the count of outstanding read beats replaced. 
 drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
 (``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
+Row M18 (the default of the header strobe in the host transmitter) has left the table because its
+line is gone. The transmitter decoded whether a header is still wanted twice from the same window
+terms, once for the header and once per destination for the window strobes, and now keeps the
+per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its place, on a data
+line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
+30 rows.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
 (``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
-the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
+the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
+the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
+start first, beside the generation. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
 each row is given below.
@@ -3386,7 +3696,8 @@ The new checks take their expected values from the specification, never from the
      - Killed by ``ring_bad_dst_1``
      - New ring test ``bad_dst``. Under random traffic on all channels, 24 channel 4 requests
        name a node from 4 to 15. Each must be taken with all its beats, never reach the ring,
-       and complete with ``link_error`` within the ring testbench's progress bound.
+       and complete with ``link_error`` within the ring testbench's progress bound. The row
+       has since left the table with its line.
    * - M24
      - The compare pulse flop resets to 1, which gives one compare pulse after every reset.
      - Proved equivalent
@@ -3573,6 +3884,12 @@ The runs recorded for the table are listed below.
        read drain
      - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
        document.
+   * - M32 (``jlb_snet_host_window.sv`` barrier flag, line 369) against
+       ``ring_throughput_1``, on the revision that removed the line of M18
+     - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
+       to the same destination was outstanding.
+   * - ``make mutants`` over all 30 rows of this revision
+     - FIGURE-TBD: passed and failed rows, killed, waived and proved equivalent.
 
 Known Issues
 ============
@@ -3581,73 +3898,119 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* ``bash .ci/run`` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  ``make coverage`` (874 s, mostly the Verilator build of the top-level testbench) and ``make formal``
-  (about 10 minutes, proofs run one after another) take most of it.
-* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
-  a clean ring), and completion within a bound after corruption stops is not proved. The checkers
-  hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
-  nor of the completion bound.
+* FIGURE-TBD: run time of ``bash .ci/run`` on this revision with its targets side by side. If
+  it is over about 30 minutes, this line stays and says so.
+* ``make pnr`` has not run on this revision, so no layout, equivalence or gate-level result of
+  the memory BIST, the reset changes or the minimum port delays exists yet. The last run, with a
+  minimum port delay of 0, inserted 36,667 hold buffers.
+* The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out (50 ps on ``clk``, 25 ps on ``tck``), not on a clock tree report, and one
+  value serves both corners.
+* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
+  on it.
+* The equivalence proof of the routed netlist runs with the control rule off because of the two
+  clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
+* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
+  link, channel or status-flip probes of the top-level testbench cannot run at gate level.
+* The named port connection of the harness to the gate-level netlist was checked only against an
+  RTL stand-in, not against a synthesized netlist.
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
+  flops of ``jlb_top`` in ``make synth`` of this revision). Each March engine adds about 340
+  flops that copy the setup and about 550 that carry expected words through the read pipeline.
+* The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
+  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
+* In the two cycles before its own reset asserts, the scheduler still samples the host and the
+  register block, which ``rst_n`` clears at once. A read selected from that state is counted and
+  drained, and its AXI rules are checked only in simulation.
+* The memory and repair outputs keep running until the second clock edge after ``rst_n``
+  asserts, so a memory write or a whole repair update, which sets ``dom_repair_done``, can still
+  happen in that time.
+* At that second edge a register loaded by the edge is cleared a moment later, which can give a
+  short pulse on an output. No netlist check looks for it.
+* That ``jlb_iso`` cannot raise ``dom_iso_req`` from the endpoint requests it sees at their reset
+  values in its last update edge is argued in the specification, not proved or tested.
+* The reset structure query finds synchronizer flops by instance path and stage register name,
+  and does not judge the polarity of reset nets.
+* ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
+  drained. Simulation cannot show the setup window hazard that the change removes.
+* Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
+  must be asserted only with no read outstanding and ARVALID low, or with a reset of the memory
+  path, or late beats corrupt the first program.
+* After a destination reset of the handshake crossing, recovery takes four more mark round
+  trips, and the specification gives no latency for the unlock status after ``trst_n``.
+* With ``tck`` stopped after ``por_n``, the TAP and the engine's view of it stay in reset until
+  ``tck`` runs.
+* The IDCODE manufacturer field is zero and must be set by the integrator.
+* A request that fails with a link error may still have been applied at its endpoint, when the
+  STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
+* One STATUS carries the most severe response code of all writes applied since the previous
+  STATUS, so a write's own code is exact only when it was the only write in that interval.
+* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from
+  the clock enables.
+* Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
+  third pattern (``top_short_preload``). No target is set for such sessions.
+* Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
+  on a clean ring), and completion within a bound after corruption stops is not proved. The
+  checkers hold no concurrent form of the proofs' link between a request and its write, nor of
+  the completion bound.
 * The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 * The budget rule is proved in its form at admission, and its standing form was not decided.
-* The compactor proof uses an all-zero good response. With a free response the solvers do not decide
-  it, so linearity in the sample rests on the compactor's structure and on the simulation checker.
-* The request length proofs leave out a request cut by the controller reset in the unlock unit,
-  whose wrapper gates valid with that reset two cycles before the engine's own reset arrives. The
-  window proof assumes that the builder
-  allocates only into a window with room, and the payload count on the ring is checked against
-  the header in simulation only.
-* The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
-  admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
-  design.
-* ``ring_queue_full_1`` does not check literally that the resend of a dropped READ is executed
-  once. It checks that every execution is claimed by a delivered copy of its READ and that no
-  executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
-  because destination 2 filled its queue without an in-sequence drop in the one run tried.
-* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. The netlist wrapper
-  offers the host and node probe points of the top-level testbench as idle signals, so cases that
-  use the link, channel or status-flip probes cannot run at gate level.
-* The equivalence proof of the routed netlist runs with the control rule off because of the two
-  clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
-  by the router's log of ``make pnr``), most on input paths, because every input has a minimum
-  delay of 0 against the latency of the clock tree.
-* The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
-  it.
-* ``make resets`` fails on the isolation controller of every domain. Its registers, reset by
-  ``por_n`` alone, read the endpoint's isolation and restore requests and its handshake timeout,
-  which ``rst_n`` clears asynchronously through the cluster reset (2,288 sources refused).
-* The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
-  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
-* In the two cycles before its own reset asserts, the scheduler still samples the host, the register
-  block and the endpoints, which ``rst_n`` clears at once. A read selected from such a partly reset
-  state is counted and drained, and its AXI rules are checked only in simulation.
-* The reset structure query finds synchronizer flops by instance path and stage register name and
-  does not judge the polarity of reset nets.
-* ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
-  drained. Simulation cannot show the setup window hazard that the change removes.
-* ``make pnr`` was not rerun after the reset changes, so the layout, equivalence and gate-level
-  figures are those of release 1.0.
-* ``jlb_top`` has about 47,000 flops in ``make synth`` against the roughly 30,000 that the
-  architecture expects. The scheduler alone holds about 11,000.
-* A request that fails with a link error may still have been applied at its endpoint, when the
-  STATUS of its last attempt was lost. The scheduler then ends the session through the abort path.
-* One STATUS carries the most severe response code of all writes applied since the previous STATUS,
-  so a write's own code is exact only when it was the only write in that interval.
-* The scheduler has no reseed stall counter register. Stalls are measured by the testbench from the
-  clock enables.
-* Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
-  third pattern (``top_short_preload``). No target is set for such sessions.
+  ``a_held_within_budget`` can fire on a correct design if ``BUDGET`` is lowered in a decision
+  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
+  no test).
+* The compactor proof uses an all-zero good response, so linearity in the sample rests on the
+  compactor's structure and on the simulation checker.
+* The request length proofs leave out a request cut by the controller reset in the unlock unit.
+  The window proof assumes that the builder allocates only into a window with room, and the
+  payload count on the ring is checked against the header in simulation only.
+* The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 at a clock ratio of
+  at most one edge, so it covers only the opening after the start-up reset. A wedge after later
+  resets is checked in simulation only.
+* ``a_take_once`` of the crossing checker reads a counter across the clock domains, so it holds
+  in simulation only.
+* The run time of ``cdc_hs_loss`` depends on the machine's load (200 s to 537 s alone), and a
+  heavily loaded machine can take it or another proof past the 900 s limit of ``make formal``.
+  The longest-first order of the proofs is kept by hand in ``dv/formal/run.sh`` and does not
+  name ``cdc_hs_loss``.
+* The address order proof of the March engine is bounded at depth 40 and small: one memory, one
+  background, up to 4 words and up to 3 elements of up to 2 operations.
+* The repair update proof uses an 8-bit chain only.
+* The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
+  the proof within 300 s, so its power to catch a fault is not shown.
+* The failing read count is not visible in the registers at the top level (only over the ring),
+  so its saturation is shown by the unit test and the proof alone.
+* March SS does not run on the 65,536-word memory, which runs March C- only.
+* The collar SRAM model keeps its content through a power-down.
+* The CRC error on the image WRITE is placed by the host's timing, and the test fails loudly if
+  the error hits another request. The power drops across the repair update are placed by the
+  image's shift count.
+* In cases with more than one session per domain, fail log entries are assigned to sessions by
+  when each report arrives.
+* The collar models take the session kind, which decides whether the memory bus and chain may
+  move, from the START seen on the host link.
+* ``tb_sched`` runs the scheduler against an idealized ring and endpoint. The scheduler checker
+  derives the repair pending and raise conditions itself for its MEMORY admission bound.
+* ``top_budget_race`` times its write from internal scheduler signals, so it fails loudly if the
+  admission timing changes.
+* ``ring_queue_full_1`` checks that every execution of a resent READ is claimed by a delivered
+  copy and that no sequence number runs ahead, not literally that it runs once. Only destination
+  3 reaches the state.
+* ``top_unlock_pulse`` places its pulses by the specification's timing, with about ten cycles of
+  margin, and cannot see a counted success because ``rst_n`` relocks access.
+* The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
+  fails the build, and ``tb_gl_reset`` leaves an input without a listed idle value at X.
+* The twin device of the secrecy bench shares every input of the first device, the memory and
+  repair inputs included, and the models answer the first device only. Its per-port difference
+  report names the release 1.0 ports only, although a difference on any output fails the test.
+* The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
+  files of each area.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination
   field, which the ring testbench covers in simulation.
-* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing handshake
-  and the freeze of the surviving isolation and lockout state are argued, not shown by a failing
-  test.
-* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are proved
-  equivalent.
+* Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
+  handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
+  a failing test.
+* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
+  proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* The IDCODE manufacturer field is zero and must be set by the integrator.
-* Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
-  ``por_n``, or late beats corrupt the first program.

@@ -40,6 +40,7 @@ set clk_inputs [get_ports {
     apb_psel apb_penable apb_pwrite apb_paddr[*] apb_pwdata[*] apb_pstrb[*]
     apb_pprot[*] axi_arready axi_rvalid axi_rid[*] axi_rdata[*] axi_rresp[*]
     axi_rlast trng_valid trng_data[*] otp_key_valid otp_key[*] dom_scan_out[*]
+    dom_mem_rdata[*] dom_rep_so[*]
 }]
 
 set clk_outputs [get_ports {
@@ -47,7 +48,9 @@ set clk_outputs [get_ports {
     axi_arlen[*] axi_arsize[*] axi_arburst[*] axi_arlock axi_arcache[*]
     axi_arprot[*] axi_arqos[*] axi_rready trng_ready fc_event_valid
     fc_event_domain[*] fc_event_verdict[*] fc_alarm irq dom_scan_in[*]
-    dom_scan_en[*] dom_clk_en[*] dom_iso_req[*] dom_rst_req[*]
+    dom_scan_en[*] dom_clk_en[*] dom_iso_req[*] dom_rst_req[*] dom_mem_test_en[*]
+    dom_mem_sel[*] dom_mem_addr[*] dom_mem_we[*] dom_mem_re[*] dom_mem_wdata[*]
+    dom_rep_shift[*] dom_rep_update[*] dom_rep_si[*] dom_repair_done[*]
 }]
 
 set tck_inputs  [get_ports {jtag_tms jtag_tdi}]
@@ -55,29 +58,51 @@ set tck_outputs [get_ports {jtag_tdo jtag_tdo_en}]
 
 set clk_async_inputs [get_ports {
     por_n rst_n key_on key_off abort_req dom_iso_ack[*] dom_rst_ack[*]
-    dom_pwr_on[*]
+    dom_pwr_on[*] fuse_shadow_valid
 }]
 set tck_async_inputs [get_ports trst_n]
 
 set clk_port_max [expr {$port_share * $clk_period}]
 set tck_port_max [expr {$port_share * $tck_period}]
 
-# Synchronous ports
-set_input_delay  -clock clk -max $clk_port_max $clk_inputs
-set_input_delay  -clock clk -min 0             $clk_inputs
-set_output_delay -clock clk -max $clk_port_max $clk_outputs
-set_output_delay -clock clk -min 0             $clk_outputs
+# Minimum delays, fast corner. Every port meets a flop of the chip on the same
+# clock tree. An input is launched no earlier than that flop's clock insertion
+# delay plus its clock to output time, and an output must hold until the far
+# flop's insertion delay plus its hold time, so the output minimum is negative.
+# The insertion delays are lower bounds, not figures of a clock tree report.
+# With no clock buffer driving more than 20 sinks, the 47,000 flops of clk sit
+# at least four buffers deep and the flops of tck at least two, and no buffer
+# of the library is faster than 12.8 ps. The flop times are the smallest clock
+# to QN delay and the largest hold time of the library's flops. At an input, a
+# bound that is too small only leaves hold repair more to do. At an output the
+# far flop's clock is taken at the same bound, so skew between the two ends is
+# left to the timing of the chip.
+set clk_tree_min   50
+set tck_tree_min   25
+set flop_clk_to_q  32
+set flop_hold      32
 
-set_input_delay  -clock tck -max $tck_port_max $tck_inputs
-set_input_delay  -clock tck -min 0             $tck_inputs
-set_output_delay -clock tck -max $tck_port_max $tck_outputs
-set_output_delay -clock tck -min 0             $tck_outputs
+set clk_input_min  [expr {$clk_tree_min + $flop_clk_to_q}]
+set clk_output_min [expr {-($clk_tree_min + $flop_hold)}]
+set tck_input_min  [expr {$tck_tree_min + $flop_clk_to_q}]
+set tck_output_min [expr {-($tck_tree_min + $flop_hold)}]
+
+# Synchronous ports
+set_input_delay  -clock clk -max $clk_port_max   $clk_inputs
+set_input_delay  -clock clk -min $clk_input_min  $clk_inputs
+set_output_delay -clock clk -max $clk_port_max   $clk_outputs
+set_output_delay -clock clk -min $clk_output_min $clk_outputs
+
+set_input_delay  -clock tck -max $tck_port_max   $tck_inputs
+set_input_delay  -clock tck -min $tck_input_min  $tck_inputs
+set_output_delay -clock tck -max $tck_port_max   $tck_outputs
+set_output_delay -clock tck -min $tck_output_min $tck_outputs
 
 # Asynchronous inputs get delays as well, so that every port is constrained
-set_input_delay  -clock clk -max $clk_port_max $clk_async_inputs
-set_input_delay  -clock clk -min 0             $clk_async_inputs
-set_input_delay  -clock tck -max $tck_port_max $tck_async_inputs
-set_input_delay  -clock tck -min 0             $tck_async_inputs
+set_input_delay  -clock clk -max $clk_port_max   $clk_async_inputs
+set_input_delay  -clock clk -min $clk_input_min  $clk_async_inputs
+set_input_delay  -clock tck -max $tck_port_max   $tck_async_inputs
+set_input_delay  -clock tck -min $tck_input_min  $tck_async_inputs
 
 # ----------------------------------------------------------------------------
 # Asynchronous inputs
@@ -96,6 +121,10 @@ set_false_path -from [get_ports {dom_iso_ack[*] dom_rst_ack[*]}]
 # of the power synchronizer in each domain cluster (u_pwr_sync).
 set_false_path -from [get_ports {dom_pwr_on[*]}]
 
+# Fuse shadow valid comes from the fuse controller. It is read only by the
+# first flop of its synchronizer (u_fuse_sync).
+set_false_path -from [get_ports fuse_shadow_valid]
+
 # rst_n and por_n assert asynchronously by design. Their release reaches the
 # controller and cluster flops only through the reset synchronizers
 # (u_ctrl_rst_sync, u_cluster_rst), whose first flops are cleared directly.
@@ -107,6 +136,8 @@ set_false_path -from [get_ports {dom_pwr_on[*]}]
 # beat count, cleared by por_n, change only after a handshake or once the
 # controller reset has passed the scheduler's synchronizer (u_run_rst), so
 # four cycles after release.
+# The TAP sees the release of por_n only through its tck reset synchronizer
+# (u_por_tck_sync).
 set_false_path -from [get_ports {por_n rst_n}]
 
 # trst_n clears the TAP controller directly, as IEEE 1149.1 expects. Its

@@ -75,6 +75,7 @@ module jlb_snet_host_tx
   tx_state_e                                     state_d;
   tx_kind_e                                      kind_q;
   logic      [       DomW-1:0]                   dom_q;
+  logic      [ NumDomains-1:0]                   dom_sel_q;
   logic      [      ChanW-1:0]                   chan_q;
   logic      [       LenW-1:0]                   left_q;
   logic      [       LenW-1:0]                   left_d;
@@ -213,18 +214,21 @@ module jlb_snet_host_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q <= KIND_NEW;
-      dom_q  <= '0;
-      chan_q <= '0;
+      kind_q    <= KIND_NEW;
+      dom_q     <= '0;
+      dom_sel_q <= NumDomains'(1);
+      chan_q    <= '0;
     end else if (select_fire) begin
       if (select_resend) begin
-        kind_q <= KIND_RESEND;
-        dom_q  <= select_resend_dom;
-        chan_q <= '0;
+        kind_q    <= KIND_RESEND;
+        dom_q     <= select_resend_dom;
+        dom_sel_q <= NumDomains'(1) << select_resend_dom;
+        chan_q    <= '0;
       end else begin
-        kind_q <= select_kind;
-        dom_q  <= select_dom;
-        chan_q <= select_chan_idx;
+        kind_q    <= select_kind;
+        dom_q     <= select_dom;
+        dom_sel_q <= NumDomains'(1) << select_dom;
+        chan_q    <= select_chan_idx;
       end
     end
   end
@@ -283,12 +287,11 @@ module jlb_snet_host_tx
   assign cmd    = chan_cmd_t'(chan_word);
   assign resend = win_tx_resend[dom_q];
 
-  // Header fields by kind, and whether the header is still wanted
+  // Header fields by kind
   always_comb begin
     header        = '0;
     header.src    = HostNode;
     header.dst    = NodeW'(dom_q);
-    header_go     = 1'b1;
     header_silent = 1'b0;
     op_d          = cmd.op;
     unique case (kind_q)
@@ -298,8 +301,6 @@ module jlb_snet_host_tx
         header.len    = cmd.len;
         header.addr   = cmd.addr;
         header_silent = win_tx_discard[dom_q];
-        // A flush that ended since selection leaves a SYNC to send first
-        header_go     = win_tx_discard[dom_q] || !win_tx_sync_need[dom_q];
       end
       KIND_RESEND: begin
         header.op   = resend.op;
@@ -307,13 +308,11 @@ module jlb_snet_host_tx
         header.len  = resend.len;
         header.addr = resend.addr;
         op_d        = resend.op;
-        header_go   = win_tx_resend_ready[dom_q];
       end
       KIND_SYNC: begin
         header.op  = OP_SYNC;
         header.seq = win_tx_tail_seq[dom_q];
         op_d       = OP_SYNC;
-        header_go  = win_tx_sync_need[dom_q] && win_tx_empty[dom_q] && !win_tx_discard[dom_q];
       end
       default: begin
         header_silent = 1'b1;
@@ -479,9 +478,10 @@ module jlb_snet_host_tx
     end
   end
 
-  // The window strobes are decoded per destination from that window's own
-  // state, the same terms as header_go, so that one window's power input
-  // has no timing path into another window.
+  // Whether the header is still wanted, decoded per destination from that
+  // window's own state, so that one window's power input has no timing path
+  // into the strobes of another window. A flush that ended since selection
+  // leaves a SYNC to send ahead of a new request.
   logic [NumDomains-1:0] header_go_dom;
 
   always_comb begin
@@ -495,6 +495,9 @@ module jlb_snet_host_tx
     end
   end
 
+  // One-hot select keeps the strobe an AND-OR of the per-window terms
+  assign header_go = |(header_go_dom & dom_sel_q);
+
   always_comb begin
     tx_win_alloc_p = '0;
     tx_win_take_p = '0;
@@ -505,7 +508,7 @@ module jlb_snet_host_tx
     tx_win_alloc.chan = chan_q;
     tx_win_alloc.discard = header_silent;
     for (int d = 0; d < NumDomains; d++) begin
-      if ((state_q == TX_HEADER) && (dom_q == DomW'(d)) && header_go_dom[d]) begin
+      if ((state_q == TX_HEADER) && dom_sel_q[d] && header_go_dom[d]) begin
         tx_win_alloc_p[d] = (kind_q == KIND_NEW) || (kind_q == KIND_SYNC);
         tx_win_take_p[d]  = (kind_q == KIND_RESEND);
       end

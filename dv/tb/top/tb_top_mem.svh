@@ -7,7 +7,6 @@
 // Constants
 // ==========================================================================
 
-localparam logic [11:0] MemRegBudget = 12'h020;
 localparam logic [11:0] MemRegRepairStatus = 12'h0D0;
 localparam logic [11:0] MemRegMemFlags = 12'h0D4;
 localparam logic [11:0] MemRegBaseKeyOff = 12'h018;
@@ -29,8 +28,6 @@ localparam int unsigned MemPowerDropCycles = 5;
 
 // The abort travels from the pin through the scheduler and the ring
 localparam int unsigned MemAbortCycles = 400;
-
-localparam int unsigned MemMaxExpect = 4096;
 
 // ==========================================================================
 // Case data
@@ -642,6 +639,9 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
       if (kind == MemPor) por_n = 1'b0;
       else rst_n = 1'b0;
       @(posedge clk);
+
+      // The cluster units take rst_n at the second edge
+      if (kind == MemRst) @(posedge clk);
       #0.1;
       for (int k = 0; k < NumDomains; k++) mem_check_quiet(k, 1'b0, "reset");
       if (kind == MemPor && u_device.dom_repair_done != '0)
