@@ -55,8 +55,10 @@ localparam int unsigned RepVerdictError = 4;
 localparam int unsigned RepProgPass     = 1;
 localparam int unsigned RepProgAborted  = 3;
 
-// A power-down reaches the cluster reset four edges after dom_pwr_on falls,
-// two in the synchronizer and two as a reset request
+// The memory and repair outputs take their reset values at the second edge
+// after rst_n asserts, and at the fourth after dom_pwr_on falls, which
+// crosses a two-flop synchronizer first
+localparam int unsigned RepRstSettle = 2;
 localparam int unsigned RepPowerSettle = 4;
 
 // An abort on the pin crosses the scheduler, the ring and the endpoint
@@ -483,7 +485,7 @@ always @(posedge clk) begin
     for (int d = 0; d < NumDomains; d++) begin
       if (rep_reset_kind == RepPower && d != rep_domain) continue;
       if (rep_reset_kind == RepPower && rep_reset_edges <= RepPowerSettle) continue;
-      if (!rep_outputs_quiet(d))
+      if (!(rep_reset_kind == RepRst && rep_reset_edges <= RepRstSettle) && !rep_outputs_quiet(d))
         rep_port_fail($sformatf("domain %0d: memory or repair outputs not at reset values in %s",
                                 d, rep_reset_name(rep_reset_kind)));
       case (rep_reset_kind)
