@@ -2008,9 +2008,10 @@ Each test waits for every report and then checks the verdicts in order per domai
 repair registers, the repair update count, ``REPAIR_STATUS``, ``dom_repair_done``, the
 interrupt and alarm bits it names, the collar, responder and traffic models, and that every
 domain is back in function. A probe on the host link recomputes the CRC of every request.
-Throughout a reset the memory and repair outputs must hold their reset values (for a power-down
-from the fifth edge after ``dom_pwr_on`` falls), and ``dom_repair_done`` must stay low through
-``por_n`` and a power-down and keep its value through ``rst_n``.
+Throughout a reset the memory and repair outputs must hold their reset values, checked from the
+first edge of ``por_n``, the third of ``rst_n`` and the fifth after ``dom_pwr_on`` falls.
+``dom_repair_done`` must stay low through ``por_n`` and a power-down and keep its value through
+``rst_n``.
 
 .. list-table:: Repair request and memory reset tests
    :header-rows: 1
