@@ -20,3 +20,4 @@ python3 "$root/dv/model/top_gen.py" "$out" \
   --long-chain-len 32 \
   --faults 300
 python3 "$root/dv/model/top_gen_mem.py" "$out"
+python3 "$root/dv/model/top_gen_repair.py" "$out"

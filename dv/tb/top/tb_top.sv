@@ -338,7 +338,8 @@ module tb_top #(
         end
         "trigger", "end", "unlock_table": ;
         default: begin
-          if (!trig_setting(key, field) && !resets_setting(key, field))
+          if (!trig_setting(key, field) && !resets_setting(key, field) &&
+              !repair_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -1528,6 +1529,7 @@ module tb_top #(
   `include "tb_top_triggers.svh"
   `include "tb_top_resets.svh"
   `include "tb_top_mem.svh"
+  `include "tb_top_repair.svh"
 
   // ==========================================================================
   // Sequence
@@ -1566,6 +1568,7 @@ module tb_top #(
     repeat (4) @(posedge clk);
 
     if (mem_mode) mem_case();
+    if (rep_kind != RepNone) repair_case();
     if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
