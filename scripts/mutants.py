@@ -55,6 +55,7 @@ UNIT_DIRS = {
     "iso": "rtl/iso",
     "auth": "rtl/auth",
     "common": "rtl/common",
+    "mbist": "rtl/mbist",
 }
 
 DRAW_SEED = 20261220
@@ -63,11 +64,13 @@ SKIP_FILES = {"jlb_pkg.sv", "jlb_tables_pkg.sv", "jlb_snet_pkg.sv", "jlb_sched_p
               "jlb_auth_pkg.sv"}
 
 
-def candidate_lines(units):
+def candidate_lines(units, files=None):
     lines = []
     for unit in units:
         for path in sorted((ROOT / UNIT_DIRS[unit]).glob("*.sv")):
             if path.name in SKIP_FILES:
+                continue
+            if files and str(path.relative_to(ROOT)) not in files:
                 continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 code = text.split("//", 1)[0]
@@ -97,7 +100,7 @@ def shuf(lines, count):
 def draw(args):
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
-    candidates = [line for line in candidate_lines(args.units)
+    candidates = [line for line in candidate_lines(args.units, args.files)
                   if tuple(line.split("\t")[1:3]) not in taken]
     control = [line for line in candidates if line.endswith("\tcontrol")]
     data = [line for line in candidates if line.endswith("\tdata")]
@@ -201,7 +204,8 @@ def run_row(row, args, build, waived):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
+    rows = [row for row in read_table() if row["unit"] in args.units
+            and (not args.ids or row["id"] in args.ids)]
     waived = read_known(ROOT / "dv" / "mutants_waived.txt")
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -244,12 +248,14 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--units", nargs="+", default=list(UNIT_DIRS))
     draw_parser.add_argument("--test", nargs="*", default=[])
+    draw_parser.add_argument("--files", nargs="*", default=[])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", default=list(UNIT_DIRS))
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--summary", default="build/mutants/summary")
     run_parser.add_argument("--lists", nargs="+", default=["dv/tests.txt"])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--ids", nargs="*", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         args.test = dict(item.split("=", 1) for item in args.test)
