@@ -32,7 +32,7 @@ LINT_BUILDS := \
 	rtl/mbist/mbist.f:jlb_bisr
 
 # Units whose own tests pass; their share of the mutants runs in CI
-MUTANT_UNITS := snet ep dp iso common auth sched
+MUTANT_UNITS := snet ep dp iso common auth sched mbist
 
 TEST_LISTS := dv/tests.txt \
 	dv/tb/common_tb/tests.txt \
