@@ -21,6 +21,7 @@ UNIT_NAMES = {
     "sched": "scheduler and registers",
     "iso": "isolation control",
     "auth": "unlock",
+    "mbist": "memory BIST and repair",
     "top": "top and domain wrapper",
 }
 

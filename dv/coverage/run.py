@@ -51,6 +51,7 @@ EXTRA_CHECKERS = {
     "dv/tb/cluster/tb.f": ["rtl/chk/ep_chk.f", "rtl/chk/dp_chk.f",
                            "rtl/chk/iso_chk.f", "rtl/chk/common_chk.f",
                            "rtl/chk/snet_chk.f", "rtl/chk/mbist_chk.f"],
+    "dv/tb/top/tb.f": ["rtl/chk/mbist_chk.f", "rtl/chk/jlb_domain_chk.sv"],
 }
 
 # Shipped top, run once without stimulus, so that every RTL coverage point is

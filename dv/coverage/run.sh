@@ -17,7 +17,7 @@ start=$(date +%s)
 # ----------------------------------------------------------------------------
 
 lists=()
-for area in common_tb iso ring auth cluster top sched_extra cov_extra; do
+for area in common_tb iso ring auth cluster mbist top sched_extra cov_extra; do
   [ -f "$root/dv/tb/$area/tests.txt" ] && lists+=("$root/dv/tb/$area/tests.txt")
 done
 
