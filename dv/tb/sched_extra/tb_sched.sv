@@ -161,6 +161,7 @@ module tb_sched;
   // ==========================================================================
 
   int unsigned cycle;
+  int unsigned release_cycle;
   int unsigned errors;
   string       first_error;
 
@@ -523,8 +524,11 @@ module tb_sched;
     repeat (n) @(posedge clk);
   endtask
 
+  // The scheduler leaves reset two clk edges after rst_n rises, and a
+  // trigger before that is lost, so the first start waits for it.
   task automatic start_program();
     @(negedge clk);
+    while (cycle < release_cycle + 2) @(negedge clk);
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
@@ -896,6 +900,7 @@ module tb_sched;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
 
     case (test_name)
       "repair_boot":         test_repair_boot();
