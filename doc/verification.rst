@@ -46,7 +46,7 @@ measured it.
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 38 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make pnr``
@@ -2536,7 +2536,7 @@ counts no line or branch coverage, so every testbench is also built with Verilat
 target.
 
 Each testbench named in a ``tests.txt`` of ``dv/tb`` (common blocks, isolation control, ring,
-unlock, domain cluster, top level, register block and fail log) is built once, and
+unlock, domain cluster, memory BIST, top level, register block and fail log) is built once, and
 every simulation line of its list is run with its own seed (``+verilator+seed+N``), plusargs
 and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as the
 test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not
@@ -2616,8 +2616,9 @@ The builds use the options in the table below. No warning is switched off beyond
 Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
 for coverage. The ring testbench gets the ring host, node and endpoint link checkers, and the
-domain cluster testbench gets the endpoint, datapath, isolation, ring and common block
-checkers. The sequencer checker is part of the cluster and top-level builds.
+domain cluster testbench gets the endpoint, datapath, isolation, ring, common block and memory
+BIST checkers. The top-level testbench gets the memory BIST, repair chain and domain checkers
+(``rtl/chk/mbist_chk.f``, ``jlb_domain_chk.sv``). The sequencer checker is part of the cluster and top-level builds.
 
 The cluster testbench spends about eight minutes in Verilator elaboration
 (``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
@@ -2653,6 +2654,14 @@ are listed in the table below.
      - ``cfg_mask`` and ``cfg_reset`` functions
      - Called only with a constant register index, so the simulator folds each call into a
        constant and the bodies never run
+   * - ``jlb_mbist.sv``, ``jlb_bisr.sv``
+     - ``default`` arm of each state case
+     - The state register is reset to a named state and loaded only with named states, so the
+       arm is reached only from a corrupted register
+   * - ``jlb_mbist.sv``
+     - Select with a memory or background enable of zero
+     - The endpoint refuses a memory START with either enable zero, so the engine never starts
+       with an empty mask
 
 Coverage Results
 ----------------
@@ -3024,7 +3033,8 @@ below. It was committed before any mutant was run.
    * - id
      - ``M01`` upwards, in the order drawn
    * - unit
-     - RTL unit of the line (``snet``, ``ep``, ``dp``, ``sched``, ``iso``, ``auth``, ``common``)
+     - RTL unit of the line (``snet``, ``ep``, ``dp``, ``sched``, ``iso``, ``auth``, ``common``,
+       ``mbist``)
    * - file, line
      - Source file and line number
    * - kind
@@ -3049,11 +3059,20 @@ gone with the quiet period, which the count of outstanding read beats replaced. 
 drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
 (``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
+Rows M32 to M39 were added by a second draw over the memory BIST unit (``jlb_mbist``,
+``jlb_mbist_log``, ``jlb_mbist_fail_fifo``, ``jlb_bisr``) and the files that the memory BIST
+feature changed (``jlb_ep_regs``, ``jlb_ep_session``, ``jlb_iso``, ``jlb_sched_admit``,
+``jlb_sched_ctx``, ``jlb_sched_ctx_fetch``, ``jlb_sched`` and ``jlb_regs``). The draw took
+four control and four data lines from those files only (``--files``), with the same seed and
+operators as the first draw, and skipped the lines already in the table. The eight rows were
+committed with their tests before any of them was run.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 38 rows)
+against
 the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
@@ -3300,6 +3319,56 @@ The runs recorded for the table are listed below.
        read drain
      - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
        document.
+   * - M32 to M39 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
+       scheduler lists, after the memory BIST feature was merged
+     - 8 killed, none survived, no waiver or proof added. The top-level tests were not run,
+       because the top-level testbench of that revision does not build.
+
+The rows of the second draw and the tests that killed them are listed below. Each named test
+passed on the unmodified design in the same run.
+
+.. list-table:: Memory BIST draw
+   :header-rows: 1
+   :widths: 8 44 24 24
+
+   * - Id
+     - Fault
+     - Test
+     - Failure seen
+   * - M32
+     - The endpoint shows a logic fail head as valid whenever the datapath has started
+       (``jlb_ep_regs.sv``)
+     - ``cluster_fault_fail``
+     - More fail entries than the model
+   * - M33
+     - A write to ``EP_CFG0`` or ``EP_CFG2`` also loads ``EP_CFG1``, and a write to ``EP_CFG1``
+       does not (``jlb_ep_regs.sv``)
+     - ``cluster_timing_l1``
+     - An error code on a configuration write and a session that never ends
+   * - M34
+     - The memory fail flags are cleared in every cycle out of reset (``jlb_mbist_log.sv``)
+     - ``mbist_stuck_overflow``
+     - Fail flags zero
+   * - M35
+     - The read pointer of the descriptor queue never moves (``jlb_sched_admit.sv``)
+     - ``sched_memory_program``
+     - Scheduler assertion, wrong events and no program end
+   * - M36
+     - The failing read count steps down (``jlb_mbist_log.sv``)
+     - ``mbist_stuck_overflow``
+     - Checker assertion and a wrong count
+   * - M37
+     - Every powered domain counts as a power return (``jlb_sched.sv``)
+     - ``sched_power_return``
+     - Scheduler assertion
+   * - M38
+     - The memory read enable resets to 1 (``jlb_mbist.sv``)
+     - ``mbist_reset``
+     - Checker assertion on the memory bus outside the test
+   * - M39
+     - Every applied endpoint write counts as a refused buffer push (``jlb_ep_regs.sv``)
+     - ``cluster_reseed``
+     - Session error and scan timing errors
 
 Known Issues
 ============

@@ -76,7 +76,7 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (30 rows), each on a copy against its test, or its equivalence proof or waiver |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (38 rows), each on a copy against its test, or its equivalence proof or waiver |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission budget, compactor, MISR, handshake crossing and unlock engine, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
