@@ -139,7 +139,10 @@ def compile_bench(key, build, jobs):
     folder.mkdir(parents=True, exist_ok=True)
     sources = list_files(filelist)
     for item in EXTRA_CHECKERS.get(filelist, []):
-        sources = list_files(item, sources) if item.endswith(".f") else sources + [item]
+        if item.endswith(".f"):
+            sources = list_files(item, sources)
+        elif item not in sources:
+            sources = sources + [item]
     sources = [name for name in sources if name not in DROPPED_CHECKERS]
     command = ["verilator"] + VERILATOR_OPTS + sources + [
         "--top-module", top,
