@@ -2739,6 +2739,70 @@ folder holds only instances and continuous assignments, so it has no line or bra
 does not appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are
 not simulations and are not run by the coverage build.
 
+After the memory BIST feature was merged, ``make coverage`` was run again on a revision whose
+top-level testbench does not build, because its harness does not yet connect the memory and
+repair ports of ``jlb_top``. The other 155 simulation runs passed, and their figures are given
+in the table below. The target failed on the missing top-level runs.
+
+.. list-table:: Coverage without the top-level tests (``make coverage``)
+   :header-rows: 1
+   :widths: 12 30 18 18 22
+
+   * - Unit
+     - Contents
+     - Lines
+     - Branches
+     - Result
+   * - ``auth``
+     - Unlock
+     - 99.5% (371/373)
+     - 93.8% (137/146)
+     - pass
+   * - ``common``
+     - Common blocks
+     - 96.7% (58/60)
+     - 100% (60/60)
+     - pass
+   * - ``dp``
+     - Datapath
+     - 100% (150/150)
+     - 99.0% (99/100)
+     - pass
+   * - ``ep``
+     - Domain endpoint
+     - 94.7% (485/512)
+     - 97.8% (223/228)
+     - pass
+   * - ``iso``
+     - Isolation control
+     - 100% (103/103)
+     - 100% (30/30)
+     - pass
+   * - ``mbist``
+     - Memory BIST and repair chain
+     - 100% (263/263)
+     - 100% (80/80)
+     - pass
+   * - ``sched``
+     - Scheduler and registers
+     - 84.2% (529/628)
+     - 86.1% (348/404)
+     - below target
+   * - ``snet``
+     - Ring host and node
+     - 100% (307/307)
+     - 99.5% (183/184)
+     - pass
+
+Each of ``jlb_mbist``, ``jlb_mbist_log``, ``jlb_mbist_fail_fifo`` and ``jlb_bisr`` is covered in
+full by the memory BIST unit and cluster tests. 151 of the 162 cover points were hit, among them
+every point of the memory BIST, repair chain and domain checkers and the repair flag, fuse wait
+and repair request points. The 11 missed points (``c_push_and_pop``, ``c_verdict_error``,
+``c_budget_wait``, ``c_four_sessions``, ``c_key_on_aborts_key_off``, ``c_skip_too_heavy``,
+``c_skip_unpowered``, ``c_start_refused``, ``c_trigger_key_off``, ``c_trigger_key_on`` and
+``c_trigger_timer``) are reached only by top-level tests, as are most of the scheduler lines
+missed.
+
 Cover Points
 ------------
 
