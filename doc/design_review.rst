@@ -147,13 +147,22 @@ stood, and the table gives the outcome.
        pattern, including the final unload phase.
      - ``top_xmask_seed``, ``top_xmask_cleared``
 
-Review of the Reset Changes
-===========================
 
 The reset changes of release 1.0 were reviewed against the reset sections of the interface
-specification. The table below gives the finding that concerns the scheduler's read port.
+specification. The table below gives the finding that concerns the scheduler's read port and
+the isolation controller.
 
 .. list-table:: Reset review findings
+=======
+Reset Changes of Release 1.0
+============================
+
+The three reset changes of release 1.0 were reviewed against the reset sections of the interface
+specification, without the RTL. They are the scheduler's read port and beat count kept on
+``por_n``, the settle beats of the handshake crossing after a source reset, and the TAP reset by
+``por_n``. The findings are listed below.
+
+.. list-table:: Reset change review findings
    :header-rows: 1
    :widths: 8 30 7 30 25
 
@@ -162,20 +171,63 @@ specification. The table below gives the finding that concerns the scheduler's r
      - Severity
      - Fix
      - Test or run
+   * - RR-1 crossing destination reset
+     - A RESPONSE crosses from ``tck`` to ``clk`` and ``rst_n`` pulses for about 11 ns after the
+       engine took it. A destination that opens at once on the reset values of its
+       synchronizers sees the live request as a new toggle, presents the RESPONSE again, counts
+       it as a failure and leaves the source waiting for a close.
+     - high
+     - After its own reset the destination exchanges four settle marks with the source, as the
+       source does with its beats, and leaves its wait only when it sees the source closed. The
+       release RTL already waited for the source to close, and neither its crossing proof nor
+       ``top_unlock_pulse`` run on it showed the case. The marks remove the dependence on the
+       reset values of the destination's synchronizers.
+     - ``cdc_hs`` and ``cdc_hs_loss`` (resets of either side at any phase, no word captured or
+       taken twice, none lost without ``src_drop_p``), ``cdc_hs_progress`` (no wedge after the
+       start-up reset, bounded to depth 68), ``common_cdc_*`` with short resets of each side
+       swept over a transfer, the assertions of ``jlb_cdc_hs_chk`` (``a_take_once``,
+       ``a_no_wedge``), ``auth_rst_engine`` and ``top_unlock_pulse``
    * - RR-2 asynchronous reset into the read port
      - ``rst_n`` falls just before the edge at which an address is accepted while another read
        is being selected. The requesters and the tag FIFO clear asynchronously, so the inputs of
        the ``por_n``-only address flops change in their setup window and resolve independently.
        The result can be a 16-beat burst at a stale address across 4 KB, or a handshake that
-       the count misses, which leaves fetch dead until ``por_n``.
+       the count misses, which leaves fetch dead until ``por_n``. The isolation controller
+       ``jlb_iso`` has the same case. Its ``por_n``-only registers (``dom_iso_req``, the
+       handshake state and the repair-loaded flag) read the endpoint's isolation and restore
+       requests, its handshake timeout and ``dom_rep_update``, which the cluster reset cleared
+       at once.
      - medium
      - Every scheduler register takes the controller reset through the scheduler's own two-flop
        synchronizer, cleared by ``por_n``, so ``rst_n`` asserts on clock edges in the logic that
        feeds the read port. A read selected before the scheduler reset takes effect is issued,
        counted and drained like any other. Only the report registers that drive the fault
-       collector port take the controller reset at once.
+       collector port take the controller reset at once. The cluster reset of each domain
+       samples ``rst_n`` and the synchronized power flag in a two-flop synchronizer cleared by
+       ``por_n`` alone, so the endpoint, datapath, memory BIST engine and repair chain enter
+       reset at the second edge, one edge before ``jlb_iso`` freezes ``dom_iso_req``.
      - ``top_rst_handshake`` (``rst_n`` asserted in the cycle of an address handshake with the
        next read selected, that read presented at edge 1 or 2, the next program passes). The
        reset structure query of ``make resets`` lists the inputs of every register reset by
-       ``por_n`` alone, and none of the scheduler's comes from a register that ``rst_n`` clears
-       asynchronously.
+       ``por_n`` alone, and none of them comes from a register that ``rst_n`` clears
+       asynchronously. ``cluster_mem_reset`` (memory and repair outputs held at the first edge
+       after ``rst_n`` and at their reset values from the second, repair flag kept),
+       ``iso_rst_n_pulse``, ``iso_pwr_glitch``, ``top_reset_rst``, ``top_rst_mid``,
+       ``top_pwr_glitch`` and ``top_reset_pwr``. Simulation cannot show the setup window
+       hazard itself.
+   * - RR-3 ``por_n`` with an address presented
+     - The beat count is zero and ARVALID is high when ``por_n`` falls. The memory can take the
+       address in a handshake that the cleared count never sees, and 16 late beats corrupt the
+       first read.
+     - low
+     - The specification asks for ``por_n`` only with no read outstanding and ARVALID low, or
+       for the memory path to be reset with ``por_n``.
+     - Specification only
+   * - RR-4 TAP release from ``por_n``
+     - ``por_n`` is released into the TAP 30 ps before a ``tck`` edge with TMS low. Two state
+       bits leave reset on different edges, and the TAP lands in Capture-IR or Update-IR, out
+       of step with the tester.
+     - low
+     - ``por_n`` reaches the TAP through a ``tck`` reset synchronizer, and the specification
+       asks the tester for five TCK with TMS high before its first access after ``por_n``.
+     - ``auth_por_phases`` (16 release phases across one TCK period)

@@ -277,8 +277,7 @@ netlist, as the synthesis document describes in its section Reset Structure.
   ``trst_n``, or by the last flop of a reset synchronizer, through buffers and inverters only.
 * Resets are combined only at the input of a reset synchronizer. The controller reset combines
   ``por_n`` and ``rst_n``, and the ``tck`` reset of the unlock unit combines ``trst_n`` and
-  ``por_n``. A power-down of domain ``d`` enters its cluster reset as a request sampled on
-  ``clk`` edges, two edges after the synchronized ``dom_pwr_on[d]`` falls.
+  ``por_n``.
 * The TAP controller is the one exception. It is reset by ``trst_n`` and ``por_n`` combined by
   a gate with no register in its cone, because IEEE 1149.1 has TMS sampled on the first TCK
   edge after TRST* rises.
@@ -291,6 +290,11 @@ netlist, as the synthesis document describes in its section Reset Structure.
   after the controller reset asserts and leave it two edges after the controller reset is
   released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
   fail log, take the controller reset at once.
+* The endpoint, datapath, memory BIST engine and repair chain controller of domain ``d`` take
+  the cluster reset, a two-flop synchronizer cleared by ``por_n`` that samples the controller
+  reset and the synchronized ``dom_pwr_on[d]``. They enter reset at the second ``clk`` edge
+  after the controller reset asserts or the synchronized ``dom_pwr_on[d]`` falls, and leave it
+  two edges after both are high again.
 
 The ports behave as follows during and after each reset alone.
 
@@ -307,9 +311,12 @@ The ports behave as follows during and after each reset alone.
        selected before its own reset asserted can still be presented at edge 1 or 2, and no
        new address is presented after that. ``axi_rready`` stays high for at least two edges
        after the assertion and then while any read beat is owed or an address is presented,
-       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_). ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_clk_en`` is high,
-       ``dom_scan_en`` and ``dom_rst_req`` are low and ``dom_scan_in`` is zero.
-       ``dom_iso_req`` keeps its value. ``trng_ready`` is low. The TAP keeps running, and a
+       and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_).
+       ``fc_event_valid``, ``fc_alarm``, ``irq`` and ``dom_rst_req`` are low. From the second
+       ``clk`` edge after the assertion, ``dom_clk_en`` is high, ``dom_scan_en`` is low,
+       ``dom_scan_in`` is zero and the memory and repair outputs other than
+       ``dom_repair_done`` have their reset values. ``dom_iso_req`` and ``dom_repair_done``
+       keep their values. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
      - An APB access in the first cycle is served. ``axi_rready`` is high from the third edge
        after the release of the controller reset. The scheduler accepts and discards the beats
@@ -326,7 +333,8 @@ The ports behave as follows during and after each reset alone.
      - Every output has the reset value given in the port table, and ``dom_iso_req`` is low.
        The TAP is in Test-Logic-Reset.
      - As after ``rst_n``, with no read counted as outstanding. The failure count is zero and
-       access is locked.
+       access is locked. The TAP stays in Test-Logic-Reset at least until the third rising
+       edge of ``tck`` after the release (`Unlock Resets`_).
    * - ``dom_pwr_on[d]`` low
      - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
        value. The host fails every outstanding request to ``d``, and a session on ``d`` ends
@@ -934,10 +942,10 @@ The endpoint ``jlb_ep`` terminates the ring for one domain cluster. It contains 
 * the session control ``jlb_ep_session``, which runs isolation, the sequencer and restore, and
   keeps the verdict, the counts and the status word.
 
-The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset combined with
-the domain's synchronized power flag), and ``rst_n`` is not used inside it. A power loss
-therefore returns every endpoint register to its reset value. The parameter ``DomainId`` sets
-the node address used in responses and the value of ``EP_ID``.
+The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset and the
+domain's synchronized power flag, sampled on ``clk`` edges), and ``rst_n`` is not used inside
+it. A power loss therefore returns every endpoint register to its reset value. The parameter
+``DomainId`` sets the node address used in responses and the value of ``EP_ID``.
 
 Endpoint Ports
 --------------
@@ -1325,8 +1333,10 @@ resets and power flags of the cluster are listed below.
    * - ``dom_pwr_on_async``
      - Synchronized by two flops, reset by ``rst_n``.
    * - Cluster reset
-     - ``rst_n`` and the synchronized power flag, asserted asynchronously and released
-       synchronously through the reset synchronizer. Resets the endpoint and the datapath.
+     - ``rst_n`` and the synchronized power flag, sampled as a request by a two-flop reset
+       synchronizer that only ``por_n`` clears at once. It asserts and releases at the second
+       ``clk`` edge after the request changes. Resets the endpoint, the datapath, the memory
+       BIST engine and the repair chain controller.
    * - ``dom_pwr_on_sync``
      - High when the synchronized power flag is high and the cluster reset has been released.
        Drives the node, ``jlb_iso``, the host and the scheduler, so no packet is delivered to an
@@ -1957,7 +1967,12 @@ assertion and their release are synchronous to ``clk`` and arrive two to three c
 update enable of ``dom_iso_req`` is registered and falls one cycle before the state machine is
 cleared, and it stays low until the state machine has restarted. An update under way when
 ``rst_n`` falls or the power goes down is therefore either completed or not made, and
-``dom_iso_req`` is never corrupted. ``por_n`` clears everything asynchronously.
+``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller
+reads, takes the cluster reset on ``clk`` edges. Its outputs reach their reset values at the
+second edge after ``rst_n`` asserts or the synchronized power flag falls, one edge before the
+update enable of ``dom_iso_req`` falls, so the last update sees both requests low and can only
+complete a release. ``dom_rep_update``, which sets the repair-loaded flag, also changes only on
+``clk`` edges. ``por_n`` clears everything asynchronously.
 
 When ``rst_n`` is released or ``dom_pwr_on`` rises while ``dom_iso_req`` is high, the controller
 runs the recovery without any endpoint request. It waits for ``dom_iso_ack``, because a domain
@@ -2461,12 +2476,14 @@ synchronizer, so a read that is being selected when ``rst_n`` asserts is present
 fields it was selected with. It is counted and drained like any other, and its data is
 discarded.
 
-``por_n`` clears the count and the port flops. Reads still outstanding when ``por_n`` is
-asserted are forgotten, so the system must reset the memory path together with ``por_n``, or
-assert ``por_n`` only with no read outstanding. If beats of such reads still arrive after
-``por_n``, those that arrive before the first read is issued are counted as stray beats and
-discarded. Those that arrive later are taken as data of the new reads, and the program that uses
-them is corrupted.
+``por_n`` clears the count and the port flops, ARVALID included. Reads still outstanding when
+``por_n`` is asserted are forgotten. An address presented at the assertion is forgotten as well,
+because the memory may still take it in the handshake that the cleared count never sees. The
+system must therefore either reset the memory path together with ``por_n``, or assert ``por_n``
+only while no read is outstanding and ``axi_arvalid`` is low. If beats of a forgotten read still
+arrive after ``por_n``, those that arrive before the first read is issued are counted as stray
+beats and discarded. Those that arrive later are taken as data of the new reads, and the program
+that uses them is corrupted.
 
 Admission
 ---------
@@ -3275,6 +3292,9 @@ Each reset acts as listed below.
    * - ``por_n``
      - Resets everything, including the failure count and the lockout. The TAP is held in
        Test-Logic-Reset and ``jtag_tdo_en`` is low while ``por_n`` is low, as with ``trst_n``.
+       The release reaches the TAP through a two-flop ``tck`` reset synchronizer, so the TAP
+       stays in Test-Logic-Reset at the first two rising edges of ``tck`` after ``por_n``
+       rises and leaves it at the first edge after them with TMS low.
    * - ``rst_n``
      - Resets the engine and relocks access. It is sampled by a two-flop synchronizer, so the
        engine enters reset two ``clk`` edges after ``rst_n`` falls and leaves it two edges after
@@ -3296,7 +3316,9 @@ it. The tester sees the resets as follows.
   access locked with the failure count unchanged. A challenge that was waiting is lost and must
   be requested again, and a response submitted before the new challenge counts as a failure. An
   attempt counts only if the engine is still out of reset in the cycle after its result (34
-  cycles after its start). Otherwise it is abandoned and counts nothing.
+  cycles after its start). Otherwise it is abandoned and counts nothing. This holds for an
+  ``rst_n`` pulse of any length, also one shorter than two TCK periods, and a response is
+  never taken by the engine a second time after the reset.
 * A ring request that was out when the engine entered reset completes with link_error set. It
   may or may not have been applied at its destination.
 * After ``trst_n`` or Test-Logic-Reset the tester must request a new challenge. A computation
@@ -3310,6 +3332,12 @@ around the release or release it between ``tck`` edges. A scan cut by ``por_n`` 
 is lost. The tester holds TMS high from the next falling edge of ``tck`` until the release, and
 its first access after the release takes the TAP from Test-Logic-Reset to Run-Test/Idle with
 TMS low.
+
+``por_n`` comes from the chip and can be released at any phase of ``tck``, which is why its
+release is synchronized. After ``por_n`` the tester must apply at least five TCK with TMS high
+before its first access. This covers the two edges of the synchronizer and reaches
+Test-Logic-Reset from any state. While ``tck`` is stopped after ``por_n``, the TAP and every
+``tck`` register stay in reset, and the engine sees the TAP in reset.
 
 Memory BIST and Repair
 ======================
@@ -3756,8 +3784,10 @@ from the memory fail FIFO in a MEMORY session.
 Abort stops the engine or the chain at once. ``dom_mem_test_en``, the enables and
 ``dom_rep_shift`` fall in the next cycle, reads in flight are discarded and ``dom_rep_update`` is
 never given. The session then takes the reset and release path with verdict ABORT. A
-controller reset or power loss drops every memory and repair output other than
-``dom_repair_done`` to its reset value at once.
+controller reset or power loss puts every memory and repair output other than
+``dom_repair_done`` at its reset value from the second ``clk`` edge after the controller reset
+asserts or the synchronized ``dom_pwr_on`` falls (the fourth edge after ``dom_pwr_on`` falls at
+the pin).
 
 Memory Descriptor
 -----------------
@@ -3961,8 +3991,10 @@ The cases below meet in the memory and repair paths.
      - The request raised by the power return is kept (first row), so the domain is repaired
        again.
    * - ``rst_n`` during a repair session
-     - The chain outputs fall at once and no update is given. ``dom_repair_done`` keeps its
-       value, and the request is raised again at the release if automatic repair is on and the
+     - The chain outputs fall at the second ``clk`` edge after the assertion. An update is
+       given only when the chain reaches it at the first edge, and it then sets
+       ``dom_repair_done`` as in a passing session. Otherwise ``dom_repair_done`` keeps its
+       value. The request is raised again at the release if automatic repair is on and the
        flag is low.
    * - ``dom_rep_update`` and the synchronized power flag low in the same cycle
      - The flag is cleared.
@@ -4309,6 +4341,20 @@ the release. By then the destination has seen the reset and dropped every reques
 level from before it, so the source register never changes while the destination may still
 sample it for an old request. While the destination clock is stopped, a source that has been
 reset stays closed. The exchange stops once the source has counted its four beats.
+
+The destination settles in the same way after its own reset, on a second pair of lines. It
+stays closed until it has exchanged four marks with the source. The source toggles its mark
+each time it sees its last mark returned, and the destination returns each new mark, so the
+exchange takes at least six source clock edges after the release. Only then can the
+destination take the source's open level as low, and it opens again only after the source has
+opened a new session with its request at zero. By then the source has seen the destination
+reset, closed its session and returned its request to zero, and every synchronized copy of the
+source's state at the destination holds a value sent after the release, not its reset value.
+A destination reset of any length, also one shorter than two source clock periods, therefore
+never presents a word a second time, never loses a word without ``src_drop_p`` and never leaves
+the source waiting for a close that does not come. While the source clock is stopped, a
+destination that has been reset stays closed. This exchange also stops once the destination
+has counted its four marks.
 
 The request and acknowledge paths are two flops longer than the path of the far reset. A reset
 that moves a toggle back to zero is therefore always seen before that toggle edge, and it is

@@ -33,11 +33,17 @@ flow as well. Times are in ps.
      - 20000 ps
      - 50 MHz, JTAG. Unrelated to ``clk``.
    * - Input delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every input
+   * - Input delay
+     - min 82 ps (``clk``), 57 ps (``tck``)
+     - Insertion delay and clock to output time of the launching flop, on every input
    * - Output delay
-     - max 30 %, min 0
+     - max 30 %
      - Of the period of the port's clock, on every output
+   * - Output delay
+     - min -82 ps (``clk``), -57 ps (``tck``)
+     - Insertion delay and hold time of the capturing flop, on every output
    * - Crossing bound
      - max 2222 ps
      - Every path between ``clk`` and ``tck``, clock latency not counted, no hold check
@@ -51,6 +57,42 @@ synchronizer flops and two more delay flops, so the data must settle within the 
 latency of two destination cycles, which is 4,444 ps with ``clk`` as destination and 40,000 ps
 with ``tck``. The same bound on the synchronizer and reset synchronizer inputs keeps the request
 no later than its data.
+
+Every port of the block meets a flop of the chip that sits on the same clock tree as the block's
+own flops. The layout propagates the clocks through their trees, so a minimum delay of 0 would
+let data launched at the port arrive a whole insertion delay before the capturing flop's clock,
+and hold repair would pad every input path by that much. The minimum input delay is therefore
+the insertion delay of the launching flop plus its clock to output time, and the minimum output
+delay is the negative of the insertion delay of the capturing flop plus its hold time. Both
+constraint files use the same figures, which are lower bounds at the fast corner and are listed
+below. At an input, a figure that is too small leaves hold repair more to do than needed, but
+never too little. At an output, the capturing flop's clock is taken at the same lower bound, so
+clock skew between the block's flop and the capturing flop is left to the timing of the chip.
+
+.. list-table:: Figures of the minimum port delays
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Figure
+     - Value
+     - Source
+   * - Insertion delay, ``clk``
+     - 50 ps
+     - At least four buffer levels for about 47,000 flops when no clock buffer drives more than
+       20 sinks, and no buffer of the library is faster than 12.8 ps at the fast corner
+   * - Insertion delay, ``tck``
+     - 25 ps
+     - At least two buffer levels for the JTAG flops, with the same buffer delay
+   * - Clock to output
+     - 32 ps
+     - Smallest clock to QN delay of the library's flops at the fast corner
+   * - Hold time
+     - 32 ps
+     - Largest hold time of the library's flops at the fast corner
+
+The insertion delays are estimates from the library and the tree's fan-out, not figures of a
+clock tree report. The minimum delays apply at both corners, and at the slow corner the real
+launch is later, so hold repair at that corner still pads input paths by the difference.
 
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. The asynchronous inputs (``por_n``, ``rst_n``, ``trst_n``, ``key_on``, ``key_off``,
@@ -200,8 +242,9 @@ Results
 -------
 
 The query was run on the ``jlb_top`` netlist of release 1.0 and on the netlist of this
-revision, both from ``make synth`` at full effort. The table below gives the reset and set pins
-by kind of driver.
+revision, both from ``make synth`` at full effort. This revision also contains the memory BIST
+engines and repair chain controllers, so its pin and source counts are larger. The table below
+gives the reset and set pins by kind of driver.
 
 .. list-table:: Asynchronous reset and set pins of jlb_top
    :header-rows: 1
@@ -212,10 +255,10 @@ by kind of driver.
      - This revision
    * - Reset port
      - 210
-     - 210
+     - 230
    * - Last flop of a reset synchronizer
      - 13,865
-     - 14,635
+     - 24,292
    * - Logic ahead of a synchronizer's own flops
      - 16
      - 6
@@ -230,15 +273,16 @@ by kind of driver.
      - 0
    * - All pins
      - 14,930
-     - 14,930
+     - 24,607
 
 The unlock engine reset and the ``tck`` reset behind the TAP now come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``) in place of two-flop data synchronizers. The cluster
-reset of each domain no longer has a gate in front of it. It is cleared by the controller reset,
-and a power-down enters it as a sampled request, two edges after the synchronized power flag
-falls. The six pins left behind logic are the first flops of the controller reset synchronizer
-(``por_n`` with ``rst_n``) and of the two synchronizers of the TAP reset on ``clk`` and ``tck``
-(``trst_n`` with ``por_n``).
+reset of each domain no longer has a gate in front of it. It is a ``jlb_rst_sample`` cleared at
+once by ``por_n`` alone, and the controller reset and a power-down enter it as a sampled
+request, two edges after ``rst_n`` asserts or the synchronized power flag falls. Its two stage
+flops in each domain are therefore counted with the reset ports. The six pins left behind logic
+are the first flops of the controller reset synchronizer (``por_n`` with ``rst_n``) and of the
+two synchronizers of the TAP reset on ``clk`` and ``tck`` (``trst_n`` with ``por_n``).
 
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
@@ -252,27 +296,29 @@ once for each register and source.
      - This revision
    * - Register reset by ``por_n`` alone
      - 3,439
-     - 3,439
+     - 3,443
    * - Register reset through a synchronizer cleared by ``por_n`` alone
      - 0
-     - 675
+     - 2,967
    * - Synchronizer flop, register without reset, port
      - 445
-     - 445
+     - 449
    * - Refused: scheduler register that ``rst_n`` clears asynchronously (read port flops)
      - 672
      - 0
    * - Refused: unlock engine register reset by a data synchronizer (failure count)
      - 3
      - 0
-   * - Refused: endpoint register that ``rst_n`` clears asynchronously (isolation controller)
+   * - Refused: cluster register that ``rst_n`` clears asynchronously (isolation controller)
      - 2,288
-     - 2,288
+     - 0
 
-The scheduler and the unlock engine are clean, so ``make resets`` still fails on the isolation
-controller. Its registers, reset by ``por_n`` alone, read the endpoint's isolation and restore
+``make resets`` passes with no refused pin or source besides the waived TAP. The registers of
+the isolation controller, reset by ``por_n`` alone, read the endpoint's isolation and restore
 requests and its handshake timeout (``ep_iso_isolate_req``, ``ep_iso_restore_req`` and
-``cfg2_q``), which the cluster reset clears at once when ``rst_n`` asserts.
+``cfg2_q``) and ``dom_rep_update`` of the repair chain. Before the cluster reset sampled
+``rst_n``, these 2,292 sources (573 in each domain) were refused, because the cluster reset
+cleared them at once.
 
 Synthesis gave 130 warnings that a ``clk`` edge can start and end a pulse on an asynchronous
 reset through a register (20 listed and 110 more counted) for release 1.0. The listed ones name
@@ -370,8 +416,30 @@ of both corners in the sign-off report is listed below (measured by ``make pnr``
      - 0
 
 The constrained clock periods in the same report are 2,222.0 ps for ``clk`` and 20,000.0 ps for
-``tck``. The size, routing and checks of the same run are listed below (measured by
-``make pnr``).
+``tck``. That run had a minimum delay of 0 on every port. The hold buffers that its repair
+inserted are listed below, by the router's log. The count under the minimum delays of
+`Synthesis Flow`_ will come from the next layout run, which has not been made, and its row is
+left open until then.
+
+.. list-table:: Hold buffers inserted in jlb_top (make pnr)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Constraints
+     - After the clock tree
+     - After global routing
+     - Total
+   * - Minimum port delay 0
+     - 30,277
+     - 6,390
+     - 36,667
+   * - Minimum port delays of `Synthesis Flow`_
+     - PLACEHOLDER, next layout run
+     - PLACEHOLDER, next layout run
+     - PLACEHOLDER, next layout run
+
+The size, routing and checks of the same run, with a minimum delay of 0, are listed below
+(measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1

@@ -65,6 +65,11 @@ State`_). A list line is ``<name> <file list> <top> <seed>
 (``tables_check`` runs ``scripts/gen_tables.py --check``, ``cluster_model_checks`` runs the
 model checks). The cases of an area are generated once by its ``gen.sh``. The generation runs in
 the background while the tests of the other areas run, and a test of that area waits for it.
+The cases go to a folder of the build that ``make mutants`` and ``make coverage`` share
+(``CASES`` in the Makefile). Beside them is a digest of the generator's inputs (the models in
+``dv/model``, the plant in ``dv/plant`` and the area's own ``gen.sh``), and a target that finds
+the digest unchanged reuses the cases instead of generating them again. A lock keeps two targets
+from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. That list is empty on this revision.
@@ -244,7 +249,13 @@ unit testbench in ``dv/tb/common_tb``. The checkers are listed below.
      - Reset values, ``src_ready`` only in an open session, a new request only after the last
        acknowledge, held data stable, ``dst_valid`` and ``dst_data`` held until taken, capture
        only into an empty register, acknowledge toggles only on a take and then matches the
-       request
+       request. After a destination reset the destination waits for its settle marks and
+       captures nothing until it has seen the source close, a word in flight when the source
+       sees a destination reset ends with ``src_drop_p``, every word taken was offered after
+       the previous take, and the source is never closed for 96 edges of each clock with both
+       sides out of reset. Properties that look one edge back stay off for one edge after a
+       reset, because a pulse with no clock edge inside leaves their past values from before
+       it.
    * - ``jlb_fifo_chk``
      - Empty in reset, no push taken when full, no pop when empty, count within range and equal
        to a shadow queue, pop data in push order
@@ -266,9 +277,12 @@ The tests are listed below. All of them run in ``make test`` and in the Verilato
      - ``tb_cdc_hs`` with 3,000 numbered transfers with random valid and ready, at 450 MHz to
        50 MHz, 50 MHz to 450 MHz and two nearly equal clocks (2,222 ps and 2,310 ps). Twelve
        resets of each side alone, mostly while a transfer is in flight, each followed by an
-       offer in the first source cycle after the reset. Every word arrives at most once and in
-       order, a completed transfer was delivered, and every undelivered one ends with
-       ``src_drop_p`` or a source reset.
+       offer in the first source cycle after the reset. Then 32 resets of each side, shorter
+       than two periods of the other clock, at delays swept from a fire until the source has
+       seen its acknowledge. Every word arrives at most once and in order, a completed transfer
+       was delivered, every undelivered one ends with ``src_drop_p`` or a source reset, the
+       offer after each swept reset is taken within 80 periods of the slower clock, and the
+       sweep hits transfers both before and after their delivery.
    * - ``common_rst_sync``
      - ``tb_rst_sync`` with 400 reset pulses asserted anywhere in the cycle, a quarter shorter
        than a clock period. Assertion within 1 ps, release at the second edge, and ``jlb_sync2``
@@ -419,6 +433,12 @@ The tests are listed below.
    * - ``auth_rst_ring``
      - ``rst_n`` with a ring request out. The request completes as a link error or normally,
        never as refused, and access is locked afterwards.
+   * - ``auth_por_phases``
+     - ``por_n`` alone, with the TAP in Pause-IR, released at 16 phases from 30 ps to almost
+       one TCK period before a rising edge, with TMS held low. The TAP is in Test-Logic-Reset
+       at the first two edges after the release and in Run-Test/Idle at the third, with
+       ``jtag_tdo_en`` low, and IDCODE is read. A second release at the same phase followed by
+       five TCK with TMS high also gives IDCODE, the failure count is zero, and an unlock works.
 
 Register Block
 --------------
@@ -1221,6 +1241,13 @@ never isolated and carried traffic throughout.
      - Admission under a tight budget on four domains
      - Two sessions per domain, weights 5, 4, 3 and 2, ``BUDGET`` 9
      - Eight PASS verdicts, isolated weight never above 9, two domains isolated at once
+   * - ``top_budget_race``
+     - ``BUDGET`` written in an admission decision cycle
+     - Domain 0 (weight 4) then domain 1 (weight 3) under ``BUDGET`` 9. The testbench lowers
+       ``BUDGET`` to 5 in a write whose access phase is the decision cycle of the second
+       admission, and puts back 9 eight cycles later
+     - Two PASS verdicts, the value 5 first seen in the start-pulse cycle (checked by the
+       testbench), no checker fires
    * - ``top_pwr_glitch``
      - Power loss mid-shift of a tested domain
      - Domain 1 (weight 3) and domain 0 (weight 4) under ``BUDGET`` 7, ``dom_pwr_on[1]`` low for
@@ -1419,7 +1446,7 @@ The reset tests lock the unlock engine out with three wrong responses, request a
 start a key-off program with one session on each domain (P = 96, W = 16, R = 8). A second scan
 of CHALLENGE is started, and at its bit 32, with one domain in mid-shift, the reset is asserted
 alone for 400 cycles. Every port of the reset's row in the interface specification (Resets) is
-checked at each ``clk`` edge of the reset. From the first cycle after the release an APB write
+checked at each ``clk`` edge of the reset from which the row applies to it. From the first cycle after the release an APB write
 and read back, a TAP access with an instruction load, and a new program start are made, each
 with its result checked. These and the clean-up tests are listed below.
 
@@ -1490,6 +1517,16 @@ with its result checked. These and the clean-up tests are listed below.
      - Domain 0 reset and released after the relock with no program and no report,
        ``EP_STATUS`` read after a new unlock shows tag 0x5A, ENDED, ABORT, the program session
        PASS
+   * - ``top_unlock_pulse``
+     - A short ``rst_n`` pulse during an unlock never delivers the RESPONSE twice.
+     - ``rst_n`` low for 5 cycles (11 ns, under two TCK periods) at 2 to 90 cycles after the
+       Update-DR of a RESPONSE (nine offsets), with one and then two challenge requests ahead
+       of it, each followed by an unlock with no pulse, then a program with one session on
+       domain 0. Responses come from the PRESENT-80 model.
+     - Up to 38 cycles the attempt is abandoned and counts nothing, from 70 cycles a wrong
+       response counts exactly one failure (UNLOCK_STATUS and ``AUTH_STATUS``), the status is
+       valid and idle after every pulse, every following unlock succeeds with the count
+       unchanged, and the session PASS
    * - ``top_early_slverr``, ``top_early_link``
      - Late beats of a session that ended early are not taken by the next session on its
        domain.
@@ -1760,6 +1797,184 @@ tests (every simulation entry of the common, isolation, ring, unlock, cluster an
 with random starts passed once the testbench changes above were made. No result depended on the
 start values of a design flop. That run is not part of ``make test``.
 
+Memory BIST and Repair
+======================
+
+Memory Model
+------------
+
+The memory part of the reference model (``dv/model/jlb_mbist_model.py``) is written from the
+chapter Memory BIST and Repair of the interface specification. It encodes the setup block and the
+March elements, and gives MATS+, March C-, March SS and March LR as element lists. It computes the
+four backgrounds per address, the operation sequence of the engine, the failing bits, fail flags,
+saturating failing read count and fail records of a session, and the engine run length
+``sum over m of (b*k*N_m + L_m + 3)``. A behavioral memory holds the four fault classes: stuck-at,
+transition (a cell that cannot rise or cannot fall), coupling (an aggressor transition inverts a
+victim bit or forces it to a value) and address decoder aliasing (one address reaches the word of
+another). Words without a fault are run as NumPy vectors and the others one operation at a time in
+issue order. The repair chain part shifts an image twice into a chain with optional broken or
+stuck stages, compares the readback and updates on a match. The repair table entry and its CRC-32
+are built and checked as the specification gives them.
+
+The model checks (``mem_model_checks``, ``python3 dv/model/test_mbist_model.py``) are listed below.
+
+.. list-table:: Memory model checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Content
+   * - ``element_encoding``, ``setup_round_trip``
+     - March C- words of the setup block by hand, and every algorithm and geometry through
+       encode and decode
+   * - ``background_bits``
+     - Vector and scalar backgrounds against the bit formula of the specification
+   * - ``session_time``
+     - 10,246 cycles for March C-, one background, 1,024 words, read latency 3
+   * - ``operation_order``
+     - Address order of a down element and the checkerboard with one column bit
+   * - ``fault_free_passes``
+     - Four algorithms on five geometries with four backgrounds
+   * - ``vector_engine_against_brute``
+     - 60 random fault sets and read data bus faults against an engine that runs every operation
+       through one memory, two sessions each
+   * - ``march_c_detects_each_class``
+     - 240 random faults of the four classes detected by March C-, March SS and March LR
+   * - ``fifo_overflow_and_records``, ``count_saturates``
+     - First eight records and overflow, the saturation of the count at 2^24 - 1 with a stuck read
+       data bit on eight memories of 65,536 words
+   * - ``repair_register_format``, ``repair_fixes_repairable``
+     - The 41-bit testbench collar register, repairable faults that fail before and pass after
+       the repair, and an image for the wrong row that still fails
+   * - ``chain_load``, ``crc_against_zlib``, ``repair_table_entry``
+     - Chains of the right, shorter and longer length, broken and stuck, CRC-32 against zlib, and
+       entries with a bad CRC, length 0 and length 513
+
+Collar Models
+-------------
+
+Each domain of the device harness holds a ``jlb_tb_mem_domain`` with up to eight
+``jlb_tb_mem_collar`` instances. A collar holds a sparse SRAM of up to 65,536 words with the
+geometry set by the test, the read latency pipeline, the fault table, two spare rows, a spare data
+bit and the repair register of the testbench format (41 bits, memory 0 next to ``dom_rep_so``).
+The domain model links the registers into one chain, adds extra stages on request, injects a
+broken or stuck stage, and drives noise on the read data in cycles without a read, so that a
+compare in the wrong cycle fails. Concurrent assertions check that no operation is issued while
+test enable is low, that the bus and the chain stay quiet outside MEMORY and REPAIR sessions (the
+session kind is taken from the START on the host link), that test enable is high only while the
+domain is isolated and out of the handshakes, and that every operation stays inside the memory's
+geometry. The memory model bench (``dv/tb/memmodel``) runs the collars with an engine of its own
+against the model before any RTL. The fuse shadow of ``jlb_tb_axi_mem`` reads as zero until the
+test sets it valid, and counts any beat read before that.
+
+Memory Tests
+------------
+
+The generator ``dv/model/top_gen_mem.py``, called by ``dv/tb/top/gen.sh``, writes each memory case
+as a program image, the usual settings file and a memory file (``.mcfg``) with the collar
+geometries, faults, chain settings, the steps of the case and the model's expectations. The steps
+are run by ``tb_top_mem.svh`` in ``tb_top``, or in ``tb_top_boot``, which sets ``RepairBaseReset``
+and ``RepairAutoReset`` of ``jlb_top`` for the boot cases. Every memory case checks the reports of
+each domain in order against the model, every fail log entry (read as it arrives, with ``KIND``)
+against the model's failing reads of its session, the final ``MEM_FLAGS``, ``dom_repair_done``,
+the collar repair registers, and the memory, collar, responder and traffic models. The tests are
+listed below.
+
+.. list-table:: Memory top-level tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_mem_geometries``
+     - March C- (backgrounds 0, 1) and March SS (backgrounds 2, 3) on the 13 memories of the test
+       plan, four domains at once
+   * - ``top_mem_big``
+     - March C- on a 65,536-word memory with faults at the highest addresses
+   * - ``top_mem_campaign``
+     - 56 faults, 14 of each class, one per session over the four algorithms and backgrounds,
+       one session at a time, ``MEM_FLAGS`` read after every report
+   * - ``top_mem_repair``
+     - Two repairable faults per memory: FAIL, repair from the fuse image, PASS, then an image
+       for the wrong row and FAIL
+   * - ``top_mem_chain_broken``
+     - A broken and a stuck chain: repair FAIL, no update, alarm and ``REPAIR_FAIL``
+   * - ``top_mem_inrun``
+     - MEMORY session on domain 1 under the in-run monitor while the others carry traffic
+   * - ``top_mem_abort_*``, ``top_mem_por_*``, ``top_mem_rst_*``, ``top_mem_pwr_*``
+     - Abort, ``por_n``, ``rst_n`` or power-down in mid-memory test (``_memory``) or mid-repair
+       (``_repair``), outputs at reset values, an access in the first cycle after, and a session
+       that passes afterwards
+   * - ``top_mem_crc_setup``, ``top_mem_crc_image``
+     - CRC error injected by ``INJECT`` on the setup block WRITE or the image WRITE, resent once
+   * - ``top_mem_time``
+     - Engine run of March C-, one background, 1,024 words, read latency 3, against the formula
+   * - ``top_mem_mr1_boot``, ``top_mem_mr1_power``, ``top_mem_mr1_rst``
+     - MR-1: boot repair of the four domains with no software; a power cycle of domain 1 during a
+       key-off program with the repair ahead of the head and the MEMORY descriptor waiting;
+       ``rst_n`` during a boot repair and the request raised again
+   * - ``top_mem_mr2_fuse_wait``, ``top_mem_mr2_crc``
+     - MR-2: no read of the fuse shadow and no isolation for 3,000 cycles before it is valid; a
+       corrupted entry ends ERROR with the alarm and no WRITE on the ring
+   * - ``top_mem_mr3_rst_keep``, ``top_mem_mr3_pwr_rst``, ``top_mem_mr3_pwr_update``
+     - MR-3: ``dom_repair_done`` kept through ``rst_n``, cleared by a power drop during ``rst_n``
+       and by power drops swept across the update cycle
+   * - ``top_mem_mr4_stuck_bit``
+     - MR-4: a stuck read data bit, FAIL and both memories flagged
+   * - ``top_mem_mr5_pwr_ended``
+     - MR-5: power-down right after the ENDED status of a failing session, ``MEM_FLAGS`` against
+       the model
+
+Memory Results
+--------------
+
+The figures below were measured by the memory tests on the merged design. Run times are
+wall-clock times of the simulator with two jobs on a shared eight-core machine.
+
+.. list-table:: Memory results
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Quantity
+     - Value
+     - Test
+   * - Engine run of March C-, one background, 1,024 words, read latency 3 (formula 10,246)
+     - 10,246 cycles
+     - ``top_mem_time``
+   * - Cycles from ``dom_iso_ack`` rising to ``dom_mem_test_en`` rising
+     - 6
+     - ``top_mem_time``
+   * - Faults of the campaign, fail log entries compared, ``MEM_FLAGS`` reads after a report
+     - 56 (14 per class), 186, 56
+     - ``top_mem_campaign``
+   * - Length and run time of the 65,536-word test
+     - 656,245 cycles, 203 s
+     - ``top_mem_big``
+   * - Length and run time of the geometry test
+     - 54,407 cycles, 61 s
+     - ``top_mem_geometries``
+   * - Run time of the 27 memory tests
+     - 3 min 23 s
+     - all
+
+Memory Limits
+-------------
+
+* March SS runs on every geometry of the plan but not on the 65,536-word memory, which runs March
+  C- with one background only, to keep the test list short.
+* The saturation of the failing read count is checked by the model and by the engine's unit test
+  and proof. At the top level the count is not visible, and the stuck read data bit case checks
+  the verdict, the flags and the first logged reads only.
+* The CRC error on the image WRITE is placed by writing ``INJECT`` when the scheduler channel
+  offers the ``EP_CFG2`` WRITE before it. The test counts the WRITEs at each address and fails if
+  the error hit another request, which a change of the host timing can cause.
+* The power drops of ``top_mem_mr3_pwr_update`` are placed by the shift count of the image. The
+  log shows the update one to four edges after the drop, so the synchronized power flag falls
+  before, in and after the update cycle.
+* The collar SRAM keeps its content through a power-down. Every algorithm writes each word
+  before reading it, so only a transition fault on the first write could tell the difference,
+  and no case has one there.
+
 Protocol Model Check
 ====================
 
@@ -1910,15 +2125,18 @@ unchanged together with a harness module in ``dv/formal/<unit>/``. The harness d
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
 section, keeps the history registers that the properties need and holds the properties as
 immediate assertions. Each ``.sby`` file is one proof, and ``dv/formal/run.sh`` runs them all
-for ``make formal``. It prints one line per proof with its result and kind, then the totals, and
+for ``make formal``. The proofs run side by side, as many at a time as the machine has cores
+(``FORMAL_JOBS`` sets another number), and the longest proofs start first. The runner prints one
+line per proof as it ends, then every result in the order of the proof files and the totals, and
 it exits non-zero unless every proof passed. A proof passes only when the engine reports PASS,
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the three ring delivery proofs, which are bounded model checks
-(``abc bmc3``) to the depth given in `Ring Delivery`_. The FIFO, node, endpoint buffer, isolation,
-crossing and request length proofs use ``abc pdr``, which either finds an inductive invariant or a
-counterexample, so no depth applies. The admission, compaction, MISR and unlock proofs use
+Every proof is unbounded except the three ring delivery proofs and the crossing's progress
+proof, which are bounded model checks (``abc bmc3``) to the depth given in `Ring Delivery`_ and
+`Handshake Crossing`_. The FIFO, node, endpoint buffer, isolation, crossing and request length
+proofs use ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
+depth applies. The admission, compaction, MISR and unlock proofs use
 k-induction with the depth given in their sections. Each property of the other proofs also exists as
 a concurrent assertion in a bound checker (``rtl/chk/``), which runs in the simulator in the tests
 named in the table of `Proof Results`_. The ring delivery and endpoint buffer proofs are the
@@ -1929,10 +2147,12 @@ Proof Results
 
 The proofs and their results, measured by ``make formal``, are listed below. Run times are
 wall-clock times of one full run on a shared 8-core machine whose load average lay between
-about 5 and 14, and are given as a guide only. The proofs run one after another. In that run
+about 5 and 14, and are given as a guide only. The proofs ran one after another then. In that run
 all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
-length proofs come from a later ``make formal`` run, in which all 21 proofs passed.
+length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
+of the three crossing proofs come from runs of each proof alone after the destination's settle
+marks were added, and the proofs now number 23.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -2039,11 +2259,25 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
      - The source holds its word while the destination may capture it, and each request is
-       captured once with its own data (`Handshake Crossing`_).
+       captured once with its own data and taken at most once, across resets of either side
+       (`Handshake Crossing`_).
      - Pass
-     - 114 s
-     - ``a_src_quiet_under_capture``, in ``common_cdc_*``, the unlock tests and the top-level
-       tests
+     - 170 s
+     - ``a_src_quiet_under_capture``, ``a_take_once``, in ``common_cdc_*``, the unlock tests
+       and the top-level tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_loss``
+     - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
+     - Pass
+     - 379 s
+     - ``a_src_drop_at_peer_reset``, in the same tests
+   * - ``jlb_cdc_hs``
+     - ``cdc_hs_progress``
+     - The source opens within 32 of its edges after the start-up reset, with neither clock
+       rising twice between two edges of the other. Bounded, depth 68 (`Handshake Crossing`_).
+     - Pass
+     - 13 s
+     - ``a_no_wedge``, in the same tests
    * - ``jlb_auth_engine``
      - ``auth_unlock_tap``
      - Access is unlocked only by a matching response, failures are counted and lock out at
@@ -2294,16 +2528,20 @@ only that a push to a full buffer changes nothing.
 Handshake Crossing
 ------------------
 
-``cdc_hs`` proves ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both resets free
-(multiclock, ``abc pdr``). No control logic reads the data, and each data bit is one flop per
+``cdc_hs`` and ``cdc_hs_loss`` prove ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both
+resets free (multiclock, ``abc pdr``), so a reset of either side can fall at any phase of either
+clock while a word crosses. No control logic reads the data, and each data bit is one flop per
 side, so the width does not change the rule. Each request carries its own number, counted over
 every reset, and the destination notes the number of each word it captures. A source reset
 clears the note, and so does the first destination edge that sees a newer request, so that
 numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
 of either side or end with ``src_drop_p``. The capture properties
 apply to a request fired after the last source reset, because a reset that coincides with the
-source edge of a fire loses the word although the offer saw ``src_ready``. The properties are
-listed below.
+source edge of a fire loses the word although the offer saw ``src_ready``. The destination also
+notes the number of each word it hands over, and that note survives resets of either side.
+The harness holds two crossings, one in each direction between the two clock domains. They
+share only the clocks and resets, which are free or bounded alike both ways, so the proofs run
+with the first one alone (``BothWays`` selects both). The properties are listed below.
 
 .. list-table:: Crossing properties
    :header-rows: 1
@@ -2321,6 +2559,26 @@ listed below.
    * - ``a_no_overwrite``
      - No new request is taken before the last one was captured, unless a reset of either side
        or a drop came in between.
+   * - ``a_take_once``
+     - No word is handed over at the destination twice, whatever reset came in between.
+   * - ``a_no_silent_loss`` (``cdc_hs_loss``)
+     - A new request follows a word that was handed over, a ``src_drop_p`` or a source reset,
+       so a destination reset never loses a word without a drop report.
+   * - ``a_no_wedge`` (``cdc_hs_progress``)
+     - With the destination always ready and both sides out of reset, the source is ready
+       again within 32 of its edges after the last reset or word.
+
+The loss property is proved on its own, because ``abc pdr`` does not finish it within the time
+limit together with the others. The progress proof needs a bound on the clock ratio, and
+``cdc_hs_progress`` allows no clock to rise twice between two edges of the other. ``abc pdr`` did
+not finish it, so it is a bounded check to depth 68. The count of 32 source edges can only
+complete after step 64, so the check covers the opening after the start-up reset and resets in
+its first few steps. A wedge after later resets is checked in simulation by ``a_no_wedge`` of
+``jlb_cdc_hs_chk`` and by the recovery bound of ``common_cdc_*``.
+
+With a destination that opens at once after its own reset, with no settle marks and its
+synchronized view of the far reset starting released, ``cdc_hs`` fails ``a_capture_once`` at
+step 72. That run is not committed.
 
 The proof leaves out metastability, which the extra synchronizer flops and the four settle
 beats after a source reset address. With the source from before the settle beats, the proof
@@ -2463,7 +2721,9 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        a xorshift64 error stream and the error stream alone, and the window snapshots must add
        up.
    * - ``jlb_cdc_hs_chk``
-     - ``a_src_quiet_under_capture``
+     - ``a_src_quiet_under_capture``, ``a_take_once`` (across clocks, simulation only),
+       ``a_src_drop_at_peer_reset`` for the loss property, ``a_no_wedge`` (96 edges of each
+       clock with both sides out of reset) for the progress property
    * - ``jlb_auth_chk``
      - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout`` (no
        attempt runs while locked out), and ``a_ring_req_served`` and ``a_ring_req_last`` (the
@@ -2482,10 +2742,10 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        ``a_resend_len`` for every domain against a table of the length allocated with each
        ``seq`` (the request lengths), on the builder and window signals of the host
 
-The older ``a_admit_within_budget`` of the scheduler checker compares against ``BUDGET`` in the
-start-pulse cycle, one cycle after the decision, so a write of ``BUDGET`` in the decision cycle
-can make it fire on a correct design. No test writes ``BUDGET`` in that cycle.
-``a_admit_budget_in_force`` uses the decision cycle.
+``a_admit_within_budget`` of the scheduler checker adds the admitted weight to the weight held
+in the start-pulse cycle and compares the sum with ``BUDGET`` of the decision cycle, one cycle
+earlier, as ``a_admit_budget_in_force`` does. ``top_budget_race`` lowers ``BUDGET`` in a decision
+cycle, and both hold.
 
 Proof Counterexample
 --------------------
@@ -2545,9 +2805,13 @@ runs that pass are merged with ``verilator_coverage``, which also writes annotat
 the build folder. A failed run is reported and fails the target, and its data are left out of
 the merge.
 
-The shipped top (``rtl/top/top.f``, ``jlb_top``) is also built and run once without stimulus.
-This run adds no hits, but it lists every coverage point of the shipped design, so a file that
-no testbench reaches counts as uncovered instead of dropping out of the figures.
+Every coverage point of the shipped design (``rtl/top/top.f``, ``jlb_top``) must be listed, so
+that a file that no testbench reaches counts as uncovered instead of dropping out of the
+figures. The top-level testbench compiles the whole shipped list and holds an instance of
+``jlb_top``, so each of its runs lists every such point. The runner checks this from the file
+lists and the instance, and requires at least one passing run of such a testbench. Only when no
+testbench holds the shipped top is it built alone and run once without stimulus. The two top
+builds compile on every core, and the smaller builds run at a lower priority beside them.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -2617,8 +2881,9 @@ Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
 for coverage. The ring testbench gets the ring host, node and endpoint link checkers, and the
 domain cluster testbench gets the endpoint, datapath, isolation, ring, common block and memory
-BIST checkers. The top-level testbench gets the memory BIST, repair chain and domain checkers
-(``rtl/chk/mbist_chk.f``, ``jlb_domain_chk.sv``). The sequencer checker is part of the cluster and top-level builds.
+BIST checkers. The top-level list holds the memory BIST, repair chain and domain checkers
+itself. A checker that a list already holds is not added a second time. The sequencer checker is
+part of the cluster and top-level builds.
 
 The cluster testbench spends about eight minutes in Verilator elaboration
 (``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
@@ -3123,7 +3388,14 @@ gone with the quiet period, which the count of outstanding read beats replaced. 
 drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
 (``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
 
-Rows M32 to M39 were added by a second draw over the memory BIST unit (``jlb_mbist``,
+Row M18 (the default of the header strobe in the host transmitter) has left the table because its
+line is gone. The transmitter decoded whether a header is still wanted twice from the same window
+terms, once for the header and once per destination for the window strobes, and now keeps the
+per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its place, on a data
+line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
+30 rows.
+
+Rows M33 to M40 were added by a second draw over the memory BIST unit (``jlb_mbist``,
 ``jlb_mbist_log``, ``jlb_mbist_fail_fifo``, ``jlb_bisr``) and the files that the memory BIST
 feature changed (``jlb_ep_regs``, ``jlb_ep_session``, ``jlb_iso``, ``jlb_sched_admit``,
 ``jlb_sched_ctx``, ``jlb_sched_ctx_fetch``, ``jlb_sched`` and ``jlb_regs``). The draw took
@@ -3135,9 +3407,11 @@ Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 38 rows)
-against
-the test lists of ``make test``. The test inputs are generated once for all rows. For each row the
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 38
+rows) against
+the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
+the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
+start first, beside the generation. For each row the
 repository is copied into the build folder, the line is checked against its old text and
 replaced by the new text, and ``scripts/run_tests.py`` runs the named test alone. The result of
 each row is given below.
@@ -3196,7 +3470,8 @@ The new checks take their expected values from the specification, never from the
      - Killed by ``ring_bad_dst_1``
      - New ring test ``bad_dst``. Under random traffic on all channels, 24 channel 4 requests
        name a node from 4 to 15. Each must be taken with all its beats, never reach the ring,
-       and complete with ``link_error`` within the ring testbench's progress bound.
+       and complete with ``link_error`` within the ring testbench's progress bound. The row
+       has since left the table with its line.
    * - M24
      - The compare pulse flop resets to 1, which gives one compare pulse after every reset.
      - Proved equivalent
@@ -3383,7 +3658,11 @@ The runs recorded for the table are listed below.
        read drain
      - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
        document.
-   * - M32 to M39 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
+   * - M32 (``jlb_snet_host_window.sv`` barrier flag, line 369) against
+       ``ring_throughput_1``, on the revision that removed the line of M18
+     - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
+       to the same destination was outstanding.
+   * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
        scheduler lists, after the memory BIST feature was merged
      - 8 killed, none survived, no waiver or proof added. The top-level tests were not run,
        because the top-level testbench of that revision does not build.
@@ -3399,37 +3678,37 @@ passed on the unmodified design in the same run.
      - Fault
      - Test
      - Failure seen
-   * - M32
+   * - M33
      - The endpoint shows a logic fail head as valid whenever the datapath has started
        (``jlb_ep_regs.sv``)
      - ``cluster_fault_fail``
      - More fail entries than the model
-   * - M33
+   * - M34
      - A write to ``EP_CFG0`` or ``EP_CFG2`` also loads ``EP_CFG1``, and a write to ``EP_CFG1``
        does not (``jlb_ep_regs.sv``)
      - ``cluster_timing_l1``
      - An error code on a configuration write and a session that never ends
-   * - M34
+   * - M35
      - The memory fail flags are cleared in every cycle out of reset (``jlb_mbist_log.sv``)
      - ``mbist_stuck_overflow``
      - Fail flags zero
-   * - M35
+   * - M36
      - The read pointer of the descriptor queue never moves (``jlb_sched_admit.sv``)
      - ``sched_memory_program``
      - Scheduler assertion, wrong events and no program end
-   * - M36
+   * - M37
      - The failing read count steps down (``jlb_mbist_log.sv``)
      - ``mbist_stuck_overflow``
      - Checker assertion and a wrong count
-   * - M37
+   * - M38
      - Every powered domain counts as a power return (``jlb_sched.sv``)
      - ``sched_power_return``
      - Scheduler assertion
-   * - M38
+   * - M39
      - The memory read enable resets to 1 (``jlb_mbist.sv``)
      - ``mbist_reset``
      - Checker assertion on the memory bus outside the test
-   * - M39
+   * - M40
      - Every applied endpoint write counts as a refused buffer push (``jlb_ep_regs.sv``)
      - ``cluster_reseed``
      - Session error and scan timing errors
@@ -3441,9 +3720,11 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* ``bash .ci/run`` takes 37 min 25 s on an eight-core machine, against the aim of about 30 minutes.
-  ``make coverage`` (874 s, mostly the Verilator build of the top-level testbench) and ``make formal``
-  (about 10 minutes, proofs run one after another) take most of it.
+* The run time of ``bash .ci/run`` with its targets side by side was not measured, so the aim of
+  about 30 minutes is not shown to be met. Each target alone was timed on a shared machine only.
+  Its longest parts are the Verilator build of the top-level testbench, the top-level case
+  generation (one process, about 3 minutes), the equivalence proof of M17 (about 5.6 minutes)
+  and the node proof (169 s alone).
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60 on
   a clean ring), and completion within a bound after corruption stops is not proved. The checkers
   hold no concurrent form of the proofs' link between a channel's request and the endpoint's write,
@@ -3458,9 +3739,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   window proof assumes that the builder
   allocates only into a window with room, and the payload count on the ring is checked against
   the header in simulation only.
-* The scheduler checker's ``a_admit_within_budget`` compares against ``BUDGET`` one cycle after the
-  admission decision, so a write of ``BUDGET`` in the decision cycle can make it fire on a correct
-  design.
 * ``ring_queue_full_1`` does not check literally that the resend of a dropped READ is executed
   once. It checks that every execution is claimed by a delivered copy of its READ and that no
   executed sequence number runs ahead of the expected one. Only destination 3 reaches the state,
@@ -3470,19 +3748,21 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   use the link, channel or status-flip probes cannot run at gate level.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Hold repair inserts 36,667 buffers (30,277 after the clock tree and 6,390 after global routing,
-  by the router's log of ``make pnr``), most on input paths, because every input has a minimum
-  delay of 0 against the latency of the clock tree.
+* The minimum port delays rest on clock insertion delays estimated from the library and the
+  clock tree's fan-out, not on a clock tree report, and one value serves both corners, so hold
+  repair at the slow corner still pads input paths. The hold buffer count under them awaits the
+  next layout run. The last run, with a minimum delay of 0, inserted 36,667.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run on
   it.
-* ``make resets`` fails on the isolation controller of every domain. Its registers, reset by
-  ``por_n`` alone, read the endpoint's isolation and restore requests and its handshake timeout,
-  which ``rst_n`` clears asynchronously through the cluster reset (2,288 sources refused).
 * The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
-* In the two cycles before its own reset asserts, the scheduler still samples the host, the register
-  block and the endpoints, which ``rst_n`` clears at once. A read selected from such a partly reset
+* In the two cycles before its own reset asserts, the scheduler still samples the host and the
+  register block, which ``rst_n`` clears at once. A read selected from such a partly reset
   state is counted and drained, and its AXI rules are checked only in simulation.
+* The memory and repair outputs keep running until the second edge after ``rst_n`` asserts, so
+  a memory write or a repair update can still be given in that time. At that edge a register
+  loaded by the edge is cleared a moment later, which can give a short pulse on the output, and
+  no check of the netlist looks for it.
 * The reset structure query finds synchronizer flops by instance path and stage register name and
   does not judge the polarity of reset nets.
 * ``top_rst_handshake`` shows that the read selected at the assertion of ``rst_n`` is issued and
@@ -3509,5 +3789,14 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The IDCODE manufacturer field is zero and must be set by the integrator.
-* Reads outstanding when ``por_n`` is asserted are forgotten. The memory path must be reset with
-  ``por_n``, or late beats corrupt the first program.
+* The crossing's progress proof (``cdc_hs_progress``) is bounded to depth 68 with a clock ratio of
+  at most one edge, so it covers the opening after the start-up reset only. A wedge after later
+  resets is checked in simulation by the crossing checker and the crossing bench.
+* The crossing's loss proof (``cdc_hs_loss``) took between 200 s and 537 s in three runs
+  alone on a shared machine with a load average near 28, because the engine's time-outs depend
+  on the load. A heavier load can take it past the 900 s limit of ``make formal``.
+* The top-level unlock pulse test places its pulses by the timing of the specification, with
+  about ten cycles of margin on each side of the attempt's result.
+* Reads outstanding, or an address presented, when ``por_n`` is asserted are forgotten. ``por_n``
+  must be asserted only with no read outstanding and ARVALID low, or together with a reset of
+  the memory path, or late beats corrupt the first program.

@@ -5,7 +5,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_top;
+module tb_top #(
+    // Reset values of the repair registers, set by the boot bench
+    parameter logic [31:0] BootRepairBase = '0,
+    parameter logic [ 3:0] BootRepairAuto = '0
+);
 
   import jlb_pkg::*;
 
@@ -105,7 +109,10 @@ module tb_top;
   // Device and models
   // ==========================================================================
 
-  jlb_tb_device u_device (.*);
+  jlb_tb_device #(
+      .RepairBaseReset(BootRepairBase),
+      .RepairAutoReset(BootRepairAuto)
+  ) u_device (.*);
 
   // ==========================================================================
   // Case data
@@ -160,6 +167,8 @@ module tb_top;
   int unsigned        link_limit;
   bit                 budget_check;
   int unsigned        domain_weight      [ NumDomains];
+  bit                 race_enable;
+  int unsigned        race_budget;
   int unsigned        auth_mode;
   bit                 xwindow_enable;
   int unsigned        xwindow_domain;
@@ -214,6 +223,7 @@ module tb_top;
     flip_enable = 1'b0;
     link_limit = 0;
     budget_check = 1'b0;
+    race_enable = 1'b0;
     auth_mode = 0;
     xwindow_enable = 1'b0;
     sw_start = 1'b0;
@@ -298,6 +308,10 @@ module tb_top;
         end
         "link_load":      link_limit = field[0];
         "budget_check":   budget_check = 1'b1;
+        "budget_race": begin
+          race_enable = 1'b1;
+          race_budget = field[0];
+        end
         "weight":         domain_weight[field[0]] = field[1];
         "auth":           auth_mode = field[0];
         "xwindow": begin
@@ -732,6 +746,51 @@ module tb_top;
     $display("MEASURE budget=%0d peak_isolated_weight=%0d peak_isolated_domains=%0d", budget,
              budget_peak, budget_concurrency);
     if (budget_concurrency < 2) fail("budget: never two sessions at once");
+  endtask
+
+  // ==========================================================================
+  // BUDGET written in the admission decision cycle
+  // ==========================================================================
+
+  // After the first admission, the write lowers BUDGET below the held weight
+  // plus the weight of the next admission. Its setup phase is the cycle in
+  // which the next descriptor's last beat reaches the queue, so its access
+  // phase is the first cycle in which that descriptor can be admitted. The
+  // monitor confirms that the new value first showed in a start-pulse cycle,
+  // that is one cycle after the decision. Sampling is on the falling edge.
+  logic [31:0] race_budget_seen;
+  bit          race_hit;
+  longint      race_cycle;
+
+  function automatic bit desc_last_beat();
+    return u_device.u_dut.u_sched.fetch_req_beat_valid_q && u_device.u_dut.u_sched.fetch_req_beat_q.last &&
+        (int'(u_device.u_dut.u_sched.fetch_req_beat_q.requester) == jlb_sched_pkg::DescRequester);
+  endfunction
+
+  always @(negedge clk) begin
+    logic [31:0] current;
+
+    current = 32'(u_device.u_dut.u_sched.regs_sched_cfg.budget);
+    if (race_enable && por_n && rst_n && !race_hit && (u_device.u_dut.u_sched.admit_ctx_start_p != '0) &&
+        (current == race_budget) && (race_budget_seen != race_budget)) begin
+      race_hit   = 1'b1;
+      race_cycle = cycle;
+    end
+    race_budget_seen = current;
+  end
+
+  task automatic run_budget_race();
+    do @(negedge clk); while (u_device.u_dut.u_sched.admit_ctx_start_p == '0);
+    do @(negedge clk); while (!desc_last_beat());
+    u_device.u_apb.write(RegBudget, race_budget);
+    repeat (8) @(negedge clk);
+    u_device.u_apb.write(RegBudget, budget);
+  endtask
+
+  task automatic check_budget_race();
+    if (!race_enable) return;
+    if (race_hit) $display("MEASURE budget_race_cycle=%0d budget=%0d", race_cycle, race_budget);
+    else fail("BUDGET write did not land in an admission decision cycle");
   endtask
 
   // ==========================================================================
@@ -1468,6 +1527,7 @@ module tb_top;
   `include "tb_top_diag.svh"
   `include "tb_top_triggers.svh"
   `include "tb_top_resets.svh"
+  `include "tb_top_mem.svh"
 
   // ==========================================================================
   // Sequence
@@ -1488,6 +1548,7 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "TEST FAILED: no +case");
     read_settings();
     read_expected();
+    mem_read_settings();
     $readmemh({casedir, "/", case_name, ".mem"}, u_device.u_mem.mem);
     u_device.plant_dir = casedir;
     u_device.plants_loaded = 1'b1;
@@ -1504,6 +1565,7 @@ module tb_top;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (mem_mode) mem_case();
     if (resets_kind != ResetsNone) resets_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
@@ -1513,6 +1575,7 @@ module tb_top;
       if (abort_enable) run_abort();
       if (glitch_enable) run_glitch();
       if (auth_mode == 1) auth_during_program();
+      if (race_enable) run_budget_race();
     join_none
     if (trig_mode != 0) trig_sequence();
     else start_program();
@@ -1527,6 +1590,7 @@ module tb_top;
     check_models();
     check_flip();
     check_budget();
+    check_budget_race();
     check_channels();
     report_links();
     report_measures();

@@ -16,6 +16,7 @@ localparam int unsigned ResetsDrain = 5;
 localparam int unsigned ResetsRelock = 6;
 localparam int unsigned ResetsEarlyEnd = 7;
 localparam int unsigned ResetsHandshake = 8;
+localparam int unsigned ResetsUnlockPulse = 9;
 
 localparam int unsigned VerdictError = 4;
 
@@ -24,6 +25,8 @@ localparam int unsigned RelockWrongResponse = 1;
 
 localparam logic [11:0] RegAlarmClear = 12'h094;
 localparam logic [31:0] AlarmProgram = 32'h0000_0001;
+localparam logic [31:0] AlarmPowerReturn = 32'h0000_0008;
+localparam logic [31:0] IntPowerReturn = 32'h0000_0080;
 localparam logic [31:0] BudgetReset = 32'h0000_03FF;
 localparam logic [31:0] SpareBase = 32'h0001_2340;
 localparam int unsigned ProgNone = 0;
@@ -99,6 +102,10 @@ function automatic bit resets_setting(input string key, input logic [63:0] field
       u_device.u_mem.release_low  = low;
       u_device.u_mem.release_high = high;
     end
+    "unlock_pulse": begin
+      resets_kind   = ResetsUnlockPulse;
+      resets_cycles = field[0];
+    end
     "slverr_entries": begin
       if (!region_of($sformatf("seeds_%0d", field[0]), low, high)) return 1'b0;
       u_device.u_mem.slverr_enable = 1'b1;
@@ -117,6 +124,7 @@ endfunction
 bit                           resets_active;
 int unsigned                  resets_active_cycles;
 logic        [NumDomains-1:0] resets_iso_at_assert;
+logic        [NumDomains-1:0] resets_repair_at_assert;
 int unsigned                  resets_port_errors;
 
 task automatic resets_port_fail(input string reason);
@@ -139,14 +147,27 @@ always @(posedge clk) begin
         // The read port survives rst_n, and the memory model checks its rule
         if (u_device.fc_event_valid || u_device.fc_alarm || u_device.irq)
           resets_port_fail("rst_n: fault collector or irq high");
-        if (u_device.dom_clk_en != '1)
-          resets_port_fail($sformatf("rst_n: dom_clk_en %04b", u_device.dom_clk_en));
-        if (u_device.dom_scan_en != '0 || u_device.dom_rst_req != '0)
-          resets_port_fail(
-              $sformatf(
-              "rst_n: dom_scan_en %04b dom_rst_req %04b", u_device.dom_scan_en, u_device.dom_rst_req
-              ));
-        if (u_device.dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
+        if (u_device.dom_rst_req != '0)
+          resets_port_fail($sformatf("rst_n: dom_rst_req %04b", u_device.dom_rst_req));
+
+        // The cluster units enter the reset at the second edge, seen from the third
+        if (resets_active_cycles > 2) begin
+          if (u_device.dom_clk_en != '1)
+            resets_port_fail($sformatf("rst_n: dom_clk_en %04b", u_device.dom_clk_en));
+          if (u_device.dom_scan_en != '0)
+            resets_port_fail($sformatf("rst_n: dom_scan_en %04b", u_device.dom_scan_en));
+          if (u_device.dom_scan_in != '0) resets_port_fail("rst_n: dom_scan_in not zero");
+          if (u_device.dom_mem_test_en != '0 || u_device.dom_mem_we != '0 ||
+              u_device.dom_mem_re != '0 || u_device.dom_rep_shift != '0 ||
+              u_device.dom_rep_update != '0)
+            resets_port_fail("rst_n: memory or repair outputs active");
+        end
+        if (u_device.dom_repair_done != resets_repair_at_assert)
+          resets_port_fail($sformatf(
+                           "rst_n: dom_repair_done %04b, was %04b",
+                           u_device.dom_repair_done,
+                           resets_repair_at_assert
+                           ));
         if (u_device.dom_iso_req != resets_iso_at_assert)
           resets_port_fail(
               $sformatf(
@@ -344,10 +365,21 @@ task automatic expect_program_result(input int unsigned result, input string ste
     fail($sformatf("%s: STATUS 0x%08h, expected idle with PROG_RESULT %0d", step, data, result));
 endtask
 
-// Program end, alarm and interrupt cleared before the next program
+// Program end, alarm and interrupt cleared before the next program. A
+// power-down ends with a power return, which sets POWER_RETURN in both.
 task automatic clear_program_end();
-  u_device.u_apb.write(RegAlarmClear, AlarmProgram);
-  u_device.u_apb.write(RegIntClear, IntProgEnd);
+  logic [31:0] data;
+
+  if (resets_kind == ResetsPwr) begin
+    u_device.u_apb.read(RegAlarmStatus, data);
+    if (!(data & AlarmPowerReturn))
+      fail($sformatf("ALARM_STATUS 0x%08h after a power return, POWER_RETURN not set", data));
+    u_device.u_apb.read(RegIntStatus, data);
+    if (!(data & IntPowerReturn))
+      fail($sformatf("INT_STATUS 0x%08h after a power return, POWER_RETURN not set", data));
+  end
+  u_device.u_apb.write(RegAlarmClear, AlarmProgram | AlarmPowerReturn);
+  u_device.u_apb.write(RegIntClear, IntProgEnd | IntPowerReturn);
   repeat (4) @(posedge clk);
   if (u_device.fc_alarm || u_device.irq)
     fail("fc_alarm or irq still high after ALARM_CLEAR and INT_CLEAR");
@@ -417,6 +449,11 @@ task automatic after_release_tap();
   unlocks   = resets_kind == ResetsPor;
   wait (tap_done);
   if (tap_reset) begin
+    // After por_n the tester gives five TCK with TMS high before its first
+    // access, because the release reaches the TAP through a synchronizer
+    if (resets_kind == ResetsPor) begin
+      repeat (5) u_device.u_jtag.step(1'b1, 1'b0, tdo);
+    end
     u_device.u_jtag.step(1'b0, 1'b0, tdo);
     u_device.u_jtag.shift_dr(32, '0, captured);
     if (captured[31:0] != IdCode)
@@ -470,6 +507,7 @@ task automatic reset_alone();
   wait_mid_shift(d, name);
   for (int k = 0; k < NumDomains; k++) reset_counts[k] = u_device.responder_resets[k];
   resets_iso_at_assert = u_device.dom_iso_req;
+  resets_repair_at_assert = u_device.dom_repair_done;
   u_device.u_fc.clear();
   @(negedge clk);
   $display("resets: %s asserted at cycle %0d, domain %0d pattern %0d, JTAG shift under way", name,
@@ -799,6 +837,94 @@ task automatic early_end();
 endtask
 
 // ==========================================================================
+// Short rst_n pulse during an unlock attempt
+// ==========================================================================
+
+// Pulse offsets in clk cycles after the Update-DR of the RESPONSE. Up to 40
+// the engine enters reset before the result, which comes about 48 cycles
+// after Update-DR (one TCK to send the command, five cycles to cross it, 34
+// to compute). From 70 on the result has been counted and the reply crosses
+// back while the engine is reset.
+localparam int unsigned PulseOffsets = 9;
+localparam int unsigned PulseOffset[PulseOffsets] = '{2, 8, 14, 20, 26, 32, 38, 70, 90};
+localparam int unsigned PulseCountedFrom = 70;
+
+// One attempt with rst_n pulsed for resets_cycles clk cycles, shorter than
+// two TCK periods, at the given offset after the RESPONSE is submitted. The
+// crossing's request toggles once per command, so one or two challenge
+// requests ahead of the RESPONSE leave the request line at either level.
+task automatic unlock_attempt_pulsed(input bit correct, input int unsigned requests,
+                                     input int unsigned offset, output logic [7:0] status);
+  logic [79:0] captured;
+  logic [63:0] challenge;
+  logic [63:0] response;
+  bit          ready;
+
+  ready = 1'b0;
+  for (int k = 0; k < requests; k++) u_device.u_jtag.load_ir(IrChallenge);
+  for (int k = 0; k < 20 && !ready; k++) begin
+    u_device.u_jtag.idle(10);
+    u_device.u_jtag.shift_dr(ChallengeLength, '0, captured);
+    ready = captured[64];
+  end
+  challenge = captured[63:0];
+  if (!ready) fail("pulse: challenge never ready");
+  model_response(challenge, 0, response);
+  response ^= 64'(!correct);
+
+  scan_dr(IrResponse, ResponseLength, 80'(response), captured);
+  repeat (offset) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (resets_cycles) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  unlock_status(status);
+  $display("pulse: %s response after %0d challenge requests, rst_n pulse %0d cycles after %s",
+           correct ? "right" : "wrong", requests, offset,
+           $sformatf("Update-DR, UNLOCK_STATUS 0x%02h", status));
+endtask
+
+task automatic unlock_rst_pulse();
+  logic        [7:0] status;
+  int unsigned       failures;
+  bit                counted;
+  bit                correct;
+
+  if (resets_cycles == 0 || 2.222ns * resets_cycles >= 40ns)
+    fail($sformatf("pulse: %0d cycles is not shorter than two TCK periods", resets_cycles));
+  auth_start();
+  failures = 0;
+  for (int requests = 1; requests <= 2; requests++) begin
+    for (int n = 0; n < PulseOffsets; n++) begin
+      // A wrong response where its result counts, in the first round only to
+      // stay clear of the lockout. Elsewhere a right response, which counts
+      // no failure, so a repeated delivery shows as an extra failure.
+      counted = PulseOffset[n] >= PulseCountedFrom;
+      correct = !(counted && requests == 1);
+      unlock_attempt_pulsed(correct, requests, PulseOffset[n], status);
+      if (!correct) failures++;
+      expect_status(status, 1'b0, 1'b0, failures,
+                    $sformatf("rst_n pulse %0d cycles after a %s response", PulseOffset[n],
+                              correct ? "right" : "wrong"));
+      check_auth_register(1'b0, 1'b0, failures, "after the rst_n pulse");
+
+      // The next unlock works and counts nothing
+      unlock_attempt(1'b1, 1'b1, status);
+      expect_status(status, 1'b1, 1'b0, failures, "unlock after the rst_n pulse");
+      check_auth_register(1'b1, 1'b0, failures, "unlock after the rst_n pulse");
+    end
+  end
+
+  program_registers();
+  pulse_key_off();
+  wait_program_end(watchdog_cycles);
+  repeat (50) @(posedge clk);
+  resets_finish();
+endtask
+
+// ==========================================================================
 // Entry
 // ==========================================================================
 
@@ -808,6 +934,7 @@ task automatic resets_case();
     ResetsDrain: drain_after_reset();
     ResetsHandshake: reset_at_handshake();
     ResetsRelock: relock_idle();
+    ResetsUnlockPulse: unlock_rst_pulse();
     default: early_end();
   endcase
 endtask
