@@ -3664,8 +3664,7 @@ The runs recorded for the table are listed below.
        to the same destination was outstanding.
    * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
        scheduler lists, after the memory BIST feature was merged
-     - 8 killed, none survived, no waiver or proof added. The top-level tests were not run,
-       because the top-level testbench of that revision does not build.
+     - 8 killed, none survived, no waiver or proof added. The other rows were not run.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.
