@@ -3005,9 +3005,10 @@ does not appear as a unit. The model checks ``cluster_model_checks`` and ``auth_
 not simulations and are not run by the coverage build.
 
 After the memory BIST feature was merged, ``make coverage`` was run again on a revision whose
-top-level testbench does not build, because its harness does not yet connect the memory and
+top-level testbench did not yet build, because its harness did not connect the memory and
 repair ports of ``jlb_top``. The other 155 simulation runs passed, and their figures are given
-in the table below. The target failed on the missing top-level runs.
+in the table below. The target failed on the missing top-level runs. A run on the revision that
+connects those ports was not completed.
 
 .. list-table:: Coverage without the top-level tests (``make coverage``)
    :header-rows: 1
