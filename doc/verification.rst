@@ -47,7 +47,7 @@ measured it.
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 30 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 38 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make resets``
@@ -3034,7 +3034,7 @@ counts no line or branch coverage, so every testbench is also built with Verilat
 target.
 
 Each testbench named in a ``tests.txt`` of ``dv/tb`` (common blocks, isolation control, ring,
-unlock, domain cluster, top level, register block and fail log) is built once, and
+unlock, domain cluster, memory BIST, top level, register block and fail log) is built once, and
 every simulation line of its list is run with its own seed (``+verilator+seed+N``), plusargs
 and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as the
 test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not
@@ -3118,8 +3118,10 @@ The builds use the options in the table below. No warning is switched off beyond
 Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
 for coverage. The ring testbench gets the ring host, node and endpoint link checkers, and the
-domain cluster testbench gets the endpoint, datapath, isolation, ring and common block
-checkers. The sequencer checker is part of the cluster and top-level builds.
+domain cluster testbench gets the endpoint, datapath, isolation, ring, common block and memory
+BIST checkers. The top-level list holds the memory BIST, repair chain and domain checkers
+itself. A checker that a list already holds is not added a second time. The sequencer checker is
+part of the cluster and top-level builds.
 
 The cluster testbench spends about eight minutes in Verilator elaboration
 (``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
@@ -3155,6 +3157,14 @@ are listed in the table below.
      - ``cfg_mask`` and ``cfg_reset`` functions
      - Called only with a constant register index, so the simulator folds each call into a
        constant and the bodies never run
+   * - ``jlb_mbist.sv``, ``jlb_bisr.sv``
+     - ``default`` arm of each state case
+     - The state register is reset to a named state and loaded only with named states, so the
+       arm is reached only from a corrupted register
+   * - ``jlb_mbist.sv``
+     - Select with a memory or background enable of zero
+     - The endpoint refuses a memory START with either enable zero, so the engine never starts
+       with an empty mask
 
 Coverage Results
 ----------------
@@ -3233,6 +3243,71 @@ were hit, the 100 of the checkers and the one of the in-run monitor (`Cover Poin
 folder holds only instances and continuous assignments, so it has no line or branch of its own and
 does not appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are
 not simulations and are not run by the coverage build.
+
+After the memory BIST feature was merged, ``make coverage`` was run again on a revision whose
+top-level testbench did not yet build, because its harness did not connect the memory and
+repair ports of ``jlb_top``. The other 155 simulation runs passed, and their figures are given
+in the table below. The target failed on the missing top-level runs. A run on the revision that
+connects those ports was not completed.
+
+.. list-table:: Coverage without the top-level tests (``make coverage``)
+   :header-rows: 1
+   :widths: 12 30 18 18 22
+
+   * - Unit
+     - Contents
+     - Lines
+     - Branches
+     - Result
+   * - ``auth``
+     - Unlock
+     - 99.5% (371/373)
+     - 93.8% (137/146)
+     - pass
+   * - ``common``
+     - Common blocks
+     - 96.7% (58/60)
+     - 100% (60/60)
+     - pass
+   * - ``dp``
+     - Datapath
+     - 100% (150/150)
+     - 99.0% (99/100)
+     - pass
+   * - ``ep``
+     - Domain endpoint
+     - 94.7% (485/512)
+     - 97.8% (223/228)
+     - pass
+   * - ``iso``
+     - Isolation control
+     - 100% (103/103)
+     - 100% (30/30)
+     - pass
+   * - ``mbist``
+     - Memory BIST and repair chain
+     - 100% (263/263)
+     - 100% (80/80)
+     - pass
+   * - ``sched``
+     - Scheduler and registers
+     - 84.2% (529/628)
+     - 86.1% (348/404)
+     - below target
+   * - ``snet``
+     - Ring host and node
+     - 100% (307/307)
+     - 99.5% (183/184)
+     - pass
+
+Each of ``jlb_mbist``, ``jlb_mbist_log``, ``jlb_mbist_fail_fifo`` and ``jlb_bisr`` is covered in
+full by the memory BIST unit and cluster tests. 151 of the 162 cover points were hit, among them
+every point of the memory BIST, repair chain and domain checkers and the repair flag, fuse wait
+and repair request points. The 11 missed points (``c_push_and_pop``, ``c_verdict_error``,
+``c_budget_wait``, ``c_four_sessions``, ``c_key_on_aborts_key_off``, ``c_skip_too_heavy``,
+``c_skip_unpowered``, ``c_start_refused``, ``c_trigger_key_off``, ``c_trigger_key_on`` and
+``c_trigger_timer``) are reached only by top-level tests, as are most of the scheduler lines
+missed.
 
 Cover Points
 ------------
@@ -3599,7 +3674,8 @@ below. It was committed before any mutant was run.
    * - id
      - ``M01`` upwards, in the order drawn
    * - unit
-     - RTL unit of the line (``snet``, ``ep``, ``dp``, ``sched``, ``iso``, ``auth``, ``common``)
+     - RTL unit of the line (``snet``, ``ep``, ``dp``, ``sched``, ``iso``, ``auth``, ``common``,
+       ``mbist``)
    * - file, line
      - Source file and line number
    * - kind
@@ -3631,11 +3707,20 @@ per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its
 line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
 30 rows.
 
+Rows M33 to M40 were added by a second draw over the memory BIST unit (``jlb_mbist``,
+``jlb_mbist_log``, ``jlb_mbist_fail_fifo``, ``jlb_bisr``) and the files that the memory BIST
+feature changed (``jlb_ep_regs``, ``jlb_ep_session``, ``jlb_iso``, ``jlb_sched_admit``,
+``jlb_sched_ctx``, ``jlb_sched_ctx_fetch``, ``jlb_sched`` and ``jlb_regs``). The draw took
+four control and four data lines from those files only (``--files``), with the same seed and
+operators as the first draw, and skipped the lines already in the table. The eight rows were
+committed with their tests before any of them was run.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth`` and ``sched``, so all 30 rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 38
+rows) against
 the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
 the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
 start first, beside the generation. For each row the
@@ -3891,6 +3976,55 @@ The runs recorded for the table are listed below.
        to the same destination was outstanding.
    * - ``make mutants`` over all 30 rows of this revision
      - FIGURE-TBD: passed and failed rows, killed, waived and proved equivalent.
+   * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
+       scheduler lists, after the memory BIST feature was merged
+     - 8 killed, none survived, no waiver or proof added. The other rows were not run.
+
+The rows of the second draw and the tests that killed them are listed below. Each named test
+passed on the unmodified design in the same run.
+
+.. list-table:: Memory BIST draw
+   :header-rows: 1
+   :widths: 8 44 24 24
+
+   * - Id
+     - Fault
+     - Test
+     - Failure seen
+   * - M33
+     - The endpoint shows a logic fail head as valid whenever the datapath has started
+       (``jlb_ep_regs.sv``)
+     - ``cluster_fault_fail``
+     - More fail entries than the model
+   * - M34
+     - A write to ``EP_CFG0`` or ``EP_CFG2`` also loads ``EP_CFG1``, and a write to ``EP_CFG1``
+       does not (``jlb_ep_regs.sv``)
+     - ``cluster_timing_l1``
+     - An error code on a configuration write and a session that never ends
+   * - M35
+     - The memory fail flags are cleared in every cycle out of reset (``jlb_mbist_log.sv``)
+     - ``mbist_stuck_overflow``
+     - Fail flags zero
+   * - M36
+     - The read pointer of the descriptor queue never moves (``jlb_sched_admit.sv``)
+     - ``sched_memory_program``
+     - Scheduler assertion, wrong events and no program end
+   * - M37
+     - The failing read count steps down (``jlb_mbist_log.sv``)
+     - ``mbist_stuck_overflow``
+     - Checker assertion and a wrong count
+   * - M38
+     - Every powered domain counts as a power return (``jlb_sched.sv``)
+     - ``sched_power_return``
+     - Scheduler assertion
+   * - M39
+     - The memory read enable resets to 1 (``jlb_mbist.sv``)
+     - ``mbist_reset``
+     - Checker assertion on the memory bus outside the test
+   * - M40
+     - Every applied endpoint write counts as a refused buffer push (``jlb_ep_regs.sv``)
+     - ``cluster_reseed``
+     - Session error and scan timing errors
 
 Known Issues
 ============

@@ -133,7 +133,10 @@ def generate(area, cases):
 def bench_sources(filelist):
     sources = list_files(filelist)
     for item in EXTRA_CHECKERS.get(filelist, []):
-        sources = list_files(item, sources) if item.endswith(".f") else sources + [item]
+        if item.endswith(".f"):
+            sources = list_files(item, sources)
+        elif item not in sources:
+            sources = sources + [item]
     return [name for name in sources if name not in DROPPED_CHECKERS]
 
 
