@@ -69,16 +69,15 @@ set tck_port_max [expr {$port_share * $tck_period}]
 # clock tree. An input is launched no earlier than that flop's clock insertion
 # delay plus its clock to output time, and an output must hold until the far
 # flop's insertion delay plus its hold time, so the output minimum is negative.
-# The insertion delays are lower bounds, not figures of a clock tree report.
-# With no clock buffer driving more than 20 sinks, the 47,000 flops of clk sit
-# at least four buffers deep and the flops of tck at least two, and no buffer
-# of the library is faster than 12.8 ps. The flop times are the smallest clock
-# to QN delay and the largest hold time of the library's flops. At an input, a
-# bound that is too small only leaves hold repair more to do. At an output the
-# far flop's clock is taken at the same bound, so skew between the two ends is
-# left to the timing of the chip.
-set clk_tree_min   50
-set tck_tree_min   25
+# The insertion delays are the smallest clock latencies of this block's own
+# tree at the fast corner, from the layout of make pnr (about 195 ps on clk at
+# the leaves, 392 to 402 ps at the slow corner, and about 55 ps on tck), taken
+# a little lower for the skew between the far flop and this block's flops.
+# One value serves both corners, so hold repair at the slow corner still pads
+# inputs by the difference of the two latencies. The flop times are the
+# smallest clock to QN delay and the largest hold time of the library's flops.
+set clk_tree_min   180
+set tck_tree_min   50
 set flop_clk_to_q  32
 set flop_hold      32
 
