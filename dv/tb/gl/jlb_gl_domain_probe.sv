@@ -1,6 +1,6 @@
 // ============================================================================
 // jlb_gl_domain_probe.sv
-// Idle ring node probe point for netlist runs
+// Idle ring node and endpoint probe points for netlist runs
 // ============================================================================
 
 module jlb_gl_domain_probe
@@ -8,5 +8,7 @@ module jlb_gl_domain_probe
 ();
 
   jlb_gl_node_probe u_node ();
+
+  jlb_gl_ep_probe u_ep ();
 
 endmodule
