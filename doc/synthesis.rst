@@ -64,8 +64,7 @@ let data launched at the port arrive a whole insertion delay before the capturin
 and hold repair would pad every input path by that much. The minimum input delay is therefore
 the insertion delay of the launching flop plus its clock to output time, and the minimum output
 delay is the negative of the insertion delay of the capturing flop plus its hold time. Both
-constraint files use the same figures, which are lower bounds at the fast corner and are listed
-below. At an input, a figure that is too small leaves hold repair more to do than needed, but
+constraint files use the same figures, which hold at the fast corner and are listed below. At an input, a figure that is too small leaves hold repair more to do than needed, but
 never too little. At an output, the capturing flop's clock is taken at the same lower bound, so
 clock skew between the block's flop and the capturing flop is left to the timing of the chip.
 
@@ -77,12 +76,12 @@ clock skew between the block's flop and the capturing flop is left to the timing
      - Value
      - Source
    * - Insertion delay, ``clk``
-     - 50 ps
-     - At least four buffer levels for about 47,000 flops when no clock buffer drives more than
-       20 sinks, and no buffer of the library is faster than 12.8 ps at the fast corner
+     - 180 ps
+     - Clock latency at the leaves of the routed ``jlb_top`` at the fast corner, about 195 to
+       217 ps, less a margin for skew between the far flop and the block's flops
    * - Insertion delay, ``tck``
-     - 25 ps
-     - At least two buffer levels for the JTAG flops, with the same buffer delay
+     - 50 ps
+     - Clock latency at the leaves of the ``tck`` tree at the fast corner, about 53 ps
    * - Clock to output
      - 32 ps
      - Smallest clock to QN delay of the library's flops at the fast corner
@@ -90,9 +89,10 @@ clock skew between the block's flop and the capturing flop is left to the timing
      - 32 ps
      - Largest hold time of the library's flops at the fast corner
 
-The insertion delays are estimates from the library and the tree's fan-out, not figures of a
-clock tree report. The minimum delays apply at both corners, and at the slow corner the real
-launch is later, so hold repair at that corner still pads input paths by the difference.
+The insertion delays were read from the first layout of this release, which used estimates of
+50 ps and 25 ps (`Layout Results`_). The clock latency of ``clk`` at the slow corner is 392 to
+402 ps. The minimum delays apply at both corners, and at the slow corner the real launch is
+later, so hold repair at that corner still pads input paths by the difference.
 
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. The asynchronous inputs (``por_n``, ``rst_n``, ``trst_n``, ``key_on``, ``key_off``,
@@ -111,7 +111,7 @@ wires, the clock tree and port buffers. The ideal figure is timed with ideal clo
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
 clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
-synthesis. FIGURE-TBD: the threads and the wall time of the ``make synth`` run.
+synthesis. The run used two threads and took 276 s of synthesis time for the 12 tops.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -125,89 +125,89 @@ synthesis. FIGURE-TBD: the threads and the wall time of the ``make synth`` run.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 265,435
+     - 63,984
+     - 41,033.6
+     - +7
+     - +63.3
+     - +1,936.0
    * - ``jlb_domain``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 41,088
+     - 10,200
+     - 6,537.2
+     - +7
+     - +199.4
      -
    * - ``jlb_sched``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 54,021
+     - 12,436
+     - 8,021.4
+     - +74
+     - +111.8
      -
    * - ``jlb_regs``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 9,042
+     - 2,234
+     - 1,364.8
+     - +208
+     - +125.1
      -
    * - ``jlb_snet_host``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 26,364
+     - 6,912
+     - 4,059.7
+     - +45
+     - +69.3
      -
    * - ``jlb_snet_node``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 1,321
+     - 363
+     - 197.0
+     - +651
+     - +723.4
      -
    * - ``jlb_ep``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 18,919
+     - 4,156
+     - 2,907.5
+     - +9
+     - +96.4
      -
    * - ``jlb_dp``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 12,933
+     - 2,951
+     - 1,967.6
+     - +456
+     - +296.5
      -
    * - ``jlb_mbist``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 6,885
+     - 2,156
+     - 1,168.2
+     - +462
+     - +380.0
      -
    * - ``jlb_bisr``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 1,773
+     - 574
+     - 335.6
+     - +1,042
+     - +1,112.9
      -
    * - ``jlb_iso``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 229
+     - 43
+     - 32.6
+     - +853
+     - +858.0
      -
    * - ``jlb_auth``
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 3,895
+     - 1,162
+     - 683.4
+     - +544
+     - +404.0
+     - +1,971.5
 
 Reset Structure
 ===============
@@ -231,7 +231,8 @@ interface specification states for the design (Ports, Clocks and Resets).
   clears asynchronously is refused there.
 
 The TAP controller is waived from the first rule in ``syn/reset_waivers.txt``. It is reset by
-``trst_n`` and ``por_n`` through one gate with no register in the cone, because IEEE 1149.1 has
+``trst_n`` and the output of the ``tck`` reset synchronizer of ``por_n`` through one gate, with
+no other register in the cone, because IEEE 1149.1 has
 TMS sampled on the first TCK edge after TRST* rises, so no release synchronizer may sit in front
 of it. A waiver that matches nothing fails the check.
 
@@ -251,7 +252,8 @@ Results
 -------
 
 The query was run on the ``jlb_top`` netlist of release 1.0 and on the netlist of this
-revision, both from ``make synth`` at full effort. This revision also contains the memory BIST
+revision, both from ``make synth`` at full effort, the latter by ``make resets`` on the final RTL
+of the release. This revision also contains the memory BIST
 engines and repair chain controllers, so its pin and source counts are larger. The table below
 gives the reset and set pins by kind of driver.
 
@@ -264,14 +266,15 @@ gives the reset and set pins by kind of driver.
      - This revision
    * - Reset port
      - 210
-     - 230
+     - 232
    * - Last flop of a reset synchronizer
      - 13,865
-     - 24,292
+     - 24,341
    * - Logic ahead of a synchronizer's own flops
      - 16
      - 6
-   * - ``trst_n`` and ``por_n`` at the TAP (waived)
+   * - ``trst_n`` with ``por_n`` (release 1.0) or with its ``tck`` synchronizer output (this
+       revision) at the TAP, waived
      - 79
      - 79
    * - Refused: output of a two-flop data synchronizer (unlock engine and ``tck`` resets)
@@ -282,7 +285,7 @@ gives the reset and set pins by kind of driver.
      - 0
    * - All pins
      - 14,930
-     - 24,607
+     - 24,658
 
 The unlock engine reset and the ``tck`` reset behind the TAP now come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``) in place of two-flop data synchronizers. The cluster
@@ -392,9 +395,7 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder. FIGURE-TBD: the
-cores, the wall time of ``make pnr``, and the times of the layout, the GDS merge and the
-equivalence proof. The timing of both corners in the sign-off report is listed below (measured
+The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on the RTL, constraints and layout settings of this release. It took 1,447 s: 929 s for the layout with its GDS merge (54 s), 133 s for the equivalence proof and the rest for synthesis and the checks. Its gate-level step failed to compile, because a probe point of a new top-level test was missing from the netlist wrapper. The probe was added, and ``make pnr-gl`` then passed on the same netlist in 182 s. The timing of both corners in the sign-off report is listed below (measured
 by ``make pnr``).
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
@@ -407,20 +408,20 @@ by ``make pnr``).
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - +635.9
+     - +32.4
+     - +1,111.4
+     - +21.4
    * - Total negative slack (ps)
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
    * - Failing ends
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+     - 0
+     - 0
+     - 0
+     - 0
 
 The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
 buffers inserted by hold repair are listed below, by the router's log. The first row is the last
@@ -438,12 +439,17 @@ run of release 1.0, which had a minimum delay of 0 on every port.
      - 30,277
      - 6,390
      - 36,667
-   * - Minimum port delays of `Synthesis Flow`_
-     - FIGURE-TBD
-     - FIGURE-TBD
-     - FIGURE-TBD
+   * - Minimum port delays from estimated insertion delays (50 ps on ``clk``, 25 ps on
+       ``tck``), first run of this release
+     - 26,535
+     - 13,633
+     - 40,168
+   * - Minimum port delays of `Synthesis Flow`_, from the clock latencies of that run
+     - 18,302
+     - 2,365
+     - 20,667
 
-The size, routing and checks of the same run are listed below (measured by ``make pnr``).
+The first run of this release, with the estimated insertion delays, passed every check as well, with worst setup and hold slack of +127.8 ps and +34.0 ps at WC and +914.3 ps and +18.4 ps at BC, and proved equivalent. The size, routing and checks of the second run are listed below (measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1
@@ -452,21 +458,21 @@ The size, routing and checks of the same run are listed below (measured by ``mak
    * - Figure
      - Value
    * - Die
-     - FIGURE-TBD
+     - 290.5 um square
    * - Instances, fill included
-     - FIGURE-TBD
+     - 630,438
    * - Signal nets routed, unrouted
-     - FIGURE-TBD
+     - 312,964 routed, 0 unrouted
    * - Router DRC violations
-     - FIGURE-TBD
+     - 0
    * - ``6_final.gds``
-     - FIGURE-TBD: bytes, structures, elements in the top structure
+     - 364,173,470 bytes, 110 structures, 6,493,408 elements in the top structure
    * - Equivalence proof of the routed netlist
-     - FIGURE-TBD
+     - equivalent (exit 0)
    * - Reset check of the synthesized netlist
-     - FIGURE-TBD
+     - every control output known for 200 cycles after the release
    * - ``top_keyoff_one`` on the synthesized netlist
-     - FIGURE-TBD
+     - passed, 1 verdict and 5 measures equal to the RTL run
 
 Sign-off Limits
 ---------------

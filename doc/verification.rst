@@ -2318,8 +2318,9 @@ all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proo
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
 length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
 of the three crossing proofs come from runs of each proof alone after the destination's settle
-marks were added. The proofs now number 26. FIGURE-TBD: the number of proofs passed and the run
-time of ``make formal`` on this revision, side by side on ``FORMAL_JOBS`` cores.
+marks were added. The proofs now number 26. All 26 passed in the ``make formal`` of a ``bash .ci/run`` on a clean
+clone of this revision, four at a time beside the other targets and a layout run, in about 14
+minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -2407,8 +2408,8 @@ time of ``make formal`` on this revision, side by side on ``FORMAL_JOBS`` cores.
        idle, powered domain that wants one, a MEMORY descriptor is skipped with ERROR only for
        an unrepaired domain, and a waiting one that fits is admitted within five cycles
        (`Power-Budget Admission`_).
-     - FIGURE-TBD: result
-     - FIGURE-TBD: run time of ``sched_admit`` with the repair inputs
+     - pass
+     - 74 s
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
        ``a_admit_in_time`` and the repair and MEMORY admission checks of ``jlb_sched_chk``, in
        the top-level tests and ``sched_*``
@@ -2497,24 +2498,24 @@ time of ``make formal`` on this revision, side by side on ``FORMAL_JOBS`` cores.
      - Every operation falls on the address of its visit, in element order and in the
        element's address order, each word once per element (`March Engine and Repair
        Chain Proofs`_). Bounded, depth 40.
-     - FIGURE-TBD: result
-     - FIGURE-TBD: run time
+     - pass
+     - 80 s
      - ``a_element_first_address``, ``a_address_step``, ``a_element_last_address`` of
        ``jlb_mbist_chk``, in the ``mbist_*``, memory cluster and memory top-level tests
    * - ``jlb_bisr``
      - ``bisr_update``
      - The update strobe is pulsed once, only after a full second pass that matched the image
        and without an abort.
-     - FIGURE-TBD: result
-     - FIGURE-TBD: run time
+     - pass
+     - 14 s
      - ``a_update_after_full_match``, ``a_update_single``, ``a_no_update_after_abort``,
        ``a_shift_count`` of ``jlb_bisr_chk``, in the ``bisr_*``, cluster and top-level tests
    * - ``jlb_mbist_log``
      - ``mbist_count_saturate``
      - The failing read count counts logged failing reads, saturates at its maximum and is zero
        after a clear.
-     - FIGURE-TBD: result
-     - FIGURE-TBD: run time
+     - pass
+     - 24 s
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
@@ -3974,8 +3975,8 @@ The runs recorded for the table are listed below.
        ``ring_throughput_1``, on the revision that removed the line of M18
      - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
        to the same destination was outstanding.
-   * - ``make mutants`` over all 30 rows of this revision
-     - FIGURE-TBD: passed and failed rows, killed, waived and proved equivalent.
+   * - ``make mutants`` over all 38 rows of this revision, in a ``bash .ci/run`` on a clean clone
+     - 38 passed, none failed: 35 killed, M17 and M24 proved equivalent, M08 waived.
    * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
        scheduler lists, after the memory BIST feature was merged
      - 8 killed, none survived, no waiver or proof added. The other rows were not run.
@@ -4052,7 +4053,7 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
   flops of ``jlb_top`` in ``make synth`` of this revision). Each March engine adds about 340
   flops that copy the setup and about 550 that carry expected words through the read pipeline.
-* The TAP controller is reset by ``trst_n`` and ``por_n`` through one gate, waived from the reset
+* The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
 * In the two cycles before its own reset asserts, the scheduler still samples the host and the
   register block, which ``rst_n`` clears at once. A read selected from that state is counted and

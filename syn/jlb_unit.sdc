@@ -65,13 +65,13 @@ set tck_port_max [expr {$port_share * $tck_period}]
 # flops of the neighbouring units or of the chip on the same clock tree, so an
 # input is launched no earlier than the insertion delay plus the clock to
 # output time, and an output must hold until the insertion delay plus the hold
-# time. The insertion delays are the same lower bounds as for jlb_top (four
-# buffer levels of at least 12.8 ps on clk, two on tck), and the flop times
+# time. The insertion delays are the same as for jlb_top, the smallest clock
+# latencies of its layout at the fast corner less a margin, and the flop times
 # are the smallest clock to QN delay and the largest hold time of the
 # library's flops at the fast corner. Skew between the two ends of an output
 # is left to the timing of the block.
-set clk_tree_min   50
-set tck_tree_min   25
+set clk_tree_min   180
+set tck_tree_min   50
 set flop_clk_to_q  32
 set flop_hold      32
 

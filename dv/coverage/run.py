@@ -40,9 +40,14 @@ VERILATOR_OPTS = [
 MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 # The unlock testbench's main initial block becomes a single coroutine of
-# about 100,000 lines, which takes the compiler over ten minutes at -O1.
+# about 100,000 lines, which takes the compiler over ten minutes at -O1. The
+# top-level testbench classes hold files of up to 11 MB, whose -O1 compile
+# takes longer than all their runs.
 BENCH_MAKE_FLAGS = {
     "dv/tb/auth/tb.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
+    "dv/tb/top/tb.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
+    "dv/tb/top/tb_boot.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
+    "dv/tb/top/tb_secrecy.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
 }
 
 # Checkers bound into testbenches whose own lists leave them out, so that
@@ -145,7 +150,9 @@ def holds_reference(key):
     sources = [name for name in bench_sources(key[0]) if name[0] not in "+-"]
     if not shipped <= set(sources):
         return False
-    instance = re.compile(rf"^\s*{REFERENCE[1]}\s+(#\s*\(.*?\)\s*)?\w+\s*\(", re.M)
+    # An instance of the top, or a macro that names it for the instance
+    instance = re.compile(rf"^\s*(?:{REFERENCE[1]}\s+(#\s*\(.*?\)\s*)?\w+\s*\(|"
+                          rf"`define\s+\w+\s+{REFERENCE[1]}\s*$)", re.M | re.S)
     return any(instance.search((ROOT / name).read_text(errors="replace"))
                for name in sources if name not in shipped)
 

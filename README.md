@@ -116,29 +116,29 @@ targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Pattern time, every L, D, S of the test plan | FIGURE-TBD | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
-| Reseed stalls, four domains, L = 32, D = 1, R = 1, memory latency 100 | FIGURE-TBD | 0 | `make test` (`top_reseed_stall`) |
-| Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | FIGURE-TBD | at least 99% | `make test` (`top_faults300`) |
-| Host link load with back-to-back 3-word WRITEs | FIGURE-TBD | 20 words per 38 cycles needed | `make test` (`ring_throughput_1`) |
-| Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | FIGURE-TBD | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
-| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | FIGURE-TBD | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
-| Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | FIGURE-TBD | equal | `make test` (`top_diag_faults`) |
-| Outputs of two devices with different keys, compared every cycle | FIGURE-TBD | no difference while both are locked | `make test` (`top_secrecy`) |
+| Pattern time, every L, D, S of the test plan | exactly `L*D + 2 + 2*S` (120 of 120 settings) | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
+| Reseed stalls, four domains, L = 32, D = 1, R = 1, memory latency 100 | 0 | 0 | `make test` (`top_reseed_stall`) |
+| Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
+| Host link load with back-to-back 3-word WRITEs | 0.952 words per cycle, no idle cycle between words | 20 words per 38 cycles needed | `make test` (`ring_throughput_1`) |
+| Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
+| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,467 cycles | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
+| Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 273 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
+| Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
-| Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | FIGURE-TBD | every one equal to the model's | `make test` (`top_mem_campaign`) |
+| Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, mutants, proofs | FIGURE-TBD | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
 | RTL line and branch coverage, all units | FIGURE-TBD | 90% per unit | `make coverage` |
 | Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | FIGURE-TBD | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | FIGURE-TBD | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | FIGURE-TBD | none | `make synth` |
-| Reset structure query of `jlb_top` | FIGURE-TBD | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | FIGURE-TBD | no negative slack | `make pnr` |
-| Unrouted nets and router DRC violations of `jlb_top` | FIGURE-TBD | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | FIGURE-TBD | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | FIGURE-TBD | GDS written, not empty | `make pnr` |
-| Routed `jlb_top` against its RTL | FIGURE-TBD | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | FIGURE-TBD | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores | FIGURE-TBD | none | `make pnr` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +63.3 ps on `clk` (+7 ps by the layout estimate) and +1,936.0 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 265,435 cells, 63,984 flops | none | `make synth` |
+| Reset structure query of `jlb_top` | 24,658 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +635.9 ps and +32.4 ps, BC +1,111.4 ps and +21.4 ps | no negative slack | `make pnr` |
+| Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 20,667 | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 290.5 um square, 630,438 instances, GDS of 364,173,470 bytes | GDS written, not empty | `make pnr` |
+| Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | all known, verdict and measures equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores | 1,447 s, and 182 s for the rerun of `make pnr-gl` | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side | FIGURE-TBD | about 30 minutes | `.ci/run` |
 
 ## Known issues
@@ -148,24 +148,25 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 
 - FIGURE-TBD: run time of `bash .ci/run` on this revision with its targets side by side. If
   it is over about 30 minutes, this line stays and says so.
-- `make pnr` has not run on this revision, so no layout, equivalence or gate-level result of
-  the memory BIST, the reset changes or the minimum port delays exists yet. The last run, with a
-  minimum port delay of 0, inserted 36,667 hold buffers.
-- The minimum port delays rest on clock insertion delays estimated from the library and the
-  clock tree's fan-out (50 ps on `clk`, 25 ps on `tck`), not on a clock tree report, and one
-  value serves both corners.
+- The minimum port delays take one clock latency for both corners, the smallest at the fast
+  corner of the first layout of this release less a margin (180 ps on `clk`, 50 ps on `tck`),
+  so hold repair at the slow corner, where the latency of `clk` is about 400 ps, still pads input
+  paths.
+- In the `make pnr` run of this release the gate-level step first failed to compile on a probe
+  point of a new top-level test that the netlist wrapper lacked. The probe was added and
+  `make pnr-gl` passed on the same netlist, but `make pnr` was not run again from start to end.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Only `top_keyoff_one` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-- The named port connection of the harness to the gate-level netlist was checked only against an
-  RTL stand-in, not against a synthesized netlist.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
-  flops of `jlb_top` in `make synth` of this revision). Each March engine adds about 340
-  flops that copy the setup and about 550 that carry expected words through the read pipeline.
-- The TAP controller is reset by `trst_n` and `por_n` through one gate, waived from the reset
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
+  `make synth`). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
+- The repair request registers of the scheduler take the controller reset at once, not through
+  the scheduler's sampled reset like its other registers. The reset structure query finds no
+  path from them to a register reset by `por_n` alone.
+- The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through one gate, waived from the reset
   structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
 - In the two cycles before its own reset asserts, the scheduler still samples the host and the
   register block, which `rst_n` clears at once. A read selected from that state is counted and
