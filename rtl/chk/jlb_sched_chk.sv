@@ -102,11 +102,22 @@ module jlb_sched_chk
   assign admitted_weight = admit_ctx_repair ? repair_weight_q : admit_ctx_desc.word0.weight;
 
   // A budget lowered by software never preempts a session, so the standing
-  // check is suspended until the held weight has drained to zero.
+  // check is suspended from the cycle of the lowering until the held weight
+  // has drained to zero.
+  logic [BudgetW-1:0] budget_q;
+  logic               budget_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) budget_q <= '1;
+    else budget_q <= regs_sched_cfg.budget;
+  end
+
+  assign budget_drop = (regs_sched_cfg.budget < budget_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) budget_lowered_q <= 1'b0;
     else if (weight_held_sum == '0) budget_lowered_q <= 1'b0;
-    else if (regs_sched_cfg.budget < $past(regs_sched_cfg.budget)) budget_lowered_q <= 1'b1;
+    else if (budget_drop) budget_lowered_q <= 1'b1;
   end
 
   // The start pulse follows the decision by a cycle, and BUDGET may have been
@@ -117,7 +128,7 @@ module jlb_sched_chk
       ((weight_held_sum + SumW'(admitted_weight)) <= SumW'($past(regs_sched_cfg.budget))));
 
   a_held_within_budget :
-  assert property (@(posedge clk) disable iff (!rst_n || budget_lowered_q)
+  assert property (@(posedge clk) disable iff (!rst_n || budget_lowered_q || budget_drop)
     weight_held_sum <= SumW'(regs_sched_cfg.budget));
 
   a_one_admission :

@@ -109,8 +109,13 @@ each step.
 ## Measured results
 
 The figures of release 1.1 are listed below, each with the make target that measured it.
-FIGURE-TBD: the commit and the way the figures were run (`bash .ci/run` on a clean clone, and
-`make synth`, `make resets` and `make pnr`). The synthesis document gives the details of
+`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
+through `bash .ci/run` on a clean clone of the release with an empty `HOME`. `make synth` and
+`make resets` ran on the release's RTL. Only the minimum delays of the unit constraints changed
+after `make synth`, and synthesis does not time hold. `make pnr` ran on the release's RTL with
+the top constraints as they are now, and its gate-level step was rerun after a probe point was
+added to the testbench (Known issues). Later commits changed only documents. The synthesis
+document gives the details of
 `make synth`, `make resets` and `make pnr`, and the verification document those of the other
 targets.
 
@@ -166,8 +171,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The repair request registers of the scheduler take the controller reset at once, not through
   the scheduler's sampled reset like its other registers. The reset structure query finds no
   path from them to a register reset by `por_n` alone.
-- The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through one gate, waived from the reset
-  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
+- The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
+  one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
+  synchronizer in front of it.
 - In the two cycles before its own reset asserts, the scheduler still samples the host and the
   register block, which `rst_n` clears at once. A read selected from that state is counted and
   drained, and its AXI rules are checked only in simulation.
