@@ -3172,8 +3172,13 @@ Coverage Results
 
 The figures below were measured by ``make coverage`` over every test list named in
 `Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on
-release 1.0, which had no memory BIST. FIGURE-TBD: the table of this revision from
-``make coverage``, with the ``mbist`` unit, the number of simulation runs and the run time. In
+release 1.0, which had no memory BIST. In the ``make coverage`` of a ``bash .ci/run`` on a clean
+clone of this release, 265 of 267 runs had ended when the figures were read: 264 passed,
+``top_mem_mr1_power`` failed on the checker defect fixed afterwards (its standing budget check
+took a lowered budget one cycle before suspending itself), and ``top_faults300`` was still
+running in the unoptimized top-level build. Merged over the 265 runs, every unit reached at
+least 93.2% of lines and branches (``mbist`` 100% and 100%, ``sched`` 98.4% and 98.5%, ``ep``
+95.1% and 97.8%, ``auth`` 99.5% and 93.2%) and all 163 cover points were hit. In
 the release 1.0 run all 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
 earlier run had failed ``common_rst_sync`` in the Verilator build, because the two-state start of
 that build gives the reset synchronizer output no falling edge at the first assertion, so
@@ -3531,8 +3536,7 @@ Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cover points added with memory BIST and repair loading are listed below by checker.
-FIGURE-TBD: the points hit by ``make coverage`` on this revision, of 62, and the tests that hit
-them.
+All of them were hit in the partial ``make coverage`` run of `Coverage Results`_.
 
 .. list-table:: Memory BIST and repair cover points
    :header-rows: 1
@@ -4036,25 +4040,27 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 
 * FIGURE-TBD: run time of ``bash .ci/run`` on this revision with its targets side by side. If
   it is over about 30 minutes, this line stays and says so.
-* ``make pnr`` has not run on this revision, so no layout, equivalence or gate-level result of
-  the memory BIST, the reset changes or the minimum port delays exists yet. The last run, with a
-  minimum port delay of 0, inserted 36,667 hold buffers.
-* The minimum port delays rest on clock insertion delays estimated from the library and the
-  clock tree's fan-out (50 ps on ``clk``, 25 ps on ``tck``), not on a clock tree report, and one
-  value serves both corners.
+* The minimum port delays take one clock latency for both corners, the smallest at the fast
+  corner of the first layout of this release less a margin (180 ps on ``clk``, 50 ps on ``tck``),
+  so hold repair at the slow corner, where the latency of ``clk`` is about 400 ps, still pads input
+  paths.
+* In the ``make pnr`` run of this release the gate-level step first failed to compile on a probe
+  point of a new top-level test that the netlist wrapper lacked. The probe was added and
+  ``make pnr-gl`` passed on the same netlist, but ``make pnr`` was not run again from start to end.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-* The named port connection of the harness to the gate-level netlist was checked only against an
-  RTL stand-in, not against a synthesized netlist.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (FIGURE-TBD:
-  flops of ``jlb_top`` in ``make synth`` of this revision). Each March engine adds about 340
-  flops that copy the setup and about 550 that carry expected words through the read pipeline.
-* The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through one gate, waived from the reset
-  structure rule because IEEE 1149.1 allows no release synchronizer in front of it.
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
+  ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
+* The repair request registers of the scheduler take the controller reset at once, not through
+  the scheduler's sampled reset like its other registers. The reset structure query finds no
+  path from them to a register reset by ``por_n`` alone.
+* The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
+  one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
+  synchronizer in front of it.
 * In the two cycles before its own reset asserts, the scheduler still samples the host and the
   register block, which ``rst_n`` clears at once. A read selected from that state is counted and
   drained, and its AXI rules are checked only in simulation.

@@ -41,11 +41,11 @@ MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 # The unlock testbench's main initial block becomes a single coroutine of
 # about 100,000 lines, which takes the compiler over ten minutes at -O1. The
-# top-level testbench classes hold files of up to 11 MB, whose -O1 compile
-# takes longer than all their runs.
+# boot and secrecy testbenches run short cases, so their builds skip the
+# optimizer too. The main top-level testbench keeps -O1, because
+# top_faults300 ran for over 20 minutes in its unoptimized build.
 BENCH_MAKE_FLAGS = {
     "dv/tb/auth/tb.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
-    "dv/tb/top/tb.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
     "dv/tb/top/tb_boot.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
     "dv/tb/top/tb_secrecy.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
 }

@@ -131,9 +131,9 @@ targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, mutants, proofs | FIGURE-TBD | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
-| RTL line and branch coverage, all units | FIGURE-TBD | 90% per unit | `make coverage` |
-| Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | FIGURE-TBD | all | `make coverage` |
+| Lint runs, tests, mutants, proofs | 20 of 20, 292 of 292 (no known failures), 38 of 38 (35 killed, 2 proved equivalent, 1 waived), 26 of 26 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches, over 265 of the 267 runs (Known issues) | 90% per unit | `make coverage` |
+| Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +63.3 ps on `clk` (+7 ps by the layout estimate) and +1,936.0 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 265,435 cells, 63,984 flops | none | `make synth` |
 | Reset structure query of `jlb_top` | 24,658 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
