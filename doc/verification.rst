@@ -4038,8 +4038,14 @@ Each line below is a feature not built, a missed target, a failing test that sta
 suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
 of the lists is in ``dv/known_failing.txt`` on this revision.
 
-* FIGURE-TBD: run time of ``bash .ci/run`` on this revision with its targets side by side. If
-  it is over about 30 minutes, this line stays and says so.
+* ``bash .ci/run`` on a clean clone of this release did not end within the aim of about 30
+  minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
+  ``make coverage`` built the top-level testbenches without optimization and its run of
+  ``top_faults300`` had taken over 25 minutes when the run was read. The main top-level testbench
+  was returned to an optimized build afterwards, and ``bash .ci/run`` was not timed again. The
+  same run's ``top_mem_mr1_power`` failed in the coverage build on a checker that fired on a
+  correct design, fixed afterwards and rerun alone in that build, and its coverage figures come
+  from the 265 runs that had ended.
 * The minimum port delays take one clock latency for both corners, the smallest at the fast
   corner of the first layout of this release less a margin (180 ps on ``clk``, 50 ps on ``tck``),
   so hold repair at the slow corner, where the latency of ``clk`` is about 400 ps, still pads input
