@@ -125,7 +125,7 @@ module jlb_sched_chk
   a_admit_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     (admit_ctx_start_p != '0) |->
-      ((weight_held_sum + SumW'(admitted_weight)) <= SumW'($past(regs_sched_cfg.budget))));
+      ((weight_held_sum + SumW'(admitted_weight)) <= SumW'(budget_q)));
 
   a_held_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n || budget_lowered_q || budget_drop)
