@@ -4012,6 +4012,371 @@ The cases below meet in the memory and repair paths.
    * - A repair request during a program abort
      - Admitted after the program has left its ABORT state and ``abort_req`` is low.
 
+Broadcast to Identical Domains
+==============================
+
+Domains built from one netlist, such as the two cores of a lockstep pair, take the same
+configuration, mask or setup block, seeds and golden signatures. A group session sends these once,
+as group writes that every member applies, instead of once per domain. Every member still runs
+its own session: isolation, shifting or the March engine, compare, verdict, fail FIFO, ENDED
+status, weight, fault collector event and ``VERDICT`` register are per member, exactly as for
+the same descriptor run on that domain alone. At most one group session runs at a time, and it
+has one tag. A REPAIR session is never grouped.
+
+Group Packets
+-------------
+
+Two request types carry the group stream. Their header ``dst`` field is the member mask (bit
+``d`` for node ``d``) and their ``seq`` is taken from one group sequence space, modulo 16, shared
+by every group and separate from the per-destination spaces. ``len``, ``addr``, payload and
+trailer are as for WRITE and SYNC, and the CRC is computed the same way.
+
+.. list-table:: Group packet types
+   :header-rows: 1
+   :widths: 8 10 16 10 30 26
+
+   * - ``op``
+     - Name
+     - Direction
+     - ``len``
+     - Payload words
+     - ``seq``
+   * - 0x4
+     - GWRITE
+     - host to members
+     - 1 to 16
+     - ``len``, written to ``addr`` to ``addr+len-1``
+     - Group sequence number
+   * - 0x5
+     - GSYNC
+     - host to members
+     - 0
+     - 0
+     - Group sequence number of the GSYNC
+
+STATUS and NACK carry the group acknowledgement in bits 3:0 of the header ``addr`` field
+(``resp_addr_t``), and bits 10:4 are zero. The group acknowledgement is the endpoint's group
+expected sequence number, taken at the header as for the per-destination acknowledgement in
+``seq``. RDATA keeps ``addr`` 0. The per-destination rules of `Endpoint Link Rules`_ and
+`Host Rules`_ are unchanged.
+
+Group Delivery at the Node
+--------------------------
+
+A node decides on the header of a group packet (``op`` GWRITE or GSYNC). When ``dst`` bit
+``NodeId`` is set and ``dom_pwr_on`` is high, every word of the packet goes to
+``node_ep_rx_flit``. The member with the highest set bit of ``dst`` also removes the packet from
+the ring, as for a packet addressed to it. Every other member passes each word to
+``ring_out_flit`` in the same cycle as it delivers it, and every other node passes the packet
+unchanged. The hop stays one registered cycle on both outputs. A powered-down member passes the
+packet and delivers nothing, so a packet whose highest member is powered down returns to the
+host, which consumes it silently (`Host Group Rules`_). Insertions follow the rules of `Node`_,
+and a passing group packet is a passing packet for them.
+
+Endpoint Group Rules
+--------------------
+
+Receive
+~~~~~~~
+
+The endpoint keeps a group expected sequence number beside the per-destination one. Both are
+zero after the endpoint's reset. A group request is well formed when its CRC is good, ``dst`` bit
+``DomainId`` is set, and its payload count equals ``len`` for GWRITE and zero for GSYNC. A
+well-formed group request is handled by the rules of the table below, with ``d`` taken as
+``(seq - group expected) mod 16``. The per-destination expected value is not changed by a group
+request, and the group expected value is not changed by a per-destination request.
+
+.. list-table:: Endpoint group receive rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - Bad CRC (any packet)
+     - NACK queued as in `Endpoint Link Rules`_. It carries both acknowledgements.
+   * - Group packet not well formed
+     - Dropped, no response.
+   * - GSYNC
+     - Group expected becomes ``seq + 1``. STATUS pending.
+   * - GWRITE, ``d = 0``
+     - Applied word by word as a WRITE from the group stream, group expected incremented.
+       STATUS pending once the code is known. ``len = 0`` gives ``RESP_BAD_LEN``.
+   * - GWRITE, ``d`` in 8 to 15
+     - Duplicate. Not applied. STATUS pending with ``RESP_OK``.
+   * - Any group request, ``d`` in 1 to 7
+     - Out of sequence. Dropped, no response.
+
+A GWRITE completes in the cycle its code arrives and a GSYNC two cycles after its decision, as
+the per-destination requests do, and the group acknowledgement never covers a GWRITE whose code
+is not yet known. The trailer code of a STATUS is the most severe code of every WRITE and GWRITE
+completed since the previous STATUS header left. A GSYNC makes a STATUS pending even before the
+first SYNC.
+
+Group Writes to the Registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A GWRITE writes the registers of `Endpoint Registers`_ with the same checks and codes as a WRITE,
+with the three exceptions below.
+
+* A START applied from a GWRITE starts a group session. Once its domain is isolated, a group
+  session enters WAIT_GO instead of starting the sequencer or the March engine.
+* ``EP_GO`` (0x036, write only, reads zero) with bit 0 set, applied from a GWRITE or a WRITE,
+  moves a session in WAIT_GO to RUN and starts the sequencer or engine in the next cycle, as the
+  isolation does in a session of one domain. In any other state it is ignored and answered with
+  ``RESP_OK``.
+* The endpoint keeps a group member flag. It is set by an applied GWRITE to ``EP_CFG0`` to
+  ``EP_CFG2``, to a mask word or to a setup block word, and cleared by an applied WRITE to any
+  of them, by entry to ENDED and by the endpoint's reset. A GWRITE to ``EP_SEED_PUSH`` or
+  ``EP_GOLDEN_PUSH`` while the flag is clear is answered with ``RESP_OK`` and not applied, and
+  the buffers do not change. This lets a member that has left its group discard the entries
+  still on their way to it.
+
+The session states gain WAIT_GO, listed below with the states it connects.
+
+.. list-table:: Group session states
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - State
+     - Code
+     - Behaviour and exit
+   * - ISOLATE
+     - 1
+     - In a group session, ``iso_ep_isolated`` enters WAIT_GO. ``iso_ep_error`` or a stop
+       condition enters RESTORE, as in a session of one domain.
+   * - WAIT_GO
+     - 6
+     - The domain is isolated and every clock enable of the sequencer is low. An applied GO
+       enters RUN and raises ``ep_seq_start_p`` or ``ep_mbist_start_p`` in the next cycle. A
+       stop condition enters RESTORE. The status word changes, so a STATUS is pending.
+
+Host Group Rules
+----------------
+
+The host serves a sixth request channel, the group channel (channel 5, ``NumChannels`` 6). Its
+beats are as in `Request Channels`_, and its command's ``dst`` field is the member mask. A
+WRITE is sent as a GWRITE. A READ, or a mask with fewer than two members, is taken with all its
+beats, not sent, and completed with ``link_error``. The group channel has a group window of at
+most 4 requests and a 32-word replay buffer, beside the four destination windows. Group sequence
+numbers start at 0 after reset. The host keeps, for each domain, the newest group acknowledgement
+that it has counted. The rules below decide everything else.
+
+* A GSYNC with the request's member mask is sent before the first group request after reset,
+  after a group failure, and before a request whose mask names a domain that is not in the
+  synchronized mask. The synchronized mask is the mask of the last GSYNC sent. It loses bit
+  ``d`` when ``dom_pwr_on[d]`` is low, and it is reduced to the request's mask at every request
+  sent without a GSYNC, so a member that was dropped and named again gets a GSYNC first. A mask
+  that only drops members needs no GSYNC.
+* A GSYNC is a barrier. It is sent only into an empty group window, and nothing more is sent on
+  the group channel until it retires. It uses the next group ``seq``.
+* After GSYNC(``g``) is sent, a member's group acknowledgement is counted only once the member
+  has reported exactly ``g + 1``, in a STATUS or a NACK. An older acknowledgement held by the
+  member from an earlier group is ignored, and a NACK from a member not yet counted resends from
+  the GSYNC.
+* Each entry holds the mask of its request. An entry is acknowledged by member ``d`` when ``d``'s
+  counted acknowledgement has passed the entry's ``seq`` within the window. The oldest entry
+  retires when every member of its mask has acknowledged it, one entry per cycle, in order.
+* The completion code of a group entry is the most severe trailer code of the STATUS packets
+  whose acknowledgement first passed it, one per member.
+* NACK(``a``, ``ga``) from a counted member resends the group window from the entry with ``seq``
+  ``ga``, as for a destination window. The per-destination acknowledgement ``a`` is handled by
+  `Host Rules`_ on its own.
+* The response timeout, the attempt limit, the resend order and the failure rules of
+  `Host Rules`_ apply to the group window. A group failure completes every outstanding group
+  entry with ``link_error``, one per cycle, pulses ``host_regs_group_link_error_p`` once, and
+  clears the synchronized mask.
+* When ``dom_pwr_on[d]`` is low for a domain ``d`` in the mask of any outstanding group entry, the
+  host fails every outstanding group entry with ``link_error`` as in a group failure, without
+  the link error pulse.
+* A group packet that returns to the host (``op`` GWRITE or GSYNC) is consumed without
+  ``host_regs_undeliverable_p``.
+* The builder selects round-robin among the six channels. The group channel can take a request
+  when its window has fewer than 4 entries, its replay buffer has ``len`` free words, no GSYNC is
+  outstanding and no resend is waiting. Group resends take part in the resend round-robin as a
+  fifth destination.
+* ``host_sched_idle[d]`` is also low while an outstanding group entry, the packet being sent or
+  the group channel's command beat with its valid high holds ``d`` in its mask.
+  ``host_sched_group_idle`` is high when no group entry is outstanding, no group packet is being
+  sent and no group command is offered.
+* The safety-test control corrupts a group request when ``inject_op`` is GWRITE or GSYNC and
+  ``inject_dst`` equals its member mask.
+
+Group Channel Ports
+-------------------
+
+The host and the scheduler gain the ports below. The group channel's request and completion
+ports are index 5 of the host's channel arrays, and jlb_top connects them to the scheduler's
+group ports.
+
+.. list-table:: Group channel ports
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``group_host_req_valid``, ``group_host_req_last``, ``group_host_req_data``
+     - out of ``jlb_sched``
+     - Request beats of the group context
+   * - ``host_group_req_ready``
+     - in
+     - Beat taken
+   * - ``host_group_cpl_valid``, ``host_group_cpl``
+     - in
+     - One completion per group request, in order
+   * - ``host_sched_group_idle``
+     - out of ``jlb_snet_host``
+     - No group entry outstanding, being sent or offered
+   * - ``host_regs_group_link_error_p``
+     - out of ``jlb_snet_host``
+     - The group window ran out of attempts
+
+Group Descriptor
+----------------
+
+Byte 7 bits 3:0 of a LOGIC or MEMORY descriptor give the member mask. A mask of zero keeps the
+descriptor a session of its one domain. A mask with two to four members makes it a group
+descriptor, and its domain field is ignored. A mask with one member is skipped with ERROR for
+that member. The other fields and tables are those of the descriptor's kind.
+
+Group Admission
+---------------
+
+The head descriptor is a group descriptor. It is handled by the first matching row of the table
+below, and each skip reports its verdict once for every member, in member order.
+
+.. list-table:: Group admission
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Action
+   * - Weight times the number of members exceeds ``BUDGET``, or a check of `Descriptor`_ or
+       `Memory Descriptor`_ fails
+     - Skipped with ERROR.
+   * - A member is powered down when the descriptor reaches the head
+     - Skipped as NOT_RUN.
+   * - MEMORY, and a member's repair is not loaded while its automatic repair is on and no
+       repair request of it is pending
+     - Skipped with ERROR.
+   * - A group session runs, a member is busy, a member has a repair request pending, or the
+       admitted weight plus the weight times the number of members exceeds ``BUDGET``
+     - Waits at the head.
+   * - Otherwise
+     - Admitted. Each member holds the weight, as for its own session.
+
+Group Context
+-------------
+
+The group context streams the group session on the group channel. It fetches the descriptor's
+mask and tables, or its setup block, once, and sends the requests below in order, each as soon as
+its data is present.
+
+.. list-table:: Group session setup
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Step
+     - Request
+     - Condition
+   * - Configuration
+     - GWRITE 3 words at ``EP_CFG0``, or 1 word at ``EP_CFG2`` for MEMORY
+     - At admission.
+   * - Mask or setup
+     - GWRITE 16 words at ``EP_MASK0`` or ``EP_MEM_SETUP0``
+     - All 8 beats received.
+   * - Preload
+     - GWRITEs of seeds and goldens as in `Setup`_ (LOGIC only)
+     - Up to 2 seeds and 2 goldens.
+   * - Start
+     - GWRITE 1 word at ``EP_CTRL`` with the tag, START and, for MEMORY, both masks
+     - Preload done, under the START hold of `Setup`_.
+   * - GO
+     - GWRITE 1 word at ``EP_GO``
+     - Every member still in the group shows the session tag in state WAIT_GO or later, or has
+       left.
+   * - Refills
+     - GWRITEs as in `Credits`_ (LOGIC only)
+     - A credit is free at every member still in the group.
+
+The credits of `Credits`_ are counted against the slowest member still in the group: an entry is
+free when it is free at every such member, as seen in each member's tagged status words. The
+group context sends every request to the mask of the members still in the group. The START
+completion starts the use of tagged status words for every member, as in `Status`_.
+
+The members' own contexts run in member mode from admission. They fetch and send nothing for the
+setup, watch their member's tagged status, poll it after ``STATUS_TIMEOUT``, drain its fail FIFO
+into the fail log on the member's own channel, and report its verdict.
+
+A member leaves the group when a tagged status word of it shows ENDED, or when its own context
+takes the abort path (a link error or an error code on its own channel). It then drops out of the
+credit count, the GO condition and the mask of later group requests. Its own report is made as
+for a session of one domain.
+
+The group session ends through the abort path of every member that has no verdict yet, with
+ERROR, on any of the following: a group completion with ``link_error`` or a code other than OK, a
+read error on the group's mask, tables or setup block, or ``dom_pwr_on`` low for a member still in
+the group. A program abort stops the group context and every member, with ABORT. On the abort
+path the group context finishes the beat sequence it has started and sends nothing more. It is
+idle once ``host_sched_group_idle`` is high and every group completion has arrived, and no other
+group session is admitted before then. A member's abort line follows `Session Abort Path`_,
+and ``host_sched_idle`` of the member counts the group entries (`Host Group Rules`_).
+
+Group Registers
+---------------
+
+Two registers show the group stream to software. They are listed below.
+
+.. list-table:: Group registers
+   :header-rows: 1
+   :widths: 9 17 7 12 55
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0E0
+     - GROUP_STATUS
+     - RO
+     - 0
+     - [0] ACTIVE, the group context is not idle. [3:1] STATE (0 IDLE, 1 SETUP, 2 GO_WAIT, 3
+       RUN, 4 ABORT). [7:4] MEMBERS, mask of the admitted group. [11:8] IN_GROUP, members still
+       in the group. [23:16] TAG of the group session.
+   * - 0x0E4
+     - GROUP_LINK_ERRORS
+     - RO
+     - 0
+     - [7:0] group link errors, saturating.
+
+Group Requests that Meet
+------------------------
+
+The cases below meet in the group stream.
+
+.. list-table:: Group requests that meet
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - A GWRITE and a member's own WRITE or READ on the ring at once
+     - The two streams are not ordered with each other. Each is applied in its own order. The
+       scheduler sends nothing on a member's channel during setup, so only status polls and
+       fail drains meet the group stream.
+   * - GO reaches a member still in ISOLATE
+     - Ignored with ``RESP_OK``. The group context sends GO only when every member shows
+       WAIT_GO or later, so this needs a status word older than the START.
+   * - A member's ENDED and a group refill in the same cycle
+     - The member leaves at once, and the refill is sent to the mask without it. A refill
+       already sent to it is discarded by the member flag rule.
+   * - A member's power loss and a group completion in the same cycle
+     - The group session takes the abort path with ERROR for every member without a verdict.
+   * - An abort and the GO condition in the same cycle
+     - The abort wins. GO is not sent.
+   * - Two group requests with different masks in the window
+     - Each retires when every member of its own mask has acknowledged it.
+
 Requests that Meet
 ==================
 

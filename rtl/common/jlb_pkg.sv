@@ -70,6 +70,8 @@ package jlb_pkg;
     OP_WRITE  = 4'h1,
     OP_READ   = 4'h2,
     OP_SYNC   = 4'h3,
+    OP_GWRITE = 4'h4,
+    OP_GSYNC  = 4'h5,
     OP_STATUS = 4'h8,
     OP_NACK   = 4'h9,
     OP_RDATA  = 4'hA
@@ -97,6 +99,17 @@ package jlb_pkg;
     resp_code_e      code;
     logic [CrcW-1:0] crc;
   } pkt_trl_t;
+
+  // Group requests carry the member mask in dst and a group seq
+  function automatic logic is_group_op(input pkt_op_e op);
+    return (op == OP_GWRITE) || (op == OP_GSYNC);
+  endfunction
+
+  // Response addr field: group acknowledgement in the low bits
+  typedef struct packed {
+    logic [RegAddrW-SeqW-1:0] reserved;
+    logic [SeqW-1:0]          gack;
+  } resp_addr_t;
 
   // CRC-16, polynomial 0x1021, most significant data bit first
   function automatic logic [CrcW-1:0] crc16_step(input logic [CrcW-1:0] crc_in,
@@ -134,7 +147,8 @@ package jlb_pkg;
     SESS_RUN       = 3'd2,
     SESS_DRAIN     = 3'd3,
     SESS_RESTORE   = 3'd4,
-    SESS_ENDED     = 3'd5
+    SESS_ENDED     = 3'd5,
+    SESS_WAIT_GO   = 3'd6
   } sess_state_e;
 
   // Status word carried by STATUS and read at EP_STATUS
@@ -273,6 +287,7 @@ package jlb_pkg;
   localparam logic [RegAddrW-1:0] EpCounts1 = 11'h033;
   localparam logic [RegAddrW-1:0] EpFailRemove = 11'h034;
   localparam logic [RegAddrW-1:0] EpBuffers = 11'h035;
+  localparam logic [RegAddrW-1:0] EpGo = 11'h036;
   localparam logic [RegAddrW-1:0] EpFailHead = 11'h038;
   localparam logic [RegAddrW-1:0] EpSignature = 11'h03C;
   localparam logic [RegAddrW-1:0] EpMemSetupBase = 11'h040;
@@ -319,7 +334,8 @@ package jlb_pkg;
   localparam int unsigned NumChannels = NumDomains + 1;
   localparam int unsigned ExtChannel = NumDomains;
 
-  // First beat of every request; payload beats follow for WRITE
+  // First beat of every request; payload beats follow for WRITE. On the
+  // group channel dst holds the member mask.
   typedef struct packed {
     logic [NodeW-1:0]    dst;
     pkt_op_e             op;
@@ -362,7 +378,8 @@ package jlb_pkg;
   } desc_kind_e;
 
   typedef struct packed {
-    logic [7:0]           reserved1;
+    logic [3:0]           reserved1;
+    logic [NumDomains-1:0] members;
     logic [ReseedW-1:0]   reseed_interval;
     logic [1:0]           reserved0;
     logic                 window_reset;
@@ -379,7 +396,9 @@ package jlb_pkg;
 
   // MEMORY descriptor bytes 0 to 7; the setup block address sits in bytes 16 to 19
   typedef struct packed {
-    logic [31:0]               reserved1;
+    logic [3:0]                reserved3;
+    logic [NumDomains-1:0]     members;
+    logic [23:0]               reserved1;
     logic [3:0]                reserved0;
     logic [NumBackgrounds-1:0] bg_enable;
     logic [NumMemories-1:0]    mem_enable;

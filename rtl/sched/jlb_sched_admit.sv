@@ -339,7 +339,7 @@ module jlb_sched_admit
   // Descriptors are 64-byte aligned and arrive on their own requester index
   logic unused_inputs;
   assign unused_inputs = ^{prog_admit_base[5:0], fetch_admit_beat.requester, fetch_admit_beat.kind,
-                          regs_admit_repair_base[6:0], head_mem.reserved1, head_mem.reserved0,
+                          regs_admit_repair_base[6:0], head_mem.reserved3, head_mem.members, head_mem.reserved1, head_mem.reserved0,
                           head_mem.weight, head_mem.last, head_mem.reserved2, head_mem.kind,
                           head_mem.domain};
 

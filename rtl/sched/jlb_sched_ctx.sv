@@ -865,7 +865,8 @@ module jlb_sched_ctx
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, fetch_ctx_beat.requester,
                            host_ctx_cpl.op, status_in.in_function,
                            status_in.fail_overflow, status_in.windows_failed_low,
-                           mem_word0.reserved1, mem_word0.reserved0, mem_word0.weight,
+                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1, mem_word0.reserved0,
+                           mem_word0.weight,
                            mem_word0.last, mem_word0.reserved2, mem_word0.kind, mem_word0.domain};
 
 endmodule
