@@ -19,7 +19,8 @@ module jlb_snet_node_chk
     input logic       [3:0] fifo_count,
     input logic             fifo_push,
     input logic             fifo_pop,
-    input logic             insert_q
+    input logic             insert_q,
+    input logic             in_pass
 );
 
   // ==========================================================================
@@ -148,13 +149,24 @@ module jlb_snet_node_chk
   localparam int unsigned PassInFlight = 7;
   localparam ring_flit_t ClosingWord = '{valid: 1'b1, sop: 1'b0, eop: 1'b1, data: '0};
 
+  localparam logic [NodeW-1:0] MemberMask = NodeW'(32'd1 << NodeId);
+  localparam logic [NodeW-1:0] AboveMask = ~NodeW'((32'd2 << NodeId) - 32'd1);
+
   // verilator lint_off UNUSEDSIGNAL
-  pkt_hdr_t    in_hdr;  // only dst is needed to route
+  pkt_hdr_t    in_hdr;  // only dst and op are needed to route
   // verilator lint_on UNUSEDSIGNAL
+  logic        in_group;
+  logic        in_member;
+  logic        in_highest;
   logic        in_deliver_q;
   logic        in_deliver;
+  logic        in_remove_q;
+  logic        in_remove;
+  logic        in_group_q;
+  logic        in_member_q;
+  logic        in_highest_q;
   ring_flit_t  rx_expected_q;
-  ring_flit_t  pass_shadow_q                          [$];
+  ring_flit_t  pass_shadow_q                                  [$];
   ring_flit_t  pass_head;
   int unsigned pass_size;
   logic        out_from_tx_q;
@@ -163,8 +175,15 @@ module jlb_snet_node_chk
   logic        out_inserted_q;
   logic        out_inserted;
 
+  // Reference routing of the header, held to the end of the packet
   assign in_hdr = pkt_hdr_t'(ring_in_flit.data);
-  assign in_deliver = ring_in_flit.sop ? (dom_pwr_on && (in_hdr.dst == NodeId)) : in_deliver_q;
+  assign in_group = ring_in_flit.sop ? (in_hdr.op inside {OP_GWRITE, OP_GSYNC}) : in_group_q;
+  assign in_member = ring_in_flit.sop ?
+      (in_group ? ((in_hdr.dst & MemberMask) != '0) : (in_hdr.dst == NodeId)) : in_member_q;
+  assign in_highest = ring_in_flit.sop ? ((in_hdr.dst & AboveMask) == '0) : in_highest_q;
+  assign in_deliver = ring_in_flit.sop ? (dom_pwr_on && in_member) : in_deliver_q;
+  assign in_remove = ring_in_flit.sop ?
+      (dom_pwr_on && in_member && (!in_group || in_highest)) : in_remove_q;
   assign out_inserted = out_from_tx_q || out_closing_q;
 
   // An output word was inserted if the endpoint was popped, or the open
@@ -172,6 +191,10 @@ module jlb_snet_node_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_deliver_q   <= 1'b0;
+      in_remove_q    <= 1'b0;
+      in_group_q     <= 1'b0;
+      in_member_q    <= 1'b0;
+      in_highest_q   <= 1'b0;
       rx_expected_q  <= '0;
       out_from_tx_q  <= 1'b0;
       out_closing_q  <= 1'b0;
@@ -179,7 +202,13 @@ module jlb_snet_node_chk
       out_inserted_q <= 1'b0;
       pass_shadow_q.delete();
     end else begin
-      if (ring_in_flit.valid) in_deliver_q <= in_deliver;
+      if (ring_in_flit.valid) begin
+        in_deliver_q <= in_deliver;
+        in_remove_q  <= in_remove;
+        in_group_q   <= in_group;
+        in_member_q  <= in_member;
+        in_highest_q <= in_highest;
+      end
       rx_expected_q <= (ring_in_flit.valid && in_deliver) ? ring_in_flit : '0;
       out_from_tx_q <= tx_fire;
       out_closing_q <= insert_q && !ep_node_tx_flit.valid;
@@ -188,7 +217,7 @@ module jlb_snet_node_chk
       if (ring_out_flit.valid && !out_inserted && (pass_shadow_q.size() != 0)) begin
         void'(pass_shadow_q.pop_front());
       end
-      if (ring_in_flit.valid && !in_deliver) begin
+      if (ring_in_flit.valid && !in_remove) begin
         pass_shadow_q.push_back(ring_in_flit);
       end
     end
@@ -227,6 +256,45 @@ module jlb_snet_node_chk
   else $error("packet split by a word of another packet");
 
   // ==========================================================================
+  // Group packets
+  // ==========================================================================
+
+  logic group_word;
+
+  assign group_word = ring_in_flit.valid && in_group;
+
+  a_group_last_member_removes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_word && dom_pwr_on && in_member && in_highest |-> !in_pass)
+  else $error("highest group member passed a group packet");
+
+  a_group_lower_member_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_word && in_member && !in_highest |-> in_pass)
+  else $error("lower group member removed a group packet");
+
+  a_group_other_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_word && !(dom_pwr_on && in_member) |-> in_pass)
+  else $error("group packet removed by a node that is not a powered member");
+
+  a_group_member_delivers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_word && dom_pwr_on && in_member |=> node_ep_rx_flit == $past(
+      ring_in_flit
+  ))
+  else $error("group packet not delivered to a powered member");
+
+  a_group_other_no_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_word && !(dom_pwr_on && in_member) |=> !node_ep_rx_flit.valid)
+  else $error("group packet delivered to a node that is not a powered member");
+
+  a_pass_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_in_flit.valid |-> in_pass == !in_remove)
+  else $error("node passed or removed a word against its routing rule");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -237,6 +305,24 @@ module jlb_snet_node_chk
       dom_pwr_on && ep_node_tx_flit.valid && !node_ep_tx_ready);
   c_fifo_used :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_push && (fifo_count != '0));
+
+  // Group packet routing at the header
+  logic group_header;
+
+  assign group_header = group_word && ring_in_flit.sop;
+
+  c_group_delivered_removed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_header && dom_pwr_on && in_member && in_highest);
+  c_group_delivered_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_header && dom_pwr_on && in_member && !in_highest);
+  c_group_passed_other :
+  cover property (@(posedge clk) disable iff (!rst_n) group_header && !in_member);
+  c_group_passed_powered_down :
+  cover property (@(posedge clk) disable iff (!rst_n) group_header && !dom_pwr_on && in_member);
+  c_group_inserted_around :
+  cover property (@(posedge clk) disable iff (!rst_n) group_word && insert_q && in_pass);
 
 endmodule
 
@@ -254,5 +340,6 @@ bind jlb_snet_node jlb_snet_node_chk #(
     .fifo_count      (fifo_count_q),
     .fifo_push       (fifo_push),
     .fifo_pop        (fifo_pop),
-    .insert_q        (insert_q)
+    .insert_q        (insert_q),
+    .in_pass         (in_pass)
 );

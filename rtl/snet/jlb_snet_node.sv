@@ -1,6 +1,6 @@
 // ============================================================================
 // jlb_snet_node.sv
-// Ring node with removal, register insertion and bypass
+// Ring node with removal, group delivery, insertion and bypass
 // ============================================================================
 
 module jlb_snet_node
@@ -27,36 +27,57 @@ module jlb_snet_node
   localparam int unsigned FifoCountW = FifoPtrW + 1;
 
   // ==========================================================================
-  // Removal of packets for this node
+  // Delivery and removal
   // ==========================================================================
 
+  // Member mask bits of this node and of the nodes above it
+  localparam logic [NodeW-1:0] MemberMask = NodeW'(32'd1 << NodeId);
+  localparam logic [NodeW-1:0] AboveMask = ~NodeW'((32'd2 << NodeId) - 32'd1);
+
   // verilator lint_off UNUSEDSIGNAL
-  pkt_hdr_t   in_hdr;  // only dst is needed to route
+  pkt_hdr_t   in_hdr;  // only dst and op are needed to route
   // verilator lint_on UNUSEDSIGNAL
+  logic       in_group;
+  logic       in_unicast_hit;
+  logic       in_group_hit;
+  logic       in_group_last;
   logic       in_deliver_q;
+  logic       in_remove_q;
   logic       in_deliver;
+  logic       in_remove;
   logic       in_deliver_en;
   logic       in_pass;
   ring_flit_t node_ep_rx_flit_q;
 
-  assign in_hdr = pkt_hdr_t'(ring_in_flit.data);
+  assign in_hdr         = pkt_hdr_t'(ring_in_flit.data);
+
+  // The header comes straight from the upstream register. The highest-member
+  // test is a constant mask of dst, which keeps the hop one gate level deeper.
+  assign in_group       = is_group_op(in_hdr.op);
+  assign in_unicast_hit = !in_group && (in_hdr.dst == NodeId);
+  assign in_group_hit   = in_group && ((in_hdr.dst & MemberMask) != '0);
+  assign in_group_last  = (in_hdr.dst & AboveMask) == '0;
 
   // The decision is taken at the header and held to the end of the packet
   always_comb begin
     in_deliver = in_deliver_q;
+    in_remove  = in_remove_q;
     if (ring_in_flit.valid && ring_in_flit.sop) begin
-      in_deliver = dom_pwr_on && (in_hdr.dst == NodeId);
+      in_deliver = dom_pwr_on && (in_unicast_hit || in_group_hit);
+      in_remove  = dom_pwr_on && (in_unicast_hit || (in_group_hit && in_group_last));
     end
   end
 
   assign in_deliver_en = ring_in_flit.valid && ring_in_flit.sop;
-  assign in_pass = ring_in_flit.valid && !in_deliver;
+  assign in_pass = ring_in_flit.valid && !in_remove;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_deliver_q <= 1'b0;
+      in_remove_q  <= 1'b0;
     end else if (in_deliver_en) begin
       in_deliver_q <= in_deliver;
+      in_remove_q  <= in_remove;
     end
   end
 
