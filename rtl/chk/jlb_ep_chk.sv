@@ -25,7 +25,11 @@ module jlb_ep_chk
     input logic                   ep_mbist_start_p,
     input logic                   ep_mbist_abort,
     input logic                   ep_bisr_start_p,
-    input logic                   ep_bisr_abort
+    input logic                   ep_bisr_abort,
+    input logic                   group_q,
+    input logic                   regs_sess_start_group,
+    input logic                   regs_sess_go_p,
+    input logic                   stopping
 );
 
   // ==========================================================================
@@ -140,8 +144,74 @@ module jlb_ep_chk
   else $error("idle reported during a session");
 
   // ==========================================================================
+  // Group sessions
+  // ==========================================================================
+
+  logic engine_start;
+  logic go_taken_q;
+
+  assign engine_start = ep_seq_start_p || ep_mbist_start_p || ep_bisr_start_p;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_taken_q <= 1'b0;
+    end else begin
+      go_taken_q <= regs_sess_go_p && (state_q == SESS_WAIT_GO) && !stopping;
+    end
+  end
+
+  a_group_flag_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_sess_start_p |=> group_q == $past(
+      regs_sess_start_group
+  ))
+  else $error("group flag of the session differs from the START that made it");
+
+  a_group_waits_for_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_ISOLATE) && group_q |=> (state_q != SESS_RUN))
+  else $error("group session left ISOLATE for RUN without GO");
+
+  a_group_engine_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_start && group_q |-> go_taken_q)
+  else $error("engine started in a group session before GO");
+
+  a_single_no_wait_go :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == SESS_WAIT_GO) |-> group_q)
+  else $error("session of one domain waits for GO");
+
+  a_wait_go_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_WAIT_GO) |-> ep_iso_isolate_req && !ep_iso_restore_req && !engine_start)
+  else $error("WAIT_GO without the domain held isolated and the engines idle");
+
+  a_go_enters_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_WAIT_GO) && regs_sess_go_p && !stopping |=> (state_q == SESS_RUN))
+  else $error("GO in WAIT_GO did not start the run");
+
+  a_wait_go_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SESS_WAIT_GO) && stopping |=> (state_q == SESS_RESTORE))
+  else $error("stop condition in WAIT_GO did not enter RESTORE");
+
+  a_go_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_sess_go_p && (state_q inside {SESS_IDLE, SESS_DRAIN, SESS_RESTORE, SESS_ENDED}) |=>
+      (state_q != SESS_RUN))
+  else $error("GO outside WAIT_GO changed the session");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_group_start :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_sess_start_p && regs_sess_start_group);
+  c_go_in_wait_go :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_sess_go_p && (state_q == SESS_WAIT_GO));
+  c_go_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_sess_go_p && (state_q != SESS_WAIT_GO));
+  c_abort_in_wait_go :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_q && (state_q == SESS_WAIT_GO));
 
   logic abort_prev_q;
   logic abort_rise;
@@ -200,24 +270,28 @@ module jlb_ep_chk
 endmodule
 
 bind jlb_ep_session jlb_ep_chk u_jlb_ep_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .state_q            (state_q),
-    .verdict_q          (verdict_q),
-    .regs_sess_start_p  (regs_sess_start_p),
-    .regs_sess_start_tag(regs_sess_start_tag),
-    .status_tag         (status_d.tag),
-    .status_state       (status_d.state),
-    .status_verdict     (status_d.verdict),
-    .ep_seq_start_p     (ep_seq_start_p),
-    .ep_seq_abort       (ep_seq_abort),
-    .ep_iso_restore_req (ep_iso_restore_req),
-    .ep_iso_isolate_req (ep_iso_isolate_req),
-    .ep_sched_idle      (ep_sched_idle),
-    .abort_q            (abort_q),
-    .kind_q             (kind_q),
-    .ep_mbist_start_p   (ep_mbist_start_p),
-    .ep_mbist_abort     (ep_mbist_abort),
-    .ep_bisr_start_p    (ep_bisr_start_p),
-    .ep_bisr_abort      (ep_bisr_abort)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .state_q              (state_q),
+    .verdict_q            (verdict_q),
+    .regs_sess_start_p    (regs_sess_start_p),
+    .regs_sess_start_tag  (regs_sess_start_tag),
+    .status_tag           (status_d.tag),
+    .status_state         (status_d.state),
+    .status_verdict       (status_d.verdict),
+    .ep_seq_start_p       (ep_seq_start_p),
+    .ep_seq_abort         (ep_seq_abort),
+    .ep_iso_restore_req   (ep_iso_restore_req),
+    .ep_iso_isolate_req   (ep_iso_isolate_req),
+    .ep_sched_idle        (ep_sched_idle),
+    .abort_q              (abort_q),
+    .kind_q               (kind_q),
+    .ep_mbist_start_p     (ep_mbist_start_p),
+    .ep_mbist_abort       (ep_mbist_abort),
+    .ep_bisr_start_p      (ep_bisr_start_p),
+    .ep_bisr_abort        (ep_bisr_abort),
+    .group_q              (group_q),
+    .regs_sess_start_group(regs_sess_start_group),
+    .regs_sess_go_p       (regs_sess_go_p),
+    .stopping             (stopping)
 );

@@ -6,39 +6,50 @@
 module jlb_ep_link_chk
   import jlb_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  rx_end,
-    input logic                  desc_full,
-    input logic                  rx_middle,
-    input logic                  rx_write,
-    input logic       [LenW-1:0] rx_words_q,
-    input logic       [     5:0] rx_used,
-    input logic                  decide,
-    input logic                  crc_ok,
-    input logic       [SeqW-1:0] expected_q,
-    input logic                  write_word_valid,
-    input logic                  event_o_valid,
-    input logic                  slot_alloc,
-    input logic                  do_nack,
-    input logic       [     2:0] tx_count,
-    input logic                  tx_empty,
-    input logic                  head_ready,
-    input logic                  status_hdr_pop,
-    input logic                  offer_status,
-    input logic                  offer_slot,
-    input logic                  status_pend_q,
-    input logic                  tx_valid,
-    input logic                  tx_sop,
-    input logic                  tx_eop,
-    input logic                  node_ep_tx_ready,
-    input logic                  link_ep_wr_valid,
-    input logic                  link_ep_rd_valid,
-    input pkt_op_e               rx_op,
-    input pkt_op_e               tx_op,
-    input logic                  tx_pop,
-    input logic                  tx_trailer,
-    input resp_code_e            tx_code
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rx_end,
+    input logic                   desc_full,
+    input logic                   rx_middle,
+    input logic                   rx_write,
+    input logic       [ LenW-1:0] rx_words_q,
+    input logic       [      5:0] rx_used,
+    input logic                   decide,
+    input logic                   crc_ok,
+    input logic       [ SeqW-1:0] expected_q,
+    input logic                   write_word_valid,
+    input logic                   event_o_valid,
+    input logic                   slot_alloc,
+    input logic                   do_nack,
+    input logic       [      2:0] tx_count,
+    input logic                   tx_empty,
+    input logic                   head_ready,
+    input logic                   status_hdr_pop,
+    input logic                   offer_status,
+    input logic                   offer_slot,
+    input logic                   status_pend_q,
+    input logic                   tx_valid,
+    input logic                   tx_sop,
+    input logic                   tx_eop,
+    input logic                   node_ep_tx_ready,
+    input logic                   link_ep_wr_valid,
+    input logic                   link_ep_rd_valid,
+    input pkt_op_e                rx_op,
+    input pkt_op_e                tx_op,
+    input logic                   tx_pop,
+    input logic                   tx_trailer,
+    input resp_code_e             tx_code,
+    input logic       [NodeW-1:0] ep_id,
+    // verilator lint_off UNUSEDSIGNAL
+    input pkt_hdr_t               head_hdr,          // src and addr are not routed
+    input logic       [ LenW-1:0] head_words,
+    input logic       [ SeqW-1:0] group_expected_q,
+    input logic       [ SeqW-1:0] ack_q,
+    input logic       [ SeqW-1:0] group_ack_q,
+    input pkt_hdr_t               tx_hdr,            // only the acknowledgements are checked
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                   link_ep_wr_group,
+    input logic                   link_ep_wr_last
 );
 
   // ==========================================================================
@@ -65,6 +76,8 @@ module jlb_ep_link_chk
   a_bad_crc_no_change :
   assert property (@(posedge clk) disable iff (!rst_n) (decide && !crc_ok) |=> $stable(
       expected_q
+  ) && $stable(
+      group_expected_q
   ) && !event_o_valid && !link_ep_wr_valid && !link_ep_rd_valid)
   else $error("state changed on a bad-CRC packet");
 
@@ -76,6 +89,105 @@ module jlb_ep_link_chk
   a_stream_not_decide :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_word_valid && decide && !crc_ok))
   else $error("bad-CRC packet started a write");
+
+  // ==========================================================================
+  // Group receive rules
+  // ==========================================================================
+
+  logic            ref_group;
+  logic            ref_group_good;
+  logic [SeqW-1:0] ref_group_distance;
+  logic            ref_gsync;
+  logic            ref_gwrite_due;
+  logic            ref_gwrite_dup;
+  logic            ref_group_out_of_seq;
+  logic            ref_group_applied;
+
+  // Reference decision from the descriptor fields alone
+  assign ref_group = (head_hdr.op == OP_GWRITE) || (head_hdr.op == OP_GSYNC);
+  assign ref_group_good = decide && crc_ok && ref_group &&
+      ((head_hdr.dst & (NodeW'(1) << ep_id)) != '0) &&
+      (head_words == ((head_hdr.op == OP_GWRITE) ? head_hdr.len : LenW'(0)));
+  assign ref_group_distance = head_hdr.seq - group_expected_q;
+  assign ref_gsync = ref_group_good && (head_hdr.op == OP_GSYNC);
+  assign ref_gwrite_due = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+      (ref_group_distance == '0);
+  assign ref_gwrite_dup = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+      ref_group_distance[SeqW-1];
+  assign ref_group_out_of_seq = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+      (ref_group_distance != '0) && !ref_group_distance[SeqW-1];
+  assign ref_group_applied = ref_gsync || ref_gwrite_due;
+
+  a_group_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gsync |=> group_expected_q == $past(
+      head_hdr.seq
+  ) + SeqW'(1))
+  else $error("GSYNC did not set the group expected seq");
+
+  a_group_write_due :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gwrite_due |=> group_expected_q == $past(
+      group_expected_q
+  ) + SeqW'(1))
+  else $error("group write in sequence did not advance the group expected seq");
+
+  a_group_write_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_gwrite_due && (head_hdr.len != '0) |=> link_ep_wr_valid && link_ep_wr_group)
+  else $error("group write in sequence not applied");
+
+  a_group_expected_only_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_group_applied |=> $stable(
+      group_expected_q
+  ))
+  else $error("group expected seq moved without an applied GSYNC or GWRITE");
+
+  a_unicast_expected_not_group :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && ref_group |=> $stable(expected_q))
+  else $error("group request moved the per-destination expected seq");
+
+  a_group_duplicate_not_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_gwrite_dup |=> !link_ep_wr_valid && event_o_valid)
+  else $error("duplicate group write applied or not acknowledged");
+
+  a_group_out_of_seq_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_group_out_of_seq |-> !slot_alloc ##1 !link_ep_wr_valid && !event_o_valid)
+  else $error("out-of-sequence group write applied or answered");
+
+  a_group_not_member_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && crc_ok && ref_group && !ref_group_good |-> !slot_alloc ##1
+      !link_ep_wr_valid && !event_o_valid)
+  else $error("malformed group request applied or answered");
+
+  a_group_flag_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && crc_ok && !ref_group |=> !link_ep_wr_group)
+  else $error("per-destination write presented as a group write");
+
+  a_group_flag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_ep_wr_valid && !link_ep_wr_last |=> $stable(
+      link_ep_wr_group
+  ))
+  else $error("group flag changed inside a write");
+
+  a_group_flag_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) link_ep_wr_group |-> link_ep_wr_valid)
+  else $error("group flag without a write word");
+
+  // NACK and STATUS carry both acknowledgements, RDATA neither
+  a_response_acks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_pop && tx_sop && (tx_op inside {OP_NACK, OP_STATUS}) |->
+      (tx_hdr.seq == ack_q) && (tx_hdr.addr == RegAddrW'(group_ack_q)))
+  else $error("response header does not carry both acknowledgements");
+
+  a_rdata_addr_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_pop && tx_sop && (tx_op == OP_RDATA) |-> (tx_hdr.addr == '0))
+  else $error("RDATA carries a non-zero address");
 
   // ==========================================================================
   // Transmit queue
@@ -134,6 +246,23 @@ module jlb_ep_link_chk
   cover property (@(posedge clk) disable iff (!rst_n) rx_bad && (rx_op == OP_READ));
   c_rx_crc_sync :
   cover property (@(posedge clk) disable iff (!rst_n) rx_bad && (rx_op == OP_SYNC));
+
+  // Group requests by case
+  c_rx_gsync :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_gsync);
+  c_rx_gwrite_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_gwrite_due);
+  c_rx_gwrite_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_gwrite_dup);
+  c_rx_gwrite_out_of_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_group_out_of_seq);
+  c_rx_crc_group :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_bad && ref_group);
+  c_rx_gwrite_multi_word :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_gwrite_due && (head_hdr.len > 5'd1));
+  c_tx_nack_group_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tx_start && (tx_op == OP_NACK) && (group_ack_q != '0));
 
   // Responses sent
   c_tx_status :
@@ -198,5 +327,14 @@ bind jlb_ep_link jlb_ep_link_chk u_jlb_ep_link_chk (
     .tx_op           (tx_hdr.op),
     .tx_pop          (tx_pop),
     .tx_trailer      (tx_trailer),
-    .tx_code         (tx_code)
+    .tx_code         (tx_code),
+    .ep_id           (ep_id),
+    .head_hdr        (head_hdr),
+    .head_words      (desc_head.words),
+    .group_expected_q(group_expected_q),
+    .ack_q           (ack_q),
+    .group_ack_q     (group_ack_q),
+    .tx_hdr          (tx_hdr),
+    .link_ep_wr_group(link_ep_wr_group),
+    .link_ep_wr_last (link_ep_wr_last)
 );

@@ -14,7 +14,8 @@ module jlb_snet_ring_chk
     input logic             decide,
     input logic             slot_free,
     input logic             write_words,
-    input logic [ SeqW-1:0] expected_q
+    input logic [ SeqW-1:0] expected_q,
+    input logic [ SeqW-1:0] group_expected_q
 );
 
   // ==========================================================================
@@ -99,12 +100,20 @@ module jlb_snet_ring_chk
   // ==========================================================================
 
   logic            good;
+  logic            group_good;
   logic            due_write;
   logic            due_read;
   logic            due_sync;
+  logic            due_gwrite;
+  logic            due_gsync;
   logic [SeqW-1:0] ref_expected_q;
+  logic [SeqW-1:0] ref_group_expected_q;
 
   assign good = decide && head.crc_good && (head.hdr.dst == ep_id);
+  assign group_good = decide && head.crc_good && ((head.hdr.dst & (NodeW'(1) << ep_id)) != '0);
+  assign due_gsync = group_good && (head.hdr.op == OP_GSYNC) && (head.words == '0);
+  assign due_gwrite = group_good && (head.hdr.op == OP_GWRITE) &&
+      (head.words == head.hdr.len) && (head.hdr.seq == ref_group_expected_q);
   assign due_sync = good && (head.hdr.op == OP_SYNC) && (head.words == '0);
   assign due_write = good && (head.hdr.op == OP_WRITE) && (head.words == head.hdr.len) &&
       (head.hdr.seq == ref_expected_q);
@@ -121,6 +130,16 @@ module jlb_snet_ring_chk
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_group_expected_q <= '0;
+    end else if (due_gsync) begin
+      ref_group_expected_q <= head.hdr.seq + 1'b1;
+    end else if (due_gwrite) begin
+      ref_group_expected_q <= ref_group_expected_q + 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Ring delivery
   // ==========================================================================
@@ -131,22 +150,28 @@ module jlb_snet_ring_chk
 
   a_apply_own_node :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_words |-> head.crc_good && (head.hdr.dst == ep_id) && (head.hdr.op == OP_WRITE))
+      write_words |-> (good && (head.hdr.op == OP_WRITE)) || (group_good && (head.hdr.op == OP_GWRITE)))
   else $error("endpoint %0d applied a write not addressed to it or with a bad CRC", ep_id);
 
   a_apply_once_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_words |-> (head.hdr.seq == ref_expected_q))
-  else $error("endpoint %0d applied seq %0d, expected %0d", ep_id, head.hdr.seq, ref_expected_q);
+      write_words |-> (head.hdr.seq == ((head.hdr.op == OP_GWRITE) ?
+      ref_group_expected_q : ref_expected_q)))
+  else $error("endpoint %0d applied seq %0d out of order", ep_id, head.hdr.seq);
 
   a_apply_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      due_write && (head.hdr.len != '0) |-> write_words)
+      (due_write || due_gwrite) && (head.hdr.len != '0) |-> write_words)
   else $error("endpoint %0d did not apply the write it expected", ep_id);
 
   a_expected_seq :
   assert property (@(posedge clk) disable iff (!rst_n) expected_q == ref_expected_q)
   else $error("endpoint %0d expects seq %0d, reference %0d", ep_id, expected_q, ref_expected_q);
+
+  a_group_expected_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) group_expected_q == ref_group_expected_q)
+  else $error("endpoint %0d expects group seq %0d, reference %0d", ep_id, group_expected_q,
+              ref_group_expected_q);
 
 endmodule
 
@@ -159,5 +184,6 @@ bind jlb_ep_link jlb_snet_ring_chk u_jlb_snet_ring_chk (
     .decide         (decide),
     .slot_free      (slot_free),
     .write_words    (write_words),
-    .expected_q     (expected_q)
+    .expected_q     (expected_q),
+    .group_expected_q(group_expected_q)
 );

@@ -102,6 +102,7 @@ module jlb_ep
 
   logic                                     link_ep_wr_valid;
   logic                                     link_ep_wr_last;
+  logic                                     link_ep_wr_group;
   logic         [  RegAddrW-1:0]            link_ep_wr_addr;
   logic         [     RingW-1:0]            link_ep_wr_data;
   resp_code_e                               ep_link_wr_code;
@@ -122,6 +123,7 @@ module jlb_ep
       .node_ep_tx_ready    (node_ep_tx_ready),
       .link_ep_wr_valid    (link_ep_wr_valid),
       .link_ep_wr_last     (link_ep_wr_last),
+      .link_ep_wr_group    (link_ep_wr_group),
       .link_ep_wr_addr     (link_ep_wr_addr),
       .link_ep_wr_data     (link_ep_wr_data),
       .ep_link_wr_code     (ep_link_wr_code),
@@ -151,6 +153,8 @@ module jlb_ep
   logic                      regs_sess_start_p;
   logic       [    TagW-1:0] regs_sess_start_tag;
   sess_kind_e                regs_sess_start_kind;
+  logic                      regs_sess_start_group;
+  logic                      regs_sess_go_p;
   logic                      regs_sess_overflow_p;
 
   jlb_ep_regs #(
@@ -160,6 +164,7 @@ module jlb_ep
       .rst_n                     (ep_rst_n),
       .link_ep_wr_valid          (link_ep_wr_valid),
       .link_ep_wr_last           (link_ep_wr_last),
+      .link_ep_wr_group          (link_ep_wr_group),
       .link_ep_wr_addr           (link_ep_wr_addr),
       .link_ep_wr_data           (link_ep_wr_data),
       .ep_link_wr_code           (ep_link_wr_code),
@@ -182,6 +187,8 @@ module jlb_ep
       .regs_sess_start_p         (regs_sess_start_p),
       .regs_sess_start_tag       (regs_sess_start_tag),
       .regs_sess_start_kind      (regs_sess_start_kind),
+      .regs_sess_start_group     (regs_sess_start_group),
+      .regs_sess_go_p            (regs_sess_go_p),
       .regs_sess_overflow_p      (regs_sess_overflow_p),
       .ep_dp_cfg                 (ep_dp_cfg),
       .ep_iso_timeout            (ep_iso_timeout),
@@ -234,6 +241,8 @@ module jlb_ep
       .regs_sess_start_p       (regs_sess_start_p),
       .regs_sess_start_tag     (regs_sess_start_tag),
       .regs_sess_start_kind    (regs_sess_start_kind),
+      .regs_sess_start_group   (regs_sess_start_group),
+      .regs_sess_go_p          (regs_sess_go_p),
       .regs_sess_overflow_p    (regs_sess_overflow_p),
       .sess_regs_active        (sess_regs_active),
       .sess_regs_abort         (sess_regs_abort),

@@ -14,6 +14,7 @@ module jlb_ep_link
     input  logic                                     node_ep_tx_ready,
     output logic                                     link_ep_wr_valid,
     output logic                                     link_ep_wr_last,
+    output logic                                     link_ep_wr_group,
     output logic         [  RegAddrW-1:0]            link_ep_wr_addr,
     output logic         [     RingW-1:0]            link_ep_wr_data,
     input  resp_code_e                               ep_link_wr_code,
@@ -76,6 +77,7 @@ module jlb_ep_link
   // Completion event, one per decided request
   typedef struct packed {
     logic              valid;
+    logic              group;
     logic              ack_update;
     logic [SeqW-1:0]   ack;
     logic              status;
@@ -255,7 +257,9 @@ module jlb_ep_link
   logic        [RegAddrW-1:0] cons_addr_q;
   logic        [    LenW-1:0] cons_left_q;
   logic        [    SeqW-1:0] cons_ack_q;
+  logic                       cons_group_q;
   logic        [    SeqW-1:0] expected_q;
+  logic        [    SeqW-1:0] group_expected_q;
   logic        [  TxPtrW-1:0] tx_wr_ptr_q;
   logic        [  TxPtrW-1:0] tx_rd_ptr_q;
 
@@ -263,6 +267,12 @@ module jlb_ep_link
   pkt_hdr_t                   head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    SeqW-1:0] seq_distance;
+  logic        [    SeqW-1:0] unicast_distance;
+  logic        [    SeqW-1:0] group_distance;
+  logic                       head_group;
+  logic                       head_write;
+  logic                       head_sync;
+  logic                       group_member;
   logic                       in_sequence;
   logic                       duplicate;
   logic                       well_formed;
@@ -280,31 +290,37 @@ module jlb_ep_link
   logic        [    SeqW-1:0] expected_next;
 
   assign head_hdr = desc_head.hdr;
-  assign seq_distance = head_hdr.seq - expected_q;
+
+  // Group requests run in their own sequence space. Both distances are
+  // formed side by side so the opcode only selects the result.
+  assign head_group = is_group_op(head_hdr.op);
+  assign head_write = (head_hdr.op == OP_WRITE) || (head_hdr.op == OP_GWRITE);
+  assign head_sync = (head_hdr.op == OP_SYNC) || (head_hdr.op == OP_GSYNC);
+  assign group_member = (head_hdr.dst & (NodeW'(1) << ep_id)) != '0;
+  assign unicast_distance = head_hdr.seq - expected_q;
+  assign group_distance = head_hdr.seq - group_expected_q;
+  assign seq_distance = head_group ? group_distance : unicast_distance;
   assign in_sequence = (seq_distance == '0);
   assign duplicate = seq_distance[SeqW-1];
-  assign expected_next = expected_q + SeqW'(1);
+  assign expected_next = (head_group ? group_expected_q : expected_q) + SeqW'(1);
   assign read_len_ok = (head_hdr.len != '0) && (head_hdr.len <= LenW'(MaxReadLen));
   assign slot_free = (tx_wr_ptr_q - tx_rd_ptr_q) != TxPtrW'(TxSlots);
 
   always_comb begin
     unique case (head_hdr.op)
-      OP_WRITE: well_formed = (desc_head.words == head_hdr.len);
-      OP_READ:  well_formed = (desc_head.words == '0);
-      OP_SYNC:  well_formed = (desc_head.words == '0);
-      default:  well_formed = 1'b0;
+      OP_WRITE, OP_GWRITE: well_formed = (desc_head.words == head_hdr.len);
+      OP_READ, OP_SYNC, OP_GSYNC: well_formed = (desc_head.words == '0);
+      default: well_formed = 1'b0;
     endcase
-    well_formed = well_formed && (head_hdr.dst == ep_id);
+    well_formed = well_formed && (head_group ? group_member : (head_hdr.dst == ep_id));
   end
 
   assign decide = (cons_state_q == CONS_DECIDE) && !desc_empty;
   assign desc_pop = decide;
   assign do_nack = decide && !desc_head.crc_ok;
-  assign do_sync = decide && desc_head.crc_ok && well_formed && (head_hdr.op == OP_SYNC);
-  assign do_write = decide && desc_head.crc_ok && well_formed && (head_hdr.op == OP_WRITE) &&
-      in_sequence;
-  assign do_write_dup = decide && desc_head.crc_ok && well_formed &&
-      (head_hdr.op == OP_WRITE) && duplicate;
+  assign do_sync = decide && desc_head.crc_ok && well_formed && head_sync;
+  assign do_write = decide && desc_head.crc_ok && well_formed && head_write && in_sequence;
+  assign do_write_dup = decide && desc_head.crc_ok && well_formed && head_write && duplicate;
   assign do_read = decide && desc_head.crc_ok && well_formed && (head_hdr.op == OP_READ) &&
       (in_sequence || duplicate);
   assign write_words = do_write && (head_hdr.len != '0);
@@ -332,20 +348,32 @@ module jlb_ep_link
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cons_ack_q <= '0;
+      cons_ack_q   <= '0;
+      cons_group_q <= 1'b0;
     end else if (write_words) begin
-      cons_ack_q <= expected_next;
+      cons_ack_q   <= expected_next;
+      cons_group_q <= head_group;
     end
   end
 
-  // Expected sequence number
+  // Expected sequence numbers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected_q <= '0;
-    end else if (do_sync) begin
+    end else if (do_sync && !head_group) begin
       expected_q <= head_hdr.seq + SeqW'(1);
-    end else if (do_write || (do_read && in_sequence && slot_free)) begin
+    end else if ((do_write && !head_group) || (do_read && in_sequence && slot_free)) begin
       expected_q <= expected_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_expected_q <= '0;
+    end else if (do_sync && head_group) begin
+      group_expected_q <= head_hdr.seq + SeqW'(1);
+    end else if (do_write && head_group) begin
+      group_expected_q <= expected_next;
     end
   end
 
@@ -368,9 +396,11 @@ module jlb_ep_link
     if (!rst_n) begin
       link_ep_wr_valid <= 1'b0;
       link_ep_wr_last  <= 1'b0;
+      link_ep_wr_group <= 1'b0;
     end else begin
       link_ep_wr_valid <= write_word_valid;
       link_ep_wr_last  <= write_word_valid && write_word_last;
+      link_ep_wr_group <= write_word_valid && (write_words ? head_group : cons_group_q);
     end
   end
 
@@ -413,6 +443,7 @@ module jlb_ep_link
     event_d.has_slot = slot_free;
     if (write_word_valid && write_word_last) begin
       event_d.valid = 1'b1;
+      event_d.group = write_words ? head_group : cons_group_q;
       event_d.ack_update = 1'b1;
       event_d.ack = write_words ? expected_next : cons_ack_q;
       event_d.status = 1'b1;
@@ -421,19 +452,22 @@ module jlb_ep_link
     end else if (do_write && !write_words) begin
       // WRITE with no payload words
       event_d.valid = 1'b1;
+      event_d.group = head_group;
       event_d.ack_update = 1'b1;
       event_d.ack = expected_next;
       event_d.status = 1'b1;
       event_d.write = 1'b1;
       event_d.code = RESP_BAD_LEN;
     end else if (do_write_dup) begin
-      // A duplicate carries its original code again, in case the STATUS
-      // that reported it was lost
+      // A duplicate WRITE carries its original code again, in case the
+      // STATUS that reported it was lost. A duplicate GWRITE reports RESP_OK.
       event_d.valid  = 1'b1;
+      event_d.group  = head_group;
       event_d.status = 1'b1;
-      event_d.code   = code_hist_q[head_hdr.seq[CodeHistW-1:0]];
+      event_d.code   = head_group ? RESP_OK : code_hist_q[head_hdr.seq[CodeHistW-1:0]];
     end else if (do_sync) begin
       event_d.valid = 1'b1;
+      event_d.group = head_group;
       event_d.ack_update = 1'b1;
       event_d.ack = head_hdr.seq + SeqW'(1);
       event_d.status = 1'b1;
@@ -464,6 +498,7 @@ module jlb_ep_link
   // ==========================================================================
 
   logic       [SeqW-1:0] ack_q;
+  logic       [SeqW-1:0] group_ack_q;
   logic                  status_pend_q;
   resp_code_e            code_acc_q;
   logic                  event_status;
@@ -478,7 +513,7 @@ module jlb_ep_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < WindowDepth; entry++) code_hist_q[entry] <= RESP_OK;
-    end else if (event_c_q.valid && event_c_q.write) begin
+    end else if (event_c_q.valid && event_c_q.write && !event_c_q.group) begin
       code_hist_q[CodeHistW'(event_c_q.ack-SeqW'(1))] <= event_code;
     end
   end
@@ -486,13 +521,21 @@ module jlb_ep_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_q <= '0;
-    end else if (event_c_q.valid && event_c_q.ack_update) begin
+    end else if (event_c_q.valid && event_c_q.ack_update && !event_c_q.group) begin
       ack_q <= event_c_q.ack;
     end
   end
 
-  // Status changes are not reported before the first SYNC, because until then
-  // the acknowledgement carries no meaning for the host
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_ack_q <= '0;
+    end else if (event_c_q.valid && event_c_q.ack_update && event_c_q.group) begin
+      group_ack_q <= event_c_q.ack;
+    end
+  end
+
+  // Status changes are not reported before the first SYNC or GSYNC, because
+  // until then neither acknowledgement carries a meaning for the host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       synced_q <= 1'b0;
@@ -608,6 +651,7 @@ module jlb_ep_link
   logic                     offer_slot;
   logic                     offer_status;
   pkt_hdr_t                 tx_hdr;
+  resp_addr_t               tx_resp_addr;
   resp_code_e               tx_code;
   logic                     tx_trailer;
   logic       [  RingW-1:0] tx_data;
@@ -622,6 +666,8 @@ module jlb_ep_link
 
   // Header of the packet about to start
   always_comb begin
+    tx_resp_addr = '0;
+    tx_resp_addr.gack = group_ack_q;
     tx_hdr = '0;
     tx_hdr.dst = HostNode;
     tx_hdr.src = ep_id;
@@ -630,12 +676,14 @@ module jlb_ep_link
       tx_hdr.seq = head_slot.seq;
       tx_hdr.len = LenW'(head_slot.len);
     end else if (offer_slot) begin
-      tx_hdr.op  = OP_NACK;
-      tx_hdr.seq = ack_q;
+      tx_hdr.op   = OP_NACK;
+      tx_hdr.seq  = ack_q;
+      tx_hdr.addr = tx_resp_addr;
     end else begin
-      tx_hdr.op  = OP_STATUS;
-      tx_hdr.seq = ack_q;
-      tx_hdr.len = LenW'(1);
+      tx_hdr.op   = OP_STATUS;
+      tx_hdr.seq  = ack_q;
+      tx_hdr.len  = LenW'(1);
+      tx_hdr.addr = tx_resp_addr;
     end
   end
 

@@ -13,6 +13,7 @@ module jlb_ep_regs
     // link requests
     input  logic                                            link_ep_wr_valid,
     input  logic                                            link_ep_wr_last,
+    input  logic                                            link_ep_wr_group,
     input  logic            [      RegAddrW-1:0]            link_ep_wr_addr,
     input  logic            [         RingW-1:0]            link_ep_wr_data,
     output resp_code_e                                      ep_link_wr_code,
@@ -36,6 +37,8 @@ module jlb_ep_regs
     output logic                                            regs_sess_start_p,
     output logic            [          TagW-1:0]            regs_sess_start_tag,
     output sess_kind_e                                      regs_sess_start_kind,
+    output logic                                            regs_sess_start_group,
+    output logic                                            regs_sess_go_p,
     output logic                                            regs_sess_overflow_p,
     // datapath
     output session_cfg_t                                    ep_dp_cfg,
@@ -144,7 +147,10 @@ module jlb_ep_regs
   logic                                            golden_push;
   logic                                            start_write;
   logic                                            remove_write;
+  logic                                            go_write;
   logic                                            push_refused;
+  logic                                            push_discard;
+  logic                                            member_q;
 
   mem_setup_t                                      setup_q;
 
@@ -153,6 +159,10 @@ module jlb_ep_regs
   assign wr_image = (link_ep_wr_addr[RegAddrW-1:ImageIdxW] ==
       EpRepairImageBase[RegAddrW-1:ImageIdxW]);
   assign wr_ctrl = ep_ctrl_t'(link_ep_wr_data);
+
+  // Group pushes to an endpoint outside the group are acknowledged and dropped
+  assign push_discard = link_ep_wr_group && !member_q;
+
   assign cfg_invalid = (cfg1_q.pattern_count == '0) || (cfg1_q.window_len == '0) ||
       (cfg0_q.reseed_interval == '0);
 
@@ -195,6 +205,7 @@ module jlb_ep_regs
     golden_push     = 1'b0;
     start_write     = 1'b0;
     remove_write    = 1'b0;
+    go_write        = 1'b0;
     push_refused    = 1'b0;
     if (wr_mask || wr_setup || wr_image) begin
       if (sess_regs_active) begin
@@ -223,7 +234,9 @@ module jlb_ep_regs
         EpSeedLo: seed_lo_write = 1'b1;
         EpSeedHi: seed_hi_write = 1'b1;
         EpSeedPush: begin
-          if (seed_full) begin
+          if (push_discard) begin
+            word_code = RESP_OK;
+          end else if (seed_full) begin
             word_code = RESP_OVERFLOW;
             push_refused = 1'b1;
           end else begin
@@ -232,7 +245,9 @@ module jlb_ep_regs
         end
         EpGoldenLo: golden_lo_write = 1'b1;
         EpGoldenPush: begin
-          if (golden_full) begin
+          if (push_discard) begin
+            word_code = RESP_OK;
+          end else if (golden_full) begin
             word_code = RESP_OVERFLOW;
             push_refused = 1'b1;
           end else begin
@@ -251,6 +266,7 @@ module jlb_ep_regs
           end
         end
         EpFailRemove: remove_write = 1'b1;
+        EpGo: go_write = 1'b1;
         default: word_code = RESP_BAD_ADDR;
       endcase
     end
@@ -389,6 +405,26 @@ module jlb_ep_regs
   assign ep_bisr_len_m1 = len_m1_q;
 
   // ==========================================================================
+  // Group member flag
+  // ==========================================================================
+
+  logic member_write;
+
+  // Configuration, mask and setup writes from the group stream make this
+  // endpoint a member. Its own writes or the end of its session take it out.
+  assign member_write = wr_applied && (cfg_write || mask_write || setup_write);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= 1'b0;
+    end else if (sess_regs_end_p) begin
+      member_q <= 1'b0;
+    end else if (member_write) begin
+      member_q <= link_ep_wr_group;
+    end
+  end
+
+  // ==========================================================================
   // Seed and golden buffers
   // ==========================================================================
 
@@ -467,6 +503,8 @@ module jlb_ep_regs
   assign regs_sess_start_p = wr_applied && start_write;
   assign regs_sess_start_tag = wr_ctrl.tag;
   assign regs_sess_start_kind = wr_ctrl.kind;
+  assign regs_sess_start_group = link_ep_wr_group;
+  assign regs_sess_go_p = wr_applied && go_write && link_ep_wr_data[0];
   assign regs_sess_overflow_p = wr_applied && push_refused;
 
   // Fields of the last accepted START; the tag is kept by the session
@@ -616,6 +654,7 @@ module jlb_ep_regs
           EpCounts0: rd_word[port] = {sess_regs_goldens_used, sess_regs_seeds_used};
           EpCounts1: rd_word[port] = {sess_regs_windows_failed, sess_regs_patterns_done};
           EpFailRemove: rd_word[port] = '0;
+          EpGo: rd_word[port] = '0;
           EpBuffers: rd_word[port] = buffers_word;
           EpFailHead: rd_word[port] = fail_head_words[0];
           EpFailHead + RegAddrW'(1): rd_word[port] = fail_head_words[1];

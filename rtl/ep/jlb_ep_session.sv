@@ -15,6 +15,8 @@ module jlb_ep_session
     input  logic                           regs_sess_start_p,
     input  logic         [       TagW-1:0] regs_sess_start_tag,
     input  sess_kind_e                     regs_sess_start_kind,
+    input  logic                           regs_sess_start_group,
+    input  logic                           regs_sess_go_p,
     input  logic                           regs_sess_overflow_p,
     output logic                           sess_regs_active,
     output logic                           sess_regs_abort,
@@ -109,6 +111,7 @@ module jlb_ep_session
   // ==========================================================================
 
   sess_kind_e kind_q;
+  logic       group_q;
   logic       kind_logic;
   logic       kind_memory;
   logic       kind_repair;
@@ -117,9 +120,11 @@ module jlb_ep_session
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q <= KIND_LOGIC;
+      kind_q  <= KIND_LOGIC;
+      group_q <= 1'b0;
     end else if (regs_sess_start_p) begin
-      kind_q <= regs_sess_start_kind;
+      kind_q  <= regs_sess_start_kind;
+      group_q <= regs_sess_start_group;
     end
   end
 
@@ -163,8 +168,17 @@ module jlb_ep_session
       SESS_ISOLATE: begin
         if (iso_ep_error) begin
           state_d = SESS_RESTORE;
+        end else if (iso_ep_isolated && stopping) begin
+          state_d = SESS_RESTORE;
         end else if (iso_ep_isolated) begin
-          state_d = stopping ? SESS_RESTORE : SESS_RUN;
+          state_d = group_q ? SESS_WAIT_GO : SESS_RUN;
+        end
+      end
+      SESS_WAIT_GO: begin
+        if (stopping) begin
+          state_d = SESS_RESTORE;
+        end else if (regs_sess_go_p) begin
+          state_d = SESS_RUN;
         end
       end
       SESS_RUN: begin
@@ -219,7 +233,7 @@ module jlb_ep_session
   logic                seq_start;
   logic                session_end;
 
-  assign seq_start   = (state_q == SESS_ISOLATE) && (state_d == SESS_RUN);
+  assign seq_start   = (state_q != SESS_RUN) && (state_d == SESS_RUN);
   assign session_end = (state_q == SESS_RESTORE) && (state_d == SESS_ENDED);
 
   always_comb begin

@@ -10,6 +10,7 @@ module jlb_ep_regs_formal
     input logic                                rst_n,
     input logic                                link_ep_wr_valid,
     input logic                                link_ep_wr_last,
+    input logic                                link_ep_wr_group,
     input logic            [     RegAddrW-1:0] link_ep_wr_addr,
     input logic            [        RingW-1:0] link_ep_wr_data,
     input logic                                link_ep_rd_valid,
@@ -65,6 +66,8 @@ module jlb_ep_regs_formal
   logic         [    FailIndexW-1:0]            ep_cmp_fail_remove_index;
   logic         [     NumChains-1:0]            ep_dp_static_mask;
   sess_kind_e                                   regs_sess_start_kind;
+  logic                                         regs_sess_start_group;
+  logic                                         regs_sess_go_p;
   mem_setup_t                                   ep_mbist_setup;
   logic         [   NumMemories-1:0]            ep_mbist_mem_enable;
   logic         [NumBackgrounds-1:0]            ep_mbist_bg_enable;
@@ -78,6 +81,7 @@ module jlb_ep_regs_formal
       .rst_n                     (rst_n),
       .link_ep_wr_valid          (link_ep_wr_valid),
       .link_ep_wr_last           (link_ep_wr_last),
+      .link_ep_wr_group          (link_ep_wr_group),
       .link_ep_wr_addr           (link_ep_wr_addr),
       .link_ep_wr_data           (link_ep_wr_data),
       .ep_link_wr_code           (ep_link_wr_code),
@@ -99,6 +103,8 @@ module jlb_ep_regs_formal
       .regs_sess_start_p         (regs_sess_start_p),
       .regs_sess_start_tag       (regs_sess_start_tag),
       .regs_sess_start_kind      (regs_sess_start_kind),
+      .regs_sess_start_group     (regs_sess_start_group),
+      .regs_sess_go_p            (regs_sess_go_p),
       .sess_regs_mem_started     (sess_regs_mem_started),
       .regs_sess_overflow_p      (regs_sess_overflow_p),
       .ep_dp_cfg                 (ep_dp_cfg),

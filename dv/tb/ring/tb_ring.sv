@@ -80,6 +80,7 @@ module tb_ring;
   logic         [ NumDomains-1:0]            ep_rst_n;
   logic         [ NumDomains-1:0]            link_ep_wr_valid;
   logic         [ NumDomains-1:0]            link_ep_wr_last;
+  logic         [ NumDomains-1:0]            link_ep_wr_group;
   logic         [   RegAddrW-1:0]            link_ep_wr_addr           [NumDomains];
   logic         [      RingW-1:0]            link_ep_wr_data           [NumDomains];
   resp_code_e                                ep_link_wr_code           [NumDomains];
@@ -148,6 +149,7 @@ module tb_ring;
         .node_ep_tx_ready    (node_ep_tx_ready[d]),
         .link_ep_wr_valid    (link_ep_wr_valid[d]),
         .link_ep_wr_last     (link_ep_wr_last[d]),
+        .link_ep_wr_group    (link_ep_wr_group[d]),
         .link_ep_wr_addr     (link_ep_wr_addr[d]),
         .link_ep_wr_data     (link_ep_wr_data[d]),
         .ep_link_wr_code     (ep_link_wr_code[d]),
@@ -862,6 +864,7 @@ module tb_ring;
       end
 
       if (link_ep_wr_valid[d]) begin
+        if (link_ep_wr_group[d]) fail($sformatf("dst %0d: group write without group traffic", d));
         if (wr_count[d] == 0) wr_first_addr[d] = int'(link_ep_wr_addr[d]);
         else if (int'(link_ep_wr_addr[d]) != wr_first_addr[d] + wr_count[d]) begin
           fail($sformatf(
