@@ -43,7 +43,7 @@ module tb_ring_fault
 
   always_comb begin
     header = pkt_hdr_t'(in_flit.data);
-    request = is_request(header.op);
+    request = is_request(header.op) || is_group_op(header.op);
     node = request ? header.dst : header.src;
     words = packet_words(header);
     fault_hit_p = fault_cfg.enable && in_flit.valid && in_flit.sop &&

@@ -1,0 +1,995 @@
+// =============================================================================
+// tb_ring_group.sv
+// Group packets on the ring, four nodes and endpoint links
+// =============================================================================
+
+module tb_ring_group;
+  import jlb_pkg::*;
+  import tb_ring_pkg::*;
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+
+  localparam int Streams = NumDomains + 1;  // four destinations and the group
+  localparam int GroupStream = NumDomains;
+  localparam int Window = 4;
+  localparam int RawId = 0;  // payload id of packets built by the directed tests
+  localparam int ResponseBound = 200;  // cycles from a request trailer to its response
+  localparam int QuietCycles = 300;  // cycles without a response that show none was sent
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  longint max_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Ring, nodes, endpoint links and register models
+  // ===========================================================================
+
+  logic         [NumDomains-1:0]            dom_pwr_on;
+  ring_flit_t                               link_raw             [  NumLinks];
+  ring_flit_t                               link_out             [  NumLinks];
+  fault_cfg_t                               fault_cfg            [  NumLinks];
+  logic         [  NumLinks-1:0]            fault_hit_p;
+
+  ring_flit_t                               node_ep_rx_flit      [NumDomains];
+  ring_flit_t                               ep_node_tx_flit      [NumDomains];
+  logic         [NumDomains-1:0]            node_ep_tx_ready;
+  logic         [NumDomains-1:0]            ep_rst_n;
+  logic         [NumDomains-1:0]            link_ep_wr_valid;
+  logic         [NumDomains-1:0]            link_ep_wr_last;
+  logic         [NumDomains-1:0]            link_ep_wr_group;
+  logic         [  RegAddrW-1:0]            link_ep_wr_addr      [NumDomains];
+  logic         [     RingW-1:0]            link_ep_wr_data      [NumDomains];
+  resp_code_e                               ep_link_wr_code      [NumDomains];
+  logic         [NumDomains-1:0]            link_ep_rd_valid;
+  logic         [  RegAddrW-1:0]            link_ep_rd_addr      [NumDomains];
+  logic         [           2:0]            link_ep_rd_len       [NumDomains];
+  logic         [MaxReadLen-1:0][RingW-1:0] ep_link_rd_data      [NumDomains];
+  resp_code_e                               ep_link_rd_code      [NumDomains];
+  status_word_t                             ep_link_status       [NumDomains];
+  logic         [NumDomains-1:0]            ep_link_status_req_p;
+  logic         [NumDomains-1:0]            refused_q;
+  int                                       status_period;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
+    assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
+
+    jlb_snet_node #(
+        .NodeId(NodeW'(d))
+    ) u_node (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .dom_pwr_on      (dom_pwr_on[d]),
+        .ring_in_flit    (link_out[d]),
+        .ring_out_flit   (link_raw[d+1]),
+        .node_ep_rx_flit (node_ep_rx_flit[d]),
+        .ep_node_tx_flit (ep_node_tx_flit[d]),
+        .node_ep_tx_ready(node_ep_tx_ready[d])
+    );
+
+    jlb_ep_link u_link (
+        .clk                 (clk),
+        .rst_n               (ep_rst_n[d]),
+        .ep_id               (NodeW'(d)),
+        .node_ep_rx_flit     (node_ep_rx_flit[d]),
+        .ep_node_tx_flit     (ep_node_tx_flit[d]),
+        .node_ep_tx_ready    (node_ep_tx_ready[d]),
+        .link_ep_wr_valid    (link_ep_wr_valid[d]),
+        .link_ep_wr_last     (link_ep_wr_last[d]),
+        .link_ep_wr_group    (link_ep_wr_group[d]),
+        .link_ep_wr_addr     (link_ep_wr_addr[d]),
+        .link_ep_wr_data     (link_ep_wr_data[d]),
+        .ep_link_wr_code     (ep_link_wr_code[d]),
+        .link_ep_rd_valid    (link_ep_rd_valid[d]),
+        .link_ep_rd_addr     (link_ep_rd_addr[d]),
+        .link_ep_rd_len      (link_ep_rd_len[d]),
+        .ep_link_rd_data     (ep_link_rd_data[d]),
+        .ep_link_rd_code     (ep_link_rd_code[d]),
+        .ep_link_status      (ep_link_status[d]),
+        .ep_link_status_req_p(ep_link_status_req_p[d])
+    );
+
+    // Writes at or above RefusedBase are refused, everything else is taken
+    always @(posedge clk) begin
+      int wait_left;
+      if (!ep_rst_n[d]) begin
+        ep_link_wr_code[d] <= RESP_OK;
+        ep_link_rd_code[d] <= RESP_OK;
+        ep_link_rd_data[d] <= '0;
+        ep_link_status_req_p[d] <= 1'b0;
+        refused_q[d] <= 1'b0;
+        wait_left = status_period;
+      end else begin
+        if (link_ep_wr_valid[d]) begin
+          if (link_ep_wr_last[d]) begin
+            ep_link_wr_code[d] <= (refused_q[d] || link_ep_wr_addr[d] >= RefusedBase) ?
+                RESP_BAD_ADDR : RESP_OK;
+            refused_q[d] <= 1'b0;
+          end else begin
+            refused_q[d] <= refused_q[d] || (link_ep_wr_addr[d] >= RefusedBase);
+          end
+        end
+        ep_link_status_req_p[d] <= 1'b0;
+        if (status_period > 0 && --wait_left <= 0) begin
+          ep_link_status_req_p[d] <= 1'b1;
+          wait_left = status_period / 2 + $urandom_range(status_period, 0);
+        end
+      end
+    end
+
+    always_comb begin
+      ep_link_status[d] = '0;
+      ep_link_status[d].tag = TagW'(d);
+      ep_link_status[d].in_function = 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < NumLinks; k++) begin : g_link
+    tb_ring_fault u_fault (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .fault_cfg  (fault_cfg[k]),
+        .in_flit    (link_raw[k]),
+        .out_flit   (link_out[k]),
+        .fault_hit_p(fault_hit_p[k])
+    );
+  end
+
+  // ===========================================================================
+  // Requests and failures
+  // ===========================================================================
+
+  typedef struct {
+    int                               id;
+    bit                               group;
+    logic [NodeW-1:0]                 dst;    // destination or member mask
+    pkt_op_e                          op;
+    int                               seq;
+    int                               addr;
+    int                               len;
+    logic [MaxPayload-1:0][RingW-1:0] data;
+  } entry_t;
+
+  typedef struct {
+    int         src;
+    pkt_op_e    op;
+    int         seq;
+    int         gack;
+    int         addr_high;
+    resp_code_e code;
+    longint     time_seen;
+  } response_t;
+
+  int                    errors;
+  int                    next_id;
+  entry_t                requests       [int];
+  entry_t                pending        [   Streams] [      $];
+  entry_t                window         [   Streams] [      $];
+  int                    send_from      [   Streams];
+  int                    next_seq       [   Streams];
+  bit                    need_sync      [   Streams];
+  bit                    sync_out       [   Streams];
+  int                    idle_time      [   Streams];
+  int                    sync_seq;
+  logic      [NodeW-1:0] sync_mask;
+  bit                    counted        [NumDomains];
+  int                    member_ack     [NumDomains];
+  int                    expected_ids   [NumDomains] [Streams] [$];
+  int                    applied_count  [NumDomains];
+  int                    resend_timeout;
+  bit                    streams_on;
+
+  // Host output and return link
+  logic      [RingW-1:0] tx_words       [         $];
+  logic      [RingW-1:0] rx_words       [         $];
+  response_t             responses      [         $];
+  int                    group_returned;
+  int                    group_sent;
+  int                    bad_responses;
+  int                    resends;
+  int                    rr_next;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED: %s", msg);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ===========================================================================
+  // Packet building
+  // ===========================================================================
+
+  function automatic int mask_members(logic [NodeW-1:0] mask);
+    int n;
+    n = 0;
+    for (int d = 0; d < NumDomains; d++) n += mask[d];
+    return n;
+  endfunction
+
+  function automatic int highest_member(logic [NodeW-1:0] mask);
+    for (int d = NumDomains - 1; d >= 0; d--) if (mask[d]) return d;
+    return -1;
+  endfunction
+
+  // Words of one request; a corrupted copy flips one trailer CRC bit
+  function automatic void push_packet(entry_t e, bit corrupt);
+    pkt_hdr_t hdr;
+    logic [CrcW-1:0] crc;
+    logic [RingW-1:0] words[$];
+    hdr = '0;
+    hdr.dst = e.dst;
+    hdr.src = HostNode;
+    hdr.op = e.op;
+    hdr.seq = SeqW'(e.seq);
+    hdr.len = LenW'(e.len);
+    hdr.addr = RegAddrW'(e.addr);
+    words.push_back(hdr);
+    if (e.op inside {OP_WRITE, OP_GWRITE})
+      for (int n = 0; n < e.len; n++) words.push_back(e.data[n]);
+    crc = CrcInit;
+    foreach (words[n]) crc = crc16_step(crc, words[n], RingW);
+    crc = crc16_step(crc, {RESP_OK, 16'h0000}, RespCodeW);
+    if (corrupt) crc[0] = ~crc[0];
+    words.push_back({RESP_OK, crc});
+    foreach (words[n]) tx_words.push_back(words[n]);
+    if (e.op inside {OP_GWRITE, OP_GSYNC}) group_sent++;
+  endfunction
+
+  function automatic entry_t make_write(bit group, logic [NodeW-1:0] dst, int len, int addr);
+    entry_t e;
+    e.id = next_id++;
+    e.group = group;
+    e.dst = dst;
+    e.op = group ? OP_GWRITE : OP_WRITE;
+    e.seq = 0;
+    e.len = len;
+    e.addr = addr;
+    e.data = '0;
+    for (int n = 0; n < len; n++) e.data[n] = payload_word(e.id, n, 8'($urandom));
+    requests[e.id] = e;
+    return e;
+  endfunction
+
+  function automatic void queue_write(bit group, logic [NodeW-1:0] dst, int len, int addr);
+    entry_t e;
+    e = make_write(group, dst, len, addr);
+    pending[group?GroupStream : int'(dst)].push_back(e);
+  endfunction
+
+  // ===========================================================================
+  // Stand-in host: windows, resends and acknowledgements
+  // ===========================================================================
+
+  function automatic int stream_of(entry_t e);
+    return e.group ? GroupStream : int'(e.dst);
+  endfunction
+
+  function automatic void clear_host();
+    tx_words.delete();
+    rx_words.delete();
+    for (int s = 0; s < Streams; s++) begin
+      pending[s].delete();
+      window[s].delete();
+      send_from[s] = 0;
+      next_seq[s]  = 0;
+      need_sync[s] = 1;
+      sync_out[s]  = 0;
+      idle_time[s] = 0;
+    end
+    for (int d = 0; d < NumDomains; d++) begin
+      counted[d] = 0;
+      member_ack[d] = 0;
+      for (int s = 0; s < Streams; s++) expected_ids[d][s].delete();
+    end
+  endfunction
+
+  // Members whose acknowledgement retires a group entry
+  function automatic logic [NodeW-1:0] ack_members(entry_t e);
+    return e.dst & dom_pwr_on;
+  endfunction
+
+  function automatic void admit(int s);
+    entry_t e;
+    bit group;
+    group = (s == GroupStream);
+    if (window[s].size() >= Window || sync_out[s] || send_from[s] != window[s].size()) return;
+    if (pending[s].size() == 0) return;
+
+    // A GSYNC goes into an empty window before a mask that names a member
+    // outside the synchronized mask
+    if (group && ((pending[s][0].dst & dom_pwr_on & ~sync_mask) != '0)) need_sync[s] = 1;
+    if (need_sync[s]) begin
+      if (window[s].size() != 0) return;
+      e.id = -1;
+      e.group = group;
+      e.dst = group ? pending[s][0].dst : NodeW'(s);
+      e.op = group ? OP_GSYNC : OP_SYNC;
+      e.len = 0;
+      e.addr = 0;
+      e.data = '0;
+      e.seq = next_seq[s];
+      next_seq[s] = (next_seq[s] + 1) % 16;
+      need_sync[s] = 0;
+      sync_out[s] = 1;
+      if (group) begin
+        sync_seq  = e.seq;
+        sync_mask = e.dst & dom_pwr_on;
+        for (int d = 0; d < NumDomains; d++) counted[d] = 0;
+      end
+      window[s].push_back(e);
+      return;
+    end
+
+    e = pending[s].pop_front();
+    e.seq = next_seq[s];
+    next_seq[s] = (next_seq[s] + 1) % 16;
+    if (group) sync_mask = sync_mask & e.dst;
+    requests[e.id] = e;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (group ? (e.dst[d] && dom_pwr_on[d]) : (d == s)) expected_ids[d][s].push_back(e.id);
+    end
+    window[s].push_back(e);
+  endfunction
+
+  function automatic bit entry_acked(int s, entry_t e, int member);
+    int distance;
+    distance = (member_ack[member] - e.seq + 16) % 16;
+    return counted[member] && distance >= 1 && distance <= window[s].size();
+  endfunction
+
+  function automatic void retire(int s, int count);
+    for (int n = 0; n < count && window[s].size() > 0; n++) begin
+      if (window[s][0].op inside {OP_SYNC, OP_GSYNC}) sync_out[s] = 0;
+      void'(window[s].pop_front());
+      if (send_from[s] > 0) send_from[s]--;
+      idle_time[s] = 0;
+    end
+  endfunction
+
+  function automatic void retire_group();
+    bit done;
+    while (window[GroupStream].size() > 0) begin
+      done = 1;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (ack_members(
+                window[GroupStream][0]
+            ) [d] && !entry_acked(
+                GroupStream, window[GroupStream][0], d
+            ))
+          done = 0;
+      end
+      if (!done) break;
+      retire(GroupStream, 1);
+    end
+  endfunction
+
+  function automatic void resend(int s, int from);
+    if (from < send_from[s]) begin
+      send_from[s] = from;
+      resends++;
+    end
+  endfunction
+
+  // NACK and RDATA rules of the host, by the spec's Host Rules and Host Group Rules
+  function automatic void take_response(response_t r);
+    int s;
+    int distance;
+    s = r.src;
+    if (r.op == OP_STATUS && window[s].size() > 0) begin
+      distance = (r.seq - window[s][0].seq + 16) % 16;
+      if (distance <= window[s].size()) retire(s, distance);
+    end
+    if (r.op == OP_NACK && window[s].size() > 0) begin
+      distance = (r.seq - window[s][0].seq + 16) % 16;
+      if (distance > window[s].size()) resend(s, 0);
+      else resend(s, distance);
+    end
+    if (!counted[s] && sync_mask[s] && r.gack == (sync_seq + 1) % 16) counted[s] = 1;
+    if (counted[s]) member_ack[s] = r.gack;
+    if (r.op == OP_NACK && window[GroupStream].size() > 0 && ack_members(
+            window[GroupStream][0]
+        ) [s]) begin
+      if (!counted[s]) begin
+        resend(GroupStream, 0);
+      end else begin
+        distance = (r.gack - window[GroupStream][0].seq + 16) % 16;
+        resend(GroupStream, (distance > window[GroupStream].size()) ? 0 : distance);
+      end
+    end
+    retire_group();
+  endfunction
+
+  // ===========================================================================
+  // Return link parser
+  // ===========================================================================
+
+  function automatic void parse_return(ring_flit_t flit);
+    pkt_hdr_t hdr;
+    logic [CrcW-1:0] crc;
+    response_t r;
+    resp_addr_t gfield;
+    if (!flit.valid) return;
+    if (flit.sop) rx_words.delete();
+    rx_words.push_back(flit.data);
+    if (!flit.eop) return;
+    hdr = pkt_hdr_t'(rx_words[0]);
+    crc = CrcInit;
+    for (int n = 0; n < rx_words.size() - 1; n++) crc = crc16_step(crc, rx_words[n], RingW);
+    crc = crc16_step(crc, rx_words[rx_words.size()-1], RespCodeW);
+    if (crc != rx_words[rx_words.size()-1][CrcW-1:0]) begin
+      bad_responses++;
+      return;
+    end
+    if (hdr.op inside {OP_GWRITE, OP_GSYNC}) begin
+      group_returned++;
+      if (dom_pwr_on[highest_member(hdr.dst)])
+        fail($sformatf("group packet mask %b returned past its powered highest member", hdr.dst));
+      return;
+    end
+    if (!(hdr.op inside {OP_STATUS, OP_NACK, OP_RDATA}) || hdr.src >= NumDomains) begin
+      fail($sformatf("host received op %0h from %0d", hdr.op, hdr.src));
+      return;
+    end
+    gfield = resp_addr_t'(hdr.addr);
+    r.src = int'(hdr.src);
+    r.op = hdr.op;
+    r.seq = int'(hdr.seq);
+    r.gack = int'(gfield.gack);
+    r.addr_high = int'(gfield.reserved);
+    r.code = resp_code_e'(rx_words[rx_words.size()-1][31:16]);
+    r.time_seen = cycle;
+    if (r.addr_high != 0) fail($sformatf("response from %0d with addr %03h", r.src, hdr.addr));
+    if (hdr.op == OP_RDATA && hdr.addr != 0) fail("RDATA with a non-zero addr");
+    responses.push_back(r);
+    if (streams_on) take_response(r);
+  endfunction
+
+  // ===========================================================================
+  // Link monitors: no group word beyond its powered highest member
+  // ===========================================================================
+
+  logic [NodeW-1:0] mon_mask [NumLinks];
+  bit               mon_group[NumLinks];
+
+  function automatic void monitor_links();
+    pkt_hdr_t hdr;
+    for (int k = 1; k < NumLinks; k++) begin
+      if (!link_raw[k].valid) continue;
+      if (link_raw[k].sop) begin
+        hdr = pkt_hdr_t'(link_raw[k].data);
+        mon_group[k] = hdr.op inside {OP_GWRITE, OP_GSYNC};
+        mon_mask[k] = hdr.dst;
+      end
+      // Node k-1 drives link k with the words it received. A header
+      // corrupted upstream can name a lower highest member, so only node
+      // k-1 itself is judged.
+      if (mon_group[k] && highest_member(mon_mask[k]) == k - 1 && dom_pwr_on[k-1])
+        fail($sformatf("group packet mask %b on link %0d", mon_mask[k], k));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Endpoint writes against the reference
+  // ===========================================================================
+
+  int wr_index[NumDomains];
+  int wr_id   [NumDomains];
+
+  function automatic void watch_endpoints();
+    entry_t e;
+    int id;
+    int index;
+    int s;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (!ep_rst_n[d]) begin
+        if (link_ep_wr_valid[d]) fail($sformatf("ep %0d: write while in reset", d));
+        wr_index[d] = 0;
+        continue;
+      end
+      if (!link_ep_wr_valid[d]) continue;
+      id = payload_id(link_ep_wr_data[d]);
+      index = payload_index(link_ep_wr_data[d]);
+      if (id == RawId) begin
+        wr_index[d] = link_ep_wr_last[d] ? 0 : wr_index[d] + 1;
+        continue;
+      end
+      if (!requests.exists(id)) begin
+        fail($sformatf("ep %0d: applied unknown request %0d", d, id));
+        continue;
+      end
+      e = requests[id];
+      s = stream_of(e);
+      if (wr_index[d] == 0) begin
+        wr_id[d] = id;
+        if (expected_ids[d][s].size() == 0) begin
+          fail($sformatf("ep %0d: applied request %0d of stream %0d, none expected", d, id, s));
+        end else if (expected_ids[d][s][0] != id) begin
+          fail($sformatf("ep %0d: applied request %0d, expected %0d", d, id, expected_ids[d][s][0]
+               ));
+        end else begin
+          void'(expected_ids[d][s].pop_front());
+          applied_count[d]++;
+        end
+      end
+      if (id != wr_id[d] || index != wr_index[d])
+        fail($sformatf("ep %0d: word %0d of request %0d inside request %0d", d, index, id, wr_id[d]
+             ));
+      if (link_ep_wr_group[d] != e.group)
+        fail($sformatf("ep %0d: request %0d group flag %0d", d, id, link_ep_wr_group[d]));
+      if (e.group ? !e.dst[d] : (e.dst != NodeW'(d)))
+        fail($sformatf("ep %0d: applied request %0d for %b", d, id, e.dst));
+      if (int'(link_ep_wr_addr[d]) != e.addr + index || link_ep_wr_data[d] != e.data[index])
+        fail($sformatf("ep %0d: request %0d word %0d address or data", d, id, index));
+      if (link_ep_wr_last[d] != (index == e.len - 1))
+        fail($sformatf("ep %0d: request %0d last flag at word %0d", d, id, index));
+      wr_index[d] = link_ep_wr_last[d] ? 0 : wr_index[d] + 1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle process: outputs change at the falling edge
+  // ===========================================================================
+
+  ring_flit_t host_flit;
+  bit         release_req;
+
+  assign link_raw[0] = host_flit;
+
+  int tx_left;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+    if (release_req) begin
+      rst_n = 1'b1;
+      release_req = 0;
+    end
+    if (!rst_n) begin
+      host_flit = '0;
+      tx_left   = 0;
+    end else begin
+      monitor_links();
+      parse_return(link_out[ReturnLink]);
+      watch_endpoints();
+      // A powered-down domain needs a SYNC, and a GSYNC before it is named again
+      for (int d = 0; d < NumDomains; d++) begin
+        if (!dom_pwr_on[d]) begin
+          need_sync[d] = 1;
+          sync_mask[d] = 1'b0;
+        end
+      end
+      for (int s = 0; s < Streams; s++) begin
+        if (!streams_on) break;
+        admit(s);
+        if (window[s].size() > 0 && ++idle_time[s] > resend_timeout) begin
+          idle_time[s] = 0;
+          resend(s, 0);
+        end
+      end
+      send_word();
+    end
+  end
+
+  // One word per cycle; a packet's length is known from its header
+  function automatic void send_word();
+    pkt_hdr_t hdr;
+    host_flit = '0;
+    if (tx_left == 0 && tx_words.size() == 0 && streams_on) begin
+      for (int n = 0; n < Streams; n++) begin
+        int s;
+        s = (rr_next + n) % Streams;
+        if (send_from[s] < window[s].size()) begin
+          push_packet(window[s][send_from[s]], 1'b0);
+          send_from[s]++;
+          rr_next = (s + 1) % Streams;
+          break;
+        end
+      end
+    end
+    if (tx_words.size() == 0) return;
+    host_flit.valid = 1'b1;
+    host_flit.data  = tx_words.pop_front();
+    if (tx_left == 0) begin
+      hdr = pkt_hdr_t'(host_flit.data);
+      host_flit.sop = 1'b1;
+      tx_left = (hdr.op inside {OP_WRITE, OP_GWRITE}) ? int'(hdr.len) + 1 : 1;
+    end else begin
+      tx_left--;
+      host_flit.eop = (tx_left == 0);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic bit host_idle();
+    if (tx_words.size() > 0 || tx_left > 0) return 0;
+    for (int s = 0; s < Streams; s++) if (pending[s].size() > 0 || window[s].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic drain(int limit);
+    int t;
+    t = 0;
+    while (!host_idle() && t < limit) begin
+      @(negedge clk);
+      t++;
+    end
+    if (!host_idle()) fail($sformatf("traffic not drained in %0d cycles", limit));
+    wait_cycles(QuietCycles);
+  endtask
+
+  function automatic void check_all_applied();
+    for (int d = 0; d < NumDomains; d++) begin
+      for (int s = 0; s < Streams; s++) begin
+        if (expected_ids[d][s].size() != 0)
+          fail($sformatf(
+               "ep %0d: %0d requests of stream %0d never applied, first %0d",
+               d,
+               expected_ids[d][s].size(),
+               s,
+               expected_ids[d][s][0]
+               ));
+      end
+    end
+  endfunction
+
+  function automatic logic [NodeW-1:0] random_mask();
+    logic [NodeW-1:0] mask;
+    do mask = NodeW'($urandom); while (mask_members(mask) < 2);
+    return mask;
+  endfunction
+
+  function automatic void queue_random(int count, int group_pct);
+    for (int n = 0; n < count; n++) begin
+      if ($urandom_range(99, 0) < group_pct)
+        queue_write(1, random_mask(), $urandom_range(MaxPayload, 1), $urandom_range(255, 0));
+      else
+        queue_write(0, NodeW'($urandom_range(NumDomains - 1, 0)), $urandom_range(4, 1),
+                    $urandom_range(255, 0));
+    end
+  endfunction
+
+  function automatic void faults_on(int rate);
+    fault_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.rate = 16'(rate);
+    cfg.op_mask = OpMaskAll | 16'h0030;
+    cfg.node_mask = 16'hFFFF;
+    cfg.place = PlaceAny;
+    for (int k = 0; k < NumLinks; k++) fault_cfg[k] = cfg;
+  endfunction
+
+  function automatic void faults_off();
+    for (int k = 0; k < NumLinks; k++) fault_cfg[k] = FaultOff;
+  endfunction
+
+  // Sends one request built by hand and returns after its trailer left
+  task automatic send_raw(logic [NodeW-1:0] dst, pkt_op_e op, int seq, int len, int addr,
+                          bit corrupt);
+    entry_t e;
+    e.id = RawId;
+    e.group = op inside {OP_GWRITE, OP_GSYNC};
+    e.dst = dst;
+    e.op = op;
+    e.seq = seq;
+    e.len = len;
+    e.addr = addr;
+    e.data = '0;
+    for (int n = 0; n < len; n++) e.data[n] = payload_word(RawId, n, 8'(n));
+    while (tx_words.size() > 0 || tx_left > 0) @(negedge clk);
+    push_packet(e, corrupt);
+    while (tx_words.size() > 0 || tx_left > 0) @(negedge clk);
+  endtask
+
+  // Collects the responses of the next window of cycles
+  task automatic collect(int cycles, output response_t got[$]);
+    int first;
+    first = responses.size();
+    wait_cycles(cycles);
+    got.delete();
+    for (int n = first; n < responses.size(); n++) got.push_back(responses[n]);
+  endtask
+
+  function automatic int count_resp(response_t got[$], int src, pkt_op_e op);
+    int n;
+    n = 0;
+    foreach (got[i]) if (got[i].src == src && got[i].op == op) n++;
+    return n;
+  endfunction
+
+  function automatic void expect_resp(response_t got[$], int src, pkt_op_e op, int seq, int gack,
+                                      resp_code_e code, string step);
+    bit seen;
+    seen = 0;
+    foreach (got[i]) begin
+      if (got[i].src != src || got[i].op != op) continue;
+      seen = 1;
+      if (got[i].seq != seq || got[i].gack != gack || (op == OP_STATUS && got[i].code != code))
+        fail($sformatf(
+             "%s: ep %0d %s seq %0d gack %0d code %0h, expected %0d %0d %0h",
+             step,
+             src,
+             op_name(
+                 op
+             ),
+             got[i].seq,
+             got[i].gack,
+             got[i].code,
+             seq,
+             gack,
+             code
+             ));
+    end
+    if (!seen) fail($sformatf("%s: no %s from ep %0d", step, op_name(op), src));
+  endfunction
+
+  function automatic void expect_none(response_t got[$], string step);
+    if (got.size() != 0)
+      fail($sformatf(
+           "%s: %0d responses, first %s from %0d", step, got.size(), op_name(got[0].op), got[0].src
+           ));
+  endfunction
+
+  int raw_applied[NumDomains];
+
+  always @(negedge clk) begin
+    for (int d = 0; d < NumDomains; d++) begin
+      if (ep_rst_n[d] && link_ep_wr_valid[d] && link_ep_wr_last[d] && payload_id(
+              link_ep_wr_data[d]
+          ) == RawId)
+        raw_applied[d]++;
+    end
+  end
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Receive rules of one group sequence space, step by step, with members 1
+  // and 2 and the other two endpoints outside the group
+  task automatic test_rules();
+    response_t got[$];
+    int applied_before[NumDomains];
+
+    // GSYNC opens the space at 5 and needs no earlier SYNC
+    send_raw(4'b0110, OP_GSYNC, 5, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 6, RESP_OK, "GSYNC");
+    expect_resp(got, 2, OP_STATUS, 0, 6, RESP_OK, "GSYNC");
+    if (count_resp(got, 0, OP_STATUS) + count_resp(got, 3, OP_STATUS) != 0)
+      fail("GSYNC answered by an endpoint outside the mask");
+
+    // In sequence: applied by both members
+    applied_before = raw_applied;
+    send_raw(4'b0110, OP_GWRITE, 6, 3, 11'h040, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 7, RESP_OK, "GWRITE 6");
+    expect_resp(got, 2, OP_STATUS, 0, 7, RESP_OK, "GWRITE 6");
+    for (int d = 0; d < NumDomains; d++)
+      if (raw_applied[d] - applied_before[d] != ((d == 1 || d == 2) ? 1 : 0))
+        fail($sformatf("GWRITE 6: ep %0d applied %0d", d, raw_applied[d] - applied_before[d]));
+
+    // Duplicate: acknowledged with RESP_OK, not applied
+    applied_before = raw_applied;
+    send_raw(4'b0110, OP_GWRITE, 6, 3, 11'h040, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 7, RESP_OK, "duplicate GWRITE 6");
+    expect_resp(got, 2, OP_STATUS, 0, 7, RESP_OK, "duplicate GWRITE 6");
+    if (raw_applied != applied_before) fail("duplicate GWRITE applied");
+
+    // Out of sequence: dropped without a response
+    send_raw(4'b0110, OP_GWRITE, 9, 2, 11'h040, 0);
+    collect(QuietCycles, got);
+    expect_none(got, "GWRITE 9 out of sequence");
+    if (raw_applied != applied_before) fail("out-of-sequence GWRITE applied");
+
+    // A refused word gives its code in the STATUS of the GWRITE
+    send_raw(4'b0110, OP_GWRITE, 7, 2, RefusedBase - 1, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 8, RESP_BAD_ADDR, "refused GWRITE 7");
+    expect_resp(got, 2, OP_STATUS, 0, 8, RESP_BAD_ADDR, "refused GWRITE 7");
+
+    // Bad CRC: NACK from both members with both acknowledgements
+    send_raw(4'b0110, OP_GWRITE, 8, 1, 11'h040, 1);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_NACK, 0, 8, RESP_OK, "corrupted GWRITE 8");
+    expect_resp(got, 2, OP_NACK, 0, 8, RESP_OK, "corrupted GWRITE 8");
+
+    // The per-destination space is separate: SYNC 12 to node 2, then a
+    // WRITE 12, then a GWRITE 8 and a corrupted WRITE
+    send_raw(4'b0010, OP_SYNC, 12, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_STATUS, 13, 8, RESP_OK, "SYNC 12");
+    send_raw(4'b0010, OP_WRITE, 13, 1, 11'h050, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_STATUS, 14, 8, RESP_OK, "WRITE 13");
+    send_raw(4'b0110, OP_GWRITE, 8, 1, 11'h041, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 9, RESP_OK, "GWRITE 8");
+    expect_resp(got, 2, OP_STATUS, 14, 9, RESP_OK, "GWRITE 8");
+    send_raw(4'b0010, OP_WRITE, 14, 1, 11'h050, 1);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_NACK, 14, 9, RESP_OK, "corrupted WRITE 14");
+
+    // Not a member: a GWRITE of mask 0110 delivered nowhere else, and a
+    // GSYNC of a mask that leaves node 1 out does not move node 1
+    send_raw(4'b1001, OP_GSYNC, 0, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 0, OP_STATUS, 0, 1, RESP_OK, "GSYNC 0 to 1001");
+    expect_resp(got, 3, OP_STATUS, 0, 1, RESP_OK, "GSYNC 0 to 1001");
+    if (count_resp(got, 1, OP_STATUS) + count_resp(got, 2, OP_STATUS) != 0)
+      fail("GSYNC to 1001 answered by node 1 or 2");
+    send_raw(4'b0110, OP_GWRITE, 9, 1, 11'h042, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 10, RESP_OK, "GWRITE 9 after the other GSYNC");
+    expect_resp(got, 2, OP_STATUS, 14, 10, RESP_OK, "GWRITE 9 after the other GSYNC");
+
+    // Zero-length GWRITE completes with RESP_BAD_LEN and moves the space
+    send_raw(4'b0110, OP_GWRITE, 10, 0, 11'h040, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 1, OP_STATUS, 0, 11, RESP_BAD_LEN, "GWRITE 10 of length 0");
+    expect_resp(got, 2, OP_STATUS, 14, 11, RESP_BAD_LEN, "GWRITE 10 of length 0");
+  endtask
+
+  // Group and per-destination streams together, with or without corruption
+  task automatic test_random(int count, int group_pct, int rate);
+    streams_on = 1;
+    if (rate > 0) faults_on(rate);
+    queue_random(count, group_pct);
+    drain(400000);
+    faults_off();
+    drain(100000);
+    check_all_applied();
+  endtask
+
+  // Highest member powered down: the packet returns to the host. Lower
+  // member powered down: passed without delivery.
+  task automatic test_power();
+    streams_on = 1;
+    dom_pwr_on = 4'b0111;
+    wait_cycles(10);
+    for (int n = 0; n < 12; n++) queue_write(1, 4'b1010, $urandom_range(8, 1), 16 * n);
+    drain(100000);
+    if (group_returned < 12)
+      fail($sformatf("%0d group packets returned, expected 12 at least", group_returned));
+    dom_pwr_on = 4'b1101;
+    wait_cycles(10);
+    for (int n = 0; n < 12; n++) queue_write(1, 4'b0110, $urandom_range(8, 1), 16 * n);
+    for (int n = 0; n < 12; n++) queue_write(1, 4'b1011, $urandom_range(8, 1), 16 * n);
+    drain(100000);
+    dom_pwr_on = 4'b1111;
+    wait_cycles(10);
+    queue_random(100, 60);
+    drain(200000);
+    check_all_applied();
+  endtask
+
+  // Reset in mid-traffic, then a GSYNC header in the first cycle after it
+  task automatic test_reset();
+    response_t got[$];
+    streams_on = 1;
+    faults_on(1500);
+    queue_random(200, 60);
+    wait_cycles($urandom_range(3000, 800));
+    faults_off();
+    @(negedge clk);
+    rst_n = 1'b0;
+    streams_on = 0;
+    clear_host();
+    sync_mask = '0;
+    wait_cycles(5);
+    // release and first header at the same edge
+    push_packet(
+        '{
+            id: RawId,
+            group: 1,
+            dst: 4'b1011,
+            op: OP_GSYNC,
+            seq: 3,
+            len: 0,
+            addr: 0,
+            data: '0
+        },
+        1'b0);
+    release_req = 1;
+    collect(ResponseBound, got);
+    expect_resp(got, 0, OP_STATUS, 0, 4, RESP_OK, "GSYNC at the first cycle after reset");
+    expect_resp(got, 1, OP_STATUS, 0, 4, RESP_OK, "GSYNC at the first cycle after reset");
+    expect_resp(got, 3, OP_STATUS, 0, 4, RESP_OK, "GSYNC at the first cycle after reset");
+    clear_host();
+    sync_mask = '0;
+    next_seq[GroupStream] = 4;
+    streams_on = 1;
+    queue_random(150, 60);
+    drain(200000);
+    check_all_applied();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string test;
+    int count;
+    int rate;
+    int group_pct;
+    errors = 0;
+    cycle = 0;
+    next_id = 1;
+    group_returned = 0;
+    group_sent = 0;
+    bad_responses = 0;
+    resends = 0;
+    rr_next = 0;
+    streams_on = 0;
+    host_flit = '0;
+    release_req = 0;
+    sync_mask = '0;
+    tx_left = 0;
+    faults_off();
+    clear_host();
+    for (int d = 0; d < NumDomains; d++) begin
+      applied_count[d] = 0;
+      raw_applied[d] = 0;
+      wr_index[d] = 0;
+    end
+    for (int k = 0; k < NumLinks; k++) mon_group[k] = 0;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("count=%d", count)) count = 300;
+    if (!$value$plusargs("rate=%d", rate)) rate = 0;
+    if (!$value$plusargs("group_pct=%d", group_pct)) group_pct = 60;
+    if (!$value$plusargs("timeout=%d", resend_timeout)) resend_timeout = 400;
+    if (!$value$plusargs("status_period=%d", status_period)) status_period = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    dom_pwr_on = '1;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    case (test)
+      "rules":  test_rules();
+      "random": test_random(count, group_pct, rate);
+      "power":  test_power();
+      "reset":  test_reset();
+      default:  fail($sformatf("unknown test %s", test));
+    endcase
+
+    $display("group packets sent %0d, returned %0d, resends %0d, bad responses %0d", group_sent,
+             group_returned, resends, bad_responses);
+    for (int d = 0; d < NumDomains; d++)
+    $display("ep %0d: %0d requests applied", d, applied_count[d]);
+    if (test != "rules" && applied_count[0] + applied_count[1] + applied_count[2] +
+        applied_count[3] == 0)
+      fail("no request applied");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
