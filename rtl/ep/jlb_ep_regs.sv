@@ -186,7 +186,7 @@ module jlb_ep_regs
     unique case (wr_ctrl.kind)
       KIND_LOGIC:  start_invalid = cfg_invalid;
       KIND_MEMORY: start_invalid = mem_start_invalid;
-      KIND_REPAIR: start_invalid = 1'b0;
+      KIND_REPAIR: start_invalid = link_ep_wr_group;
       default:     start_invalid = 1'b1;
     endcase
   end
