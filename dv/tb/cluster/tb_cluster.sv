@@ -51,6 +51,9 @@ module tb_cluster;
   logic                                 host_undeliverable;
   ring_flit_t                           host_domain_flit;
   ring_flit_t                           domain_host_flit;
+  ring_flit_t                           ring_domain_flit;
+  logic                                 group_mode;
+  ring_flit_t                           ring_host_flit;
 
   logic                                 sched_abort;
   logic                                 dom_pwr_on_sync;
@@ -123,7 +126,7 @@ module tb_cluster;
       .host_sched_status        (host_status),
       .host_sched_idle          (host_idle),
       .host_ring_flit           (host_domain_flit),
-      .ring_host_flit           (domain_host_flit)
+      .ring_host_flit           (ring_host_flit)
   );
 
   jlb_domain #(
@@ -133,7 +136,7 @@ module tb_cluster;
       .rst_n           (rst_n),
       .por_n           (por_n),
       .dom_pwr_on_async(1'b1),
-      .ring_in_flit    (host_domain_flit),
+      .ring_in_flit    (ring_domain_flit),
       .ring_out_flit   (domain_host_flit),
       .sched_ep_abort  (sched_abort),
       .ep_sched_idle   (ep_idle),
@@ -301,6 +304,12 @@ module tb_cluster;
     send_request(OP_WRITE, addr, words.size(), words, RESP_OK, index);
   endtask
 
+  // Setup, pushes and START of a session, on the group stream in group mode
+  task automatic session_write(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$]);
+    if (group_mode) group_write(addr, words);
+    else write_words(addr, words);
+  endtask
+
   task automatic wait_completion(input int unsigned index, output chan_cpl_t cpl);
     int unsigned start;
     start = cycle;
@@ -343,6 +352,325 @@ module tb_cluster;
     if (host_undeliverable) report("undeliverable packet");
     if (host_link_error != '0) report("link error");
   end
+
+  // ==========================================================================
+  // Group stream
+  // ==========================================================================
+
+  // In group mode the setup, pushes, START and GO of a session reach the
+  // domain as group packets. A stand-in for the host's group channel inserts
+  // them in front of the domain between the host's packets and consumes them
+  // when they come back, because node 0 is never the highest member.
+  localparam int unsigned GroupWindow = 4;
+  localparam int unsigned GroupTimeout = 600;
+
+  typedef struct {
+    pkt_op_e                          op;
+    int unsigned                      seq;
+    logic [RegAddrW-1:0]              addr;
+    int unsigned                      len;
+    logic [MaxPayload-1:0][RingW-1:0] data;
+  } group_entry_t;
+
+  logic                  group_release;
+  logic [   NodeW-1:0]   group_mask;
+  int unsigned           group_corrupt_pct;
+  group_entry_t          group_pending[$];
+  group_entry_t          group_window [$];
+  int unsigned           group_send_from;
+  int unsigned           group_next_seq;
+  int unsigned           group_sync_seq;
+  logic                  group_need_sync;
+  logic                  group_counted;
+  int unsigned           group_idle_time;
+  int unsigned           group_returned;
+  int unsigned           group_resends;
+  logic [RingW-1:0]      group_tx[$];
+  ring_flit_t            group_held[$];
+  ring_flit_t            splice_flit;
+  logic                  splice_inject;
+  logic                  splice_open;
+  logic                  strip_q;
+  logic                  strip;
+  logic [RingW-1:0]      resp_words[$];
+  int                    splice_left;
+  resp_code_e            group_last_code;
+  int unsigned           group_status_count;
+  int unsigned           group_cut;
+  logic                  session_cut;
+
+  initial begin
+    group_release = 1'b0;
+    group_last_code = RESP_OK;
+    group_status_count = 0;
+    session_cut = 1'b0;
+    group_returned = 0;
+    group_resends = 0;
+    group_clear();
+  end
+
+  function automatic void group_clear();
+    group_pending.delete();
+    group_window.delete();
+    group_tx.delete();
+    group_held.delete();
+    resp_words.delete();
+    group_send_from = 0;
+    group_next_seq = 0;
+    group_need_sync = 1'b1;
+    group_counted = 1'b0;
+    group_idle_time = 0;
+    splice_flit = '0;
+    splice_inject = 1'b0;
+    splice_open = 1'b0;
+  endfunction
+
+  function automatic logic group_idle();
+    return group_pending.size() == 0 && group_window.size() == 0 && group_tx.size() == 0;
+  endfunction
+
+  function automatic void group_queue(input pkt_op_e op, input logic [RegAddrW-1:0] addr,
+                                      input logic [31:0] words[$]);
+    group_entry_t entry;
+    entry.op = op;
+    entry.seq = 0;
+    entry.addr = addr;
+    entry.len = words.size();
+    entry.data = '0;
+    foreach (words[n]) entry.data[n] = words[n];
+    group_pending.push_back(entry);
+  endfunction
+
+  // Words of one packet; a share of them leave with a corrupted CRC
+  function automatic void group_push(input group_entry_t entry, input logic [NodeW-1:0] mask);
+    pkt_hdr_t hdr;
+    logic [CrcW-1:0] crc;
+    logic [RingW-1:0] words[$];
+    hdr = '0;
+    hdr.dst = mask;
+    hdr.src = HostNode;
+    hdr.op = entry.op;
+    hdr.seq = SeqW'(entry.seq);
+    hdr.len = LenW'(entry.len);
+    hdr.addr = entry.addr;
+    words.push_back(hdr);
+    for (int n = 0; n < entry.len; n++) words.push_back(entry.data[n]);
+    crc = CrcInit;
+    foreach (words[n]) crc = crc16_step(crc, words[n], RingW);
+    crc = crc16_step(crc, {RESP_OK, 16'h0000}, RespCodeW);
+    if ($urandom_range(99, 0) < group_corrupt_pct) crc = crc ^ 16'h0100;
+    words.push_back({RESP_OK, crc});
+    foreach (words[n]) group_tx.push_back(words[n]);
+  endfunction
+
+  // Window of the group stream with domain 0 as the member that acknowledges
+  function automatic void group_admit();
+    group_entry_t entry;
+    if (group_window.size() >= GroupWindow || group_send_from != group_window.size()) return;
+    if (group_pending.size() == 0) return;
+    if (group_need_sync) begin
+      if (group_window.size() != 0) return;
+      entry.op = OP_GSYNC;
+      entry.addr = '0;
+      entry.len = 0;
+      entry.data = '0;
+      group_sync_seq = group_next_seq;
+      group_counted = 1'b0;
+      group_need_sync = 1'b0;
+    end else begin
+      if (group_window.size() > 0 && group_window[0].op == OP_GSYNC) return;
+      entry = group_pending.pop_front();
+    end
+    entry.seq = group_next_seq;
+    group_next_seq = (group_next_seq + 1) % 16;
+    group_window.push_back(entry);
+  endfunction
+
+  task automatic group_response(input pkt_hdr_t hdr, input resp_code_e code);
+    resp_addr_t field;
+    int unsigned distance;
+    field = resp_addr_t'(hdr.addr);
+    if (hdr.op == OP_STATUS) begin
+      group_last_code = code;
+      group_status_count++;
+    end
+    if (field.reserved != '0) report($sformatf("response addr %03h", hdr.addr));
+    if (!group_counted && field.gack == SeqW'(group_sync_seq + 1)) group_counted = 1'b1;
+    if (group_window.size() == 0) return;
+    // A NACK from the member before it is counted resends from the GSYNC
+    if (!group_counted) begin
+      if (hdr.op == OP_NACK) group_resend(0);
+      return;
+    end
+    distance = (int'(field.gack) - int'(group_window[0].seq) + 16) % 16;
+    if (distance > group_window.size()) begin
+      if (hdr.op == OP_NACK) group_resend(0);
+      return;
+    end
+    for (int n = 0; n < distance; n++) begin
+      void'(group_window.pop_front());
+      if (group_send_from > 0) group_send_from--;
+      group_idle_time = 0;
+    end
+    if (hdr.op == OP_NACK) group_resend(0);
+  endtask
+
+  function automatic void group_resend(input int unsigned from);
+    if (from < group_send_from) begin
+      group_send_from = from;
+      group_resends++;
+    end
+  endfunction
+
+  // Responses and returning group packets on the way to the host
+  always_comb begin
+    pkt_hdr_t hdr;
+    hdr = pkt_hdr_t'(domain_host_flit.data);
+    strip = strip_q;
+    if (domain_host_flit.valid && domain_host_flit.sop) strip = group_mode && is_group_op(hdr.op);
+    ring_host_flit = (domain_host_flit.valid && !strip) ? domain_host_flit : '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) strip_q <= 1'b0;
+    else if (domain_host_flit.valid) strip_q <= strip && !domain_host_flit.eop;
+  end
+
+  assign ring_domain_flit = group_mode ? splice_flit : host_domain_flit;
+
+  // Outputs change at the falling edge, like the other drivers of the bench
+  always @(negedge clk) begin
+    logic [CrcW-1:0] crc;
+    pkt_hdr_t hdr;
+    if (group_release) begin
+      rst_n = 1'b1;
+      group_release = 1'b0;
+    end
+    if (!group_mode || !rst_n) begin
+      splice_flit = '0;
+      splice_inject = 1'b0;
+      splice_open = 1'b0;
+      group_held.delete();
+    end else begin
+      // returning words
+      if (domain_host_flit.valid) begin
+        if (domain_host_flit.sop) resp_words.delete();
+        resp_words.push_back(domain_host_flit.data);
+        if (domain_host_flit.eop) begin
+          hdr = pkt_hdr_t'(resp_words[0]);
+          crc = CrcInit;
+          for (int n = 0; n < resp_words.size() - 1; n++) crc = crc16_step(crc, resp_words[n], RingW);
+          crc = crc16_step(crc, resp_words[resp_words.size()-1], RespCodeW);
+          if (crc == resp_words[resp_words.size()-1][CrcW-1:0]) begin
+            if (is_group_op(hdr.op)) group_returned++;
+            else if (hdr.op inside {OP_STATUS, OP_NACK})
+              group_response(hdr, resp_code_e'(resp_words[resp_words.size()-1][31:16]));
+          end
+        end
+      end
+
+      group_admit();
+      if (group_window.size() > 0 && ++group_idle_time > GroupTimeout) begin
+        group_idle_time = 0;
+        group_resend(0);
+      end
+      if (group_tx.size() == 0 && group_send_from < group_window.size()) begin
+        group_push(group_window[group_send_from], group_mask);
+        group_send_from++;
+      end
+
+      // host words wait behind an insertion, in order
+      if (host_domain_flit.valid) group_held.push_back(host_domain_flit);
+      if (!splice_inject && !splice_open && group_held.size() == 0 && group_tx.size() > 0)
+        splice_inject = 1'b1;
+      if (!splice_inject && !splice_open && group_held.size() == 1 && group_held[0].sop &&
+          group_tx.size() > 0)
+        splice_inject = 1'b1;
+      splice_flit = '0;
+      if (splice_inject) begin
+        splice_flit.valid = 1'b1;
+        splice_flit.sop = !splice_open;
+        splice_flit.data = group_tx.pop_front();
+        hdr = pkt_hdr_t'(splice_flit.data);
+        splice_open = 1'b1;
+        if (splice_flit.sop) splice_left = (hdr.op == OP_GWRITE) ? int'(hdr.len) + 1 : 1;
+        else splice_left--;
+        if (!splice_flit.sop && splice_left == 0) begin
+          splice_flit.eop = 1'b1;
+          splice_open = 1'b0;
+          splice_inject = 1'b0;
+        end
+      end else if (group_held.size() > 0) begin
+        splice_flit = group_held.pop_front();
+        splice_open = splice_flit.valid && !splice_flit.eop;
+      end
+    end
+  end
+
+  // Queues a group write and returns, as write_words returns once the beats are taken
+  task automatic group_write(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$]);
+    group_queue(OP_GWRITE, addr, words);
+  endtask
+
+  task automatic wait_group_idle();
+    int unsigned start;
+    start = cycle;
+    while (!group_idle()) begin
+      @(negedge clk);
+      if (cycle - start > 50000) abandon("group stream not acknowledged");
+    end
+  endtask
+
+  // After a group START the domain waits isolated for GO. WAIT_GO reaches the
+  // host by STATUS without a poll, because the GSYNC counts as the first SYNC.
+  localparam int unsigned GoStatusBound = 2000;
+
+  int unsigned go_delay_max;
+
+  task automatic group_go();
+    int unsigned start;
+    int unsigned delay;
+    logic [31:0] words[$];
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (host_status_valid[0] && host_status[0].tag == session_tag) begin
+        if (host_status[0].state == SESS_WAIT_GO) break;
+        if (host_status[0].state inside {SESS_RUN, SESS_DRAIN}) begin
+          report($sformatf("group session in %s before GO", host_status[0].state.name()));
+          return;
+        end
+        // stopped before GO, by an abort or an isolation error
+        if (host_status[0].state inside {SESS_RESTORE, SESS_ENDED}) begin
+          if (mon_pulses != 0 || mem_test_cycles != 0) report("group session ran before GO");
+          return;
+        end
+      end
+      if (cycle - start > GoStatusBound) begin
+        report($sformatf("no STATUS with WAIT_GO within %0d cycles of START", GoStatusBound));
+        break;
+      end
+    end
+    delay = $urandom_range(go_delay_max, 0);
+    repeat (delay) begin
+      @(negedge clk);
+      if (mon_pulses != 0) report("shift pulse in WAIT_GO");
+    end
+    if (mon_pulses != 0) report("shift pulse before GO");
+    if (mem_test_cycles != 0) report("memory test before GO");
+    if (!dom_iso_req) report("domain released in WAIT_GO");
+    words = {32'h0000_0001};
+    group_write(EpGo, words);
+  endtask
+
+  task automatic wait_unicast_idle();
+    int unsigned start;
+    start = cycle;
+    while (cpl_received != req_issued) begin
+      @(negedge clk);
+      if (cycle - start > 50000) abandon("requests of the domain channel not completed");
+    end
+  endtask
 
   // ==========================================================================
   // Status words
@@ -738,9 +1066,12 @@ module tb_cluster;
       end
     end
 
+    // The two streams are not ordered, so the group setup waits for the
+    // requests of the domain channel
+    if (group_mode) wait_unicast_idle();
     words = {cfg0, cfg1, cfg2};
-    write_words(EpCfg0, words);
-    write_words(EpMaskBase, mask_words);
+    session_write(EpCfg0, words);
+    session_write(EpMaskBase, mask_words);
 
     seeds_sent = 0;
     goldens_sent = 0;
@@ -772,11 +1103,11 @@ module tb_cluster;
     // first seeds and goldens, then START
     for (int pass = 0; pass < 2; pass++) begin
       if (seeds_sent < seed_count && !(flags[FlagLateSeed] && seeds_sent == late_index)) begin
-        write_words(EpSeedLo, seed_words[3*seeds_sent:3*seeds_sent+2]);
+        session_write(EpSeedLo, seed_words[3*seeds_sent:3*seeds_sent+2]);
         seeds_sent++;
       end
       if (goldens_sent < golden_count && !(flags[FlagLateGolden] && goldens_sent == late_index)) begin
-        write_words(EpGoldenLo, golden_words[2*goldens_sent:2*goldens_sent+1]);
+        session_write(EpGoldenLo, golden_words[2*goldens_sent:2*goldens_sent+1]);
         goldens_sent++;
       end
     end
@@ -786,8 +1117,9 @@ module tb_cluster;
     ctrl.tag = session_tag;
     ctrl.start = 1'b1;
     words = {ctrl};
-    write_words(EpCtrl, words);
+    session_write(EpCtrl, words);
     end_watch = 1'b1;
+    if (group_mode) group_go();
 
     // The configuration is locked while the session is active
     if (flags[FlagCodes]) begin
@@ -829,14 +1161,14 @@ module tb_cluster;
         words = {
           seed_words[3*seeds_sent:3*seeds_sent+2], golden_words[2*goldens_sent:2*goldens_sent+1]
         };
-        write_words(EpSeedLo, words);
+        session_write(EpSeedLo, words);
         seeds_sent++;
         goldens_sent++;
       end else if (seed_ready) begin
-        write_words(EpSeedLo, seed_words[3*seeds_sent:3*seeds_sent+2]);
+        session_write(EpSeedLo, seed_words[3*seeds_sent:3*seeds_sent+2]);
         seeds_sent++;
       end else if (golden_ready) begin
-        write_words(EpGoldenLo, golden_words[2*goldens_sent:2*goldens_sent+1]);
+        session_write(EpGoldenLo, golden_words[2*goldens_sent:2*goldens_sent+1]);
         goldens_sent++;
       end
 
@@ -861,6 +1193,11 @@ module tb_cluster;
       end
       if (cycle - start_cycle > budget)
         abandon($sformatf("session did not end in %0d cycles", budget));
+      if (group_cut != 0 && mon_pulses >= group_cut) begin
+        group_cut = 0;
+        cut_session();
+        return;
+      end
     end
     while (end_due) @(negedge clk);
     abort_after_ack = 1'b0;
@@ -878,7 +1215,7 @@ module tb_cluster;
     if (flags[FlagAbort]) begin
       if (!sched_abort) report("session ended before the abort was raised");
       start_cycle = cycle;
-      while (!(ep_idle && host_idle[0])) begin
+      while (!(ep_idle && host_idle[0] && (!group_mode || group_idle()))) begin
         @(negedge clk);
         if (cycle - start_cycle > 20000) abandon("no idle after the abort");
       end
@@ -981,6 +1318,7 @@ module tb_cluster;
       report($sformatf("signature %08h%08h, expected %016h", data[1], data[0], exp_signature));
 
     // wait for every completion
+    if (group_mode) wait_group_idle();
     index = req_issued;
     if (index > 0) wait_completion(index - 1, cpl);
     repeat (4) @(negedge clk);
@@ -1221,6 +1559,11 @@ module tb_cluster;
     logic [31:0] words[$];
     int unsigned index;
     for (int n = 0; n < SetupWords; n++) words.push_back(mem_setup[32*n+:32]);
+    if (group_mode && expect_code == RESP_OK) begin
+      wait_unicast_idle();
+      group_write(EpMemSetupBase, words);
+      return;
+    end
     send_request(OP_WRITE, EpMemSetupBase, SetupWords, words, expect_code, index);
   endtask
 
@@ -1242,6 +1585,12 @@ module tb_cluster;
       session_tag = session_tag + 1;
       session_open = 1'b1;
       status_fresh = 1'b0;
+    end
+    if (group_mode && expect_code == RESP_OK) begin
+      group_write(EpCtrl, words);
+      end_watch = 1'b1;
+      group_go();
+      return;
     end
     send_request(OP_WRITE, EpCtrl, 1, words, expect_code, index);
     if (expect_code == RESP_OK) end_watch = 1'b1;
@@ -1616,6 +1965,262 @@ module tb_cluster;
   endtask
 
   // ==========================================================================
+  // Group cases
+  // ==========================================================================
+
+  // Controller reset in the middle of a group session. The bench restarts
+  // its group stream with a GSYNC whose header reaches the domain in the
+  // first cycle after the reset, while the endpoint may still be in its
+  // cluster reset, so a lost GSYNC is resent after the timeout.
+  task automatic cut_session();
+    group_entry_t entry;
+    int unsigned start;
+    $display("[%0d] controller reset at shift pulse %0d", cycle, mon_pulses);
+    @(negedge clk);
+    rst_n = 1'b0;
+    mon_armed = 1'b0;
+    session_open = 1'b0;
+    end_watch = 1'b0;
+    end_due = 1'b0;
+    cpl_received = req_issued;
+    repeat (10) @(negedge clk);
+    group_clear();
+    entry.op = OP_GSYNC;
+    entry.seq = 0;
+    entry.addr = '0;
+    entry.len = 0;
+    entry.data = '0;
+    group_window.push_back(entry);
+    group_sync_seq = 0;
+    group_next_seq = 1;
+    group_need_sync = 1'b0;
+    group_push(entry, group_mask);
+    group_send_from = 1;
+    group_release = 1'b1;
+    @(negedge clk);
+    if (!splice_flit.valid || !splice_flit.sop) report("no GSYNC header in the first cycle after reset");
+    start = cycle;
+    while (dom_iso_req || !group_idle()) begin
+      @(negedge clk);
+      if (cycle - start > 20000) abandon("domain not released or GSYNC not acknowledged after reset");
+    end
+    outside_check = 1'b1;
+    session_cut = 1'b1;
+  endtask
+
+  task automatic read_status(output status_word_t status);
+    logic [MaxReadLen-1:0][31:0] data;
+    wait_unicast_idle();
+    read_words(EpStatus, 1, data);
+    status = data[0];
+  endtask
+
+  task automatic expect_buffers(input int unsigned seeds, input int unsigned goldens,
+                                input string step);
+    logic [MaxReadLen-1:0][31:0] data;
+    wait_group_idle();
+    wait_unicast_idle();
+    read_words(EpBuffers, 1, data);
+    if (data[0][1:0] != 2'(seeds) || data[0][9:8] != 2'(goldens))
+      report($sformatf("%s: %0d seeds and %0d goldens buffered, expected %0d and %0d", step,
+                       data[0][1:0], data[0][9:8], seeds, goldens));
+  endtask
+
+  task automatic expect_group_code(input resp_code_e code, input string step);
+    wait_group_idle();
+    if (group_last_code != code)
+      report($sformatf("%s: STATUS code %0h, expected %0h", step, group_last_code, code));
+  endtask
+
+  task automatic expect_state(input sess_state_e state, input string step);
+    status_word_t status;
+    read_status(status);
+    if (status.state != state)
+      report($sformatf("%s: state %s, expected %s", step, status.state.name(), state.name()));
+  endtask
+
+  // Sends a group packet outside the window, with the seq the endpoint
+  // expects next, and waits until it has left
+  task automatic group_raw(input logic [NodeW-1:0] mask, input logic [RegAddrW-1:0] addr,
+                           input logic [31:0] words[$]);
+    group_entry_t entry;
+    wait_group_idle();
+    entry.op = OP_GWRITE;
+    entry.seq = group_next_seq;
+    entry.addr = addr;
+    entry.len = words.size();
+    entry.data = '0;
+    foreach (words[n]) entry.data[n] = words[n];
+    group_push(entry, mask);
+    while (group_tx.size() > 0) @(negedge clk);
+    repeat (100) @(negedge clk);
+  endtask
+
+  logic go_seen_in_isolate;
+
+  always @(negedge clk) begin
+    if (u_domain.u_ep.regs_sess_go_p && u_domain.u_ep.u_session.state_q == SESS_ISOLATE)
+      go_seen_in_isolate = 1'b1;
+  end
+
+  task automatic group_case();
+    logic [31:0] words[$];
+    logic [31:0] cfg_words[$];
+    logic [MaxReadLen-1:0][31:0] data;
+    status_word_t status;
+    ep_cfg0_t cfg0;
+    ep_cfg1_t cfg1;
+    ep_ctrl_t ctrl;
+    int unsigned start;
+
+    if (!group_mode) abandon("group cases need +group");
+    cfg0 = '0;
+    cfg0.reseed_interval = ReseedW'(1);
+    cfg0.chain_len_m1 = ChainLenW'(7);
+    cfg1 = '0;
+    cfg1.window_len = WindowW'(1);
+    cfg1.pattern_count = PatternW'(3);
+    cfg_words = {cfg0, cfg1, 32'h0000_0100};
+    plant_chain_len = 8;
+    go_seen_in_isolate = 1'b0;
+    case (case_name)
+      "group_rules": begin
+        // no member flag after reset: a group push is acknowledged and dropped
+        words = {32'h1, 32'h2, 32'h3};
+        group_write(EpSeedLo, words);
+        expect_group_code(RESP_OK, "group push after reset");
+        expect_buffers(0, 0, "group push after reset");
+
+        // a group configuration write makes the endpoint a member
+        group_write(EpCfg0, cfg_words);
+        group_write(EpSeedLo, words);
+        words = {32'h4, 32'h5};
+        group_write(EpGoldenLo, words);
+        expect_group_code(RESP_OK, "group pushes as a member");
+        expect_buffers(1, 1, "group pushes as a member");
+
+        // its own configuration write takes it out again
+        words = {cfg1};
+        write_words(EpCfg1, words);
+        wait_unicast_idle();
+        words = {32'h1, 32'h2, 32'h3};
+        group_write(EpSeedLo, words);
+        expect_group_code(RESP_OK, "group push after an own configuration write");
+        expect_buffers(0, 0, "group push after an own configuration write");
+        write_words(EpSeedLo, words);
+        expect_buffers(1, 0, "own push outside the group");
+
+        // a GWRITE whose mask leaves this node out is not applied
+        group_write(EpCfg0, cfg_words);
+        wait_group_idle();
+        words = {32'h0000_0000};
+        group_raw(4'b0110, EpCfg1, words);
+        read_words(EpCfg1, 1, data);
+        if (data[0] != cfg1) report($sformatf("EP_CFG1 %08h after a GWRITE for other nodes", data[0]));
+
+        // GO outside WAIT_GO is acknowledged and ignored, from either stream
+        words = {32'h0000_0001};
+        group_write(EpGo, words);
+        expect_group_code(RESP_OK, "GO in IDLE");
+        write_words(EpGo, words);
+        expect_state(SESS_IDLE, "GO in IDLE");
+
+        // START and GO back to back: GO meets ISOLATE, then the abort meets WAIT_GO
+        session_tag = session_tag + 1;
+        ctrl = '0;
+        ctrl.tag = session_tag;
+        ctrl.start = 1'b1;
+        outside_check = 1'b0;
+        group_write(EpCfg0, cfg_words);
+        words = {ctrl};
+        group_write(EpCtrl, words);
+        words = {32'h0000_0001};
+        group_write(EpGo, words);
+        wait_group_idle();
+        repeat (100) @(negedge clk);
+        if (!go_seen_in_isolate) report("GO did not reach the endpoint in ISOLATE");
+        expect_state(SESS_WAIT_GO, "GO in ISOLATE");
+        repeat (200) @(negedge clk);
+        // The sequencer is not started, so the domain keeps its outside-test enables
+        if (mon_pulses != 0 || dom_scan_en) report("shift or scan enable in WAIT_GO");
+        sched_abort = 1'b1;
+        start = cycle;
+        do begin
+          read_status(status);
+          if (cycle - start > 20000) abandon("no ENDED after the abort in WAIT_GO");
+        end while (status.state != SESS_ENDED);
+        if (status.verdict != VERDICT_ABORT || status.tag != session_tag)
+          report($sformatf("abort in WAIT_GO: verdict %s", status.verdict.name()));
+        while (!(ep_idle && host_idle[0])) @(negedge clk);
+        sched_abort = 1'b0;
+        repeat (10) @(negedge clk);
+        if (dom_iso_req) report("domain still isolated after the abort in WAIT_GO");
+        if (mon_pulses != 0) report("shift pulses in a session aborted in WAIT_GO");
+        outside_check = 1'b1;
+
+        // a REPAIR START from the group stream is refused
+        ctrl.tag = session_tag + 1;
+        ctrl.kind = KIND_REPAIR;
+        words = {ctrl};
+        group_write(EpCtrl, words);
+        expect_group_code(RESP_REFUSED, "group REPAIR START");
+        expect_state(SESS_ENDED, "group REPAIR START");
+
+        // a full group session, GO after WAIT_GO, then ENDED clears the flag
+        group_write(EpCfg0, cfg_words);
+        for (int n = 0; n < 2; n++) begin
+          words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
+          group_write(EpSeedLo, words);
+        end
+        session_tag = session_tag + 1;
+        ctrl = '0;
+        ctrl.tag = session_tag;
+        ctrl.start = 1'b1;
+        words = {ctrl};
+        outside_check = 1'b0;
+        group_write(EpCtrl, words);
+        start = cycle;
+        do begin
+          read_status(status);
+          if (cycle - start > 20000) abandon("no WAIT_GO");
+        end while (status.state != SESS_WAIT_GO);
+        words = {32'h0000_0001};
+        write_words(EpGo, words);
+        // one more seed and golden for the three patterns
+        for (int n = 2; n < 3; n++) begin
+          start = cycle;
+          do begin
+            read_status(status);
+            if (cycle - start > 20000) abandon("seed not consumed");
+          end while (status.seeds_used_low < 4'(n - 1) && status.state != SESS_ENDED);
+          words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
+          group_write(EpSeedLo, words);
+        end
+        start = cycle;
+        do begin
+          read_status(status);
+          if (cycle - start > 50000) abandon("group session did not end");
+        end while (status.state != SESS_ENDED);
+        if (status.seeds_used_low != 4'd3 || status.goldens_used_low != 4'd3)
+          report($sformatf("group session used %0d seeds and %0d goldens, expected 3 and 3",
+                           status.seeds_used_low, status.goldens_used_low));
+        if (!(status.verdict inside {VERDICT_PASS, VERDICT_FAIL}))
+          report($sformatf("group session verdict %s", status.verdict.name()));
+        while (dom_iso_req) @(negedge clk);
+        repeat (4) @(negedge clk);
+        outside_check = 1'b1;
+        words = {32'h1, 32'h2, 32'h3};
+        group_write(EpSeedLo, words);
+        expect_group_code(RESP_OK, "group push after ENDED");
+        expect_buffers(0, 0, "group push after ENDED");
+      end
+      default: abandon({"unknown case ", case_name});
+    endcase
+    wait_group_idle();
+    wait_unicast_idle();
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -1625,6 +2230,11 @@ module tb_cluster;
     logic        memory_case;
 
     sessions = 0;
+    group_mode = $test$plusargs("group");
+    if (!$value$plusargs("group_mask=%h", group_mask)) group_mask = 4'b0011;
+    if (!$value$plusargs("group_corrupt=%d", group_corrupt_pct)) group_corrupt_pct = 0;
+    if (!$value$plusargs("go_delay=%d", go_delay_max)) go_delay_max = 100;
+    if (!$value$plusargs("group_cut=%d", group_cut)) group_cut = 0;
 
     rst_n = 1'b1;
     por_n = 1'b1;
@@ -1659,7 +2269,8 @@ module tb_cluster;
       $fatal(1, "no case");
     end
     // Memory and repair cases need no case file
-    memory_case = case_name.substr(0, 3) == "mem_" || case_name.substr(0, 5) == "repair";
+    memory_case = case_name.substr(0, 3) == "mem_" || case_name.substr(0, 5) == "repair" ||
+        case_name.substr(0, 5) == "group_";
     if (!memory_case) begin
       for (int n = 0; n < CaseWords; n++) case_mem[n] = '0;
       $readmemh({casedir, "/", case_name, ".hex"}, case_mem);
@@ -1682,17 +2293,30 @@ module tb_cluster;
     bench_ready = 1'b1;
     outside_check = 1'b1;
 
-    if (memory_case) mem_case();
+    if (case_name.substr(0, 5) == "group_") group_case();
+    else if (memory_case) mem_case();
     else sessions_loop(sessions);
 
+    if (group_mode) begin
+      $display("group packets returned %0d, group resends %0d", group_returned, group_resends);
+      if (group_returned == 0) report("no group packet came back past node 0");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
     $finish;
   end
 
   task automatic sessions_loop(input int unsigned sessions);
+    int unsigned first_word;
     for (session_index = 0; session_index < sessions; session_index++) begin
+      first_word = case_ptr;
       run_session();
+      // A session cut by the reset runs again from its first word
+      if (session_cut) begin
+        session_cut = 1'b0;
+        case_ptr = first_word;
+        run_session();
+      end
       repeat (10) @(negedge clk);
     end
   endtask
