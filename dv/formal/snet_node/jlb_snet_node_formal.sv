@@ -19,10 +19,11 @@ module jlb_snet_node_formal
   localparam int unsigned LongestInsert = 6;
   localparam int unsigned PassInFlight = LongestInsert + 1;
 
-  // Tag fields in the data word. The node reads only dst, so the other bits
-  // carry the source, framing copies and a running number of the word. Three
-  // bits of number are enough because at most seven passing words are in
-  // flight (a_pass_in_flight), so a lost or repeated word shows in the next.
+  // Tag fields in the data word. The node reads only dst and op, so the low
+  // bits carry the source, framing copies, the expected routing and a running
+  // number of the word. Three bits of number are enough because at most seven
+  // passing words are in flight (a_pass_in_flight), so a lost or repeated word
+  // shows in the next.
   localparam int unsigned TagRing = 0;
   localparam int unsigned TagReal = 1;
   localparam int unsigned TagSop = 2;
@@ -30,6 +31,9 @@ module jlb_snet_node_formal
   localparam int unsigned TagSeqLow = 4;
   localparam int unsigned TagSeqHigh = TagSeqLow + SeqW - 1;
   localparam int unsigned TagDeliver = TagSeqHigh + 1;
+  localparam int unsigned TagRemove = TagDeliver + 1;
+  localparam logic [NodeW-1:0] MemberMask = NodeW'(32'd1 << NodeId);
+  localparam logic [NodeW-1:0] AboveMask = ~NodeW'((32'd2 << NodeId) - 32'd1);
 
   ring_flit_t ring_out_flit;
   ring_flit_t node_ep_rx_flit;
@@ -67,23 +71,35 @@ module jlb_snet_node_formal
   pkt_hdr_t            in_hdr;
   logic                in_open_q;
   logic                in_deliver_q;
+  logic                in_remove_q;
+  logic                in_group;
+  logic                in_member;
   logic                in_deliver;
+  logic                in_remove;
   logic     [SeqW-1:0] in_pass_seq_q;
   logic     [SeqW-1:0] in_deliver_seq_q;
 
+  // Reference routing: a powered member gets the packet, and the highest
+  // member of a group or the addressee of a unicast packet removes it
   assign in_hdr = pkt_hdr_t'(ring_in_flit.data);
-  assign in_deliver = ring_in_flit.sop ? (dom_pwr_on && (in_hdr.dst == NodeId)) : in_deliver_q;
+  assign in_group = (in_hdr.op == OP_GWRITE) || (in_hdr.op == OP_GSYNC);
+  assign in_member = in_group ? ((in_hdr.dst & MemberMask) != '0) : (in_hdr.dst == NodeId);
+  assign in_deliver = ring_in_flit.sop ? (dom_pwr_on && in_member) : in_deliver_q;
+  assign in_remove = ring_in_flit.sop ?
+      (dom_pwr_on && in_member && (!in_group || ((in_hdr.dst & AboveMask) == '0))) : in_remove_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_open_q        <= 1'b0;
       in_deliver_q     <= 1'b0;
+      in_remove_q      <= 1'b0;
       in_pass_seq_q    <= '0;
       in_deliver_seq_q <= '0;
     end else if (ring_in_flit.valid) begin
       in_open_q    <= !ring_in_flit.eop;
       in_deliver_q <= in_deliver;
-      if (in_deliver) in_deliver_seq_q <= in_deliver_seq_q + 1'b1;
+      in_remove_q  <= in_remove;
+      if (in_remove) in_deliver_seq_q <= in_deliver_seq_q + 1'b1;
       else in_pass_seq_q <= in_pass_seq_q + 1'b1;
     end
   end
@@ -95,8 +111,9 @@ module jlb_snet_node_formal
       assume (ring_in_flit.data[TagSop] == ring_in_flit.sop);
       assume (ring_in_flit.data[TagEop] == ring_in_flit.eop);
       assume (ring_in_flit.data[TagDeliver] == in_deliver);
+      assume (ring_in_flit.data[TagRemove] == in_remove);
       assume (ring_in_flit.data[TagSeqHigh:TagSeqLow] ==
-              (in_deliver ? in_deliver_seq_q : in_pass_seq_q));
+              (in_remove ? in_deliver_seq_q : in_pass_seq_q));
     end
   end
 
@@ -161,7 +178,7 @@ module jlb_snet_node_formal
 
   assign out_is_ring = ring_out_flit.data[TagRing];
   assign out_is_closing = !out_is_ring && !ring_out_flit.data[TagReal];
-  assign pass_in = ring_in_flit.valid && !in_deliver;
+  assign pass_in = ring_in_flit.valid && !in_remove;
   assign pass_out = ring_out_flit.valid && out_is_ring;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,11 +215,13 @@ module jlb_snet_node_formal
       a_pass_framing :
       assert (!pass_out || ((ring_out_flit.sop == ring_out_flit.data[TagSop]) &&
                                             (ring_out_flit.eop == ring_out_flit.data[TagEop])));
-      a_pass_not_delivered : assert (!pass_out || !ring_out_flit.data[TagDeliver]);
+      a_pass_not_removed : assert (!pass_out || !ring_out_flit.data[TagRemove]);
       a_pass_in_flight : assert (pass_pending_q <= PendW'(PassInFlight));
 
-      // delivered words reach the endpoint one cycle later and nowhere else
+      // delivered words reach the endpoint one cycle later, and a group
+      // packet passed on by a lower member is also delivered to it
       a_rx_exact : assert (node_ep_rx_flit == rx_expected_q);
+      a_rx_routing : assert (!node_ep_rx_flit.valid || node_ep_rx_flit.data[TagDeliver]);
 
       // inserted words leave in order, once, with their framing
       a_tx_order :
@@ -215,7 +234,7 @@ module jlb_snet_node_formal
       assert (!(ring_out_flit.valid && out_is_closing) ||
                                            ((abort_pending_q != '0) && ring_out_flit.eop &&
                                             !ring_out_flit.sop &&
-                                            (ring_out_flit.data[TagDeliver:TagRing] == '0)));
+                                            (ring_out_flit.data[TagRemove:TagRing] == '0)));
 
       // packets are never split or nested on the output
       a_out_framing : assert (!ring_out_flit.valid || (ring_out_flit.sop != out_open_q));
