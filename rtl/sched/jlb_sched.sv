@@ -41,6 +41,14 @@ module jlb_sched
     input  logic            [NumDomains-1:0]            host_sched_status_valid,
     input  status_word_t    [NumDomains-1:0]            host_sched_status,
     input  logic            [NumDomains-1:0]            host_sched_idle,
+    // group channel to the ring host
+    output logic                                        group_host_req_valid,
+    output logic                                        group_host_req_last,
+    output logic            [     RingW-1:0]            group_host_req_data,
+    input  logic                                        host_group_req_ready,
+    input  logic                                        host_group_cpl_valid,
+    input  chan_cpl_t                                   host_group_cpl,
+    input  logic                                        host_sched_group_idle,
     // endpoints and domains
     output logic            [NumDomains-1:0]            sched_ep_abort,
     input  logic            [NumDomains-1:0]            ep_sched_idle,
@@ -80,6 +88,7 @@ module jlb_sched
     output logic            [NumMemories-1:0]           sched_regs_mem_flags,
     output logic            [NumDomains-1:0]            sched_regs_mem_flags_clear_p,
     output logic            [NumDomains-1:0]            sched_regs_power_return_p,
+    output group_status_t                               sched_regs_group_status,
     // fault collector
     output logic                                        fc_event_valid,
     output logic            [   DomIdxW-1:0]            fc_event_domain,
@@ -114,6 +123,9 @@ module jlb_sched
   desc_t                                            admit_ctx_desc;
   logic            [         TagW-1:0]              admit_ctx_tag;
   logic                                             admit_ctx_repair;
+  logic                                             admit_ctx_group;
+  logic                                             admit_group_start_p;
+  logic                                             group_admit_idle;
   logic            [   NumDomains-1:0]              ctx_repair;
   logic            [   NumDomains-1:0]              repair_want;
   logic            [   NumDomains-1:0]              repair_wait;
@@ -337,10 +349,13 @@ module jlb_sched
       .ep_admit_idle(ep_sched_idle),
       .host_admit_idle(host_sched_idle),
       .dom_admit_pwr_on(dom_pwr_on),
+      .group_admit_idle(group_admit_idle),
       .admit_ctx_start_p(admit_ctx_start_p),
       .admit_ctx_desc(admit_ctx_desc),
       .admit_ctx_tag(admit_ctx_tag),
       .admit_ctx_repair(admit_ctx_repair),
+      .admit_ctx_group(admit_ctx_group),
+      .admit_group_start_p(admit_group_start_p),
       .admit_report_valid(admit_report_valid),
       .admit_report_domain(admit_report_domain),
       .admit_report_verdict(admit_report_verdict),
@@ -353,6 +368,7 @@ module jlb_sched
 
   logic [NumDomains-1:0] ctx_setup_busy;
   logic [NumDomains-1:0] ctx_start_hold;
+  logic                  group_setup_busy;
   logic [  TimeoutW-1:0] status_timeout_q;
 
   // The status timeout is taken a cycle late to keep the register port off
@@ -367,9 +383,35 @@ module jlb_sched
   // mask packets of the others and overrun the reseed slack.
   always_comb begin
     for (int unsigned other = 0; other < NumDomains; other++) begin
-      ctx_start_hold[other] = |(ctx_setup_busy & ~(NumDomains'(1) << other));
+      ctx_start_hold[other] = |(ctx_setup_busy & ~(NumDomains'(1) << other)) ||
+                              group_setup_busy;
     end
   end
+
+  // ==========================================================================
+  // Group session nets
+  // ==========================================================================
+
+  logic              [   DomIdxW-1:0]             group_lead;
+  logic                                           group_lead_fetch_active;
+  logic                                           group_lead_fetch_hold;
+  logic                                           group_lead_seed_pop;
+  logic                                           group_lead_golden_pop;
+  logic                                           group_ctx_start_cpl_p;
+  logic                                           group_ctx_error;
+  logic              [NumDomains-1:0]             ctx_group_member;
+  logic              [NumDomains-1:0]             ctx_group_go_ready;
+  logic              [NumDomains-1:0][       3:0] ctx_group_seeds_used;
+  logic              [NumDomains-1:0][       3:0] ctx_group_goldens_used;
+  logic              [NumDomains-1:0]             ctx_group_fetch_error;
+  logic              [NumDomains-1:0][       3:0] ctx_group_seed_count;
+  seed_entry_t       [NumDomains-1:0]             ctx_group_seed_head;
+  logic              [NumDomains-1:0][       3:0] ctx_group_golden_count;
+  logic              [NumDomains-1:0][ MisrW-1:0] ctx_group_golden_head;
+  logic              [NumDomains-1:0]             ctx_group_mask_ready;
+  logic [NumDomains-1:0][StaticMaskWords-1:0][RingW-1:0] ctx_group_mask_words;
+  logic              [NumDomains-1:0]             ctx_group_seeds_all_sent;
+  logic              [NumDomains-1:0]             ctx_group_goldens_all_sent;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_ctx
     jlb_sched_ctx #(
@@ -417,9 +459,75 @@ module jlb_sched
         .report_ctx_ready(report_ctx_ready[d]),
         .ctx_regs_mem_flags_valid(ctx_regs_flags_valid[d]),
         .ctx_regs_mem_flags(ctx_regs_flags[d]),
-        .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d])
+        .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d]),
+        .admit_ctx_group(admit_ctx_group),
+        .group_ctx_start_cpl_p(group_ctx_start_cpl_p),
+        .group_ctx_error(group_ctx_error),
+        .group_ctx_fetch_active(group_lead_fetch_active && (group_lead == DomIdxW'(d))),
+        .group_ctx_fetch_hold(group_lead_fetch_hold && (group_lead == DomIdxW'(d))),
+        .group_ctx_seed_pop(group_lead_seed_pop && (group_lead == DomIdxW'(d))),
+        .group_ctx_golden_pop(group_lead_golden_pop && (group_lead == DomIdxW'(d))),
+        .ctx_group_member(ctx_group_member[d]),
+        .ctx_group_go_ready(ctx_group_go_ready[d]),
+        .ctx_group_seeds_used(ctx_group_seeds_used[d]),
+        .ctx_group_goldens_used(ctx_group_goldens_used[d]),
+        .ctx_group_fetch_error(ctx_group_fetch_error[d]),
+        .ctx_group_seed_count(ctx_group_seed_count[d]),
+        .ctx_group_seed_head(ctx_group_seed_head[d]),
+        .ctx_group_golden_count(ctx_group_golden_count[d]),
+        .ctx_group_golden_head(ctx_group_golden_head[d]),
+        .ctx_group_mask_ready(ctx_group_mask_ready[d]),
+        .ctx_group_mask_words(ctx_group_mask_words[d]),
+        .ctx_group_seeds_all_sent(ctx_group_seeds_all_sent[d]),
+        .ctx_group_goldens_all_sent(ctx_group_goldens_all_sent[d])
     );
   end
+
+  // ==========================================================================
+  // Group context
+  // ==========================================================================
+
+  jlb_sched_group u_group (
+      .clk                         (clk),
+      .rst_n                       (run_rst_n),
+      .admit_group_start_p         (admit_group_start_p),
+      .admit_group_desc            (admit_ctx_desc),
+      .admit_group_tag             (admit_ctx_tag),
+      .group_admit_idle            (group_admit_idle),
+      .prog_group_abort            (prog_ctx_abort),
+      .regs_group_handshake_timeout(regs_sched_cfg.handshake_timeout),
+      .group_sched_setup_busy      (group_setup_busy),
+      .sched_group_start_hold      (ctx_setup_busy != '0),
+      .group_lead                  (group_lead),
+      .group_lead_fetch_active     (group_lead_fetch_active),
+      .group_lead_fetch_hold       (group_lead_fetch_hold),
+      .group_lead_seed_pop         (group_lead_seed_pop),
+      .group_lead_golden_pop       (group_lead_golden_pop),
+      .lead_group_seed_count       (ctx_group_seed_count[group_lead]),
+      .lead_group_seed_head        (ctx_group_seed_head[group_lead]),
+      .lead_group_golden_count     (ctx_group_golden_count[group_lead]),
+      .lead_group_golden_head      (ctx_group_golden_head[group_lead]),
+      .lead_group_mask_ready       (ctx_group_mask_ready[group_lead]),
+      .lead_group_mask_words       (ctx_group_mask_words[group_lead]),
+      .lead_group_seeds_all_sent   (ctx_group_seeds_all_sent[group_lead]),
+      .lead_group_goldens_all_sent (ctx_group_goldens_all_sent[group_lead]),
+      .lead_group_fetch_error      (ctx_group_fetch_error != '0),
+      .ctx_group_member            (ctx_group_member),
+      .ctx_group_go_ready          (ctx_group_go_ready),
+      .ctx_group_seeds_used        (ctx_group_seeds_used),
+      .ctx_group_goldens_used      (ctx_group_goldens_used),
+      .group_ctx_start_cpl_p       (group_ctx_start_cpl_p),
+      .group_ctx_error             (group_ctx_error),
+      .dom_group_pwr_on            (dom_pwr_on),
+      .group_host_req_valid        (group_host_req_valid),
+      .group_host_req_last         (group_host_req_last),
+      .group_host_req_data         (group_host_req_data),
+      .host_group_req_ready        (host_group_req_ready),
+      .host_group_cpl_valid        (host_group_cpl_valid),
+      .host_group_cpl              (host_group_cpl),
+      .host_sched_group_idle       (host_sched_group_idle),
+      .group_regs_status           (sched_regs_group_status)
+  );
 
   assign sched_ep_abort = ctx_ep_abort | prog_ep_abort;
 

@@ -40,10 +40,13 @@ module jlb_sched_admit
     input  logic        [NumDomains-1:0]              ep_admit_idle,
     input  logic        [NumDomains-1:0]              host_admit_idle,
     input  logic        [NumDomains-1:0]              dom_admit_pwr_on,
+    input  logic                                      group_admit_idle,
     output logic        [NumDomains-1:0]              admit_ctx_start_p,
     output desc_t                                     admit_ctx_desc,
     output logic        [      TagW-1:0]              admit_ctx_tag,
     output logic                                      admit_ctx_repair,
+    output logic                                      admit_ctx_group,
+    output logic                                      admit_group_start_p,
     // skipped descriptors
     output logic                                      admit_report_valid,
     output logic        [   DomIdxW-1:0]              admit_report_domain,
@@ -53,6 +56,7 @@ module jlb_sched_admit
 
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned SumW = BudgetW + 1;
+  localparam int unsigned TotalW = WeightW + 2;
   localparam int unsigned HoldoffCycles = 3;
 
   // ==========================================================================
@@ -138,20 +142,51 @@ module jlb_sched_admit
   // Descriptor queue
   // ==========================================================================
 
-  desc_t queue_mem_q    [QueueDepth];
-  logic  queue_error_q  [QueueDepth];
-  logic  queue_wr_ptr_q;
-  logic  queue_rd_ptr_q;
-  desc_t head;
-  logic  head_error;
+  desc_t              queue_mem_q    [QueueDepth];
+  logic               queue_error_q  [QueueDepth];
+  logic [TotalW-1:0]  queue_total_q  [QueueDepth];
+  logic               queue_group_q  [QueueDepth];
+  logic               queue_lone_q   [QueueDepth];
+  logic               queue_wr_ptr_q;
+  logic               queue_rd_ptr_q;
+  desc_t              head;
+  logic               head_error;
+  logic [TotalW-1:0]  head_total;
+  logic               head_group;
+  logic               head_lone;
 
   assign head       = queue_mem_q[queue_rd_ptr_q];
   assign head_error = queue_error_q[queue_rd_ptr_q];
+  assign head_total = queue_total_q[queue_rd_ptr_q];
+  assign head_group = queue_group_q[queue_rd_ptr_q];
+  assign head_lone  = queue_lone_q[queue_rd_ptr_q];
+
+  // Weight times members is taken while the descriptor is queued, as shifts
+  // and one add, so the admission compare sees a register
+  logic [           2:0] assembly_count;
+  logic [TotalW-1:0]     assembly_total;
+  logic [WeightW-1:0]    assembly_weight;
+
+  assign assembly_weight = assembly_q.word0.weight;
+  assign assembly_count  = 3'(assembly_q.word0.members[0]) + 3'(assembly_q.word0.members[1]) +
+                           3'(assembly_q.word0.members[2]) + 3'(assembly_q.word0.members[3]);
+
+  always_comb begin
+    unique case (assembly_count)
+      3'd2:    assembly_total = {1'b0, assembly_weight, 1'b0};
+      3'd3:    assembly_total = {1'b0, assembly_weight, 1'b0} + TotalW'(assembly_weight);
+      3'd4:    assembly_total = {assembly_weight, 2'b0};
+      default: assembly_total = TotalW'(assembly_weight);
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
       queue_mem_q[queue_wr_ptr_q]   <= assembly_q;
       queue_error_q[queue_wr_ptr_q] <= assembly_error_q || fetch_admit_beat.error;
+      queue_total_q[queue_wr_ptr_q] <= assembly_total;
+      queue_group_q[queue_wr_ptr_q] <= (assembly_count >= 3'd2);
+      queue_lone_q[queue_wr_ptr_q]  <= (assembly_count == 3'd1);
     end
   end
 
@@ -179,6 +214,10 @@ module jlb_sched_admit
   logic     [        1:0] holdoff_q;
   logic                   head_valid;
   logic     [DomIdxW-1:0] head_domain;
+  logic  [NumDomains-1:0] head_set;
+  logic  [NumDomains-1:0] head_busy;
+  logic  [NumDomains-1:0] report_mask_q;
+  logic  [NumDomains-1:0] report_lowest;
   desc_mem_word0_t        head_mem;
   logic                   head_memory;
   logic                   head_bad_kind;
@@ -230,6 +269,11 @@ module jlb_sched_admit
   assign head_valid     = prog_admit_enable && !prog_admit_flush && (queue_count_q != '0) &&
                           !admit_report_valid && (holdoff_q == '0);
   assign head_domain = head.word0.domain;
+
+  // Domains of the head, the member mask for a group or a lone member
+  assign head_set  = (head_group || head_lone) ? head.word0.members :
+                                                 (NumDomains'(1) << head_domain);
+  assign head_busy = ~(ctx_admit_idle & ep_admit_idle & host_admit_idle);
   assign head_mem = desc_mem_word0_t'(head.word0);
   assign head_memory = (head.word0.kind == DESC_MEMORY);
   assign head_bad_kind = head.word0.kind[1];
@@ -237,12 +281,17 @@ module jlb_sched_admit
                               (head.word0.reseed_interval == '0);
   assign head_invalid = head_memory ? ((head_mem.mem_enable == '0) || (head_mem.bg_enable == '0)) :
                                       head_logic_invalid;
-  assign head_too_heavy = (BudgetW'(head.word0.weight) > regs_admit_budget);
-  assign head_unpowered = !dom_admit_pwr_on[head_domain];
-  assign head_repair_wait = head_memory && repair_admit_wait[head_domain];
-  assign head_unrepaired = head_memory && regs_admit_repair_auto[head_domain] &&
-                           !repair_admit_loaded[head_domain];
-  assign head_fits = (weight_sum_q + SumW'(head.word0.weight)) <= SumW'(regs_admit_budget);
+  // A group waits for any pending repair of a member, and a MEMORY group is
+  // refused for a member that is unrepaired with no repair coming
+  assign head_too_heavy = (BudgetW'(head_total) > regs_admit_budget);
+  assign head_unpowered = ((head_set & ~dom_admit_pwr_on) != '0);
+  assign head_repair_wait = head_group ? ((head_set & repair_admit_wait) != '0) :
+                                         (head_memory && repair_admit_wait[head_domain]);
+  assign head_unrepaired  = head_group ?
+      (head_memory && ((head_set & regs_admit_repair_auto & ~repair_admit_loaded &
+                        ~repair_admit_wait) != '0)) :
+      (head_memory && regs_admit_repair_auto[head_domain] && !repair_admit_loaded[head_domain]);
+  assign head_fits = (weight_sum_q + SumW'(head_total)) <= SumW'(regs_admit_budget);
 
   assign admit_prog_desc_error = head_valid && head_error;
 
@@ -251,33 +300,48 @@ module jlb_sched_admit
     head_admit        = 1'b0;
     head_skip_verdict = VERDICT_ERROR;
     if (head_valid && !head_error) begin
-      if (head_bad_kind || head_invalid || head_too_heavy) begin
+      if (head_bad_kind || head_invalid || head_too_heavy || head_lone) begin
         head_skip = 1'b1;
       end else if (head_unpowered) begin
         head_skip         = 1'b1;
         head_skip_verdict = VERDICT_NOT_RUN;
+      end else if (head_group && head_unrepaired) begin
+        head_skip = 1'b1;
       end else if (head_repair_wait) begin
         head_admit = 1'b0;
       end else if (head_unrepaired) begin
         head_skip = 1'b1;
       end else begin
-        head_admit = ctx_admit_idle[head_domain] && ep_admit_idle[head_domain] &&
-                     host_admit_idle[head_domain] && head_fits && !repair_admit;
+        head_admit = ((head_set & head_busy) == '0) && head_fits && !repair_admit &&
+                     (group_admit_idle || !head_group);
       end
     end
   end
 
   assign queue_pop = head_skip || head_admit;
 
+  assign admit_report_valid = (report_mask_q != '0);
+  assign report_lowest      = report_mask_q & (~report_mask_q + 1'b1);
+
+  always_comb begin
+    unique casez (report_mask_q)
+      4'b???1: admit_report_domain = 2'd0;
+      4'b??10: admit_report_domain = 2'd1;
+      4'b?100: admit_report_domain = 2'd2;
+      default: admit_report_domain = 2'd3;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holdoff_q            <= '0;
       admit_ctx_start_p    <= '0;
       admit_ctx_repair     <= 1'b0;
+      admit_ctx_group      <= 1'b0;
+      admit_group_start_p  <= 1'b0;
       admit_ctx_tag        <= TagW'(1);
       admit_prog_last_p    <= 1'b0;
-      admit_report_valid   <= 1'b0;
-      admit_report_domain  <= '0;
+      report_mask_q        <= '0;
       admit_report_verdict <= VERDICT_NONE;
     end else begin
       if (head_admit || repair_admit) holdoff_q <= 2'(HoldoffCycles);
@@ -285,8 +349,10 @@ module jlb_sched_admit
 
       admit_ctx_start_p <= '0;
       if (repair_admit) admit_ctx_start_p[repair_domain] <= 1'b1;
-      else if (head_admit) admit_ctx_start_p[head_domain] <= 1'b1;
-      admit_ctx_repair <= repair_admit;
+      else if (head_admit) admit_ctx_start_p <= head_set;
+      admit_ctx_repair    <= repair_admit;
+      admit_ctx_group     <= !repair_admit && head_group;
+      admit_group_start_p <= !repair_admit && head_admit && head_group;
 
       // Tag zero is the endpoint reset value, so it is never handed out
       if (admit_ctx_start_p != '0)
@@ -294,12 +360,12 @@ module jlb_sched_admit
 
       admit_prog_last_p <= queue_pop && head.word0.last;
 
+      // A skipped group reports once per member, lowest first
       if (head_skip) begin
-        admit_report_valid   <= 1'b1;
-        admit_report_domain  <= head_domain;
+        report_mask_q        <= head_set;
         admit_report_verdict <= head_skip_verdict;
       end else if (report_admit_ready) begin
-        admit_report_valid <= 1'b0;
+        report_mask_q <= report_mask_q & ~report_lowest;
       end
     end
   end
@@ -339,8 +405,8 @@ module jlb_sched_admit
   // Descriptors are 64-byte aligned and arrive on their own requester index
   logic unused_inputs;
   assign unused_inputs = ^{prog_admit_base[5:0], fetch_admit_beat.requester, fetch_admit_beat.kind,
-                          regs_admit_repair_base[6:0], head_mem.reserved3, head_mem.members, head_mem.reserved1, head_mem.reserved0,
-                          head_mem.weight, head_mem.last, head_mem.reserved2, head_mem.kind,
-                          head_mem.domain};
+                          regs_admit_repair_base[6:0], head_mem.reserved3, head_mem.members,
+                          head_mem.reserved1, head_mem.reserved0, head_mem.weight, head_mem.last,
+                          head_mem.reserved2, head_mem.kind, head_mem.domain};
 
 endmodule

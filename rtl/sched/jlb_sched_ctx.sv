@@ -17,6 +17,7 @@ module jlb_sched_ctx
     input  desc_t                          admit_ctx_desc,
     input  logic            [    TagW-1:0] admit_ctx_tag,
     input  logic                           admit_ctx_repair,
+    input  logic                           admit_ctx_group,
     output logic                           ctx_admit_idle,
     output logic                           ctx_admit_weight_held,
     output logic            [ WeightW-1:0] ctx_admit_weight,
@@ -60,18 +61,33 @@ module jlb_sched_ctx
     // memory fail flags
     output logic                           ctx_regs_mem_flags_valid,
     output logic            [NumMemories-1:0] ctx_regs_mem_flags,
-    input  logic                           regs_ctx_mem_flags_ready
+    input  logic                           regs_ctx_mem_flags_ready,
+    // group session
+    input  logic                           group_ctx_start_cpl_p,
+    input  logic                           group_ctx_error,
+    input  logic                           group_ctx_fetch_active,
+    input  logic                           group_ctx_fetch_hold,
+    input  logic                           group_ctx_seed_pop,
+    input  logic                           group_ctx_golden_pop,
+    output logic                           ctx_group_member,
+    output logic                           ctx_group_go_ready,
+    output logic            [         3:0] ctx_group_seeds_used,
+    output logic            [         3:0] ctx_group_goldens_used,
+    output logic                           ctx_group_fetch_error,
+    output logic            [         3:0] ctx_group_seed_count,
+    output seed_entry_t                    ctx_group_seed_head,
+    output logic            [         3:0] ctx_group_golden_count,
+    output logic            [   MisrW-1:0] ctx_group_golden_head,
+    output logic                           ctx_group_mask_ready,
+    output logic [StaticMaskWords-1:0][RingW-1:0] ctx_group_mask_words,
+    output logic                           ctx_group_seeds_all_sent,
+    output logic                           ctx_group_goldens_all_sent
 );
 
   localparam int unsigned CplDepth = 8;
   localparam int unsigned CplCountW = 4;
   localparam int unsigned BeatIndexW = 5;
   localparam int unsigned UsedW = 4;
-  localparam int unsigned PatternSumW = 18;
-  localparam int unsigned WaitCountW = $clog2(GoldenWaitCycles + 1);
-  localparam int unsigned ShiftW = ChainLenW + DividerW + 2;
-  localparam int unsigned IntervalShiftW = ShiftW + ReseedW;
-  localparam int unsigned GoldenHoldMinShift = 32;
 
   typedef enum logic [3:0] {
     CTX_IDLE    = 4'd0,
@@ -144,6 +160,14 @@ module jlb_sched_ctx
     end
   end
 
+  // A member of a group session fetches and sends nothing for its setup
+  logic member_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) member_q <= 1'b0;
+    else if (admit_ctx_start_p) member_q <= admit_ctx_group && !admit_ctx_repair;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) kind_q <= KIND_LOGIC;
     else if (admit_ctx_start_p)
@@ -151,7 +175,8 @@ module jlb_sched_ctx
                 (admit_ctx_desc.word0.kind == DESC_MEMORY) ? KIND_MEMORY : KIND_LOGIC;
   end
 
-  assign ctx_admit_idle        = (state_q == CTX_IDLE) && !flags_pending_q;
+  assign ctx_admit_idle        = (state_q == CTX_IDLE) && !flags_pending_q &&
+                                 !group_ctx_fetch_hold;
   assign ctx_sched_setup_busy  = (state_q == CTX_CFG) || (state_q == CTX_MASK);
   assign ctx_admit_weight_held = session_active || (state_q == CTX_ABORT);
   assign ctx_admit_weight      = desc_q.word0.weight;
@@ -184,14 +209,14 @@ module jlb_sched_ctx
       .rst_n                     (rst_n),
       .admit_queue_start_p       (admit_ctx_start_p),
       .admit_queue_desc          (admit_ctx_desc),
-      .ctx_queue_active          (session_active),
+      .ctx_queue_active          ((session_active && !member_q) || group_ctx_fetch_active),
       .ctx_queue_pattern_count   (logic_session ? desc_q.word0.pattern_count : '0),
       .ctx_queue_reseed_interval (desc_q.word0.reseed_interval),
       .ctx_queue_window_len      (desc_q.window_len),
       .ctx_queue_mask_addr       (logic_session ? desc_q.mask_addr : desc_q.seed_addr),
       .ctx_queue_repair          (kind_q == KIND_REPAIR),
-      .ctx_queue_seed_pop        (seed_pop),
-      .ctx_queue_golden_pop      (golden_pop),
+      .ctx_queue_seed_pop        (seed_pop || group_ctx_seed_pop),
+      .ctx_queue_golden_pop      (golden_pop || group_ctx_golden_pop),
       .queue_fetch_req_valid     (ctx_fetch_req_valid),
       .queue_fetch_req           (ctx_fetch_req),
       .fetch_queue_grant_p       (fetch_ctx_grant_p),
@@ -212,6 +237,17 @@ module jlb_sched_ctx
   );
 
 
+  assign ctx_group_seed_count       = seed_count_q;
+  assign ctx_group_seed_head        = seed_head;
+  assign ctx_group_golden_count     = golden_count_q;
+  assign ctx_group_golden_head      = golden_head;
+  assign ctx_group_mask_ready       = mask_ready;
+  assign ctx_group_mask_words       = mask_words_q;
+  assign ctx_group_seeds_all_sent   = seeds_all_sent;
+  assign ctx_group_goldens_all_sent = goldens_all_sent;
+  assign ctx_group_fetch_error      = fetch_ctx_beat_valid && fetch_ctx_beat.error &&
+                                      group_ctx_fetch_active;
+
   // ==========================================================================
   // Credits and status
   // ==========================================================================
@@ -225,6 +261,7 @@ module jlb_sched_ctx
   logic                        seed_credit;
   logic                        golden_credit;
   logic                        started_q;
+  logic                        go_ready_q;
   logic                        start_cpl;
   logic                        status_trusted;
   logic                        status_in_valid;
@@ -242,6 +279,10 @@ module jlb_sched_ctx
   assign golden_credit     = (goldens_in_buffer < UsedW'(GoldenBufDepth));
   assign poll_due          = (status_timer_q >= regs_ctx_status_timeout) && !poll_outstanding_q;
   assign status_trusted    = started_q || start_cpl;
+  assign ctx_group_member       = member_q && session_active;
+  assign ctx_group_go_ready     = go_ready_q;
+  assign ctx_group_seeds_used   = seeds_used_q;
+  assign ctx_group_goldens_used = goldens_used_q;
   assign status_tagged     = status_in_valid && status_trusted && (status_in.tag == tag_q);
   assign ended_seen        = status_tagged && (status_in.state == SESS_ENDED);
   always_comb begin
@@ -291,7 +332,8 @@ module jlb_sched_ctx
   assign cpl_poll = host_ctx_cpl_valid && (cpl_kind == PKT_POLL);
   assign cpl_fail_read = host_ctx_cpl_valid && (cpl_kind == PKT_FAIL_READ);
   assign cpl_fail_remove = host_ctx_cpl_valid && (cpl_kind == PKT_FAIL_REMOVE);
-  assign start_cpl = host_ctx_cpl_valid && (cpl_kind == PKT_START) && !cpl_bad;
+  assign start_cpl = (host_ctx_cpl_valid && (cpl_kind == PKT_START) && !cpl_bad) ||
+                     (member_q && group_ctx_start_cpl_p && (state_q == CTX_RUN));
 
   // Status word from STATUS, the START completion or a status poll. The STATUS
   // that retires START arrives before its completion and may be the only one
@@ -358,7 +400,7 @@ module jlb_sched_ctx
     if (state_q == CTX_PRELOAD) begin
       push_seed_ok   = (seed_count_q != '0) && (seeds_sent_q < UsedW'(SeedBufDepth));
       push_golden_ok = (golden_count_q != '0) && (goldens_sent_q < UsedW'(GoldenBufDepth));
-    end else if (state_q == CTX_RUN) begin
+    end else if ((state_q == CTX_RUN) && !member_q) begin
       push_seed_ok   = (seed_count_q != '0) && seed_credit;
       push_golden_ok = (golden_count_q != '0) && golden_credit;
     end
@@ -368,67 +410,27 @@ module jlb_sched_ctx
   // Golden pairing
   // ==========================================================================
 
-  // A seed credit can come back in a STATUS that leaves a few cycles before
-  // the compare of the same boundary frees the golden entry. A seed push is
-  // then held for up to GoldenWaitCycles, so the seed and the golden it
-  // pairs with go out as one 5-word WRITE instead of two packets.
-  logic [PatternSumW-1:0] seed_next_start_q;
-  logic [PatternSumW-1:0] golden_next_end_q;
-  logic                   golden_paired_q;
-  logic [ WaitCountW-1:0] golden_wait_q;
-  logic                   golden_wait;
-  logic [     ShiftW-1:0] pattern_shift_q;
-  logic                   golden_hold_enable_q;
+  logic golden_wait;
 
-  // The hold is kept for sessions of at least GoldenHoldMinShift shift cycles
-  // per reseed interval. Shorter intervals leave no room for it in the reseed
-  // slack. Both products settle long before the preload is done.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_shift_q      <= '0;
-      golden_hold_enable_q <= 1'b0;
-    end else begin
-      pattern_shift_q <= (ShiftW'(desc_q.word0.chain_len_m1) + 1'b1) *
-                         (ShiftW'(desc_q.word0.divider_m1) + 1'b1);
-      golden_hold_enable_q <= (IntervalShiftW'(pattern_shift_q) *
-                               IntervalShiftW'(desc_q.word0.reseed_interval)) >=
-                              IntervalShiftW'(GoldenHoldMinShift);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seed_next_start_q <= '0;
-      golden_next_end_q <= '0;
-      golden_paired_q   <= 1'b0;
-    end else if (admit_ctx_start_p) begin
-      seed_next_start_q <= '0;
-      golden_next_end_q <= PatternSumW'(admit_ctx_desc.window_len);
-      golden_paired_q   <= 1'b0;
-    end else begin
-      if (seed_pop) begin
-        seed_next_start_q <= seed_next_start_q + PatternSumW'(desc_q.word0.reseed_interval);
-      end
-      if (golden_pop) begin
-        golden_next_end_q <= golden_next_end_q + PatternSumW'(desc_q.window_len);
-      end
-      golden_paired_q <= (golden_next_end_q <= seed_next_start_q);
-    end
-  end
-
-  assign golden_wait = golden_hold_enable_q && (state_q == CTX_RUN) && push_seed_ok && !golden_credit &&
-                       !goldens_all_sent && golden_paired_q &&
-                       (golden_wait_q != WaitCountW'(GoldenWaitCycles));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      golden_wait_q <= '0;
-    end else if (admit_ctx_start_p || seed_pop) begin
-      golden_wait_q <= '0;
-    end else if (golden_wait) begin
-      golden_wait_q <= golden_wait_q + 1'b1;
-    end
-  end
+  jlb_sched_pair #(
+      .GoldenWaitCycles(GoldenWaitCycles)
+  ) u_pair (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .admit_pair_start_p       (admit_ctx_start_p),
+      .admit_pair_window_len    (admit_ctx_desc.window_len),
+      .ctx_pair_chain_len_m1    (desc_q.word0.chain_len_m1),
+      .ctx_pair_divider_m1      (desc_q.word0.divider_m1),
+      .ctx_pair_reseed_interval (desc_q.word0.reseed_interval),
+      .ctx_pair_window_len      (desc_q.window_len),
+      .ctx_pair_running         (state_q == CTX_RUN),
+      .ctx_pair_seed_ok         (push_seed_ok),
+      .ctx_pair_golden_credit   (golden_credit),
+      .ctx_pair_goldens_all_sent(goldens_all_sent),
+      .ctx_pair_seed_pop        (seed_pop),
+      .ctx_pair_golden_pop      (golden_pop),
+      .pair_ctx_golden_wait     (golden_wait)
+  );
 
   // Next packet
   always_comb begin
@@ -668,6 +670,7 @@ module jlb_sched_ctx
       seeds_used_q       <= '0;
       goldens_used_q     <= '0;
       started_q          <= 1'b0;
+      go_ready_q         <= 1'b0;
       status_timer_q     <= '0;
       poll_outstanding_q <= 1'b0;
       fail_count_q       <= '0;
@@ -680,6 +683,7 @@ module jlb_sched_ctx
       seeds_used_q       <= '0;
       goldens_used_q     <= '0;
       started_q          <= 1'b0;
+      go_ready_q         <= 1'b0;
       status_timer_q     <= '0;
       poll_outstanding_q <= 1'b0;
       fail_count_q       <= '0;
@@ -707,6 +711,10 @@ module jlb_sched_ctx
         seeds_used_q   <= status_in.seeds_used_low;
         goldens_used_q <= status_in.goldens_used_low;
       end
+
+      if (status_tagged && (state_q == CTX_RUN) && (status_in.state != SESS_IDLE) &&
+          (status_in.state != SESS_ISOLATE))
+        go_ready_q <= 1'b1;
 
       if (pkt_start && (pkt_start_kind == PKT_FAIL_READ)) begin
         fail_fresh_q <= 1'b0;
@@ -753,8 +761,8 @@ module jlb_sched_ctx
   logic finish_done;
 
   assign session_error = cpl_bad ||
-                         (fetch_ctx_beat_valid && fetch_ctx_beat.error) ||
-                         !dom_ctx_pwr_on;
+                         (fetch_ctx_beat_valid && fetch_ctx_beat.error && !member_q) ||
+                         !dom_ctx_pwr_on || (member_q && group_ctx_error);
   assign abort_done    = !pkt_active_q && !ctx_host_req_valid && (cpl_count_q == '0) &&
                          host_ctx_idle && ep_ctx_idle;
   assign preload_done  = ((seeds_sent_q >= UsedW'(SeedBufDepth)) || seeds_all_sent) &&
@@ -776,7 +784,13 @@ module jlb_sched_ctx
       state_d = CTX_ABORT;
     end else begin
       unique case (state_q)
-        CTX_IDLE:    if (admit_ctx_start_p) state_d = admit_ctx_repair ? CTX_ENTRY : CTX_CFG;
+        CTX_IDLE: begin
+          if (admit_ctx_start_p) begin
+            if (admit_ctx_repair) state_d = CTX_ENTRY;
+            else if (admit_ctx_group) state_d = CTX_RUN;
+            else state_d = CTX_CFG;
+          end
+        end
         CTX_ENTRY:   if (entry_checked) state_d = CTX_CFG;
         CTX_CFG:     if (pkt_start) state_d = CTX_MASK;
         CTX_MASK: begin
@@ -795,7 +809,7 @@ module jlb_sched_ctx
         CTX_FINISH:  if (finish_done) state_d = CTX_REPORT;
         CTX_ABORT:   if (abort_done) state_d = CTX_REPORT;
         CTX_REPORT:  if (report_ctx_ready) state_d = CTX_SETTLE;
-        CTX_SETTLE:  if (settle_done) state_d = CTX_IDLE;
+        CTX_SETTLE:  if (settle_done && !group_ctx_fetch_hold) state_d = CTX_IDLE;
         default:     state_d = CTX_IDLE;
       endcase
     end
@@ -865,7 +879,8 @@ module jlb_sched_ctx
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, fetch_ctx_beat.requester,
                            host_ctx_cpl.op, status_in.in_function,
                            status_in.fail_overflow, status_in.windows_failed_low,
-                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1, mem_word0.reserved0,
+                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1,
+                           mem_word0.reserved0,
                            mem_word0.weight,
                            mem_word0.last, mem_word0.reserved2, mem_word0.kind, mem_word0.domain};
 

@@ -68,6 +68,26 @@ package jlb_sched_pkg;
   } fail_log_entry_t;
 
   // ==========================================================================
+  // Group session state for the register block
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    GROUP_IDLE    = 3'd0,
+    GROUP_SETUP   = 3'd1,
+    GROUP_GO_WAIT = 3'd2,
+    GROUP_RUN     = 3'd3,
+    GROUP_ABORT   = 3'd4
+  } group_state_e;
+
+  typedef struct packed {
+    logic                  active;
+    group_state_e          state;
+    logic [NumDomains-1:0] members;
+    logic [NumDomains-1:0] in_group;
+    logic [TagW-1:0]       tag;
+  } group_status_t;
+
+  // ==========================================================================
   // Descriptor as held in the queue
   // ==========================================================================
 

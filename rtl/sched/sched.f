@@ -6,7 +6,9 @@ rtl/sched/jlb_sched_pkg.sv
 rtl/sched/jlb_sched_fetch.sv
 rtl/sched/jlb_sched_admit.sv
 rtl/sched/jlb_sched_ctx_fetch.sv
+rtl/sched/jlb_sched_pair.sv
 rtl/sched/jlb_sched_ctx.sv
+rtl/sched/jlb_sched_group.sv
 rtl/sched/jlb_sched_prog.sv
 rtl/sched/jlb_sched.sv
 rtl/sched/jlb_regs_faillog.sv

@@ -110,7 +110,27 @@ module jlb_req_len_ctx_formal
       .report_ctx_ready          (report_ready),
       .ctx_regs_mem_flags_valid  (flags_valid),
       .ctx_regs_mem_flags        (flags),
-      .regs_ctx_mem_flags_ready  (flags_ready)
+      .regs_ctx_mem_flags_ready  (flags_ready),
+      .admit_ctx_group           (1'b0),
+      .group_ctx_start_cpl_p     (1'b0),
+      .group_ctx_error           (1'b0),
+      .group_ctx_fetch_active    (1'b0),
+      .group_ctx_fetch_hold      (1'b0),
+      .group_ctx_seed_pop        (1'b0),
+      .group_ctx_golden_pop      (1'b0),
+      .ctx_group_member          (),
+      .ctx_group_go_ready        (),
+      .ctx_group_seeds_used      (),
+      .ctx_group_goldens_used    (),
+      .ctx_group_fetch_error     (),
+      .ctx_group_seed_count      (),
+      .ctx_group_seed_head       (),
+      .ctx_group_golden_count    (),
+      .ctx_group_golden_head     (),
+      .ctx_group_mask_ready      (),
+      .ctx_group_mask_words      (),
+      .ctx_group_seeds_all_sent  (),
+      .ctx_group_goldens_all_sent()
   );
 
   // ==========================================================================

@@ -1,0 +1,559 @@
+// ============================================================================
+// jlb_sched_group.sv
+// Group session context on the group channel
+// ============================================================================
+
+module jlb_sched_group
+  import jlb_pkg::*;
+  import jlb_sched_pkg::*;
+#(
+    parameter int unsigned GoldenWaitCycles = 20
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // admission
+    input  logic                                           admit_group_start_p,
+    input  desc_t                                          admit_group_desc,
+    input  logic          [           TagW-1:0]            admit_group_tag,
+    output logic                                           group_admit_idle,
+    // program control and settings
+    input  logic                                           prog_group_abort,
+    input  logic          [       TimeoutW-1:0]            regs_group_handshake_timeout,
+    // start-up order between domains
+    output logic                                           group_sched_setup_busy,
+    input  logic                                           sched_group_start_hold,
+    // queues of the lowest member
+    output logic          [        DomIdxW-1:0]            group_lead,
+    output logic                                           group_lead_fetch_active,
+    output logic                                           group_lead_fetch_hold,
+    output logic                                           group_lead_seed_pop,
+    output logic                                           group_lead_golden_pop,
+    input  logic          [                3:0]            lead_group_seed_count,
+    input  seed_entry_t                                    lead_group_seed_head,
+    input  logic          [                3:0]            lead_group_golden_count,
+    input  logic          [          MisrW-1:0]            lead_group_golden_head,
+    input  logic                                           lead_group_mask_ready,
+    input  logic          [StaticMaskWords-1:0][RingW-1:0] lead_group_mask_words,
+    input  logic                                           lead_group_seeds_all_sent,
+    input  logic                                           lead_group_goldens_all_sent,
+    input  logic                                           lead_group_fetch_error,
+    // member contexts
+    input  logic          [     NumDomains-1:0]            ctx_group_member,
+    input  logic          [     NumDomains-1:0]            ctx_group_go_ready,
+    input  logic          [     NumDomains-1:0][      3:0] ctx_group_seeds_used,
+    input  logic          [     NumDomains-1:0][      3:0] ctx_group_goldens_used,
+    output logic                                           group_ctx_start_cpl_p,
+    output logic                                           group_ctx_error,
+    input  logic          [     NumDomains-1:0]            dom_group_pwr_on,
+    // group channel
+    output logic                                           group_host_req_valid,
+    output logic                                           group_host_req_last,
+    output logic          [          RingW-1:0]            group_host_req_data,
+    input  logic                                           host_group_req_ready,
+    input  logic                                           host_group_cpl_valid,
+    input  chan_cpl_t                                      host_group_cpl,
+    input  logic                                           host_sched_group_idle,
+    // register block
+    output group_status_t                                  group_regs_status
+);
+
+  localparam int unsigned CplDepth = 8;
+  localparam int unsigned CplCountW = 4;
+  localparam int unsigned BeatIndexW = 5;
+  localparam int unsigned UsedW = 4;
+
+  typedef enum logic [3:0] {
+    GRP_IDLE    = 4'd0,
+    GRP_CFG     = 4'd1,
+    GRP_MASK    = 4'd2,
+    GRP_PRELOAD = 4'd3,
+    GRP_START   = 4'd4,
+    GRP_GO      = 4'd5,
+    GRP_RUN     = 4'd6,
+    GRP_DRAIN   = 4'd7,
+    GRP_ABORT   = 4'd8
+  } grp_state_e;
+
+  typedef enum logic [3:0] {
+    GPKT_CFG         = 4'd0,
+    GPKT_CFG2        = 4'd1,
+    GPKT_MASK        = 4'd2,
+    GPKT_SETUP       = 4'd3,
+    GPKT_SEED        = 4'd4,
+    GPKT_SEED_GOLDEN = 4'd5,
+    GPKT_GOLDEN      = 4'd6,
+    GPKT_START       = 4'd7,
+    GPKT_GO          = 4'd8
+  } gpkt_kind_e;
+
+  // ==========================================================================
+  // Session registers
+  // ==========================================================================
+
+  grp_state_e                       state_q;
+  grp_state_e                       state_d;
+  desc_t                            desc_q;
+  logic            [      TagW-1:0] tag_q;
+  logic            [  TimeoutW-1:0] handshake_timeout_q;
+  logic                             memory_q;
+  logic            [NumDomains-1:0] members_q;
+  logic            [NumDomains-1:0] left_q;
+  logic            [NumDomains-1:0] in_group;
+  logic            [   DomIdxW-1:0] lead_q;
+  logic                             session_active;
+  desc_mem_word0_t                  mem_word0;
+
+  assign mem_word0 = desc_mem_word0_t'(desc_q.word0);
+  assign in_group = members_q & ~left_q;
+  assign session_active = (state_q == GRP_CFG) || (state_q == GRP_MASK) ||
+                          (state_q == GRP_PRELOAD) || (state_q == GRP_START) ||
+                          (state_q == GRP_GO) || (state_q == GRP_RUN);
+
+  always_ff @(posedge clk) begin
+    if (admit_group_start_p) begin
+      desc_q              <= admit_group_desc;
+      handshake_timeout_q <= regs_group_handshake_timeout;
+    end
+  end
+
+  // Lowest member, whose context borrows its queues to the group
+  function automatic logic [DomIdxW-1:0] lowest_member(input logic [NumDomains-1:0] mask);
+    unique casez (mask)
+      4'b???1: return 2'd0;
+      4'b??10: return 2'd1;
+      4'b?100: return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q     <= '0;
+      memory_q  <= 1'b0;
+      members_q <= '0;
+      left_q    <= '0;
+      lead_q    <= '0;
+    end else if (admit_group_start_p) begin
+      tag_q     <= admit_group_tag;
+      memory_q  <= (admit_group_desc.word0.kind == DESC_MEMORY);
+      members_q <= admit_group_desc.word0.members;
+      left_q    <= '0;
+      lead_q    <= lowest_member(admit_group_desc.word0.members);
+    end else if (session_active) begin
+      left_q <= left_q | (members_q & ~ctx_group_member);
+    end else if (state_q == GRP_IDLE) begin
+      left_q <= members_q;
+    end
+  end
+
+  assign group_lead              = lead_q;
+  assign group_lead_fetch_active = session_active;
+  assign group_lead_fetch_hold   = (state_q != GRP_IDLE);
+  assign group_admit_idle        = (state_q == GRP_IDLE);
+  assign group_sched_setup_busy  = (state_q == GRP_CFG) || (state_q == GRP_MASK);
+
+  // ==========================================================================
+  // Credits of the slowest member
+  // ==========================================================================
+
+  logic [UsedW-1:0] seeds_sent_q;
+  logic [UsedW-1:0] goldens_sent_q;
+  logic             seed_credit;
+  logic             golden_credit;
+  logic             go_ready;
+
+  // An entry is free when it is free at every member still in the group
+  always_comb begin
+    seed_credit   = 1'b1;
+    golden_credit = 1'b1;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (in_group[d]) begin
+        if ((seeds_sent_q - ctx_group_seeds_used[d]) >= UsedW'(SeedBufDepth)) seed_credit = 1'b0;
+        if ((goldens_sent_q - ctx_group_goldens_used[d]) >= UsedW'(GoldenBufDepth))
+          golden_credit = 1'b0;
+      end
+    end
+  end
+
+  assign go_ready = (in_group != '0) && ((in_group & ~ctx_group_go_ready) == '0);
+
+  // ==========================================================================
+  // Completions and errors
+  // ==========================================================================
+
+  logic                       cpl_push;
+  gpkt_kind_e                 cpl_push_kind;
+  logic                       cpl_not_full;
+  logic                       unused_cpl_pop_valid;
+  logic       [          3:0] cpl_kind_bits;
+  logic       [CplCountW-1:0] cpl_count_q;
+  logic                       cpl_bad;
+  logic                       group_error;
+
+  jlb_fifo #(
+      .Width(4),
+      .Depth(CplDepth)
+  ) u_cpl_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cpl_push),
+      .push_ready(cpl_not_full),
+      .push_data (cpl_push_kind),
+      .pop_valid (unused_cpl_pop_valid),
+      .pop_ready (host_group_cpl_valid),
+      .pop_data  (cpl_kind_bits),
+      .count     (cpl_count_q)
+  );
+
+  assign cpl_bad = host_group_cpl_valid &&
+                   (host_group_cpl.link_error || (host_group_cpl.code != RESP_OK));
+
+  // A power loss of a member that has left the group is its own affair
+  assign group_error = session_active &&
+                       (cpl_bad || lead_group_fetch_error || ((in_group & ~dom_group_pwr_on) != '0));
+
+  assign group_ctx_error = group_error;
+  assign group_ctx_start_cpl_p = host_group_cpl_valid && !cpl_bad &&
+                                 (gpkt_kind_e'(cpl_kind_bits) == GPKT_START);
+
+  // ==========================================================================
+  // Request sender
+  // ==========================================================================
+
+  logic                        pkt_active_q;
+  gpkt_kind_e                  pkt_kind_q;
+  logic       [BeatIndexW-1:0] pkt_beat_q;
+  logic       [BeatIndexW-1:0] pkt_payload_q;
+  logic                        req_load;
+  logic                        pkt_start;
+  gpkt_kind_e                  pkt_start_kind;
+  chan_cmd_t                   pkt_start_cmd;
+  logic       [BeatIndexW-1:0] pkt_start_payload;
+  logic       [     RingW-1:0] beat_data;
+  logic                        beat_last;
+  logic                        push_seed_ok;
+  logic                        push_golden_ok;
+  logic                        golden_wait;
+  logic                        seed_pop;
+  logic                        golden_pop;
+  logic       [NumDomains-1:0] last_mask_q;
+  logic       [NumDomains-1:0] request_mask;
+  logic                        preload_done;
+
+  assign req_load = !group_host_req_valid || host_group_req_ready;
+
+  always_comb begin
+    push_seed_ok   = 1'b0;
+    push_golden_ok = 1'b0;
+    if (state_q == GRP_PRELOAD) begin
+      push_seed_ok = (lead_group_seed_count != '0) && (seeds_sent_q < UsedW'(SeedBufDepth));
+      push_golden_ok = (lead_group_golden_count != '0) && (goldens_sent_q < UsedW'(GoldenBufDepth));
+    end else if (state_q == GRP_RUN) begin
+      push_seed_ok   = (lead_group_seed_count != '0) && seed_credit;
+      push_golden_ok = (lead_group_golden_count != '0) && golden_credit;
+    end
+  end
+
+  assign preload_done = ((seeds_sent_q >= UsedW'(SeedBufDepth)) || lead_group_seeds_all_sent) &&
+                        ((goldens_sent_q >= UsedW'(GoldenBufDepth)) ||
+                         lead_group_goldens_all_sent);
+
+  jlb_sched_pair #(
+      .GoldenWaitCycles(GoldenWaitCycles)
+  ) u_pair (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .admit_pair_start_p       (admit_group_start_p),
+      .admit_pair_window_len    (admit_group_desc.window_len),
+      .ctx_pair_chain_len_m1    (desc_q.word0.chain_len_m1),
+      .ctx_pair_divider_m1      (desc_q.word0.divider_m1),
+      .ctx_pair_reseed_interval (desc_q.word0.reseed_interval),
+      .ctx_pair_window_len      (desc_q.window_len),
+      .ctx_pair_running         (state_q == GRP_RUN),
+      .ctx_pair_seed_ok         (push_seed_ok),
+      .ctx_pair_golden_credit   (golden_credit),
+      .ctx_pair_goldens_all_sent(lead_group_goldens_all_sent),
+      .ctx_pair_seed_pop        (seed_pop),
+      .ctx_pair_golden_pop      (golden_pop),
+      .pair_ctx_golden_wait     (golden_wait)
+  );
+
+  // The host refuses a group request for fewer than two members. With one
+  // member left in the group, the previous mask is kept, and the member that
+  // left discards what reaches it.
+  logic [2:0] in_group_count;
+
+  assign in_group_count = 3'(in_group[0]) + 3'(in_group[1]) + 3'(in_group[2]) + 3'(in_group[3]);
+  assign request_mask   = (in_group_count >= 3'd2) ? in_group : last_mask_q;
+
+  // Next packet
+  always_comb begin
+    pkt_start      = 1'b0;
+    pkt_start_kind = GPKT_CFG;
+    // An abort or a group error in the cycle of the GO condition wins
+    if (req_load && !pkt_active_q && cpl_not_full && (in_group != '0) && !prog_group_abort &&
+        !group_error) begin
+      unique case (state_q)
+        GRP_CFG: begin
+          pkt_start      = 1'b1;
+          pkt_start_kind = memory_q ? GPKT_CFG2 : GPKT_CFG;
+        end
+        GRP_MASK: begin
+          pkt_start      = lead_group_mask_ready;
+          pkt_start_kind = memory_q ? GPKT_SETUP : GPKT_MASK;
+        end
+        GRP_PRELOAD, GRP_RUN: begin
+          pkt_start = (push_seed_ok || push_golden_ok) && !golden_wait;
+          if (push_seed_ok && push_golden_ok) pkt_start_kind = GPKT_SEED_GOLDEN;
+          else if (push_seed_ok) pkt_start_kind = GPKT_SEED;
+          else pkt_start_kind = GPKT_GOLDEN;
+        end
+        GRP_START: begin
+          pkt_start      = !sched_group_start_hold;
+          pkt_start_kind = GPKT_START;
+        end
+        GRP_GO: begin
+          pkt_start      = go_ready;
+          pkt_start_kind = GPKT_GO;
+        end
+        default: pkt_start = 1'b0;
+      endcase
+    end
+  end
+
+  assign cpl_push      = pkt_start;
+  assign cpl_push_kind = pkt_start_kind;
+
+  // First beat
+  always_comb begin
+    pkt_start_cmd     = '0;
+    pkt_start_cmd.dst = NodeW'(request_mask);
+    pkt_start_cmd.op  = OP_WRITE;
+    pkt_start_payload = '0;
+    unique case (pkt_start_kind)
+      GPKT_CFG: begin
+        pkt_start_cmd.addr = EpCfg0;
+        pkt_start_payload  = BeatIndexW'(3);
+      end
+      GPKT_CFG2: begin
+        pkt_start_cmd.addr = EpCfg2;
+        pkt_start_payload  = BeatIndexW'(1);
+      end
+      GPKT_MASK: begin
+        pkt_start_cmd.addr = EpMaskBase;
+        pkt_start_payload  = BeatIndexW'(StaticMaskWords);
+      end
+      GPKT_SETUP: begin
+        pkt_start_cmd.addr = EpMemSetupBase;
+        pkt_start_payload  = BeatIndexW'(SetupWords);
+      end
+      GPKT_SEED: begin
+        pkt_start_cmd.addr = EpSeedLo;
+        pkt_start_payload  = BeatIndexW'(3);
+      end
+      GPKT_SEED_GOLDEN: begin
+        pkt_start_cmd.addr = EpSeedLo;
+        pkt_start_payload  = BeatIndexW'(5);
+      end
+      GPKT_GOLDEN: begin
+        pkt_start_cmd.addr = EpGoldenLo;
+        pkt_start_payload  = BeatIndexW'(2);
+      end
+      GPKT_START: begin
+        pkt_start_cmd.addr = EpCtrl;
+        pkt_start_payload  = BeatIndexW'(1);
+      end
+      default: begin
+        pkt_start_cmd.addr = EpGo;
+        pkt_start_payload  = BeatIndexW'(1);
+      end
+    endcase
+    pkt_start_cmd.len = LenW'(pkt_start_payload);
+  end
+
+  // Payload beats
+  ep_cfg0_t cfg0_word;
+  ep_cfg1_t cfg1_word;
+  ep_cfg2_t cfg2_word;
+  ep_ctrl_t ctrl_word;
+
+  always_comb begin
+    cfg0_word                   = '0;
+    cfg0_word.reseed_interval   = desc_q.word0.reseed_interval;
+    cfg0_word.window_reset      = desc_q.word0.window_reset;
+    cfg0_word.settle            = desc_q.word0.settle;
+    cfg0_word.divider_m1        = desc_q.word0.divider_m1;
+    cfg0_word.chain_len_m1      = desc_q.word0.chain_len_m1;
+    cfg1_word.window_len        = desc_q.window_len;
+    cfg1_word.pattern_count     = desc_q.word0.pattern_count;
+    cfg2_word                   = '0;
+    cfg2_word.handshake_timeout = handshake_timeout_q;
+    ctrl_word                   = '0;
+    ctrl_word.tag               = tag_q;
+    ctrl_word.kind              = memory_q ? KIND_MEMORY : KIND_LOGIC;
+    ctrl_word.start             = 1'b1;
+    if (memory_q) begin
+      ctrl_word.mem_enable = mem_word0.mem_enable;
+      ctrl_word.bg_enable  = mem_word0.bg_enable;
+    end
+  end
+
+  always_comb begin
+    beat_data = '0;
+    unique case (pkt_kind_q)
+      GPKT_CFG: begin
+        if (pkt_beat_q == BeatIndexW'(1)) beat_data = cfg0_word;
+        else if (pkt_beat_q == BeatIndexW'(2)) beat_data = cfg1_word;
+        else beat_data = cfg2_word;
+      end
+      GPKT_CFG2:             beat_data = cfg2_word;
+      GPKT_MASK, GPKT_SETUP: beat_data = lead_group_mask_words[4'(pkt_beat_q-1'b1)];
+      GPKT_SEED, GPKT_SEED_GOLDEN: begin
+        unique case (pkt_beat_q)
+          BeatIndexW'(1): beat_data = lead_group_seed_head.prpg_seed[31:0];
+          BeatIndexW'(2): beat_data = lead_group_seed_head.prpg_seed[63:32];
+          BeatIndexW'(3): beat_data = lead_group_seed_head.mask_seed;
+          BeatIndexW'(4): beat_data = lead_group_golden_head[31:0];
+          default:        beat_data = lead_group_golden_head[63:32];
+        endcase
+      end
+      GPKT_GOLDEN: begin
+        if (pkt_beat_q == BeatIndexW'(1)) beat_data = lead_group_golden_head[31:0];
+        else beat_data = lead_group_golden_head[63:32];
+      end
+      GPKT_START:            beat_data = ctrl_word;
+      default:               beat_data = RingW'(1);
+    endcase
+  end
+
+  assign beat_last = (pkt_beat_q == pkt_payload_q);
+
+  logic beat_send;
+  assign beat_send = req_load && pkt_active_q;
+
+  assign seed_pop = beat_send && (pkt_beat_q == BeatIndexW'(3)) &&
+                    ((pkt_kind_q == GPKT_SEED) || (pkt_kind_q == GPKT_SEED_GOLDEN));
+  assign golden_pop = beat_send && beat_last &&
+                      ((pkt_kind_q == GPKT_GOLDEN) || (pkt_kind_q == GPKT_SEED_GOLDEN));
+
+  assign group_lead_seed_pop = seed_pop;
+  assign group_lead_golden_pop = golden_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_host_req_valid <= 1'b0;
+      group_host_req_last  <= 1'b0;
+      pkt_active_q         <= 1'b0;
+      pkt_kind_q           <= GPKT_CFG;
+      pkt_beat_q           <= '0;
+      pkt_payload_q        <= '0;
+    end else if (req_load) begin
+      if (pkt_active_q) begin
+        group_host_req_valid <= 1'b1;
+        group_host_req_last  <= beat_last;
+        pkt_beat_q           <= pkt_beat_q + 1'b1;
+        if (beat_last) pkt_active_q <= 1'b0;
+      end else if (pkt_start) begin
+        group_host_req_valid <= 1'b1;
+        group_host_req_last  <= (pkt_start_payload == '0);
+        pkt_active_q         <= (pkt_start_payload != '0);
+        pkt_kind_q           <= pkt_start_kind;
+        pkt_beat_q           <= BeatIndexW'(1);
+        pkt_payload_q        <= pkt_start_payload;
+      end else begin
+        group_host_req_valid <= 1'b0;
+        group_host_req_last  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      if (pkt_active_q) group_host_req_data <= beat_data;
+      else if (pkt_start) group_host_req_data <= pkt_start_cmd;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeds_sent_q   <= '0;
+      goldens_sent_q <= '0;
+      last_mask_q    <= '0;
+    end else if (admit_group_start_p) begin
+      seeds_sent_q   <= '0;
+      goldens_sent_q <= '0;
+      last_mask_q    <= admit_group_desc.word0.members;
+    end else begin
+      if (seed_pop) seeds_sent_q <= seeds_sent_q + 1'b1;
+      if (golden_pop) goldens_sent_q <= goldens_sent_q + 1'b1;
+      if (pkt_start) last_mask_q <= request_mask;
+    end
+  end
+
+  // ==========================================================================
+  // Session sequence
+  // ==========================================================================
+
+  logic channel_done;
+
+  assign channel_done = !pkt_active_q && !group_host_req_valid && (cpl_count_q == '0) &&
+                        host_sched_group_idle;
+
+  always_comb begin
+    state_d = state_q;
+    if (session_active && (prog_group_abort || group_error)) begin
+      state_d = GRP_ABORT;
+    end else if (session_active && (in_group == '0)) begin
+      state_d = GRP_DRAIN;
+    end else begin
+      unique case (state_q)
+        GRP_IDLE:             if (admit_group_start_p) state_d = GRP_CFG;
+        GRP_CFG:              if (pkt_start) state_d = GRP_MASK;
+        GRP_MASK:             if (pkt_start) state_d = memory_q ? GRP_START : GRP_PRELOAD;
+        GRP_PRELOAD:          if (preload_done && !pkt_active_q) state_d = GRP_START;
+        GRP_START:            if (pkt_start) state_d = GRP_GO;
+        GRP_GO:               if (pkt_start) state_d = GRP_RUN;
+        GRP_RUN:              ;
+        GRP_DRAIN, GRP_ABORT: if (channel_done) state_d = GRP_IDLE;
+        default:              state_d = GRP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_q <= GRP_IDLE;
+    else state_q <= state_d;
+  end
+
+  // ==========================================================================
+  // Register view
+  // ==========================================================================
+
+  always_comb begin
+    group_regs_status          = '0;
+    group_regs_status.active   = (state_q != GRP_IDLE);
+    group_regs_status.members  = members_q;
+    group_regs_status.in_group = (state_q == GRP_IDLE) ? '0 : in_group;
+    group_regs_status.tag      = tag_q;
+    unique case (state_q)
+      GRP_IDLE:                                  group_regs_status.state = GROUP_IDLE;
+      GRP_CFG, GRP_MASK, GRP_PRELOAD, GRP_START: group_regs_status.state = GROUP_SETUP;
+      GRP_GO:                                    group_regs_status.state = GROUP_GO_WAIT;
+      GRP_RUN, GRP_DRAIN:                        group_regs_status.state = GROUP_RUN;
+      default:                                   group_regs_status.state = GROUP_ABORT;
+    endcase
+  end
+
+  // Only the fields of a group session are used
+  logic unused_inputs;
+  assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, desc_q.mask_addr,
+                           desc_q.word0.domain, desc_q.word0.last, desc_q.word0.weight,
+                           desc_q.word0.kind, desc_q.word0.members, desc_q.word0.reserved0,
+                           desc_q.word0.reserved1, desc_q.word0.reserved2,
+                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1,
+                           mem_word0.reserved0, mem_word0.weight, mem_word0.last,
+                           mem_word0.reserved2, mem_word0.kind, mem_word0.domain,
+                           host_group_cpl.op, host_group_cpl.rdata, unused_cpl_pop_valid,
+                           admit_group_desc};
+
+endmodule
