@@ -52,6 +52,8 @@
 #define JLB_REPAIR_REQ         0x0CCu
 #define JLB_REPAIR_STATUS      0x0D0u
 #define JLB_MEM_FLAGS          0x0D4u
+#define JLB_GROUP_STATUS       0x0E0u
+#define JLB_GROUP_LINK_ERRORS  0x0E4u
 
 #define JLB_ID_VALUE           0x4A4C5301u
 
@@ -221,6 +223,25 @@
 #define JLB_MEM_FLAGS_SHIFT(d)          (8u * (unsigned)(d))
 #define JLB_MEM_FLAGS_MASK(d)           (0xFFu << JLB_MEM_FLAGS_SHIFT(d))
 
+/* GROUP_STATUS */
+#define JLB_GROUP_STATUS_ACTIVE         0x00000001u
+#define JLB_GROUP_STATUS_STATE_SHIFT    1u
+#define JLB_GROUP_STATUS_STATE_MASK     0x0000000Eu
+#define JLB_GROUP_STATE_IDLE            0u
+#define JLB_GROUP_STATE_SETUP           1u
+#define JLB_GROUP_STATE_GO_WAIT         2u
+#define JLB_GROUP_STATE_RUN             3u
+#define JLB_GROUP_STATE_ABORT           4u
+#define JLB_GROUP_STATUS_MEMBERS_SHIFT  4u
+#define JLB_GROUP_STATUS_MEMBERS_MASK   0x000000F0u
+#define JLB_GROUP_STATUS_IN_GROUP_SHIFT 8u
+#define JLB_GROUP_STATUS_IN_GROUP_MASK  0x00000F00u
+#define JLB_GROUP_STATUS_TAG_SHIFT      16u
+#define JLB_GROUP_STATUS_TAG_MASK       0x00FF0000u
+
+/* GROUP_LINK_ERRORS */
+#define JLB_GROUP_LINK_ERRORS_MASK      0x000000FFu
+
 /* ============================================================================
  * Test program descriptor (64 bytes, little-endian)
  * ============================================================================
@@ -242,6 +263,8 @@
 #define JLB_DESC_SETTLE_MASK            0x18u   /* byte 5 */
 #define JLB_DESC_WINDOW_RESET           0x20u   /* byte 5 */
 #define JLB_DESC_RESEED_BYTE            6u
+#define JLB_DESC_MEMBERS_BYTE           7u
+#define JLB_DESC_MEMBERS_MASK           0x0Fu   /* byte 7, 0 for one domain */
 #define JLB_DESC_WINDOW_BYTE            8u      /* 16 bits */
 #define JLB_DESC_SEED_ADDR_BYTE         16u     /* 32 bits */
 #define JLB_DESC_GOLDEN_ADDR_BYTE       24u     /* 32 bits */

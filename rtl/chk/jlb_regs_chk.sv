@@ -27,6 +27,8 @@ module jlb_regs_chk
     input verdict_e               sched_regs_repair_verdict,
     input logic [NumDomains-1:0]  sched_regs_power_return_p,
     input logic [NumDomains-1:0]  regs_sched_repair_req_p,
+    input logic                   host_regs_group_link_error_p,
+    input logic      [ 7:0]       group_link_error_count_q,
     input logic                   irq,
     input logic                   fc_alarm
 );
@@ -131,6 +133,20 @@ module jlb_regs_chk
 
   logic unused_inputs;
   assign unused_inputs = ^{apb_pslverr, cfg_q[CfgInject], apb_pstrb, regs_host_cfg};
+
+  // ==========================================================================
+  // Group link errors
+  // ==========================================================================
+
+  a_group_link_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+    (group_link_error_count_q == ($past(group_link_error_count_q) +
+                                  8'($past(host_regs_group_link_error_p) &&
+                                     ($past(group_link_error_count_q) != '1)))));
+
+  c_group_link_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    host_regs_group_link_error_p && (group_link_error_count_q == '1));
 
 endmodule
 

@@ -29,6 +29,7 @@ module jlb_regs
     input  logic                             host_regs_undeliverable_p,
     input  logic            [NumDomains-1:0] host_regs_link_error_p,
     input  logic            [NumDomains-1:0] host_regs_power_fail_p,
+    input  logic                             host_regs_group_link_error_p,
     // scheduler
     output sched_cfg_t                       regs_sched_cfg,
     output logic                             regs_sched_sw_start_p,
@@ -56,6 +57,7 @@ module jlb_regs
     input  logic            [NumMemories-1:0] sched_regs_mem_flags,
     input  logic            [NumDomains-1:0] sched_regs_mem_flags_clear_p,
     input  logic            [NumDomains-1:0] sched_regs_power_return_p,
+    input  group_status_t                    sched_regs_group_status,
     input  logic            [NumDomains-1:0] dom_repair_done,
     // external access
     input  logic                             auth_regs_unlocked,
@@ -94,6 +96,8 @@ module jlb_regs
   localparam logic [11:0] AddrRepairReq = 12'h0CC;
   localparam logic [11:0] AddrRepairStatus = 12'h0D0;
   localparam logic [11:0] AddrMemFlags = 12'h0D4;
+  localparam logic [11:0] AddrGroupStatus = 12'h0E0;
+  localparam logic [11:0] AddrGroupLinkErrors = 12'h0E4;
 
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
@@ -324,6 +328,7 @@ module jlb_regs
   logic         [NumDomains-1:0][LinkCountW-1:0] power_fail_count_q;
   logic         [NumDomains-1:0][           2:0] repair_verdict_q;
   logic         [NumDomains-1:0][NumMemories-1:0] mem_flags_q;
+  logic         [           7:0]                 group_link_error_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +344,7 @@ module jlb_regs
       power_fail_count_q    <= '0;
       repair_verdict_q      <= '0;
       mem_flags_q           <= '0;
+      group_link_error_count_q <= '0;
     end else begin
       if (sched_regs_repair_p) repair_verdict_q[sched_regs_repair_domain] <= sched_regs_repair_verdict;
 
@@ -366,6 +372,8 @@ module jlb_regs
         axi_error_count_q <= axi_error_count_q + 1'b1;
       if (sched_regs_axi_stray_p && (axi_stray_count_q != '1))
         axi_stray_count_q <= axi_stray_count_q + 1'b1;
+      if (host_regs_group_link_error_p && (group_link_error_count_q != '1))
+        group_link_error_count_q <= group_link_error_count_q + 1'b1;
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (host_regs_link_error_p[d] && (link_error_count_q[d] != '1))
           link_error_count_q[d] <= link_error_count_q[d] + 1'b1;
@@ -514,6 +522,14 @@ module jlb_regs
         read_data[19:8] = repair_verdict_q;
       end
       AddrMemFlags:      read_data = mem_flags_q;
+      AddrGroupStatus: begin
+        read_data[0]     = sched_regs_group_status.active;
+        read_data[3:1]   = sched_regs_group_status.state;
+        read_data[7:4]   = sched_regs_group_status.members;
+        read_data[11:8]  = sched_regs_group_status.in_group;
+        read_data[23:16] = sched_regs_group_status.tag;
+      end
+      AddrGroupLinkErrors: read_data[7:0] = group_link_error_count_q;
       AddrIntStatus:     read_data[NumInts-1:0] = int_status_q;
       AddrIntClear:      write_ok = 1'b1;
       AddrAlarmStatus:   read_data[NumAlarms-1:0] = alarm_status_q;

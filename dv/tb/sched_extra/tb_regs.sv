@@ -44,6 +44,8 @@ module tb_regs;
   localparam logic [11:0] RegParityStatus = 12'h0A4;
   localparam logic [11:0] RegAuthStatus = 12'h0A8;
   localparam logic [11:0] RegPowerFails = 12'h0B4;
+  localparam logic [11:0] RegGroupStatus = 12'h0E0;
+  localparam logic [11:0] RegGroupLinkErrors = 12'h0E4;
   localparam logic [11:0] RegRepairBase = 12'h0C0;
   localparam logic [11:0] RegRepairAutoEn = 12'h0C4;
   localparam logic [11:0] RegRepairWeight = 12'h0C8;
@@ -139,6 +141,8 @@ module tb_regs;
   logic [NumMemories-1:0] sched_regs_mem_flags;
   logic [NumDomains-1:0] sched_regs_mem_flags_clear_p;
   logic [NumDomains-1:0] sched_regs_power_return_p;
+  logic                  host_regs_group_link_error_p;
+  group_status_t         sched_regs_group_status;
   logic [NumDomains-1:0] dom_repair_done;
   logic [          31:0] param_prdata;
   logic                  param_pslverr;
@@ -169,6 +173,7 @@ module tb_regs;
       .host_regs_undeliverable_p (host_regs_undeliverable_p),
       .host_regs_link_error_p    (host_regs_link_error_p),
       .host_regs_power_fail_p    (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
       .regs_sched_cfg            (regs_sched_cfg),
       .regs_sched_sw_start_p     (regs_sched_sw_start_p),
       .regs_sched_sw_abort_p     (regs_sched_sw_abort_p),
@@ -195,6 +200,7 @@ module tb_regs;
       .sched_regs_mem_flags      (sched_regs_mem_flags),
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p (sched_regs_power_return_p),
+      .sched_regs_group_status   (sched_regs_group_status),
       .dom_repair_done           (dom_repair_done),
       .auth_regs_unlocked        (1'b0),
       .auth_regs_lockout         (1'b0),
@@ -226,6 +232,7 @@ module tb_regs;
       .host_regs_undeliverable_p (1'b0),
       .host_regs_link_error_p    ('0),
       .host_regs_power_fail_p    ('0),
+      .host_regs_group_link_error_p(1'b0),
       .regs_sched_cfg            (param_sched_cfg),
       .regs_sched_sw_start_p     (),
       .regs_sched_sw_abort_p     (),
@@ -252,6 +259,7 @@ module tb_regs;
       .sched_regs_mem_flags      ('0),
       .sched_regs_mem_flags_clear_p('0),
       .sched_regs_power_return_p ('0),
+      .sched_regs_group_status   ('0),
       .dom_repair_done           ('0),
       .auth_regs_unlocked        (1'b0),
       .auth_regs_lockout         (1'b0),
@@ -549,6 +557,51 @@ module tb_regs;
     transfer(1'b1, RegPowerFails, 32'h0, data, slverr_seen);
     if (!slverr_seen) fail("write to POWER_FAILS without PSLVERR");
     expect_reg(RegPowerFails, 32'hFFFF_FFFF, "POWER_FAILS after a refused write");
+  endtask
+
+  // GROUP_STATUS fields and the saturating GROUP_LINK_ERRORS count, both read
+  // only, with no interrupt for a group link error
+  task automatic test_group_regs();
+    logic [31:0] data;
+    expect_reg(RegGroupStatus, 32'h0, "GROUP_STATUS after reset");
+    expect_reg(RegGroupLinkErrors, 32'h0, "GROUP_LINK_ERRORS after reset");
+
+    @(negedge clk);
+    sched_regs_group_status.active = 1'b1;
+    sched_regs_group_status.state = GROUP_GO_WAIT;
+    sched_regs_group_status.members = 4'b1101;
+    sched_regs_group_status.in_group = 4'b0101;
+    sched_regs_group_status.tag = 8'hA7;
+    expect_reg(RegGroupStatus, 32'h00A7_05D5, "GROUP_STATUS fields");
+    @(negedge clk);
+    sched_regs_group_status.active = 1'b0;
+    sched_regs_group_status.state = GROUP_IDLE;
+    sched_regs_group_status.in_group = '0;
+    expect_reg(RegGroupStatus, 32'h00A7_00D0, "GROUP_STATUS after the session");
+
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      host_regs_group_link_error_p = 1'b1;
+      @(negedge clk);
+      host_regs_group_link_error_p = 1'b0;
+    end
+    repeat (2) @(posedge clk);
+    expect_reg(RegGroupLinkErrors, 32'h0000_0003, "GROUP_LINK_ERRORS count");
+    expect_reg(RegLinkErrors, 32'h0, "LINK_ERRORS after group link errors");
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after group link errors");
+
+    @(negedge clk);
+    host_regs_group_link_error_p = 1'b1;
+    repeat (300) @(negedge clk);
+    host_regs_group_link_error_p = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(RegGroupLinkErrors, 32'h0000_00FF, "GROUP_LINK_ERRORS saturated");
+
+    transfer(1'b1, RegGroupLinkErrors, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write to GROUP_LINK_ERRORS without PSLVERR");
+    transfer(1'b1, RegGroupStatus, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write to GROUP_STATUS without PSLVERR");
+    expect_reg(RegGroupLinkErrors, 32'h0000_00FF, "GROUP_LINK_ERRORS after a refused write");
   endtask
 
   // CTRL.CLEAR_REFUSED clears the sticky STATUS bit and gives no start or abort
@@ -1095,6 +1148,8 @@ module tb_regs;
     sched_regs_mem_flags = '0;
     sched_regs_mem_flags_clear_p = '0;
     sched_regs_power_return_p = '0;
+    host_regs_group_link_error_p = 1'b0;
+    sched_regs_group_status = '0;
     dom_repair_done = '0;
     for (int d = 0; d < NumDomains; d++) repair_req_pulses[d] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_write";
@@ -1119,6 +1174,7 @@ module tb_regs;
       "inject_verdict": test_inject_verdict();
       "repair_regs":   test_repair_regs();
       "repair_events": test_repair_events();
+      "group_regs":    test_group_regs();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
