@@ -185,6 +185,26 @@ module jlb_top
   logic            [NumMemories-1:0]            sched_regs_mem_flags;
   logic            [ NumDomains-1:0]            sched_regs_mem_flags_clear_p;
   logic            [ NumDomains-1:0]            sched_regs_power_return_p;
+  group_status_t                                sched_regs_group_status;
+  logic                                         group_host_req_valid;
+  logic                                         group_host_req_last;
+  logic            [      RingW-1:0]            group_host_req_data;
+  logic                                         host_group_req_ready;
+  logic                                         host_group_cpl_valid;
+  chan_cpl_t                                    host_group_cpl;
+  logic                                         host_sched_group_idle;
+  logic                                         host_regs_group_link_error_p;
+
+  // Group channel of the ring host, tied off until the host serves it. Ready
+  // high takes every beat, and no completion ever comes.
+  assign host_group_req_ready         = 1'b1;
+  assign host_group_cpl_valid         = 1'b0;
+  assign host_group_cpl               = '0;
+  assign host_sched_group_idle        = 1'b1;
+  assign host_regs_group_link_error_p = 1'b0;
+
+  logic unused_group_request;
+  assign unused_group_request = ^{group_host_req_valid, group_host_req_last, group_host_req_data};
 
   jlb_regs #(
       .RepairBaseReset(RepairBaseReset),
@@ -207,6 +227,7 @@ module jlb_top
       .host_regs_undeliverable_p   (host_regs_undeliverable_p),
       .host_regs_link_error_p      (host_regs_link_error_p),
       .host_regs_power_fail_p      (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
       .regs_sched_cfg              (regs_sched_cfg),
       .regs_sched_sw_start_p       (regs_sched_sw_start_p),
       .regs_sched_sw_abort_p       (regs_sched_sw_abort_p),
@@ -236,6 +257,7 @@ module jlb_top
       .sched_regs_mem_flags        (sched_regs_mem_flags),
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p   (sched_regs_power_return_p),
+      .sched_regs_group_status     (sched_regs_group_status),
       .dom_repair_done             (dom_repair_done),
       .irq                         (irq),
       .fc_alarm                    (fc_alarm)
@@ -271,6 +293,13 @@ module jlb_top
       .host_sched_status_valid     (host_sched_status_valid),
       .host_sched_status           (host_sched_status),
       .host_sched_idle             (host_sched_idle),
+      .group_host_req_valid        (group_host_req_valid),
+      .group_host_req_last         (group_host_req_last),
+      .group_host_req_data         (group_host_req_data),
+      .host_group_req_ready        (host_group_req_ready),
+      .host_group_cpl_valid        (host_group_cpl_valid),
+      .host_group_cpl              (host_group_cpl),
+      .host_sched_group_idle       (host_sched_group_idle),
       .sched_ep_abort              (sched_ep_abort),
       .ep_sched_idle               (ep_sched_idle),
       .dom_pwr_on                  (dom_pwr_on_sync),
@@ -306,6 +335,7 @@ module jlb_top
       .sched_regs_mem_flags        (sched_regs_mem_flags),
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p   (sched_regs_power_return_p),
+      .sched_regs_group_status     (sched_regs_group_status),
       .fc_event_valid              (fc_event_valid),
       .fc_event_domain             (fc_event_domain),
       .fc_event_verdict            (fc_event_verdict)
