@@ -70,7 +70,21 @@ module jlb_sched_chk
     input logic                                       fuse_shadow_valid,
     input logic         [NumDomains-1:0]              regs_sched_repair_req_p,
     input logic         [NumDomains-1:0]              sched_regs_repair_pending,
-    input logic         [NumDomains-1:0]              sched_regs_power_return_p
+    input logic         [NumDomains-1:0]              sched_regs_power_return_p,
+    input logic                                       admit_ctx_group,
+    input logic                                       admit_head_group,
+    input logic                                       admit_head_lone,
+    input logic                                       group_host_req_valid,
+    input logic                                       group_host_req_last,
+    input logic         [     RingW-1:0]              group_host_req_data,
+    input logic                                       host_group_req_ready,
+    input logic                                       host_group_cpl_valid,
+    input chan_cpl_t                                  host_group_cpl,
+    input group_status_t                              sched_regs_group_status,
+    input logic                                       group_ctx_start_cpl_p,
+    input logic                                       group_ctx_error,
+    input logic         [NumDomains-1:0]              ctx_group_go_ready,
+    input logic         [NumDomains-1:0]              ctx_group_fetch_error
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -92,14 +106,18 @@ module jlb_sched_chk
 
   // A repair is admitted with REPAIR_WEIGHT of the decision cycle
   logic [WeightW-1:0] repair_weight_q;
-  logic [WeightW-1:0] admitted_weight;
+  logic [   SumW-1:0] admitted_weight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) repair_weight_q <= '0;
     else repair_weight_q <= regs_sched_cfg.repair_weight;
   end
 
-  assign admitted_weight = admit_ctx_repair ? repair_weight_q : admit_ctx_desc.word0.weight;
+  // A group holds the descriptor weight once per member
+  assign admitted_weight = admit_ctx_repair ? SumW'(repair_weight_q) :
+                           admit_ctx_group ? SumW'(admit_ctx_desc.word0.weight) *
+                                             SumW'($countones(admit_ctx_desc.word0.members)) :
+                                             SumW'(admit_ctx_desc.word0.weight);
 
   // A budget lowered by software never preempts a session, so the standing
   // check is suspended from the cycle of the lowering until the held weight
@@ -132,7 +150,9 @@ module jlb_sched_chk
     weight_held_sum <= SumW'(regs_sched_cfg.budget));
 
   a_one_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(admit_ctx_start_p));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(admit_ctx_start_p) ||
+    (admit_ctx_group && !admit_ctx_repair &&
+     (admit_ctx_start_p == admit_ctx_desc.word0.members)));
 
   // ==========================================================================
   // AXI read address channel
@@ -413,11 +433,14 @@ module jlb_sched_chk
 
   // Descriptors of the running program in fetch order
   typedef struct packed {
-    logic               error;
-    logic               invalid;
-    logic               memory;
-    logic [DomIdxW-1:0] domain;
-    logic [WeightW-1:0] weight;
+    logic                  error;
+    logic                  invalid;
+    logic                  memory;
+    logic [DomIdxW-1:0]    domain;
+    logic [WeightW-1:0]    weight;
+    logic [NumDomains-1:0] domains;
+    logic                  group;
+    logic [SumW-1:0]       total;
   } program_desc_t;
 
   logic                desc_beat;
@@ -462,7 +485,15 @@ module jlb_sched_chk
     endcase
     desc_new.domain = desc_word0_q.domain;
     desc_new.weight = desc_word0_q.weight;
+    desc_new.group = ($countones(desc_word0_q.members) >= 2);
+    desc_new.domains = (desc_word0_q.members != '0) ? desc_word0_q.members :
+                                                       (NumDomains'(1) << desc_word0_q.domain);
+    desc_new.total = SumW'(desc_word0_q.weight) * SumW'($countones(desc_new.domains));
   end
+
+  function automatic logic [DomIdxW-1:0] lowest_domain(input logic [NumDomains-1:0] domains);
+    for (int d = NumDomains - 1; d >= 0; d--) if (domains[d]) lowest_domain = DomIdxW'(d);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,12 +539,13 @@ module jlb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ((admit_ctx_start_p != '0) && !admit_ctx_repair) |->
       ((program_count_q != '0) && !program_head.error &&
-       (admit_ctx_start_p == (NumDomains'(1) << program_head.domain)) &&
+       (admit_ctx_start_p == program_head.domains) && (admit_ctx_group == program_head.group) &&
        (admit_ctx_desc.word0.weight == program_head.weight)));
 
   a_skip_in_program_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    desc_skipped |-> ((program_count_q != '0) && (admit_report_domain == program_head.domain)));
+    desc_skipped |-> ((program_count_q != '0) &&
+                      (admit_report_domain == lowest_domain(program_head.domains))));
 
   // Repair requests raised or pending, which hold a MEMORY head of their domain
   // A low power flag counts from the eighth cycle after the reset release
@@ -558,16 +590,25 @@ module jlb_sched_chk
   logic [BudgetW-1:0] budget_prev_q;
   logic [   SumW-1:0] held_with_head;
 
-  assign held_with_head = weight_held_sum + SumW'(program_head.weight);
-  assign head_memory_ready = !repair_held[program_head.domain] &&
-                             (dom_repair_done[program_head.domain] ||
-                              !regs_sched_cfg.repair_auto_enable[program_head.domain]);
+  // A group needs every member ready, no repair request of any member and no
+  // group session running
+  logic [NumDomains-1:0] head_domains;
+
+  assign head_domains = program_head.domains;
+  assign held_with_head = weight_held_sum + program_head.total;
+  assign head_memory_ready = ((head_domains & repair_held) == '0) &&
+                             ((head_domains & ~dom_repair_done &
+                               regs_sched_cfg.repair_auto_enable) == '0);
   assign head_ready = prog_admit_enable && !prog_admit_flush && (program_count_q != '0) &&
                       !program_head.error && !program_head.invalid &&
+                      ($countones(head_domains) != 1 || !program_head.group) &&
+                      (program_head.group || (program_head.domains ==
+                                              (NumDomains'(1) << program_head.domain))) &&
                       (!program_head.memory || head_memory_ready) &&
-                      dom_pwr_on[program_head.domain] && ctx_admit_idle[program_head.domain] &&
-                      ep_sched_idle[program_head.domain] &&
-                      host_sched_idle[program_head.domain] &&
+                      (!program_head.group || ((head_domains & repair_held) == '0)) &&
+                      (!program_head.group || !sched_regs_group_status.active) &&
+                      ((head_domains & ~(dom_pwr_on & ctx_admit_idle & ep_sched_idle &
+                                         host_sched_idle)) == '0) &&
                       (held_with_head <= SumW'(regs_sched_cfg.budget));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -719,12 +760,139 @@ module jlb_sched_chk
   end
 
   // ==========================================================================
-  // Cover points
+  // Group sessions
   // ==========================================================================
 
   logic admit_examined;
 
   assign admit_examined = admit_head_valid && !admit_head_error;
+
+  chan_cmd_t             group_cmd;
+  logic                  group_open_q;
+  logic                  group_cmd_fire;
+  logic [NumDomains-1:0] group_in;
+  logic [NumDomains-1:0] group_members;
+  logic                  group_active;
+
+  assign group_cmd      = chan_cmd_t'(group_host_req_data);
+  assign group_cmd_fire = group_host_req_valid && host_group_req_ready && !group_open_q;
+  assign group_in       = sched_regs_group_status.in_group;
+  assign group_members  = sched_regs_group_status.members;
+  assign group_active   = sched_regs_group_status.active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_open_q <= 1'b0;
+    else if (group_host_req_valid && host_group_req_ready) group_open_q <= !group_host_req_last;
+  end
+
+  // At most one group session, admitted only while none runs
+  a_one_group_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((admit_ctx_start_p != '0) && admit_ctx_group) |-> !group_active);
+
+  // Group writes only, of a served length, to two or more members, and
+  // nothing to a member that has left while two or more remain
+  a_group_request :
+  assert property (@(posedge clk) disable iff (!rst_n) group_cmd_fire |->
+    ((group_cmd.op == OP_WRITE) && (group_cmd.len != '0) && (group_cmd.len <= LenW'(MaxPayload)) &&
+     ($countones(group_cmd.dst) >= 2) && ((group_cmd.dst & ~group_members) == '0)));
+
+  a_group_no_left_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (group_cmd_fire && ($countones(group_in) >= 2)) |-> (group_cmd.dst == group_in));
+
+  // GO goes out only when every member still in the group is ready for it
+  a_group_go_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (group_cmd_fire && (group_cmd.addr == EpGo)) |-> ((group_in & ~ctx_group_go_ready) == '0));
+
+  // A member whose tagged status shows ENDED after the START completion has
+  // left two cycles later
+  logic group_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_started_q <= 1'b0;
+    else if (admit_ctx_group && (admit_ctx_start_p != '0)) group_started_q <= 1'b0;
+    else if (group_ctx_start_cpl_p) group_started_q <= 1'b1;
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_group_leave
+    a_group_ended_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (group_started_q && group_in[d] && host_sched_status_valid[d] &&
+       (host_sched_status[d].tag == sched_regs_group_status.tag) &&
+       (host_sched_status[d].state == SESS_ENDED) && !prog_admit_flush) |-> ##2 !group_in[d]);
+  end
+
+  // Requests by type, counts, mask changes, leaves, errors and skips
+  logic group_setup;
+  logic group_go_left;
+
+  assign group_setup   = (sched_regs_group_status.state == GROUP_SETUP);
+  assign group_go_left = (group_in != group_members);
+
+  c_group_config :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.addr == EpCfg0));
+  c_group_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.addr == EpMaskBase));
+  c_group_setup_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.addr == EpMemSetupBase));
+  c_group_preload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && group_setup && (group_cmd.addr == EpSeedLo));
+  c_group_start :
+  cover property (@(posedge clk) disable iff (!rst_n) group_cmd_fire && (group_cmd.addr == EpCtrl));
+  c_group_go :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.addr == EpGo) && !group_go_left);
+  c_group_go_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.addr == EpGo) && group_go_left);
+  c_group_refill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (sched_regs_group_status.state == GROUP_RUN) &&
+      ((group_cmd.addr == EpSeedLo) || (group_cmd.addr == EpGoldenLo)));
+  c_group_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_ctx_group && ($countones(admit_ctx_start_p) == 2));
+  c_group_three :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_ctx_group && ($countones(admit_ctx_start_p) == 3));
+  c_group_four :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_ctx_group && ($countones(admit_ctx_start_p) == 4));
+  c_group_mask_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && (group_cmd.dst != group_members));
+  c_group_member_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_active && ($past(group_in) & ~group_in) != '0 && (group_in != '0));
+  c_group_link_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_ctx_error && host_group_cpl_valid && host_group_cpl.link_error);
+  c_group_axi_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_ctx_error && (ctx_group_fetch_error != '0));
+  c_group_power_loss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_ctx_error && ((group_in & ~dom_pwr_on) != '0));
+  c_group_skip_heavy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && admit_head_group && !admit_head_invalid && admit_head_too_heavy);
+  c_group_skip_unpowered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admit_examined && admit_head_group && !admit_head_invalid && !admit_head_too_heavy &&
+      admit_head_unpowered);
+  c_group_skip_lone :
+  cover property (@(posedge clk) disable iff (!rst_n) admit_examined && admit_head_lone);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
 
   // Program started by each trigger
   c_trigger_sw :
@@ -790,7 +958,7 @@ module jlb_sched_chk
       !admit_head_unpowered && !admit_head_repair_wait && admit_head_unrepaired);
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc};
+  assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc, host_group_cpl};
 
 endmodule
 
@@ -809,5 +977,7 @@ bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
     .admit_head_fits     (u_admit.head_fits),
     .admit_ctx_repair    (u_admit.admit_ctx_repair),
     .admit_head_repair_wait(u_admit.head_repair_wait),
-    .admit_head_unrepaired(u_admit.head_unrepaired)
+    .admit_head_unrepaired(u_admit.head_unrepaired),
+    .admit_head_group    (u_admit.head_group),
+    .admit_head_lone     (u_admit.head_lone)
 );
