@@ -1,0 +1,1152 @@
+// ============================================================================
+// tb_sched_group.sv
+// Scheduler testbench for group sessions
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_sched_group;
+  import jlb_pkg::*;
+  import jlb_sched_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned CplLatency = 6;
+  localparam int unsigned StatusLatency = 3;
+  localparam int unsigned AbortCycles = 5;
+  localparam logic [31:0] ProgramBase = 32'h0002_0000;
+  localparam logic [31:0] SeedBase = 32'h0004_0000;
+  localparam logic [31:0] GoldenBase = 32'h0006_0000;
+  localparam logic [31:0] MaskBase = 32'h0008_0000;
+  localparam int unsigned GroupChannel = NumDomains;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        axi_arvalid;
+  logic                                        axi_arready;
+  logic            [    AxiIdW-1:0]            axi_arid;
+  logic            [  AxiAddrW-1:0]            axi_araddr;
+  logic            [           7:0]            axi_arlen;
+  logic            [           2:0]            axi_arsize;
+  logic            [           1:0]            axi_arburst;
+  logic                                        axi_arlock;
+  logic            [           3:0]            axi_arcache;
+  logic            [           2:0]            axi_arprot;
+  logic            [           3:0]            axi_arqos;
+  logic                                        axi_rvalid;
+  logic                                        axi_rready;
+  logic            [  AxiDataW-1:0]            axi_rdata;
+  logic            [           1:0]            axi_rresp;
+  logic                                        axi_rlast;
+  logic            [NumDomains-1:0]            chan_host_req_valid;
+  logic            [NumDomains-1:0]            chan_host_req_last;
+  logic            [NumDomains-1:0][RingW-1:0] chan_host_req_data;
+  logic            [NumDomains-1:0]            host_chan_cpl_valid;
+  chan_cpl_t       [NumDomains-1:0]            host_chan_cpl;
+  logic            [NumDomains-1:0]            host_sched_status_valid;
+  status_word_t    [NumDomains-1:0]            host_sched_status;
+  logic            [NumDomains-1:0]            host_sched_idle;
+  logic                                        group_host_req_valid;
+  logic                                        group_host_req_last;
+  logic            [     RingW-1:0]            group_host_req_data;
+  logic                                        host_group_cpl_valid;
+  chan_cpl_t                                   host_group_cpl;
+  logic                                        host_sched_group_idle;
+  logic            [NumDomains-1:0]            sched_ep_abort;
+  logic            [NumDomains-1:0]            ep_sched_idle;
+  logic            [NumDomains-1:0]            dom_pwr_on;
+  logic                                        abort_req;
+  sched_cfg_t                                  cfg;
+  logic                                        sw_start_p;
+  logic                                        sw_abort_p;
+  logic                                        prog_end_p;
+  prog_result_e                                prog_result;
+  logic                                        verdict_p;
+  logic            [   DomIdxW-1:0]            verdict_domain;
+  verdict_e                                    verdict;
+  group_status_t                               group_status;
+  logic                                        fc_event_valid;
+  logic            [   DomIdxW-1:0]            fc_event_domain;
+  logic            [           2:0]            fc_event_verdict;
+
+  initial clk = 1'b0;
+  always #1.111ns clk = !clk;
+
+  jlb_sched u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .por_n                       (rst_n),
+      .axi_arvalid                 (axi_arvalid),
+      .axi_arready                 (axi_arready),
+      .axi_arid                    (axi_arid),
+      .axi_araddr                  (axi_araddr),
+      .axi_arlen                   (axi_arlen),
+      .axi_arsize                  (axi_arsize),
+      .axi_arburst                 (axi_arburst),
+      .axi_arlock                  (axi_arlock),
+      .axi_arcache                 (axi_arcache),
+      .axi_arprot                  (axi_arprot),
+      .axi_arqos                   (axi_arqos),
+      .axi_rvalid                  (axi_rvalid),
+      .axi_rready                  (axi_rready),
+      .axi_rid                     ('0),
+      .axi_rdata                   (axi_rdata),
+      .axi_rresp                   (axi_rresp),
+      .axi_rlast                   (axi_rlast),
+      .chan_host_req_valid         (chan_host_req_valid),
+      .chan_host_req_last          (chan_host_req_last),
+      .chan_host_req_data          (chan_host_req_data),
+      .host_chan_req_ready         ('1),
+      .host_chan_cpl_valid         (host_chan_cpl_valid),
+      .host_chan_cpl               (host_chan_cpl),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .group_host_req_valid        (group_host_req_valid),
+      .group_host_req_last         (group_host_req_last),
+      .group_host_req_data         (group_host_req_data),
+      .host_group_req_ready        (1'b1),
+      .host_group_cpl_valid        (host_group_cpl_valid),
+      .host_group_cpl              (host_group_cpl),
+      .host_sched_group_idle       (host_sched_group_idle),
+      .sched_ep_abort              (sched_ep_abort),
+      .ep_sched_idle               (ep_sched_idle),
+      .dom_pwr_on                  (dom_pwr_on),
+      .dom_repair_done             ('1),
+      .fuse_shadow_valid           (1'b1),
+      .key_on                      (1'b0),
+      .key_off                     (1'b0),
+      .abort_req                   (abort_req),
+      .auth_sched_relock_p         (1'b0),
+      .regs_sched_cfg              (cfg),
+      .regs_sched_sw_start_p       (sw_start_p),
+      .regs_sched_sw_abort_p       (sw_abort_p),
+      .sched_regs_state            (),
+      .sched_regs_start_refused_p  (),
+      .sched_regs_overrun_p        (),
+      .sched_regs_prog_end_p       (prog_end_p),
+      .sched_regs_prog_result      (prog_result),
+      .sched_regs_prog_alarm_p     (),
+      .sched_regs_verdict_p        (verdict_p),
+      .sched_regs_verdict_domain   (verdict_domain),
+      .sched_regs_verdict          (verdict),
+      .sched_regs_fail_valid_p     (),
+      .sched_regs_fail             (),
+      .sched_regs_axi_error_p      (),
+      .sched_regs_axi_stray_p      (),
+      .regs_sched_repair_req_p     ('0),
+      .sched_regs_repair_pending   (),
+      .sched_regs_repair_p         (),
+      .sched_regs_repair_domain    (),
+      .sched_regs_repair_verdict   (),
+      .sched_regs_mem_flags_p      (),
+      .sched_regs_mem_flags_domain (),
+      .sched_regs_mem_flags        (),
+      .sched_regs_mem_flags_clear_p(),
+      .sched_regs_power_return_p   (),
+      .sched_regs_group_status     (group_status),
+      .fc_event_valid              (fc_event_valid),
+      .fc_event_domain             (fc_event_domain),
+      .fc_event_verdict            (fc_event_verdict)
+  );
+
+  // ==========================================================================
+  // Errors and watchdog
+  // ==========================================================================
+
+  int unsigned cycle;
+  int unsigned errors;
+  string       first_error;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  task automatic fail(input string reason);
+    if (errors == 0) first_error = reason;
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, reason);
+  endtask
+
+  // ==========================================================================
+  // Memory
+  // ==========================================================================
+
+  logic [63:0] mem_words[logic [31:0]];
+  bit          mem_error[logic [31:0]];
+  int unsigned mem_reads[logic [31:0]];
+
+  typedef struct {
+    logic [31:0] addr;
+    int          beats;
+  } burst_t;
+
+  burst_t bursts[$];
+
+  function automatic logic [63:0] mem_read(input logic [31:0] addr);
+    return mem_words.exists(addr) ? mem_words[addr] : 64'h0;
+  endfunction
+
+  assign axi_arready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_arvalid && axi_arready) begin
+      burst_t burst;
+      burst.addr  = axi_araddr;
+      burst.beats = int'(axi_arlen) + 1;
+      bursts.push_back(burst);
+      for (int b = 0; b < burst.beats; b++) begin
+        logic [31:0] addr;
+        addr = axi_araddr + 32'(8 * b);
+        mem_reads[addr] = mem_reads.exists(addr) ? mem_reads[addr] + 1 : 1;
+      end
+    end
+  end
+
+  int unsigned beat_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rvalid <= 1'b0;
+      beat_index <= 0;
+    end else if (axi_rvalid && axi_rready) begin
+      axi_rvalid <= 1'b0;
+      if (axi_rlast) begin
+        void'(bursts.pop_front());
+        beat_index <= 0;
+      end else begin
+        beat_index <= beat_index + 1;
+      end
+    end else if (bursts.size() != 0 && !axi_rvalid) begin
+      logic [31:0] addr;
+      addr = bursts[0].addr + 32'(8 * beat_index);
+      axi_rvalid <= 1'b1;
+      axi_rdata  <= mem_read(addr);
+      axi_rresp  <= mem_error.exists(addr) ? 2'b10 : 2'b00;
+      axi_rlast  <= (beat_index == bursts[0].beats - 1);
+    end
+  end
+
+  // ==========================================================================
+  // Endpoint models
+  // ==========================================================================
+
+  // Each endpoint follows the session states of the specification: START
+  // isolates, a group session waits for GO, every pattern takes a seed at its
+  // start and every window end a golden, and ENDED reports the verdict
+  typedef struct {
+    chan_cmd_t   cmd;
+    logic [31:0] payload[$];
+  } request_t;
+
+  sess_state_e  ep_state        [NumDomains];
+  logic [7:0]   ep_tag          [NumDomains];
+  bit           ep_group        [NumDomains];
+  bit           ep_memory       [NumDomains];
+  bit           ep_member_flag  [NumDomains];
+  verdict_e     ep_verdict      [NumDomains];
+  int           ep_seeds        [NumDomains];
+  int           ep_goldens      [NumDomains];
+  int           ep_seeds_used   [NumDomains];
+  int           ep_goldens_used [NumDomains];
+  int           ep_pattern      [NumDomains];
+  int           ep_timer        [NumDomains];
+  int           ep_patterns     [NumDomains];
+  int           ep_window       [NumDomains];
+  int           ep_reseed       [NumDomains];
+  logic [63:0]  ep_seed_lo      [NumDomains];
+  logic [31:0]  ep_seed_words   [NumDomains][3];
+  logic [31:0]  ep_golden_lo    [NumDomains];
+  logic [95:0]  ep_applied_seeds[NumDomains][$];
+  logic [63:0]  ep_applied_goldens[NumDomains][$];
+  bit           ep_seed_taken   [NumDomains];
+
+  // Test settings per domain
+  int           iso_cycles      [NumDomains];
+  int           pattern_cycles  [NumDomains];
+  bit           iso_error       [NumDomains];
+  int           end_error_after [NumDomains];
+  int           overflows       [NumDomains];
+  int           early_go        [NumDomains];
+
+  status_word_t status_queue    [NumDomains][$];
+  int unsigned  status_due      [NumDomains][$];
+  status_word_t last_status     [NumDomains];
+
+  function automatic status_word_t ep_word(input int d);
+    status_word_t word;
+    word                  = '0;
+    word.tag              = ep_tag[d];
+    word.state            = ep_state[d];
+    word.verdict          = (ep_state[d] == SESS_ENDED) ? ep_verdict[d] : VERDICT_NONE;
+    word.seeds_used_low   = 4'(ep_seeds_used[d]);
+    word.goldens_used_low = 4'(ep_goldens_used[d]);
+    return word;
+  endfunction
+
+  task automatic send_status(input int d);
+    status_queue[d].push_back(ep_word(d));
+    status_due[d].push_back(cycle + StatusLatency);
+  endtask
+
+  task automatic enter(input int d, input sess_state_e state);
+    ep_state[d] = state;
+    ep_timer[d] = 0;
+    // the buffers empty at the end of every session, as DR-7 has it
+    if (state == SESS_ENDED) begin
+      ep_member_flag[d] = 1'b0;
+      ep_seeds[d] = 0;
+      ep_goldens[d] = 0;
+    end
+    send_status(d);
+  endtask
+
+  // One write word at a register address
+  task automatic ep_write(input int d, input logic [10:0] addr, input logic [31:0] data,
+                          input bit group);
+    if (group && !ep_member_flag[d] && (addr == EpSeedPush || addr == EpGoldenPush)) return;
+    unique case (addr)
+      EpCfg0: begin
+        ep_member_flag[d] = group;
+        if (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED) begin
+          ep_seeds[d] = 0;
+          ep_goldens[d] = 0;
+        end
+        ep_reseed[d] = int'(data[31:24]);
+      end
+      EpCfg1: begin
+        ep_member_flag[d] = group;
+        ep_patterns[d] = int'(data[15:0]);
+        ep_window[d] = int'(data[31:16]);
+      end
+      EpCfg2: ep_member_flag[d] = group;
+      EpSeedLo: ep_seed_words[d][0] = data;
+      EpSeedHi: ep_seed_words[d][1] = data;
+      EpSeedPush: begin
+        ep_seed_words[d][2] = data;
+        if (ep_seeds[d] >= SeedBufDepth) begin
+          overflows[d]++;
+          fail($sformatf("seed buffer overflow at domain %0d", d));
+        end else begin
+          ep_seeds[d]++;
+          ep_applied_seeds[d].push_back({ep_seed_words[d][2], ep_seed_words[d][1],
+                                         ep_seed_words[d][0]});
+        end
+      end
+      EpGoldenLo: ep_golden_lo[d] = data;
+      EpGoldenPush: begin
+        if (ep_goldens[d] >= GoldenBufDepth) begin
+          overflows[d]++;
+          fail($sformatf("golden buffer overflow at domain %0d", d));
+        end else begin
+          ep_goldens[d]++;
+          ep_applied_goldens[d].push_back({data, ep_golden_lo[d]});
+        end
+      end
+      EpCtrl: begin
+        ep_ctrl_t ctrl;
+        ctrl = ep_ctrl_t'(data);
+        if (ctrl.start && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
+          ep_tag[d] = ctrl.tag;
+          ep_group[d] = group;
+          ep_seeds_used[d] = 0;
+          ep_goldens_used[d] = 0;
+          ep_pattern[d] = 0;
+          ep_seed_taken[d] = 1'b0;
+          ep_memory[d] = (ctrl.kind == KIND_MEMORY);
+          enter(d, SESS_ISOLATE);
+        end
+      end
+      EpGo: begin
+        if (ep_state[d] == SESS_WAIT_GO) enter(d, SESS_RUN);
+        else if (ep_state[d] == SESS_ISOLATE) early_go[d]++;
+      end
+      default: begin
+        if (addr >= EpMaskBase && addr < EpMaskBase + 16) ep_member_flag[d] = group;
+        if (addr >= EpMemSetupBase && addr < EpMemSetupBase + 16) ep_member_flag[d] = group;
+      end
+    endcase
+  endtask
+
+  task automatic ep_apply(input int d, input request_t request, input bit group);
+    for (int w = 0; w < request.payload.size(); w++)
+      ep_write(d, request.cmd.addr + 11'(w), request.payload[w], group);
+  endtask
+
+  // Pattern progress, one step per cycle
+  task automatic ep_step(input int d);
+    if (!dom_pwr_on[d]) return;
+    if (sched_ep_abort[d] && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
+      ep_seeds[d] = 0;
+      ep_goldens[d] = 0;
+    end
+    if (sched_ep_abort[d] && ep_state[d] != SESS_IDLE && ep_state[d] != SESS_ENDED) begin
+      ep_timer[d]++;
+      if (ep_timer[d] >= AbortCycles) begin
+        ep_verdict[d] = VERDICT_ABORT;
+        enter(d, SESS_ENDED);
+      end
+      return;
+    end
+    unique case (ep_state[d])
+      SESS_ISOLATE: begin
+        ep_timer[d]++;
+        if (ep_timer[d] >= iso_cycles[d]) begin
+          if (iso_error[d]) begin
+            ep_verdict[d] = VERDICT_ERROR;
+            enter(d, SESS_ENDED);
+          end else begin
+            enter(d, ep_group[d] ? SESS_WAIT_GO : SESS_RUN);
+          end
+        end
+      end
+      SESS_RUN: begin
+        if (ep_memory[d]) begin
+          ep_timer[d]++;
+          if (ep_timer[d] >= pattern_cycles[d]) begin
+            ep_verdict[d] = VERDICT_PASS;
+            enter(d, SESS_ENDED);
+          end
+        end else if (!ep_seed_taken[d] && (ep_pattern[d] % ep_reseed[d] == 0)) begin
+          if (ep_seeds[d] != 0) begin
+            ep_seeds[d]--;
+            ep_seeds_used[d]++;
+            ep_seed_taken[d] = 1'b1;
+            send_status(d);
+          end
+        end else begin
+          ep_seed_taken[d] = 1'b1;
+          ep_timer[d]++;
+          if (ep_timer[d] >= pattern_cycles[d]) begin
+            bit window_end;
+            window_end = ((ep_pattern[d] + 1) % ep_window[d] == 0) ||
+                         (ep_pattern[d] + 1 == ep_patterns[d]);
+            if (!window_end || ep_goldens[d] != 0) begin
+              if (window_end) begin
+                ep_goldens[d]--;
+                ep_goldens_used[d]++;
+                send_status(d);
+              end
+              ep_pattern[d]++;
+              ep_timer[d] = 0;
+              ep_seed_taken[d] = 1'b0;
+              if (end_error_after[d] != 0 && ep_pattern[d] == end_error_after[d]) begin
+                ep_verdict[d] = VERDICT_ERROR;
+                enter(d, SESS_ENDED);
+              end else if (ep_pattern[d] == ep_patterns[d]) begin
+                ep_verdict[d] = VERDICT_PASS;
+                enter(d, SESS_ENDED);
+              end
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Ring host
+  // ==========================================================================
+
+  request_t    requests       [NumDomains+1][$];
+  chan_cpl_t   cpl_queue      [NumDomains+1][$];
+  int unsigned cpl_due        [NumDomains+1][$];
+  logic [3:0]  cpl_mask       [NumDomains+1][$];
+  request_t    open_request   [NumDomains+1];
+  bit          open_valid     [NumDomains+1];
+  int          group_fail_at;
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d];
+      for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
+        if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
+      ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
+    end
+    host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
+  end
+
+  task automatic take_request(input int channel, input request_t request);
+    chan_cpl_t cpl;
+    logic [3:0] mask;
+    cpl = '0;
+    cpl.op = request.cmd.op;
+    cpl.code = RESP_OK;
+    mask = '0;
+    requests[channel].push_back(request);
+    if (channel == GroupChannel) begin
+      mask = request.cmd.dst;
+      if ($countones(mask) < 2) fail($sformatf("group request to mask 0x%0h", mask));
+      if (request.cmd.op != OP_WRITE) fail("group request other than a WRITE");
+      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) cpl.link_error = 1'b1;
+      for (int d = 0; d < NumDomains; d++)
+        if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
+    end else if (request.cmd.op == OP_WRITE) begin
+      ep_apply(channel, request, 1'b0);
+    end else if (request.cmd.addr == EpStatus) begin
+      cpl.rdata[0] = ep_word(channel);
+    end
+    cpl_queue[channel].push_back(cpl);
+    cpl_due[channel].push_back(cycle + CplLatency);
+    cpl_mask[channel].push_back(mask);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_chan_cpl_valid <= '0;
+      host_group_cpl_valid <= 1'b0;
+      host_sched_status_valid <= '0;
+    end else begin
+      host_chan_cpl_valid <= '0;
+      host_group_cpl_valid <= 1'b0;
+      host_sched_status_valid <= '0;
+      for (int c = 0; c <= NumDomains; c++) begin
+        logic       valid;
+        logic       last;
+        logic [31:0] data;
+        valid = (c == GroupChannel) ? group_host_req_valid : chan_host_req_valid[c];
+        last  = (c == GroupChannel) ? group_host_req_last : chan_host_req_last[c];
+        data  = (c == GroupChannel) ? group_host_req_data : chan_host_req_data[c];
+        if (valid) begin
+          if (!open_valid[c]) begin
+            open_request[c].cmd = chan_cmd_t'(data);
+            open_request[c].payload.delete();
+            open_valid[c] = 1'b1;
+          end else begin
+            open_request[c].payload.push_back(data);
+          end
+          if (last) begin
+            open_valid[c] = 1'b0;
+            take_request(c, open_request[c]);
+          end
+        end
+        // A power loss fails the group entries that name the domain
+        if (c == GroupChannel) begin
+          for (int n = 0; n < cpl_mask[c].size(); n++)
+            if ((cpl_mask[c][n] & ~dom_pwr_on) != '0) cpl_queue[c][n].link_error = 1'b1;
+        end else if (!dom_pwr_on[c]) begin
+          for (int n = 0; n < cpl_queue[c].size(); n++) cpl_queue[c][n].link_error = 1'b1;
+        end
+        if (cpl_queue[c].size() != 0 && cpl_due[c][0] <= cycle) begin
+          if (c == GroupChannel) begin
+            host_group_cpl_valid <= 1'b1;
+            host_group_cpl <= cpl_queue[c].pop_front();
+          end else begin
+            host_chan_cpl_valid[c] <= 1'b1;
+            host_chan_cpl[c] <= cpl_queue[c].pop_front();
+          end
+          void'(cpl_due[c].pop_front());
+          void'(cpl_mask[c].pop_front());
+        end
+      end
+      for (int d = 0; d < NumDomains; d++) begin
+        ep_step(d);
+        if (status_queue[d].size() != 0 && status_due[d][0] <= cycle) begin
+          last_status[d] = status_queue[d].pop_front();
+          void'(status_due[d].pop_front());
+          host_sched_status_valid[d] <= 1'b1;
+          host_sched_status[d] <= last_status[d];
+        end
+      end
+    end
+  end
+
+  // A domain without power holds its cluster in reset
+  always @(negedge clk) begin
+    for (int d = 0; d < NumDomains; d++) begin
+      if (!dom_pwr_on[d]) begin
+        ep_state[d] = SESS_IDLE;
+        ep_seeds[d] = 0;
+        ep_goldens[d] = 0;
+        ep_member_flag[d] = 1'b0;
+        status_queue[d].delete();
+        status_due[d].delete();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+
+  typedef struct {
+    int       domain;
+    verdict_e verdict;
+  } report_t;
+
+  report_t      events[$];
+  prog_result_e results[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fc_event_valid) begin
+        report_t report;
+        report.domain  = int'(fc_event_domain);
+        report.verdict = verdict_e'(fc_event_verdict);
+        events.push_back(report);
+        if (!verdict_p || verdict_domain != fc_event_domain || verdict != fc_event_verdict)
+          fail("register verdict report differs from the fault collector event");
+      end
+      if (prog_end_p) results.push_back(prog_result);
+    end
+  end
+
+  // ==========================================================================
+  // Program contents
+  // ==========================================================================
+
+  int unsigned desc_patterns[16];
+  int unsigned desc_reseed  [16];
+  int unsigned desc_window  [16];
+
+  function automatic int ceil_div(input int a, input int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // LOGIC descriptor n with its own tables
+  task automatic put_logic_desc(input int n, input int d, input logic [3:0] members,
+                                input logic [7:0] weight, input int patterns, input int reseed,
+                                input int window, input bit last);
+    desc_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    word0 = '0;
+    word0.domain = DomIdxW'(d);
+    word0.kind = DESC_LOGIC;
+    word0.last = last;
+    word0.weight = weight;
+    word0.pattern_count = 16'(patterns);
+    word0.chain_len_m1 = 8'd31;
+    word0.reseed_interval = 8'(reseed);
+    word0.members = members;
+    mem_words[base] = word0;
+    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
+    mem_words[base + 32'd8] = 64'(window);
+    mem_words[base + 32'd16] = {32'h0, SeedBase + 32'(n * 32'h1000)};
+    mem_words[base + 32'd24] = {32'h0, GoldenBase + 32'(n * 32'h1000)};
+    mem_words[base + 32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int e = 0; e < ceil_div(patterns, reseed); e++) begin
+      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)] = {$urandom, $urandom};
+      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)] = {$urandom, $urandom};
+    end
+    for (int e = 0; e < ceil_div(patterns, window); e++)
+      mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)] = {$urandom, $urandom};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+    desc_patterns[n] = patterns;
+    desc_reseed[n] = reseed;
+    desc_window[n] = window;
+  endtask
+
+  // MEMORY descriptor n with its setup block at the mask area
+  task automatic put_memory_desc(input int n, input int d, input logic [3:0] members,
+                                 input logic [7:0] weight, input bit last);
+    desc_mem_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    word0 = '0;
+    word0.domain = DomIdxW'(d);
+    word0.kind = DESC_MEMORY;
+    word0.last = last;
+    word0.weight = weight;
+    word0.mem_enable = 8'h81;
+    word0.bg_enable = 4'h5;
+    word0.members = members;
+    mem_words[base] = word0;
+    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
+    mem_words[base + 32'd16] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  task automatic expect_event(input int index, input int d, input verdict_e expected,
+                              input string what);
+    if (events.size() <= index) begin
+      fail($sformatf("%s: %0d events", what, events.size()));
+    end else if (events[index].domain != d || events[index].verdict != expected) begin
+      fail($sformatf("%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
+                     what, index, events[index].domain, events[index].verdict, d, expected));
+    end
+  endtask
+
+  function automatic int count_events(input int d, input verdict_e expected);
+    int count;
+    count = 0;
+    foreach (events[n]) if (events[n].domain == d && events[n].verdict == expected) count++;
+    return count;
+  endfunction
+
+  task automatic expect_count(input int d, input verdict_e expected, input int count,
+                              input string what);
+    if (count_events(d, expected) != count)
+      fail($sformatf("%s: %0d reports of verdict %0d for domain %0d, expected %0d", what,
+                     count_events(d, expected), expected, d, count));
+  endtask
+
+  // Each member of a group reported once with its verdict
+  task automatic expect_members(input logic [3:0] members, input verdict_e expected[NumDomains],
+                                input string what);
+    for (int d = 0; d < NumDomains; d++)
+      if (members[d]) expect_count(d, expected[d], 1, what);
+  endtask
+
+  // The seeds and goldens a domain applied are the table entries in order
+  task automatic expect_tables(input int d, input int n, input int seeds, input int goldens,
+                               input string what, input bit prefix = 1'b0);
+    if (prefix ? (ep_applied_seeds[d].size() < seeds || ep_applied_goldens[d].size() < goldens) :
+                 (ep_applied_seeds[d].size() != seeds || ep_applied_goldens[d].size() != goldens)) begin
+      fail($sformatf("%s: domain %0d applied %0d seeds and %0d goldens, expected %0d and %0d",
+                     what, d, ep_applied_seeds[d].size(), ep_applied_goldens[d].size(), seeds,
+                     goldens));
+      return;
+    end
+    for (int e = 0; e < seeds; e++) begin
+      logic [63:0] low;
+      logic [63:0] high;
+      low  = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)];
+      high = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)];
+      if (ep_applied_seeds[d][e] != {high[31:0], low}) fail($sformatf("%s: seed %0d", what, e));
+    end
+    for (int e = 0; e < goldens; e++) begin
+      if (ep_applied_goldens[d][e] != mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)])
+        fail($sformatf("%s: golden %0d", what, e));
+    end
+  endtask
+
+  // Every table word of descriptor n was read exactly once
+  task automatic expect_reads_once(input int n, input string what);
+    int seeds;
+    int goldens;
+    seeds = ceil_div(desc_patterns[n], desc_reseed[n]);
+    goldens = ceil_div(desc_patterns[n], desc_window[n]);
+    for (int e = 0; e < 2 * seeds; e++) begin
+      logic [31:0] addr;
+      addr = SeedBase + 32'(n * 32'h1000 + 8 * e);
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: seed word %0d", what, e));
+    end
+    if (mem_reads.exists(SeedBase + 32'(n * 32'h1000 + 16 * seeds)))
+      fail($sformatf("%s: read past the seed table", what));
+    for (int e = 0; e < goldens; e++) begin
+      logic [31:0] addr;
+      addr = GoldenBase + 32'(n * 32'h1000 + 8 * e);
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: golden %0d", what, e));
+    end
+    for (int k = 0; k < 8; k++) begin
+      logic [31:0] addr;
+      addr = MaskBase + 32'(n * 32'h100 + 8 * k);
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: mask word %0d", what, k));
+    end
+  endtask
+
+  // The group requests start with configuration, mask, preload and START
+  // with the tag, and GO follows START; dst is the mask of the members still
+  // in the group
+  task automatic expect_group_setup(input int n, input logic [3:0] members, input string what);
+    int first_go;
+    request_t request;
+    if (requests[GroupChannel].size() < 5) begin
+      fail($sformatf("%s: %0d group requests", what, requests[GroupChannel].size()));
+      return;
+    end
+    request = requests[GroupChannel][0];
+    if (request.cmd.addr != EpCfg0 || request.payload.size() != 3 || request.cmd.dst != members)
+      fail($sformatf("%s: configuration request addr 0x%03h dst 0x%0h", what, request.cmd.addr,
+                     request.cmd.dst));
+    request = requests[GroupChannel][1];
+    if (request.cmd.addr != EpMaskBase || request.payload.size() != 16)
+      fail($sformatf("%s: mask request", what));
+    else begin
+      for (int w = 0; w < 16; w++) begin
+        logic [63:0] word;
+        word = mem_words[MaskBase + 32'(n * 32'h100 + 8 * (w / 2))];
+        if (request.payload[w] != word[32*(w%2)+:32]) fail($sformatf("%s: mask word %0d", what, w));
+      end
+    end
+    first_go = -1;
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpGo && first_go < 0) first_go = k;
+    end
+    if (first_go < 1) fail($sformatf("%s: no GO", what));
+    else if (requests[GroupChannel][first_go - 1].cmd.addr != EpCtrl)
+      fail($sformatf("%s: GO does not follow START", what));
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if ((requests[GroupChannel][k].cmd.dst & ~members) != '0)
+        fail($sformatf("%s: request %0d to dst 0x%0h outside the group", what, k,
+                       requests[GroupChannel][k].cmd.dst));
+    end
+  endtask
+
+  // Nothing but status polls and fail reads on a member's own channel
+  task automatic expect_quiet_member(input int d, input string what);
+    for (int k = 0; k < requests[d].size(); k++) begin
+      if (requests[d][k].cmd.op == OP_WRITE && requests[d][k].cmd.addr != EpFailRemove)
+        fail($sformatf("%s: WRITE at 0x%03h on member %0d's channel", what,
+                       requests[d][k].cmd.addr, d));
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic start_program();
+    @(negedge clk);
+    while (cycle < release_cycle + 2) @(negedge clk);
+    sw_start_p = 1'b1;
+    @(negedge clk);
+    sw_start_p = 1'b0;
+  endtask
+
+  task automatic wait_program(input int count);
+    int unsigned limit;
+    limit = cycle + 40000;
+    while (results.size() < count && cycle < limit) @(posedge clk);
+    if (results.size() < count) fail("program did not end");
+  endtask
+
+  task automatic sw_abort();
+    @(negedge clk);
+    sw_abort_p = 1'b1;
+    @(negedge clk);
+    sw_abort_p = 1'b0;
+  endtask
+
+  task automatic reset_records();
+    events.delete();
+    results.delete();
+    mem_reads.delete();
+    for (int c = 0; c <= NumDomains; c++) requests[c].delete();
+    for (int d = 0; d < NumDomains; d++) begin
+      ep_applied_seeds[d].delete();
+      ep_applied_goldens[d].delete();
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  verdict_e all_pass[NumDomains] = '{VERDICT_PASS, VERDICT_PASS, VERDICT_PASS, VERDICT_PASS};
+  verdict_e all_error[NumDomains] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR};
+  verdict_e all_abort[NumDomains] = '{VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT};
+
+  // A group of the given members streams its tables once and every member
+  // applies every entry in order, then an ordinary descriptor runs
+  task automatic test_stream(input logic [3:0] members);
+    for (int d = 0; d < NumDomains; d++) iso_cycles[d] = 10 + 17 * d;
+    put_logic_desc(0, 0, members, 8'd20, 12, 1, 2, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 4, 1, 4, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_members(members & 4'b1110, all_pass, "group session");
+    expect_count(0, VERDICT_PASS, members[0] ? 2 : 1, "domain 0 in the group and alone");
+    if (events.size() != $countones(members) + 1) fail($sformatf("%0d events", events.size()));
+    if (members[0]) expect_event(events.size() - 1, 0, VERDICT_PASS, "ordinary after the group");
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program result");
+    expect_group_setup(0, members, "group stream");
+    expect_reads_once(0, "group tables");
+    expect_reads_once(1, "ordinary tables");
+    for (int d = 1; d < NumDomains; d++) begin
+      if (members[d]) begin
+        expect_tables(d, 0, 12, 6, $sformatf("member %0d", d));
+        expect_quiet_member(d, "group stream");
+      end
+    end
+    if (members[0]) expect_tables(0, 0, 12, 6, "member 0", 1'b1);
+    else expect_tables(0, 1, 4, 1, "ordinary session");
+    foreach (early_go[d]) if (early_go[d] != 0) fail($sformatf("GO before WAIT_GO at %0d", d));
+    if (group_status.active || group_status.members != members)
+      fail("GROUP_STATUS after the session");
+  endtask
+
+  // Credits follow the slowest member, so the fast one waits and neither
+  // buffer overflows
+  task automatic test_slowest();
+    pattern_cycles[2] = 90;
+    iso_cycles[0] = 5;
+    iso_cycles[2] = 60;
+    put_logic_desc(0, 0, 4'b0101, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_members(4'b0101, all_pass, "slowest member");
+    expect_count(1, VERDICT_PASS, 1, "ordinary descriptor beside the group");
+    expect_tables(0, 0, 10, 10, "fast member");
+    expect_tables(2, 0, 10, 10, "slow member");
+    expect_group_setup(0, 4'b0101, "slowest member");
+    if (overflows[0] != 0 || overflows[2] != 0) fail("buffer overflow");
+  endtask
+
+  // A member whose isolation fails leaves before GO, GO goes to the others,
+  // and they pass
+  task automatic test_left_go();
+    iso_error[1] = 1'b1;
+    iso_cycles[1] = 8;
+    iso_cycles[0] = 40;
+    iso_cycles[3] = 70;
+    put_logic_desc(0, 0, 4'b1011, 8'd20, 8, 1, 2, 1'b0);
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[1] = VERDICT_ERROR;
+      expect_members(4'b1011, expected, "GO with a member that left");
+    end
+    expect_count(2, VERDICT_PASS, 1, "ordinary descriptor beside the group");
+    if (events.size() != 4) fail($sformatf("%0d events", events.size()));
+    expect_tables(0, 0, 8, 4, "member 0");
+    expect_tables(3, 0, 8, 4, "member 3");
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpGo && requests[GroupChannel][k].cmd.dst != 4'b1001)
+        fail($sformatf("GO to 0x%0h", requests[GroupChannel][k].cmd.dst));
+    end
+    expect_group_setup(0, 4'b1011, "GO with a member that left");
+  endtask
+
+  // A member that ends mid-session leaves the group and later refills skip
+  // it. With two members, the remaining one keeps the previous mask.
+  task automatic test_leave(input logic [3:0] members, input int leaver);
+    verdict_e expected[NumDomains];
+    end_error_after[leaver] = 3;
+    put_logic_desc(0, 0, members, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expected = all_pass;
+    expected[leaver] = VERDICT_ERROR;
+    expect_members(members & 4'b1110, expected, "member leaving");
+    expect_count(0, VERDICT_PASS, 2, "member 0 and the ordinary descriptor");
+    expect_event($countones(members), 0, VERDICT_PASS, "ordinary descriptor after the group");
+    for (int d = 1; d < NumDomains; d++) begin
+      if (members[d] && d != leaver) expect_tables(d, 0, 10, 10, $sformatf("member %0d", d));
+    end
+    expect_tables(0, 0, 10, 10, "member 0", 1'b1);
+    if (overflows[leaver] != 0) fail("overflow at the member that left");
+    // refills after the member left name it only when one member remains
+    if ($countones(members) > 2) begin
+      logic [3:0] last_dst;
+      last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
+      if (last_dst[leaver]) fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
+    end else begin
+      logic [3:0] last_dst;
+      last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
+      if (last_dst != members) fail($sformatf("last refill to 0x%0h", last_dst));
+    end
+  endtask
+
+  // Skips of BR-4: weight times members over the budget, a member powered
+  // down and a single member, each reported once per member in order, each
+  // followed by an ordinary descriptor that runs
+  task automatic test_skips();
+    dom_pwr_on[3] = 1'b0;
+    put_logic_desc(0, 0, 4'b0111, 8'd40, 4, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd40, 3, 1, 1, 1'b0);
+    put_logic_desc(2, 0, 4'b1010, 8'd20, 4, 1, 1, 1'b0);
+    put_logic_desc(3, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b0);
+    put_logic_desc(4, 0, 4'b0100, 8'd20, 4, 1, 1, 1'b0);
+    put_logic_desc(5, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b0);
+    put_logic_desc(6, 0, 4'b0011, 8'd50, 4, 1, 1, 1'b0);
+    put_logic_desc(7, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    // skip reports come in program order, once per member, lowest first
+    begin
+      report_t skips[$];
+      int      expected_domain[6] = '{0, 1, 2, 1, 3, 2};
+      verdict_e expected_verdict[6] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR,
+                                        VERDICT_NOT_RUN, VERDICT_NOT_RUN, VERDICT_ERROR};
+      foreach (events[n]) if (events[n].verdict != VERDICT_PASS) skips.push_back(events[n]);
+      if (skips.size() != 6) fail($sformatf("%0d skip reports", skips.size()));
+      else begin
+        foreach (skips[n]) begin
+          if (skips[n].domain != expected_domain[n] || skips[n].verdict != expected_verdict[n])
+            fail($sformatf("skip report %0d domain %0d verdict %0d", n, skips[n].domain,
+                           skips[n].verdict));
+        end
+      end
+    end
+    expect_count(0, VERDICT_PASS, 2, "ordinary after the heavy group and the budget group");
+    expect_count(1, VERDICT_PASS, 3, "ordinaries and the budget group");
+    expect_count(2, VERDICT_PASS, 1, "ordinary after the single member");
+    if (events.size() != 12) fail($sformatf("%0d events", events.size()));
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // A group error ends every member with ERROR, then an ordinary descriptor
+  // runs
+  task automatic test_group_error(input string kind);
+    logic [3:0] members;
+    members = 4'b1110;
+    pattern_cycles[1] = 60;
+    put_logic_desc(0, 1, members, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    case (kind)
+      "link": group_fail_at = 7;
+      "axi": mem_error[SeedBase + 32'(16 * 5)] = 1'b1;
+      default: ;
+    endcase
+    start_program();
+    if (kind == "power") begin
+      while (ep_seeds_used[2] < 3) @(posedge clk);
+      @(negedge clk);
+      dom_pwr_on[3] = 1'b0;
+      repeat (10) @(negedge clk);
+      dom_pwr_on[3] = 1'b1;
+    end
+    wait_program(1);
+    expect_members(members, all_error, {kind, " group error"});
+    expect_event(3, 1, VERDICT_PASS, "ordinary descriptor after the group error");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    for (int d = 1; d < NumDomains; d++) begin
+      if (ep_state[d] != SESS_ENDED && ep_state[d] != SESS_IDLE)
+        fail($sformatf("member %0d left in state %0d", d, ep_state[d]));
+    end
+  endtask
+
+  // An abort during the run ends every member with ABORT, and the next
+  // program with an ordinary descriptor passes
+  task automatic test_abort(input int when);
+    put_logic_desc(0, 0, 4'b1111, 8'd20, 12, 1, 1, 1'b1);
+    pattern_cycles[3] = 50;
+    start_program();
+    if (when == 0) while (requests[GroupChannel].size() < 2) @(posedge clk);
+    else while (ep_seeds_used[0] < 3) @(posedge clk);
+    sw_abort();
+    wait_program(1);
+    expect_members(4'b1111, all_abort, "group abort");
+    if (results.size() != 1 || results[0] != PROG_ABORTED) fail("program result");
+    wait_cycles(100);
+    if (group_status.active) fail("group context active after the abort");
+    begin
+      int sent_before;
+      sent_before = requests[GroupChannel].size();
+      put_logic_desc(1, 3, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+      cfg.program_base[TRIG_SW] = ProgramBase + 32'd64;
+      start_program();
+      wait_program(2);
+      expect_event(4, 3, VERDICT_PASS, "ordinary descriptor after the abort");
+      if (requests[GroupChannel].size() != sent_before) fail("group request after the abort");
+    end
+  endtask
+
+  // A MEMORY group: configuration, setup block, START with the masks, GO
+  task automatic test_memory();
+    ep_ctrl_t ctrl;
+    put_memory_desc(0, 0, 4'b0011, 8'd20, 1'b0);
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_members(4'b0011, all_pass, "memory group");
+    expect_count(2, VERDICT_PASS, 1, "ordinary descriptor beside the memory group");
+    if (requests[GroupChannel].size() != 4) begin
+      fail($sformatf("%0d group requests", requests[GroupChannel].size()));
+    end else begin
+      if (requests[GroupChannel][0].cmd.addr != EpCfg2 || requests[GroupChannel][0].payload.size() != 1)
+        fail("memory configuration");
+      if (requests[GroupChannel][1].cmd.addr != EpMemSetupBase ||
+          requests[GroupChannel][1].payload.size() != 16)
+        fail("setup block");
+      ctrl = ep_ctrl_t'(requests[GroupChannel][2].payload[0]);
+      if (requests[GroupChannel][2].cmd.addr != EpCtrl || ctrl.kind != KIND_MEMORY ||
+          ctrl.mem_enable != 8'h81 || ctrl.bg_enable != 4'h5 || !ctrl.start)
+        fail("memory START");
+      if (requests[GroupChannel][3].cmd.addr != EpGo || requests[GroupChannel][3].payload[0] != 32'h1)
+        fail("memory GO");
+    end
+    expect_quiet_member(0, "memory group");
+    expect_quiet_member(1, "memory group");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  string       test_name;
+  int unsigned release_cycle;
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    rst_n = 1'b1;
+    abort_req = 1'b0;
+    sw_start_p = 1'b0;
+    sw_abort_p = 1'b0;
+    dom_pwr_on = '1;
+    group_fail_at = -1;
+    for (int d = 0; d < NumDomains; d++) begin
+      ep_state[d] = SESS_IDLE;
+      ep_tag[d] = '0;
+      ep_verdict[d] = VERDICT_NONE;
+      ep_member_flag[d] = 1'b0;
+      ep_seeds[d] = 0;
+      ep_goldens[d] = 0;
+      ep_seeds_used[d] = 0;
+      ep_goldens_used[d] = 0;
+      ep_reseed[d] = 1;
+      ep_window[d] = 1;
+      ep_patterns[d] = 1;
+      iso_cycles[d] = 12;
+      pattern_cycles[d] = 40;
+      iso_error[d] = 1'b0;
+      end_error_after[d] = 0;
+      overflows[d] = 0;
+      early_go[d] = 0;
+      last_status[d] = '0;
+    end
+    cfg = '0;
+    cfg.trigger_enable = 4'b0001;
+    cfg.program_base[TRIG_SW] = ProgramBase;
+    cfg.budget = 10'd100;
+    cfg.handshake_timeout = 16'h0123;
+    cfg.status_timeout = 16'd400;
+    cfg.repair_weight = 8'd16;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stream4";
+
+    #1ps;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    reset_records();
+
+    case (test_name)
+      "stream2":     test_stream(4'b1001);
+      "stream3":     test_stream(4'b1110);
+      "stream4":     test_stream(4'b1111);
+      "slowest":     test_slowest();
+      "left_go":     test_left_go();
+      "leave3":      test_leave(4'b0111, 2);
+      "leave2":      test_leave(4'b0011, 1);
+      "skips":       test_skips();
+      "link_error":  test_group_error("link");
+      "axi_error":   test_group_error("axi");
+      "power_loss":  test_group_error("power");
+      "abort_setup": test_abort(0);
+      "abort_run":   test_abort(1);
+      "memory":      test_memory();
+      default:       fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_cycles(20);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+endmodule
