@@ -28,7 +28,8 @@ module jlb_sched_admit_formal
     input logic [NumDomains-1:0] repair_loaded,
     input logic [NumDomains-1:0] repair_auto,
     input logic [   WeightW-1:0] repair_weight,
-    input logic                  repair_block
+    input logic                  repair_block,
+    input logic                  group_end
 );
 
   localparam int unsigned SumW = BudgetW + 2;
@@ -73,6 +74,9 @@ module jlb_sched_admit_formal
   desc_t                                     admit_ctx_desc;
   logic        [      TagW-1:0]              admit_ctx_tag;
   logic                                      admit_ctx_repair;
+  logic                                      admit_ctx_group;
+  logic                                      admit_group_start_p;
+  logic                                      group_busy_q;
   logic                                      admit_report_valid;
   logic        [   DomIdxW-1:0]              admit_report_domain;
   verdict_e                                  admit_report_verdict;
@@ -119,10 +123,13 @@ module jlb_sched_admit_formal
       .ep_admit_idle         (ep_idle),
       .host_admit_idle       (host_idle),
       .dom_admit_pwr_on      (pwr_on),
+      .group_admit_idle      (!group_busy_q),
       .admit_ctx_start_p     (admit_ctx_start_p),
       .admit_ctx_desc        (admit_ctx_desc),
       .admit_ctx_tag         (admit_ctx_tag),
       .admit_ctx_repair      (admit_ctx_repair),
+      .admit_ctx_group       (admit_ctx_group),
+      .admit_group_start_p   (admit_group_start_p),
       .admit_report_valid    (admit_report_valid),
       .admit_report_domain   (admit_report_domain),
       .admit_report_verdict  (admit_report_verdict),
@@ -182,12 +189,16 @@ module jlb_sched_admit_formal
   // A descriptor belongs to the program when its last beat arrives in RUN.
   // Beat 4 (mask table address) carries its number in the program.
   typedef struct packed {
-    logic                 error;
-    logic                 invalid;
-    logic                 memory;
-    logic [DomIdxW-1:0]   domain;
-    logic [WeightW-1:0]   weight;
-    logic [TagFieldW-1:0] number;
+    logic                  error;
+    logic                  invalid;
+    logic                  memory;
+    logic [DomIdxW-1:0]    domain;
+    logic [WeightW-1:0]    weight;
+    logic [TagFieldW-1:0]  number;
+    logic [NumDomains-1:0] domains;
+    logic                  group;
+    logic                  lone;
+    logic [SumW-1:0]       total;
   } shadow_t;
 
   desc_word0_t                 beat_word0;
@@ -243,7 +254,16 @@ module jlb_sched_admit_formal
     shadow_new.domain = shadow_word0_q.domain;
     shadow_new.weight = shadow_word0_q.weight;
     shadow_new.number = push_number_q;
+    shadow_new.group = ($countones(shadow_word0_q.members) >= 2);
+    shadow_new.lone = ($countones(shadow_word0_q.members) == 1);
+    shadow_new.domains = (shadow_word0_q.members != '0) ? shadow_word0_q.members :
+                                                          (NumDomains'(1) << shadow_word0_q.domain);
+    shadow_new.total = SumW'(shadow_word0_q.weight) * SumW'($countones(shadow_new.domains));
   end
+
+  function automatic logic [DomIdxW-1:0] lowest_domain(input logic [NumDomains-1:0] domains);
+    for (int d = NumDomains - 1; d >= 0; d--) if (domains[d]) lowest_domain = DomIdxW'(d);
+  endfunction
 
   assign head       = shadow_mem_q[shadow_rd_q];
   assign admitted   = (admit_ctx_start_p != '0) && !admit_ctx_repair;
@@ -282,6 +302,13 @@ module jlb_sched_admit_formal
   // ==========================================================================
   // Session contexts
   // ==========================================================================
+
+  // A group session runs from its start pulse until any later time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_busy_q <= 1'b0;
+    else if (admit_group_start_p) group_busy_q <= 1'b1;
+    else if (group_end) group_busy_q <= 1'b0;
+  end
 
   // A context holds the weight from the cycle after its start pulse until the
   // session ends at any time, then returns to idle at any later time
@@ -355,7 +382,9 @@ module jlb_sched_admit_formal
 
   assign any_admitted = admit_ctx_start_p != '0;
   assign admitted_weight = admit_ctx_repair ? SumW'(repair_weight_q) :
-                                              SumW'(admit_ctx_desc.word0.weight);
+                           admit_ctx_group ? SumW'(admit_ctx_desc.word0.weight) *
+                                             SumW'($countones(admit_ctx_start_p)) :
+                                             SumW'(admit_ctx_desc.word0.weight);
 
   // ==========================================================================
   // Head conditions of the cycle before
@@ -374,16 +403,23 @@ module jlb_sched_admit_formal
   logic head_refused_q;
   logic head_unpowered_q;
   logic head_unrepaired_q;
+  logic group_busy_prev_q;
 
   assign head_present = (shadow_count_q != '0) && (prog_state_q == PROG_RUN);
-  assign head_heavy = BudgetW'(head.weight) > budget;
-  assign head_fits = (held_sum + SumW'(head.weight)) <= SumW'(budget);
-  assign head_repair_wait = head.memory && repair_wait[head.domain];
-  assign head_unrepaired = head.memory && repair_auto[head.domain] && !repair_loaded[head.domain];
-  assign head_ready   = head_present && !head.error && !head.invalid && pwr_on[head.domain] &&
+  // A group waits for a repair request of any member, and a MEMORY group is
+  // refused for a member that is unrepaired with no request pending
+  assign head_heavy = head.total > SumW'(budget);
+  assign head_fits = (held_sum + head.total) <= SumW'(budget);
+  assign head_repair_wait = head.group ? ((head.domains & repair_wait) != '0) :
+                                         (head.memory && repair_wait[head.domain]);
+  assign head_unrepaired = head.group ?
+      (head.memory && ((head.domains & repair_auto & ~repair_loaded & ~repair_wait) != '0)) :
+      (head.memory && repair_auto[head.domain] && !repair_loaded[head.domain]);
+  assign head_ready   = head_present && !head.error && !head.invalid && !head.lone &&
+                        ((head.domains & ~pwr_on) == '0) &&
                         !head_repair_wait && !head_unrepaired &&
-                        ctx_idle_q[head.domain] && ep_idle[head.domain] &&
-                        host_idle[head.domain] && head_fits && !repair_go;
+                        ((head.domains & ~(ctx_idle_q & ep_idle & host_idle)) == '0) &&
+                        (!head.group || !group_busy_q) && head_fits && !repair_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,12 +428,14 @@ module jlb_sched_admit_formal
       head_refused_q    <= 1'b0;
       head_unpowered_q  <= 1'b0;
       head_unrepaired_q <= 1'b0;
+      group_busy_prev_q <= 1'b0;
     end else begin
       head_ready_q      <= head_ready;
       head_fits_q       <= head_fits;
-      head_refused_q    <= head.invalid || head_heavy;
-      head_unpowered_q  <= !pwr_on[head.domain];
-      head_unrepaired_q <= !head_repair_wait && head_unrepaired;
+      head_refused_q    <= head.invalid || head_heavy || head.lone;
+      head_unpowered_q  <= ((head.domains & ~pwr_on) != '0);
+      head_unrepaired_q <= head.group ? head_unrepaired : (!head_repair_wait && head_unrepaired);
+      group_busy_prev_q <= group_busy_q;
     end
   end
 
@@ -424,10 +462,17 @@ module jlb_sched_admit_formal
       a_admit_head :
       assert (!admitted || ((shadow_count_q != '0) && !head.error &&
                             (admit_ctx_desc.mask_addr[TagFieldW-1:0] == head.number) &&
-                            (admit_ctx_start_p == (NumDomains'(1) << head.domain))));
+                            (admit_ctx_start_p == head.domains) &&
+                            (admit_ctx_group == head.group)));
       a_skip_head :
       assert (!skipped || ((shadow_count_q != '0) && !head.error &&
-                           (admit_report_domain == head.domain)));
+                           (admit_report_domain == lowest_domain(head.domains))));
+
+      // a group session is admitted only while no other runs, and holds its
+      // weight once per member
+      a_one_group :
+      assert (!admit_group_start_p || (admitted && admit_ctx_group && !group_busy_q &&
+                                       !group_busy_prev_q));
       a_queue_bound : assert (shadow_count_q <= 2'd2);
 
       // admitted against the held weight and the budget of that cycle
@@ -505,10 +550,18 @@ module jlb_sched_admit_formal
       h_held_busy : assert ((ctx_held_q & ctx_idle_q) == '0);
       if (any_admitted) h_admit_to_idle : assert ((admit_ctx_start_p & ~ctx_idle_q) == '0);
       h_repair_flag : assert (!admit_ctx_repair || any_admitted);
+      h_group_flag : assert (admit_group_start_p == (admitted && admit_ctx_group));
+      h_group_repair : assert (!(admit_ctx_group && admit_ctx_repair));
+      if (admit_report_valid && !report_prev_q) begin
+        h_report_fresh :
+        assert ((shadow_count_q != '0) && (u_admit.report_mask_q == head.domains));
+      end
+      if (any_admitted && admit_ctx_group) h_group_from_idle : assert (!group_busy_q);
 
       if ((prog_state_q == PROG_RUN) && (beat_count_q != '0)) begin
         h_word0 :
         assert ((u_admit.assembly_q.word0.weight == shadow_word0_q.weight) &&
+                (u_admit.assembly_q.word0.members == shadow_word0_q.members) &&
                 (u_admit.assembly_q.word0.domain == shadow_word0_q.domain) &&
                 (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
                 (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
@@ -527,11 +580,17 @@ module jlb_sched_admit_formal
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_slot
-    desc_t rtl_entry;
-    logic  rtl_error;
+    desc_t                   rtl_entry;
+    logic                    rtl_error;
+    logic [WeightW+1:0]      rtl_total;
+    logic                    rtl_group;
+    logic                    rtl_lone;
 
     assign rtl_entry = u_admit.queue_mem_q[p];
     assign rtl_error = u_admit.queue_error_q[p];
+    assign rtl_total = u_admit.queue_total_q[p];
+    assign rtl_group = u_admit.queue_group_q[p];
+    assign rtl_lone  = u_admit.queue_lone_q[p];
 
     always_comb begin
       if (rst_n && slot_used[p]) begin
@@ -542,7 +601,23 @@ module jlb_sched_admit_formal
                 (rtl_error == shadow_mem_q[p].error) &&
                 (rtl_entry.mask_addr[TagFieldW-1:0] == shadow_mem_q[p].number) &&
                 (desc_invalid(rtl_entry.word0, rtl_entry.window_len == '0) ==
-                 shadow_mem_q[p].invalid));
+                 shadow_mem_q[p].invalid) &&
+                (rtl_entry.word0.members == shadow_mem_q[p].domains ||
+                 (rtl_entry.word0.members == '0 &&
+                  shadow_mem_q[p].domains == (NumDomains'(1) << rtl_entry.word0.domain))) &&
+                (SumW'(rtl_total) == shadow_mem_q[p].total) &&
+                (rtl_group == shadow_mem_q[p].group) && (rtl_lone == shadow_mem_q[p].lone));
+        h_shadow_group :
+        assert (shadow_mem_q[p].group == ($countones(shadow_mem_q[p].domains) >= 2));
+        h_shadow_lone :
+        assert (shadow_mem_q[p].lone == (($countones(shadow_mem_q[p].domains) == 1) &&
+                                         (rtl_entry.word0.members != '0)));
+        h_shadow_total :
+        assert (shadow_mem_q[p].total == SumW'(shadow_mem_q[p].weight) *
+                                         SumW'($countones(shadow_mem_q[p].domains)));
+        h_shadow_domains :
+        assert ((rtl_entry.word0.members != '0) ||
+                (shadow_mem_q[p].domains == (NumDomains'(1) << shadow_mem_q[p].domain)));
       end
     end
   end
