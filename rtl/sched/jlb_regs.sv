@@ -441,7 +441,7 @@ module jlb_regs
   assign int_set[IntStartRefused] = sched_regs_start_refused_p;
   assign int_set[IntFailLog] = sched_regs_fail_valid_p;
   assign int_set[IntOverrun] = sched_regs_overrun_p;
-  assign int_set[IntLinkError] = (host_regs_link_error_p != '0);
+  assign int_set[IntLinkError] = (host_regs_link_error_p != '0) || host_regs_group_link_error_p;
   assign int_set[IntRepairFail] = repair_failed;
   assign int_set[IntPowerReturn] = (sched_regs_power_return_p != '0);
   assign int_clear                 = (write_access && (word_addr == AddrIntClear) &&

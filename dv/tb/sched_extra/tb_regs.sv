@@ -560,7 +560,7 @@ module tb_regs;
   endtask
 
   // GROUP_STATUS fields and the saturating GROUP_LINK_ERRORS count, both read
-  // only, with no interrupt for a group link error
+  // only, with LINK_ERROR set by a group link error
   task automatic test_group_regs();
     logic [31:0] data;
     expect_reg(RegGroupStatus, 32'h0, "GROUP_STATUS after reset");
@@ -588,7 +588,8 @@ module tb_regs;
     repeat (2) @(posedge clk);
     expect_reg(RegGroupLinkErrors, 32'h0000_0003, "GROUP_LINK_ERRORS count");
     expect_reg(RegLinkErrors, 32'h0, "LINK_ERRORS after group link errors");
-    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after group link errors");
+    expect_reg(RegIntStatus, 32'h0000_0020, "INT_STATUS.LINK_ERROR after group link errors");
+    write_reg(RegIntClear, 32'h0000_0020);
 
     @(negedge clk);
     host_regs_group_link_error_p = 1'b1;
