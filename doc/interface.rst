@@ -2045,7 +2045,11 @@ the end of every program. It contains the following blocks:
   head;
 * ``jlb_sched_fetch`` is the AXI4 read manager with its burst tag FIFO;
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
-  ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues.
+  ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues;
+* ``jlb_sched_group`` is the group context of `Broadcast to Identical Domains`_ and drives the
+  group channel;
+* ``jlb_sched_pair`` holds a seed push back for its golden (`Credits`_), once in every session
+  context and once in the group context.
 
 The read port flops (ARVALID, ARADDR, ARLEN and RREADY) and the count of outstanding read beats
 are reset by ``por_n`` alone. Every other register takes the controller reset through the
@@ -2135,6 +2139,10 @@ ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` 
      - out
      - 1, 2, ``verdict_e``
      - Session report, the same cycle as the fault collector event.
+   * - ``sched_regs_group_status``
+     - out
+     - ``group_status_t``
+     - State of the group context for ``GROUP_STATUS``.
    * - ``sched_regs_fail_valid_p``, ``sched_regs_fail``
      - out
      - 1, ``fail_log_entry_t``
@@ -2700,6 +2708,14 @@ ports are listed below.
      - in
      - 4
      - Request failed by a power loss, per domain. Counted in ``POWER_FAILS``.
+   * - ``host_regs_group_link_error_p``
+     - in
+     - 1
+     - The group window ran out of attempts. Counted in ``GROUP_LINK_ERRORS``.
+   * - ``sched_regs_group_status``
+     - in
+     - ``group_status_t``
+     - Group context state, members, members still in the group and tag.
    * - ``irq``
      - out
      - 1
@@ -2942,7 +2958,7 @@ registered OR of ``INT_STATUS & INT_ENABLE``. The events are listed below.
    * - OVERRUN
      - A timer trigger found a program running.
    * - LINK_ERROR
-     - The ring host reported a link error on any domain.
+     - The ring host reported a link error on any domain or on the group channel.
 
 ``ALARM_STATUS.PROGRAM`` is set at the end of a program whose result is not PASS. ``fc_alarm`` is
 the registered OR of ``ALARM_STATUS`` and cannot be masked.
@@ -4322,6 +4338,35 @@ idle once ``host_sched_group_idle`` is high and every group completion has arriv
 group session is admitted before then. A member's abort line follows `Session Abort Path`_,
 and ``host_sched_idle`` of the member counts the group entries (`Host Group Rules`_).
 
+The group context takes its mask, tables or setup block from the queues of the lowest member's
+session context, which reads nothing for its own session in member mode. The AXI reads of a group
+session are therefore those of one session of the same descriptor. Because those queues serve the
+group, the lowest member's context returns to idle only once the group context is idle, even when
+that member has left earlier. Its weight is released as for any member.
+
+The decisions below complete the rules above. Verification relies on each of them.
+
+* The host refuses a group request with fewer than two members. When one member is left in the
+  group, the group context keeps the mask of its previous request, so the remaining member still
+  receives GO and its refills. The members that left discard the pushes by the group member flag
+  rule and ignore GO. A power loss of such a member fails the group requests that name it, and the
+  remaining member then ends with ERROR.
+* When every member has left, the group context sends nothing more and becomes idle once the
+  group channel is idle.
+* A member shows WAIT_GO or later when its tagged status word is in any state other than IDLE
+  and ISOLATE. A member whose isolation failed can therefore count as ready through RESTORE
+  before its ENDED arrives, and GO is then ignored by that member.
+* GO is a GWRITE of one word at ``EP_GO`` with value 1.
+* While the group context sends its configuration or mask or setup block, the START of every
+  session context is held, as for another domain in that step, and the group START is held while
+  any session context is in that step.
+* A member's status timer runs from admission. Polls before the START completion are answered
+  and ignored, because status words are used only from that completion on.
+* A group descriptor waits at the head while any member has a repair request pending, whatever
+  its kind, as the admission table gives.
+* An AXI error counts as a group error only on the reads of the group's own mask, tables or
+  setup block.
+
 Group Registers
 ---------------
 
@@ -4348,6 +4393,11 @@ Two registers show the group stream to software. They are listed below.
      - RO
      - 0
      - [7:0] group link errors, saturating.
+
+Both registers are read only and, as the other status registers, carry no parity. IN_GROUP reads
+zero while the group context is idle, and MEMBERS and TAG keep the values of the last group
+session. STATE RUN also covers the wait for the group channel after every member has left. A
+group link error also sets ``INT_STATUS.LINK_ERROR``.
 
 Group Requests that Meet
 ------------------------
