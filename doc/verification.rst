@@ -492,6 +492,63 @@ the interface specification. The tests are listed below.
    * - ``regs_inject_verdict``
      - VERDICT per domain with its wrapping session count, and INJECT.ARM cleared by the host
        alone and against an APB write.
+   * - ``regs_group_regs``
+     - GROUP_STATUS shows every field of the scheduler's group state, and GROUP_LINK_ERRORS
+       counts group link errors, saturates at 255, sets LINK_ERROR and leaves LINK_ERRORS
+       unchanged. Both answer a write with PSLVERR.
+
+Group Sessions
+--------------
+
+The testbench ``dv/tb/sched_extra/tb_sched_group.sv`` runs ``jlb_sched`` with its checker
+against a memory, an idealized ring host with the group channel, and one endpoint model per
+domain written from the session states of the specification. A group write is applied to every
+powered member of its mask, an endpoint that is not a group member discards group pushes, every
+pattern takes a seed at its start and every window end a golden, and a push into a full buffer is
+an error. Each endpoint reports its state and used counts in tagged status words. Every test
+ends with an ordinary descriptor that must pass. The tests are listed below.
+
+.. list-table:: Group session tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``sched_group_stream2``, ``sched_group_stream3``, ``sched_group_stream4``
+     - Groups of two, three and four members with different isolation times. The group
+       requests begin with the configuration and the mask of the table, START precedes GO, every
+       member applies every seed and golden of the tables in order, every table word is read
+       once, and the members' own channels carry no setup WRITE.
+   * - ``sched_group_slowest``
+     - One member runs at less than half the pattern rate of the other. Neither buffer
+       overflows and both members apply every entry.
+   * - ``sched_group_left_go``
+     - A member's isolation fails before WAIT_GO. GO goes to the other two, which pass, and the
+       failed member reports ERROR.
+   * - ``sched_group_leave3``, ``sched_group_leave2``
+     - A member ends with ERROR after three patterns. In a group of three the later refills
+       leave it out of the mask, in a group of two they keep the previous mask, and the other
+       members pass without an overflow at the member that left.
+   * - ``sched_group_skips``
+     - Weight times members over the budget (ERROR), a powered-down member (NOT_RUN) and a
+       single member (ERROR), each reported once per member in member order and each followed
+       by an ordinary descriptor that passes, then a group of exactly the budget that passes.
+   * - ``sched_group_link_error``, ``sched_group_axi_error``, ``sched_group_power_loss``
+     - A group completion with ``link_error``, a read error on the seed table and a member's
+       power loss each end every member with ERROR, and the endpoints are left idle.
+   * - ``sched_group_abort_setup``, ``sched_group_abort_run``
+     - A software abort during the setup and during the run ends every member with ABORT and
+       the program with ABORTED. The next program passes with no further group request.
+   * - ``sched_group_memory``
+     - A MEMORY group sends the configuration, the setup block, START with both masks and GO,
+       and both members pass.
+
+The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
+``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
+group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
+``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
+member leaving, each group error, GO with and without a member that left, and each group skip.
+Their hits were not counted in this change, because the simulator reports no cover results.
 
 Fail Log
 --------
@@ -2558,7 +2615,8 @@ pulse until the session ends at any time, and returns to idle at any later time.
 ``dom_pwr_on``, the endpoint and host idle flags and the report handshake are free in every
 cycle, and so are the repair inputs: the repair wants and pending flags, the repair-loaded flags,
 the automatic repair enables, the repair weight and the program's repair block. A descriptor is a
-LOGIC or a MEMORY descriptor. Every descriptor carries its number in the program in the low bits of its mask table
+LOGIC or a MEMORY descriptor with any member mask, and a group session runs from its start pulse
+until a free input ends it. Every descriptor carries its number in the program in the low bits of its mask table
 address, and the harness keeps its own copy of the descriptors of the running program. The
 properties are listed below.
 
@@ -2583,15 +2641,20 @@ properties are listed below.
    * - ``a_repair_wanted``
      - A repair is admitted only for an idle, powered domain that wants one.
    * - ``a_skip_error``, ``a_skip_not_run``, ``a_skip_verdict``
-     - ERROR only for an invalid descriptor, a weight above ``BUDGET`` or a MEMORY descriptor of
-       a powered domain whose automatic repair is on and whose repair is not loaded, NOT_RUN
-       only for an unpowered domain, and no other verdict.
+     - ERROR only for an invalid descriptor, a weight (times the members) above ``BUDGET``, a
+       mask of one member or a MEMORY descriptor of powered domains of which one has automatic
+       repair on and its repair not loaded, NOT_RUN only for an unpowered domain or member, and
+       no other verdict.
    * - ``a_admit_in_time``
      - A descriptor at the head that is valid and powered, whose context, endpoint and host are
        idle and that fits under an unchanged ``BUDGET`` is admitted (start pulse) no later than
        the fifth consecutive cycle in which this holds.
    * - ``a_queue_bound``
      - At most two fetched descriptors wait.
+   * - ``a_one_group``
+     - A group is admitted only while no group session runs, and every member gets the start
+       pulse. Its weight in ``a_admit_within_budget`` is the descriptor weight times the members,
+       and ``a_skip_head`` names the lowest member.
 
 Because ``BUDGET`` is read in every decision cycle, a budget lowered below the running total
 stops no session and admits nothing until the held weight plus the head's weight fits the new
