@@ -288,8 +288,12 @@ netlist, as the synthesis document describes in its section Reset Structure.
 * The scheduler and the unlock engine take the controller reset through a two-flop
   synchronizer cleared by ``por_n``. Their registers enter reset at the second ``clk`` edge
   after the controller reset asserts and leave it two edges after the controller reset is
-  released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
-  fail log, take the controller reset at once.
+  released. In the scheduler this sampled reset clears every register apart from the read
+  port, which only ``por_n`` clears, and the registers that pass reports on to the fault
+  collector and the register block (``fc_event_*``, the verdict, repair verdict, memory fail
+  flags and fail log reports). Those take the controller reset at once, so the ports they
+  drive are quiet from the assertion on. The repair requests and the power return detection
+  take the sampled reset like the admission that reads them.
 * The endpoint, datapath, memory BIST engine and repair chain controller of domain ``d`` take
   the cluster reset, a two-flop synchronizer cleared by ``por_n`` that samples the controller
   reset and the synchronized ``dom_pwr_on[d]``. They enter reset at the second ``clk`` edge
@@ -3850,15 +3854,17 @@ Repair Requests
 Repairs are not part of test programs. Each domain has a repair request, which is raised:
 
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set and whose ``dom_repair_done`` is low,
-  in the first cycle after the controller reset (``por_n`` or ``rst_n``) is released;
+  in the first cycle after the scheduler's own reset is released, which is the third cycle
+  after the release of the controller reset (``por_n`` or ``rst_n``);
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set, at a power return of the domain;
 * by a write of 1 to its bit of ``REPAIR_REQ``.
 
 A power return is a rise of the domain's power flag as the scheduler sees it
 (``dom_pwr_on_sync`` of `Domain Cluster`_) after the flag has been low. That flag rises a few
 cycles after every release of the controller reset, when the cluster reset ends, so a low flag
-in the first seven cycles after the release is not counted. A flag that is still low after them
-and rises later is a power return, also when the domain was never powered since the reset.
+in the first seven cycles after the release of the scheduler's own reset (the first nine after
+the controller reset) is not counted. A flag that is still low after them and rises later is a
+power return, also when the domain was never powered since the reset.
 
 A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
 ahead of the program's head descriptor and whether or not a program runs, when its domain has no

@@ -4061,9 +4061,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
   ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
-* The repair request registers of the scheduler take the controller reset at once, not through
-  the scheduler's sampled reset like its other registers. The reset structure query finds no
-  path from them to a register reset by ``por_n`` alone.
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
   synchronizer in front of it.

@@ -262,14 +262,14 @@ module jlb_sched
 
   // The power flags rise a few cycles after every controller reset, when the
   // cluster resets are released, so a low flag is not counted until then
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) power_settle_q <= '0;
+  always_ff @(posedge clk or negedge run_rst_n) begin
+    if (!run_rst_n) power_settle_q <= '0;
     else if (!power_settled) power_settle_q <= power_settle_q + 1'b1;
   end
 
   // A request raised while its own repair runs is served after that session
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge run_rst_n) begin
+    if (!run_rst_n) begin
       first_cycle_q    <= '1;
       power_low_q      <= '0;
       repair_pending_q <= '0;
@@ -296,8 +296,8 @@ module jlb_sched
                        {NumDomains{fuse_shadow_valid}};
   assign repair_wait = repair_pending_q | repair_raise;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sched_regs_power_return_p <= '0;
+  always_ff @(posedge clk or negedge run_rst_n) begin
+    if (!run_rst_n) sched_regs_power_return_p <= '0;
     else sched_regs_power_return_p <= power_return;
   end
 

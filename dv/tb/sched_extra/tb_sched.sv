@@ -534,6 +534,16 @@ module tb_sched;
     sw_abort_p = 1'b0;
   endtask
 
+  // REPAIR_REQ comes from the same register stage as CTRL, so its first pulse
+  // is no earlier either
+  task automatic request_repair(input logic [NumDomains-1:0] domains);
+    @(negedge clk);
+    while (cycle < release_cycle + 2) @(negedge clk);
+    repair_req_p = domains;
+    @(negedge clk);
+    repair_req_p = '0;
+  endtask
+
   task automatic wait_program();
     int unsigned limit;
     limit = cycle + 20000;
@@ -581,10 +591,7 @@ module tb_sched;
 
     // a software request repairs domain 1 again, with a good entry now
     put_entry(1, 512, 1'b0);
-    @(negedge clk);
-    repair_req_p = 4'b0010;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0010);
     wait_cycles(1000);
     if (requests[1].size() != 4) fail($sformatf("%0d requests on domain 1", requests[1].size()));
     else check_repair_requests(1, 0, TagW'(3));
@@ -638,15 +645,9 @@ module tb_sched;
   // A software request during the domain's repair is served after it
   task automatic test_repair_again();
     fuse_shadow_valid = 1'b1;
-    @(negedge clk);
-    repair_req_p = 4'b0100;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0100);
     while (requests[2].size() < 2) @(posedge clk);
-    @(negedge clk);
-    repair_req_p = 4'b0100;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0100);
     wait_cycles(2000);
     if (repairs.size() != 2) fail($sformatf("%0d repairs for two requests", repairs.size()));
     if (requests[2].size() != 8) fail($sformatf("%0d requests on domain 2", requests[2].size()));
@@ -695,10 +696,7 @@ module tb_sched;
     ended_hold[0] = 1'b1;
     ended_hold[1] = 1'b1;
     put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
-    @(negedge clk);
-    repair_req_p = 4'b0001;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0001);
     while (requests[0].size() < 4) @(posedge clk);
     start_program();
     while (requests[1].size() < 3) @(posedge clk);
@@ -732,10 +730,7 @@ module tb_sched;
     put_entry(1, 513, 1'b0);
     put_entry(2, 512, 1'b0);
     fuse_shadow_valid = 1'b1;
-    @(negedge clk);
-    repair_req_p = 4'b0111;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0111);
     wait_cycles(1500);
     if (requests[0].size() != 0 || requests[1].size() != 0) fail("ring request for a bad entry");
     if (requests[2].size() != 4) fail($sformatf("%0d requests on domain 2", requests[2].size()));
@@ -781,10 +776,7 @@ module tb_sched;
     fuse_shadow_valid = 1'b1;
     ended_hold[0] = 1'b1;
     put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
-    @(negedge clk);
-    repair_req_p = 4'b0001;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0001);
     while (requests[0].size() < 4) @(posedge clk);
     start_program();
     wait_program();
