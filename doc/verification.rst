@@ -2602,6 +2602,16 @@ was also written as a proof of its own over the subset sums of every admission o
 neither ``abc pdr`` (10 minutes) nor k-induction (5 minutes) decided it, so it is not part of
 ``make formal``.
 
+In simulation the standing form is checked by ``a_held_within_budget`` of the scheduler
+checker. The check is suspended from a lowering of ``BUDGET`` until the held weight is zero in a
+cycle without a start pulse, because a session decided under the old budget shows as held only
+in the cycle after its start pulse. ``sched_budget_drop_idle`` lowers ``BUDGET`` from 100 to 10
+at the edge that ends the decision cycle of a session of weight 20, while no weight is held. It
+fails unless the start pulse cycle shows the lower budget with nothing held, and expects that
+session to pass and the next descriptor, also of weight 20, to be skipped with ERROR. With the
+suspension ended by a zero held weight alone, as before, the test fails on
+``a_held_within_budget`` in 97 consecutive cycles while the session holds its weight.
+
 The proof leaves out the real contexts, whose held flag is checked against the harness's model
 by ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` in the scheduler
 checker. It also leaves out the descriptor fields other than the domain, weight, last flag,
@@ -3319,10 +3329,10 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 162, one for each feature, mode and corner case of the
+section of each checker. There are 163, one for each feature, mode and corner case of the
 requirements and the interface specification that a checker can observe. The 100 of release 1.0
-are listed first, and the 62 of memory BIST and repair loading follow in `Memory BIST Cover
-Points`_. The testbenches hold no
+and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
+follow in `Memory BIST Cover Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
 monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
@@ -3478,6 +3488,10 @@ the end of this section). The hit counts of a run are printed by ``make coverage
      - ``jlb_sched_chk``
      - All four domains holding weight
      - ``top_keyoff_all``, ``top_credit_stall``
+   * - ``c_budget_drop_at_start``
+     - ``jlb_sched_chk``
+     - ``BUDGET`` lowered at the edge that ends a decision cycle, while no weight is held
+     - ``sched_budget_drop_idle``
    * - ``c_divider_1`` to ``c_divider_8``, ``c_settle_0`` to ``c_settle_2``
      - ``jlb_seq_chk``
      - Session started with each divider and settle value
@@ -3530,7 +3544,9 @@ Three points were missed in an earlier run and are dealt with as follows.
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
-`Coverage Results`_.
+`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run. It was hit once in a
+coverage build of ``sched_budget_drop_idle`` alone, and ``make coverage`` has not been run
+again since.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4101,9 +4117,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 * The budget rule is proved in its form at admission, and its standing form was not decided.
-  ``a_held_within_budget`` can fire on a correct design if ``BUDGET`` is lowered in a decision
-  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
-  no test).
 * The compactor proof uses an all-zero good response, so linearity in the sample rests on the
   compactor's structure and on the simulation checker.
 * The request length proofs leave out a request cut by the controller reset in the unlock unit.

@@ -103,7 +103,9 @@ module jlb_sched_chk
 
   // A budget lowered by software never preempts a session, so the standing
   // check is suspended from the cycle of the lowering until the held weight
-  // has drained to zero.
+  // has drained to zero. A session shows as held only in the cycle after its
+  // start pulse, so the suspension is kept through a start pulse and a
+  // lowering wins over an empty sum.
   logic [BudgetW-1:0] budget_q;
   logic               budget_drop;
 
@@ -116,8 +118,8 @@ module jlb_sched_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) budget_lowered_q <= 1'b0;
-    else if (weight_held_sum == '0) budget_lowered_q <= 1'b0;
     else if (budget_drop) budget_lowered_q <= 1'b1;
+    else if ((weight_held_sum == '0) && (admit_ctx_start_p == '0)) budget_lowered_q <= 1'b0;
   end
 
   // The start pulse follows the decision by a cycle, and BUDGET may have been
@@ -765,6 +767,9 @@ module jlb_sched_chk
       admit_examined && !admit_head_invalid && !admit_head_too_heavy && admit_head_unpowered);
   c_four_sessions :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_admit_weight_held == '1);
+  c_budget_drop_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      budget_drop && (admit_ctx_start_p != '0) && (weight_held_sum == '0));
 
   // Repairs and memory sessions
   c_repair_fuse_wait :

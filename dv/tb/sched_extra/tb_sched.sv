@@ -831,6 +831,36 @@ module tb_sched;
     dom_pwr_on[2] = 1'b1;
   endtask
 
+  // BUDGET is lowered below the weight of the first session at the edge that
+  // ends its decision cycle, as the register block writes it, while no weight
+  // is held. The session runs on under the old budget, and the next
+  // descriptor, heavier than the new budget, is skipped with ERROR while it
+  // runs.
+  task automatic test_budget_drop_idle();
+    put_memory_desc(0, 1, 1, 8'd20, 8'h01, 4'h1, 1'b0);
+    put_memory_desc(1, 2, 1, 8'd20, 8'h01, 4'h1, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    do @(negedge clk); while (!u_dut.u_admit.head_admit && results.size() == 0);
+    @(posedge clk);
+    cfg.budget <= 10'd10;
+
+    // The start pulse cycle shows the lower budget with nothing held yet
+    @(negedge clk);
+    if (u_dut.admit_ctx_start_p != 4'b0010 || cfg.budget != 10'd10 ||
+        u_dut.ctx_admit_weight_held != '0)
+      fail("BUDGET not lowered in a decision cycle with no weight held");
+    while (u_dut.ctx_admit_weight_held == '0 && results.size() == 0) @(negedge clk);
+    if (u_dut.ctx_admit_weight[1] <= WeightW'(cfg.budget))
+      fail("held weight not above the lowered budget");
+
+    wait_program();
+    expect_event(0, 2, VERDICT_ERROR, "descriptor heavier than the new budget");
+    expect_event(1, 1, VERDICT_PASS, "session admitted under the old budget");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    if (requests[2].size() != 0) fail("requests for the skipped descriptor");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -913,6 +943,7 @@ module tb_sched;
       "flags_power":         test_flags_power(power_offset);
       "program_beside_repair": test_program_beside_repair();
       "power_settle":        test_power_settle();
+      "budget_drop_idle":    test_budget_drop_idle();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 

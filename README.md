@@ -214,9 +214,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 - The budget rule is proved in its form at admission, and its standing form was not decided.
-  `a_held_within_budget` can fire on a correct design if `BUDGET` is lowered in a decision
-  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
-  no test).
 - The compactor proof uses an all-zero good response, so linearity in the sample rests on the
   compactor's structure and on the simulation checker.
 - The request length proofs leave out a request cut by the controller reset in the unlock unit.
