@@ -296,6 +296,11 @@ flops in each domain are therefore counted with the reset ports. The six pins le
 are the first flops of the controller reset synchronizer (``por_n`` with ``rst_n``) and of the
 two synchronizers of the TAP reset on ``clk`` and ``tck`` (``trst_n`` with ``por_n``).
 
+The scheduler's repair request registers later moved from the controller reset to the
+scheduler's sampled reset. ``make resets`` was run again on that RTL and passed with the same
+counts in both tables, because both resets are driven by the last flop of a synchronizer. Its
+netlist had the same 265,435 cells and 63,984 flops.
+
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
 
