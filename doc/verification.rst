@@ -2513,9 +2513,9 @@ minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
    * - ``jlb_mbist_log``
      - ``mbist_count_saturate``
      - The failing read count counts logged failing reads, saturates at its maximum and is zero
-       after a clear.
+       after a clear, at 8 bits (`March Engine and Repair Chain Proofs`_).
      - pass
-     - 24 s
+     - 2 s
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
@@ -2935,7 +2935,8 @@ Three proofs cover the March engine and the repair chain controller. They are li
        exactly twice the length in shift cycles, when every bit of the second pass returned the
        image bit of its shift cycle, and never together with a shift. ``abc pdr``, unbounded.
    * - ``mbist_count_saturate``
-     - ``jlb_mbist_log`` alone. The failing read count never decreases, grows by one for each
+     - ``jlb_mbist_log`` alone, with its count width parameter ``FailReadsW`` set to 8 in
+       place of the product's 24. The failing read count never decreases, grows by one for each
        logged failing read until it reaches its maximum and then holds it, and is zero after a
        clear. ``abc pdr``, unbounded.
 
@@ -2944,6 +2945,50 @@ The concurrent forms of these properties are ``a_element_first_address``, ``a_ad
 ``jlb_mbist_chk`` and ``a_update_after_full_match``, ``a_update_single``,
 ``a_no_update_after_abort`` and ``a_shift_count`` of ``jlb_bisr_chk``. They run in the
 ``mbist_*`` and ``bisr_*`` tests, the memory cluster tests and the memory top-level tests.
+
+The count reaches its maximum only after ``2^FailReadsW - 1`` failing reads, so a fault in the
+saturation step is found only by a trace that long. At the product width of 24 bits a planted
+fault was not found within 300 s, which is why the proof runs at 8 bits. The saturation step
+compares with the all-ones value of the parameter and does not depend on the width otherwise.
+To show that the proof finds such a fault, each fault below was applied to a copy of
+``jlb_mbist_log.sv`` in a scratch folder under ``build/``, together with copies of the proof
+files, and the proof was run there with ``sby`` as ``make formal`` runs it. The same proof on the
+unchanged RTL passed in 2 s through ``dv/formal/run.sh``, run on a scratch copy that held this
+proof alone. The machine was shared, at a load average of 16 to 19 on eight cores. The runs
+are not committed.
+
+.. list-table:: Planted faults in the saturation step
+   :header-rows: 1
+   :widths: 44 10 26 20
+
+   * - Fault in the copy
+     - Width
+     - Result
+     - Time
+   * - None
+     - 8
+     - pass
+     - 2 s to 3 s
+   * - None
+     - 24
+     - pass
+     - 34 s
+   * - Count wraps: ``fail_read && (reads_q != ReadsMax)`` becomes ``fail_read``
+     - 8
+     - fail at step 258
+     - 14 s
+   * - Count stops one short: ``ReadsMax`` becomes ``ReadsMax - 1'b1`` in that condition
+     - 8
+     - fail at step 257
+     - 10 s
+   * - Count wraps
+     - 12
+     - fail
+     - 89 s
+   * - Count wraps
+     - 16
+     - no result, stopped
+     - 300 s
 
 Properties in Simulation
 ------------------------
@@ -4134,8 +4179,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 * The repair update proof uses an 8-bit chain only.
-* The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
-  the proof within 300 s, so its power to catch a fault is not shown.
+* The saturation proof covers the fail log unit alone, with an 8-bit count in place of the
+  product's 24 bits.
 * The failing read count is not visible in the registers at the top level (only over the ring),
   so its saturation is shown by the unit test and the proof alone.
 * March SS does not run on the 65,536-word memory, which runs March C- only.

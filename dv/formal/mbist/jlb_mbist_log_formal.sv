@@ -5,7 +5,12 @@
 
 module jlb_mbist_log_formal
   import jlb_pkg::*;
-(
+#(
+    // Narrower than the product's 24 bits, so that a fault in the saturation
+    // step is found within the run limit. At 16 bits a wrapping count was not
+    // found in 300 s.
+    parameter int unsigned FailReadsW = 8
+) (
     input logic                             clk,
     input logic                             clear_p,
     input logic                             abort,
@@ -18,18 +23,20 @@ module jlb_mbist_log_formal
     input logic            [FailIndexW-1:0] fail_remove_index
 );
 
-  localparam logic [MemFailReadsW-1:0] ReadsMax = '1;
+  localparam logic [FailReadsW-1:0] ReadsMax = '1;
 
-  logic                                rst_n;
-  logic            [  NumMemories-1:0] fail_flags;
-  logic            [MemFailReadsW-1:0] fail_reads;
-  logic                                fail_overflow;
-  logic                                fail_valid;
-  mem_fail_entry_t                     fail_head;
-  logic            [   FailIndexW-1:0] fail_head_index;
-  logic            [   FailCountW-1:0] fail_count;
+  logic                              rst_n;
+  logic            [NumMemories-1:0] fail_flags;
+  logic            [ FailReadsW-1:0] fail_reads;
+  logic                              fail_overflow;
+  logic                              fail_valid;
+  mem_fail_entry_t                   fail_head;
+  logic            [ FailIndexW-1:0] fail_head_index;
+  logic            [ FailCountW-1:0] fail_count;
 
-  jlb_mbist_log u_log (
+  jlb_mbist_log #(
+      .FailReadsW(FailReadsW)
+  ) u_log (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear_p          (clear_p),
@@ -66,12 +73,12 @@ module jlb_mbist_log_formal
 
   // A failing read is logged in the cycle after its compare unless an abort
   // falls in either cycle
-  logic                     checked_q = 1'b0;
-  logic [MemFailReadsW-1:0] reads_before_q;
-  logic                     clear_before_q;
-  logic                     failing_q = 1'b0;
-  logic                     logged_before_q;
-  logic                     failing_read;
+  logic                  checked_q = 1'b0;
+  logic [FailReadsW-1:0] reads_before_q;
+  logic                  clear_before_q;
+  logic                  failing_q = 1'b0;
+  logic                  logged_before_q;
+  logic                  failing_read;
 
   assign failing_read = read_valid && (((read_data ^ read_expected) & width_mask) != '0);
 

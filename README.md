@@ -231,8 +231,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 - The repair update proof uses an 8-bit chain only.
-- The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
-  the proof within 300 s, so its power to catch a fault is not shown.
+- The saturation proof covers the fail log unit alone, with an 8-bit count in place of the
+  product's 24 bits.
 - The failing read count is not visible in the registers at the top level (only over the ring),
   so its saturation is shown by the unit test and the proof alone.
 - March SS does not run on the 65,536-word memory, which runs March C- only.
