@@ -1769,7 +1769,12 @@ L = 8 stall about 5 cycles per pattern (``MEASURE`` lines of ``top_diag_faults``
 
 ``tb_secrecy`` drives both devices from models that follow device A, which is valid only while
 the outputs agree. In the second phase they differ only on TDO and read data, which feed no
-model. The outputs are compared once per ``clk`` cycle, at the falling edge.
+model. The outputs are compared once per ``clk`` cycle, at the falling edge. The first ten cycles
+with a difference are printed with the name of every output that differs, and the names are
+expanded from ``jlb_tb_device_ports.svh``, so every output of ``jlb_top`` is named. A copy of
+the bench in a scratch folder that inverted ``axi_arqos``, one address of ``dom_mem_addr`` and
+``dom_repair_done`` of the twin for three cycles, and ``dom_rep_si`` for one, failed with those
+names in its four difference lines. That copy is not committed.
 
 No top-level test drives a tester ring access that is under way at ``rst_n``. Whether read beats
 are owed at the ``rst_n`` of ``top_reset_rst`` depends on timing, so the owed-beat rule is driven
@@ -4204,8 +4209,7 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
   fails the build, and ``tb_gl_reset`` leaves an input without a listed idle value at X.
 * The twin device of the secrecy bench shares every input of the first device, the memory and
-  repair inputs included, and the models answer the first device only. Its per-port difference
-  report names the release 1.0 ports only, although a difference on any output fails the test.
+  repair inputs included, and the models answer the first device only.
 * The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
   files of each area.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination

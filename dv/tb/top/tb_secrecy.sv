@@ -351,29 +351,18 @@ module tb_secrecy;
     end
   end
 
+  // Every output of the port list is named, so a port added to jlb_top is
+  // reported without a change here
   function automatic void report_difference(input outputs_t difference);
     string ports;
 
     ports = "";
-    if (difference.apb_prdata != '0) ports = {ports, " apb_prdata"};
-    if (difference.apb_pready != '0) ports = {ports, " apb_pready"};
-    if (difference.apb_pslverr != '0) ports = {ports, " apb_pslverr"};
-    if (difference.axi_arvalid != '0 || difference.axi_araddr != '0 ||
-        difference.axi_arlen != '0 || difference.axi_arid != '0)
-      ports = {ports, " axi_ar"};
-    if (difference.axi_rready != '0) ports = {ports, " axi_rready"};
-    if (difference.jtag_tdo != '0) ports = {ports, " jtag_tdo"};
-    if (difference.jtag_tdo_en != '0) ports = {ports, " jtag_tdo_en"};
-    if (difference.trng_ready != '0) ports = {ports, " trng_ready"};
-    if (difference.fc_event_valid != '0 || difference.fc_event_domain != '0 ||
-        difference.fc_event_verdict != '0)
-      ports = {ports, " fc_event"};
-    if (difference.fc_alarm != '0) ports = {ports, " fc_alarm"};
-    if (difference.irq != '0) ports = {ports, " irq"};
-    if (difference.dom_scan_in != '0) ports = {ports, " dom_scan_in"};
-    if (difference.dom_scan_en != '0 || difference.dom_clk_en != '0) ports = {ports, " dom_scan"};
-    if (difference.dom_iso_req != '0 || difference.dom_rst_req != '0) ports = {ports, " dom_req"};
-    if (ports == "") ports = " (unknown bits)";
+`define JLB_TB_IN(type, name)
+`define JLB_TB_OUT(type, name) \
+    if (difference.name !== '0) ports = {ports, `" name`"};
+`include "jlb_tb_device_ports.svh"
+`undef JLB_TB_IN
+`undef JLB_TB_OUT
     $display("difference at cycle %0d:%s (tdo A %b B %b, prdata A %08h B %08h)", cycle, ports,
              out_a.jtag_tdo, out_b.jtag_tdo, out_a.apb_prdata, out_b.apb_prdata);
   endfunction

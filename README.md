@@ -256,8 +256,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The port list of the device harness is kept in step with `jlb_top` by hand. A missing port
   fails the build, and `tb_gl_reset` leaves an input without a listed idle value at X.
 - The twin device of the secrecy bench shares every input of the first device, the memory and
-  repair inputs included, and the models answer the first device only. Its per-port difference
-  report names the release 1.0 ports only, although a difference on any output fails the test.
+  repair inputs included, and the models answer the first device only.
 - The digest of the shared test inputs covers only `dv/model`, `dv/plant` and the `gen*`
   files of each area.
 - The Murphi models leave out power loss, more than one destination and a corrupted destination
