@@ -288,8 +288,8 @@ netlist, as the synthesis document describes in its section Reset Structure.
 * The scheduler and the unlock engine take the controller reset through a two-flop
   synchronizer cleared by ``por_n``. Their registers enter reset at the second ``clk`` edge
   after the controller reset asserts and leave it two edges after the controller reset is
-  released. In the scheduler this sampled reset clears every register apart from the read
-  port, which only ``por_n`` clears, and the registers that pass reports on to the fault
+  released. In the scheduler this sampled reset clears every register with a reset apart from
+  the read port, which only ``por_n`` clears, and the registers that pass reports on to the fault
   collector and the register block (``fc_event_*``, the verdict, repair verdict, memory fail
   flags and fail log reports). Those take the controller reset at once, so the ports they
   drive are quiet from the assertion on. The repair requests and the power return detection
