@@ -1826,7 +1826,12 @@ L = 8 stall about 5 cycles per pattern (``MEASURE`` lines of ``top_diag_faults``
 
 ``tb_secrecy`` drives both devices from models that follow device A, which is valid only while
 the outputs agree. In the second phase they differ only on TDO and read data, which feed no
-model. The outputs are compared once per ``clk`` cycle, at the falling edge.
+model. The outputs are compared once per ``clk`` cycle, at the falling edge. The first ten cycles
+with a difference are printed with the name of every output that differs, and the names are
+expanded from ``jlb_tb_device_ports.svh``, so every output of ``jlb_top`` is named. A copy of
+the bench in a scratch folder that inverted ``axi_arqos``, one address of ``dom_mem_addr`` and
+``dom_repair_done`` of the twin for three cycles, and ``dom_rep_si`` for one, failed with those
+names in its four difference lines. That copy is not committed.
 
 No top-level test drives a tester ring access that is under way at ``rst_n``. Whether read beats
 are owed at the ``rst_n`` of ``top_reset_rst`` depends on timing, so the owed-beat rule is driven
@@ -2570,9 +2575,9 @@ minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
    * - ``jlb_mbist_log``
      - ``mbist_count_saturate``
      - The failing read count counts logged failing reads, saturates at its maximum and is zero
-       after a clear.
+       after a clear, at 8 bits (`March Engine and Repair Chain Proofs`_).
      - pass
-     - 24 s
+     - 2 s
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
@@ -2664,6 +2669,16 @@ youngest of them was admitted, follows because a session's weight only leaves th
 was also written as a proof of its own over the subset sums of every admission order, and
 neither ``abc pdr`` (10 minutes) nor k-induction (5 minutes) decided it, so it is not part of
 ``make formal``.
+
+In simulation the standing form is checked by ``a_held_within_budget`` of the scheduler
+checker. The check is suspended from a lowering of ``BUDGET`` until the held weight is zero in a
+cycle without a start pulse, because a session decided under the old budget shows as held only
+in the cycle after its start pulse. ``sched_budget_drop_idle`` lowers ``BUDGET`` from 100 to 10
+at the edge that ends the decision cycle of a session of weight 20, while no weight is held. It
+fails unless the start pulse cycle shows the lower budget with nothing held, and expects that
+session to pass and the next descriptor, also of weight 20, to be skipped with ERROR. With the
+suspension ended by a zero held weight alone, as before, the test fails on
+``a_held_within_budget`` in 97 consecutive cycles while the session holds its weight.
 
 The proof leaves out the real contexts, whose held flag is checked against the harness's model
 by ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` in the scheduler
@@ -2988,7 +3003,8 @@ Three proofs cover the March engine and the repair chain controller. They are li
        exactly twice the length in shift cycles, when every bit of the second pass returned the
        image bit of its shift cycle, and never together with a shift. ``abc pdr``, unbounded.
    * - ``mbist_count_saturate``
-     - ``jlb_mbist_log`` alone. The failing read count never decreases, grows by one for each
+     - ``jlb_mbist_log`` alone, with its count width parameter ``FailReadsW`` set to 8 in
+       place of the product's 24. The failing read count never decreases, grows by one for each
        logged failing read until it reaches its maximum and then holds it, and is zero after a
        clear. ``abc pdr``, unbounded.
 
@@ -2997,6 +3013,50 @@ The concurrent forms of these properties are ``a_element_first_address``, ``a_ad
 ``jlb_mbist_chk`` and ``a_update_after_full_match``, ``a_update_single``,
 ``a_no_update_after_abort`` and ``a_shift_count`` of ``jlb_bisr_chk``. They run in the
 ``mbist_*`` and ``bisr_*`` tests, the memory cluster tests and the memory top-level tests.
+
+The count reaches its maximum only after ``2^FailReadsW - 1`` failing reads, so a fault in the
+saturation step is found only by a trace that long. At the product width of 24 bits a planted
+fault was not found within 300 s, which is why the proof runs at 8 bits. The saturation step
+compares with the all-ones value of the parameter and does not depend on the width otherwise.
+To show that the proof finds such a fault, each fault below was applied to a copy of
+``jlb_mbist_log.sv`` in a scratch folder under ``build/``, together with copies of the proof
+files, and the proof was run there with ``sby`` as ``make formal`` runs it. The same proof on the
+unchanged RTL passed in 2 s through ``dv/formal/run.sh``, run on a scratch copy that held this
+proof alone. The machine was shared, at a load average of 16 to 19 on eight cores. The runs
+are not committed.
+
+.. list-table:: Planted faults in the saturation step
+   :header-rows: 1
+   :widths: 44 10 26 20
+
+   * - Fault in the copy
+     - Width
+     - Result
+     - Time
+   * - None
+     - 8
+     - pass
+     - 2 s to 3 s
+   * - None
+     - 24
+     - pass
+     - 34 s
+   * - Count wraps: ``fail_read && (reads_q != ReadsMax)`` becomes ``fail_read``
+     - 8
+     - fail at step 258
+     - 14 s
+   * - Count stops one short: ``ReadsMax`` becomes ``ReadsMax - 1'b1`` in that condition
+     - 8
+     - fail at step 257
+     - 10 s
+   * - Count wraps
+     - 12
+     - fail
+     - 89 s
+   * - Count wraps
+     - 16
+     - no result, stopped
+     - 300 s
 
 Properties in Simulation
 ------------------------
@@ -3382,10 +3442,10 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 162, one for each feature, mode and corner case of the
+section of each checker. There are 163, one for each feature, mode and corner case of the
 requirements and the interface specification that a checker can observe. The 100 of release 1.0
-are listed first, and the 62 of memory BIST and repair loading follow in `Memory BIST Cover
-Points`_. The testbenches hold no
+and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
+follow in `Memory BIST Cover Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
 monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
@@ -3541,6 +3601,10 @@ the end of this section). The hit counts of a run are printed by ``make coverage
      - ``jlb_sched_chk``
      - All four domains holding weight
      - ``top_keyoff_all``, ``top_credit_stall``
+   * - ``c_budget_drop_at_start``
+     - ``jlb_sched_chk``
+     - ``BUDGET`` lowered at the edge that ends a decision cycle, while no weight is held
+     - ``sched_budget_drop_idle``
    * - ``c_divider_1`` to ``c_divider_8``, ``c_settle_0`` to ``c_settle_2``
      - ``jlb_seq_chk``
      - Session started with each divider and settle value
@@ -3593,7 +3657,9 @@ Three points were missed in an earlier run and are dealt with as follows.
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
-`Coverage Results`_.
+`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run. It was hit once in a
+coverage build of ``sched_budget_drop_idle`` alone, and ``make coverage`` has not been run
+again since.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4124,9 +4190,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
   ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
-* The repair request registers of the scheduler take the controller reset at once, not through
-  the scheduler's sampled reset like its other registers. The reset structure query finds no
-  path from them to a register reset by ``por_n`` alone.
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
   synchronizer in front of it.
@@ -4167,9 +4230,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 * The budget rule is proved in its form at admission, and its standing form was not decided.
-  ``a_held_within_budget`` can fire on a correct design if ``BUDGET`` is lowered in a decision
-  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
-  no test).
 * The compactor proof uses an all-zero good response, so linearity in the sample rests on the
   compactor's structure and on the simulation checker.
 * The request length proofs leave out a request cut by the controller reset in the unlock unit.
@@ -4187,8 +4247,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 * The repair update proof uses an 8-bit chain only.
-* The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
-  the proof within 300 s, so its power to catch a fault is not shown.
+* The saturation proof covers the fail log unit alone, with an 8-bit count in place of the
+  product's 24 bits.
 * The failing read count is not visible in the registers at the top level (only over the ring),
   so its saturation is shown by the unit test and the proof alone.
 * March SS does not run on the 65,536-word memory, which runs March C- only.
@@ -4212,8 +4272,7 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
   fails the build, and ``tb_gl_reset`` leaves an input without a listed idle value at X.
 * The twin device of the secrecy bench shares every input of the first device, the memory and
-  repair inputs included, and the models answer the first device only. Its per-port difference
-  report names the release 1.0 ports only, although a difference on any output fails the test.
+  repair inputs included, and the models answer the first device only.
 * The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
   files of each area.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination
