@@ -331,8 +331,9 @@ package jlb_pkg;
   // Scheduler to host request channels
   // ==========================================================================
 
-  localparam int unsigned NumChannels = NumDomains + 1;
+  localparam int unsigned NumChannels = NumDomains + 2;
   localparam int unsigned ExtChannel = NumDomains;
+  localparam int unsigned GroupChannel = NumDomains + 1;
 
   // First beat of every request; payload beats follow for WRITE. On the
   // group channel dst holds the member mask.

@@ -14,6 +14,7 @@ module jlb_snet_host
     output logic                                 host_regs_undeliverable_p,
     output logic         [ NumDomains-1:0]       host_regs_link_error_p,
     output logic         [ NumDomains-1:0]       host_regs_power_fail_p,
+    output logic                                 host_regs_group_link_error_p,
     input  logic         [ NumDomains-1:0]       dom_pwr_on,
     input  logic         [NumChannels-1:0]       chan_host_req_valid,
     input  logic         [NumChannels-1:0]       chan_host_req_last,
@@ -24,6 +25,7 @@ module jlb_snet_host
     output logic         [ NumDomains-1:0]       host_sched_status_valid,
     output status_word_t [ NumDomains-1:0]       host_sched_status,
     output logic         [ NumDomains-1:0]       host_sched_idle,
+    output logic                                 host_sched_group_idle,
     output ring_flit_t                           host_ring_flit,
     input  ring_flit_t                           ring_host_flit
 );
@@ -32,34 +34,43 @@ module jlb_snet_host
   // Interconnect
   // ==========================================================================
 
-  logic        [ NumDomains-1:0]                   win_tx_room;
-  logic        [ NumDomains-1:0][ReplayCountW-1:0] win_tx_free_words;
-  logic        [ NumDomains-1:0]                   win_tx_barrier;
-  logic        [ NumDomains-1:0]                   win_tx_sync_need;
-  logic        [ NumDomains-1:0]                   win_tx_discard;
-  logic        [ NumDomains-1:0]                   win_tx_empty;
-  logic        [ NumDomains-1:0]                   win_tx_resend_ready;
-  logic        [ NumDomains-1:0][        SeqW-1:0] win_tx_tail_seq;
-  win_resend_t [ NumDomains-1:0]                   win_tx_resend;
-  logic        [ NumDomains-1:0][       RingW-1:0] win_tx_replay_rd_data;
-  logic        [ NumDomains-1:0]                   tx_win_alloc_p;
+  logic        [    NumDest-1:0]                   win_tx_room;
+  logic        [    NumDest-1:0][ReplayCountW-1:0] win_tx_free_words;
+  logic        [    NumDest-1:0]                   win_tx_barrier;
+  logic        [    NumDest-1:0]                   win_sync_need;
+  logic        [    NumDest-1:0]                   win_tx_sync_need;
+  logic        [    NumDest-1:0]                   win_tx_discard;
+  logic        [    NumDest-1:0]                   win_tx_empty;
+  logic        [    NumDest-1:0]                   win_tx_resend_ready;
+  logic        [    NumDest-1:0][        SeqW-1:0] win_tx_tail_seq;
+  win_resend_t [    NumDest-1:0]                   win_tx_resend;
+  logic        [    NumDest-1:0][       RingW-1:0] win_tx_replay_rd_data;
+  logic        [    NumDest-1:0][  NumDomains-1:0] win_members;
+  logic        [    NumDest-1:0]                   tx_win_alloc_p;
   win_alloc_t                                      tx_win_alloc;
-  logic        [ NumDomains-1:0]                   tx_win_take_p;
-  logic        [ NumDomains-1:0]                   tx_win_replay_wr_p;
+  logic        [    NumDest-1:0]                   tx_win_take_p;
+  logic        [    NumDest-1:0]                   tx_win_replay_wr_p;
   logic        [      RingW-1:0]                   tx_win_replay_wr_data;
   logic        [ ReplayPtrW-1:0]                   tx_win_replay_rd_ptr;
-  logic        [ NumDomains-1:0]                   rx_win_rsp_p;
+  logic        [    NumDest-1:0]                   rx_win_rsp_p;
+  logic        [ NumDomains-1:0]                   rx_dom_rsp_p;
   host_rsp_t                                       rx_win_rsp;
-  logic        [ NumDomains-1:0]                   win_cpl_valid;
-  logic        [ NumDomains-1:0][       ChanW-1:0] win_cpl_chan;
-  chan_cpl_t   [ NumDomains-1:0]                   win_cpl;
-  logic        [ NumDomains-1:0]                   win_link_error_p;
-  logic        [ NumDomains-1:0]                   win_power_fail_p;
+  logic        [    NumDest-1:0]                   win_cpl_valid;
+  logic        [    NumDest-1:0][       ChanW-1:0] win_cpl_chan;
+  chan_cpl_t   [    NumDest-1:0]                   win_cpl;
+  logic        [    NumDest-1:0]                   win_link_error_p;
+  // The group window gives no power failure pulse
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [    NumDest-1:0]                   win_power_fail_p;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [    NumDest-1:0]                   win_pwr_on;
   logic                                            tx_ext_reject_p;
   pkt_op_e                                         tx_ext_reject_op;
-  logic        [ NumDomains-1:0]                   tx_busy_dom;
-  logic        [ NumDomains-1:0]                   tx_offer_dom;
+  logic        [    NumDest-1:0]                   tx_busy_dom;
+  logic        [    NumDest-1:0]                   tx_offer_dom;
+  logic        [ NumDomains-1:0]                   tx_busy_members;
   logic                                            ext_cpl_done_p;
+  logic                                            grp_tx_reject;
 
   // The builder takes len from the command beat, so last is only checked
   // verilator lint_off UNUSEDSIGNAL
@@ -91,6 +102,7 @@ module jlb_snet_host
       .win_tx_tail_seq        (win_tx_tail_seq),
       .win_tx_resend          (win_tx_resend),
       .win_tx_replay_rd_data  (win_tx_replay_rd_data),
+      .grp_tx_reject          (grp_tx_reject),
       .tx_win_alloc_p         (tx_win_alloc_p),
       .tx_win_alloc           (tx_win_alloc),
       .tx_win_take_p          (tx_win_take_p),
@@ -102,6 +114,7 @@ module jlb_snet_host
       .tx_ext_reject_op       (tx_ext_reject_op),
       .tx_busy_dom            (tx_busy_dom),
       .tx_offer_dom           (tx_offer_dom),
+      .tx_busy_members        (tx_busy_members),
       .host_ring_flit         (host_ring_flit)
   );
 
@@ -109,22 +122,30 @@ module jlb_snet_host
   // Windows
   // ==========================================================================
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_win
-    jlb_snet_host_window u_win (
+  // Window GroupDest holds the group stream. Its power input is low while a
+  // member of any outstanding group entry is powered down.
+  assign win_pwr_on   = {&(dom_pwr_on | ~win_members[GroupDest]), dom_pwr_on};
+  assign rx_win_rsp_p = {|rx_dom_rsp_p, rx_dom_rsp_p};
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_win
+    jlb_snet_host_window #(
+        .Group(d == GroupDest)
+    ) u_win (
         .clk                  (clk),
         .rst_n                (rst_n),
         .cfg_attempt_limit    (regs_host_cfg.attempt_limit),
         .cfg_response_timeout (regs_host_cfg.response_timeout),
-        .dom_pwr_on           (dom_pwr_on[d]),
+        .dom_pwr_on           (win_pwr_on[d]),
         .win_tx_room          (win_tx_room[d]),
         .win_tx_free_words    (win_tx_free_words[d]),
         .win_tx_barrier       (win_tx_barrier[d]),
-        .win_tx_sync_need     (win_tx_sync_need[d]),
+        .win_tx_sync_need     (win_sync_need[d]),
         .win_tx_discard       (win_tx_discard[d]),
         .win_tx_empty         (win_tx_empty[d]),
         .win_tx_resend_ready  (win_tx_resend_ready[d]),
         .win_tx_tail_seq      (win_tx_tail_seq[d]),
         .win_tx_resend        (win_tx_resend[d]),
+        .win_tx_members       (win_members[d]),
         .tx_win_alloc_p       (tx_win_alloc_p[d]),
         .tx_win_alloc         (tx_win_alloc),
         .tx_win_take_p        (tx_win_take_p[d]),
@@ -143,6 +164,54 @@ module jlb_snet_host
   end
 
   // ==========================================================================
+  // Group synchronization
+  // ==========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  chan_cmd_t                  group_cmd;  // op and mask decide here
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [NumDomains-1:0] group_mask;
+  logic      [NumDomains-1:0] sync_mask_q;
+  logic      [           2:0] group_members;
+  logic                       group_alloc_sent;
+
+  assign group_cmd  = chan_cmd_t'(chan_host_req_data[GroupChannel]);
+  assign group_mask = group_cmd.dst[NumDomains-1:0];
+
+  always_comb begin
+    group_members = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      group_members = group_members + 3'(group_mask[d]);
+    end
+  end
+
+  // A READ, a mask of fewer than two members or a powered-down member is
+  // failed without being sent
+  assign grp_tx_reject = (group_cmd.op != OP_WRITE) || (group_members < 3'd2) ||
+      ((group_mask & ~dom_pwr_on) != '0);
+
+  // A GSYNC goes first when the mask names a domain outside the mask of the
+  // last GSYNC, as reduced since
+  always_comb begin
+    win_tx_sync_need = win_sync_need;
+    win_tx_sync_need[GroupDest] = win_sync_need[GroupDest] || ((group_mask & ~sync_mask_q) != '0);
+  end
+
+  assign group_alloc_sent = tx_win_alloc_p[GroupDest] && !tx_win_alloc.discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_mask_q <= '0;
+    end else if (win_link_error_p[GroupDest] || !win_pwr_on[GroupDest]) begin
+      sync_mask_q <= '0;
+    end else if (group_alloc_sent) begin
+      sync_mask_q <= tx_win_alloc.mask & dom_pwr_on;
+    end else begin
+      sync_mask_q <= sync_mask_q & dom_pwr_on;
+    end
+  end
+
+  // ==========================================================================
   // Response parser
   // ==========================================================================
 
@@ -150,7 +219,7 @@ module jlb_snet_host
       .clk                      (clk),
       .rst_n                    (rst_n),
       .ring_host_flit           (ring_host_flit),
-      .rx_win_rsp_p             (rx_win_rsp_p),
+      .rx_win_rsp_p             (rx_dom_rsp_p),
       .rx_win_rsp               (rx_win_rsp),
       .host_sched_status_valid  (host_sched_status_valid),
       .host_sched_status        (host_sched_status),
@@ -168,6 +237,7 @@ module jlb_snet_host
 
   // Window d serves channel d and the external channel, and the external
   // channel has one request outstanding, so no two completions collide.
+  // The group window serves only the group channel.
   always_comb begin
     cpl_valid_d = '0;
     cpl_d = '0;
@@ -180,6 +250,10 @@ module jlb_snet_host
         cpl_valid_d[ExtChannel] = 1'b1;
         cpl_d[ExtChannel] = win_cpl[d];
       end
+    end
+    if (win_cpl_valid[GroupDest]) begin
+      cpl_valid_d[GroupChannel] = 1'b1;
+      cpl_d[GroupChannel] = win_cpl[GroupDest];
     end
     if (tx_ext_reject_p) begin
       cpl_valid_d[ExtChannel] = 1'b1;
@@ -221,21 +295,37 @@ module jlb_snet_host
   logic [NumDomains-1:0] link_error_q;
   logic [NumDomains-1:0] power_fail_q;
   logic [NumDomains-1:0] idle_q;
+  logic                  group_link_error_q;
+  logic                  group_idle_q;
+  logic [NumDomains-1:0] dom_quiet;
+  logic                  group_quiet;
+
+  // A domain is busy also while group work names it
+  assign dom_quiet = win_tx_empty[NumDomains-1:0] & ~tx_busy_dom[NumDomains-1:0] &
+      ~tx_offer_dom[NumDomains-1:0] & ~win_members[GroupDest] & ~tx_busy_members;
+  assign group_quiet = win_tx_empty[GroupDest] && !tx_busy_dom[GroupDest] &&
+      !tx_offer_dom[GroupDest];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_error_q <= '0;
-      power_fail_q <= '0;
-      idle_q       <= '1;
+      link_error_q       <= '0;
+      power_fail_q       <= '0;
+      idle_q             <= '1;
+      group_link_error_q <= 1'b0;
+      group_idle_q       <= 1'b1;
     end else begin
-      link_error_q <= win_link_error_p;
-      power_fail_q <= win_power_fail_p;
-      idle_q       <= win_tx_empty & ~tx_busy_dom & ~tx_offer_dom;
+      link_error_q       <= win_link_error_p[NumDomains-1:0];
+      power_fail_q       <= win_power_fail_p[NumDomains-1:0];
+      idle_q             <= dom_quiet;
+      group_link_error_q <= win_link_error_p[GroupDest];
+      group_idle_q       <= group_quiet;
     end
   end
 
-  assign host_regs_link_error_p = link_error_q;
-  assign host_regs_power_fail_p = power_fail_q;
-  assign host_sched_idle        = idle_q;
+  assign host_regs_link_error_p       = link_error_q;
+  assign host_regs_power_fail_p       = power_fail_q;
+  assign host_regs_group_link_error_p = group_link_error_q;
+  assign host_sched_idle              = idle_q;
+  assign host_sched_group_idle        = group_idle_q;
 
 endmodule

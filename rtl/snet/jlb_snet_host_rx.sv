@@ -35,21 +35,22 @@ module jlb_snet_host_rx
   // Packet capture
   // ==========================================================================
 
-  logic                                 in_packet_q;
+  logic                                   in_packet_q;
+  pkt_hdr_t                               header_q;
   // verilator lint_off UNUSEDSIGNAL
-  pkt_hdr_t                             header_q;  // responses carry no address
+  resp_addr_t                             resp_addr;  // reserved bits are not checked
   // verilator lint_on UNUSEDSIGNAL
-  logic     [      LenW-1:0]            count_q;
-  logic                                 overrun_q;
-  logic     [      CrcW-1:0]            crc_q;
-  logic     [MaxReadLen-1:0][RingW-1:0] payload_q;
-  logic     [      CrcW-1:0]            crc_seed;
-  logic     [      CrcW-1:0]            crc_word;
-  logic     [      CrcW-1:0]            crc_trailer;
-  logic                                 word_header;
-  logic                                 word_payload;
-  logic                                 word_trailer;
-  pkt_trl_t                             trailer;
+  logic       [      LenW-1:0]            count_q;
+  logic                                   overrun_q;
+  logic       [      CrcW-1:0]            crc_q;
+  logic       [MaxReadLen-1:0][RingW-1:0] payload_q;
+  logic       [      CrcW-1:0]            crc_seed;
+  logic       [      CrcW-1:0]            crc_word;
+  logic       [      CrcW-1:0]            crc_trailer;
+  logic                                   word_header;
+  logic                                   word_payload;
+  logic                                   word_trailer;
+  pkt_trl_t                               trailer;
 
   assign word_header  = in_q.valid && in_q.sop;
   assign word_payload = in_q.valid && !in_q.sop && !in_q.eop && in_packet_q;
@@ -133,7 +134,8 @@ module jlb_snet_host_rx
   logic to_host;
   logic form_ok;
 
-  assign to_host = (header_q.dst == HostNode);
+  assign to_host   = (header_q.dst == HostNode);
+  assign resp_addr = resp_addr_t'(header_q.addr);
 
   always_comb begin
     unique case (header_q.op)
@@ -175,7 +177,9 @@ module jlb_snet_host_rx
       rsp_q <= '0;
     end else if (good) begin
       rsp_q.op    <= header_q.op;
+      rsp_q.src   <= src_dom;
       rsp_q.seq   <= header_q.seq;
+      rsp_q.gack  <= resp_addr.gack;
       rsp_q.code  <= trailer.code;
       rsp_q.rdata <= payload_q;
     end
@@ -198,11 +202,13 @@ module jlb_snet_host_rx
     end
   end
 
+  // A group packet whose last member is powered down comes back and is
+  // dropped without a report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       undeliverable_q <= 1'b0;
     end else begin
-      undeliverable_q <= word_trailer && !to_host;
+      undeliverable_q <= word_trailer && !to_host && !is_group_op(header_q.op);
     end
   end
 

@@ -17,30 +17,32 @@ module jlb_snet_host_tx
     input  logic        [NumChannels-1:0]                   chan_host_req_valid,
     input  logic        [NumChannels-1:0][            31:0] chan_host_req_data,
     output logic        [NumChannels-1:0]                   host_chan_req_ready,
-    // window state
-    input  logic        [ NumDomains-1:0]                   win_tx_room,
-    input  logic        [ NumDomains-1:0][ReplayCountW-1:0] win_tx_free_words,
-    input  logic        [ NumDomains-1:0]                   win_tx_barrier,
-    input  logic        [ NumDomains-1:0]                   win_tx_sync_need,
-    input  logic        [ NumDomains-1:0]                   win_tx_discard,
-    input  logic        [ NumDomains-1:0]                   win_tx_empty,
-    input  logic        [ NumDomains-1:0]                   win_tx_resend_ready,
-    input  logic        [ NumDomains-1:0][        SeqW-1:0] win_tx_tail_seq,
-    input  win_resend_t [ NumDomains-1:0]                   win_tx_resend,
-    input  logic        [ NumDomains-1:0][       RingW-1:0] win_tx_replay_rd_data,
+    // window state, group window last
+    input  logic        [    NumDest-1:0]                   win_tx_room,
+    input  logic        [    NumDest-1:0][ReplayCountW-1:0] win_tx_free_words,
+    input  logic        [    NumDest-1:0]                   win_tx_barrier,
+    input  logic        [    NumDest-1:0]                   win_tx_sync_need,
+    input  logic        [    NumDest-1:0]                   win_tx_discard,
+    input  logic        [    NumDest-1:0]                   win_tx_empty,
+    input  logic        [    NumDest-1:0]                   win_tx_resend_ready,
+    input  logic        [    NumDest-1:0][        SeqW-1:0] win_tx_tail_seq,
+    input  win_resend_t [    NumDest-1:0]                   win_tx_resend,
+    input  logic        [    NumDest-1:0][       RingW-1:0] win_tx_replay_rd_data,
+    input  logic                                            grp_tx_reject,
     // window commands
-    output logic        [ NumDomains-1:0]                   tx_win_alloc_p,
+    output logic        [    NumDest-1:0]                   tx_win_alloc_p,
     output win_alloc_t                                      tx_win_alloc,
-    output logic        [ NumDomains-1:0]                   tx_win_take_p,
-    output logic        [ NumDomains-1:0]                   tx_win_replay_wr_p,
+    output logic        [    NumDest-1:0]                   tx_win_take_p,
+    output logic        [    NumDest-1:0]                   tx_win_replay_wr_p,
     output logic        [      RingW-1:0]                   tx_win_replay_wr_data,
     output logic        [ ReplayPtrW-1:0]                   tx_win_replay_rd_ptr,
     // external channel
     input  logic                                            ext_cpl_done_p,
     output logic                                            tx_ext_reject_p,
     output pkt_op_e                                         tx_ext_reject_op,
-    output logic        [ NumDomains-1:0]                   tx_busy_dom,
-    output logic        [ NumDomains-1:0]                   tx_offer_dom,
+    output logic        [    NumDest-1:0]                   tx_busy_dom,
+    output logic        [    NumDest-1:0]                   tx_offer_dom,
+    output logic        [ NumDomains-1:0]                   tx_busy_members,
     // ring
     output ring_flit_t                                      host_ring_flit
 );
@@ -63,7 +65,7 @@ module jlb_snet_host_tx
     KIND_REJECT
   } tx_kind_e;
 
-  localparam int unsigned DomW = DomIdxW;
+  localparam int unsigned DomW = DestW;
   localparam int unsigned GapRun = 16;
   localparam int unsigned RunW = 5;
 
@@ -75,7 +77,8 @@ module jlb_snet_host_tx
   tx_state_e                                     state_d;
   tx_kind_e                                      kind_q;
   logic      [       DomW-1:0]                   dom_q;
-  logic      [ NumDomains-1:0]                   dom_sel_q;
+  logic      [    NumDest-1:0]                   dom_sel_q;
+  logic      [ NumDomains-1:0]                   mask_q;
   logic      [      ChanW-1:0]                   chan_q;
   logic      [       LenW-1:0]                   left_q;
   logic      [       LenW-1:0]                   left_d;
@@ -108,8 +111,11 @@ module jlb_snet_host_tx
     for (int c = 0; c < NumChannels; c++) begin
       chan_cmd[c] = chan_cmd_t'(chan_host_req_data[c]);
       if (c == ExtChannel) begin
-        chan_dom[c]    = chan_cmd[c].dst[DomW-1:0];
+        chan_dom[c]    = DomW'(chan_cmd[c].dst[DomIdxW-1:0]);
         chan_dst_ok[c] = (chan_cmd[c].dst < NodeW'(NumDomains));
+      end else if (c == GroupChannel) begin
+        chan_dom[c]    = DomW'(GroupDest);
+        chan_dst_ok[c] = 1'b1;
       end else begin
         chan_dom[c]    = DomW'(c);
         chan_dst_ok[c] = 1'b1;
@@ -133,6 +139,9 @@ module jlb_snet_host_tx
         chan_eligible[c] = open;
       end else if (win_tx_discard[d]) begin
         chan_eligible[c] = open && room;
+      end else if (c == GroupChannel && grp_tx_reject) begin
+        // Failed alone in an empty window, so good entries keep their order
+        chan_eligible[c] = open && win_tx_empty[d];
       end else if (win_tx_sync_need[d]) begin
         chan_kind[c]     = KIND_SYNC;
         chan_eligible[c] = open && win_tx_empty[d];
@@ -161,16 +170,21 @@ module jlb_snet_host_tx
   assign gap_due   = (run_q >= RunW'(GapRun - 1));
   assign select_en = (state_q == TX_IDLE) || (state_q == TX_TRAILER && !gap_due);
 
-  // Resends go first, round-robin over domains
+  // Resends go first, round-robin over destinations and the group
   always_comb begin
     select_resend = 1'b0;
     select_resend_dom = '0;
-    for (int k = NumDomains - 1; k >= 0; k--) begin
-      logic [DomW-1:0] d;
-      d = dom_rr_q + DomW'(k);
-      if (win_tx_resend_ready[d]) begin
-        select_resend = 1'b1;
-        select_resend_dom = d;
+    for (int k = NumDest - 1; k >= 0; k--) begin
+      logic [DomW:0] idx;
+      idx = {1'b0, dom_rr_q} + (DomW + 1)'(k);
+      if (idx >= (DomW + 1)'(NumDest)) begin
+        idx = idx - (DomW + 1)'(NumDest);
+      end
+      for (int d = 0; d < NumDest; d++) begin
+        if (idx == (DomW + 1)'(d) && win_tx_resend_ready[d]) begin
+          select_resend = 1'b1;
+          select_resend_dom = DomW'(d);
+        end
       end
     end
   end
@@ -216,18 +230,18 @@ module jlb_snet_host_tx
     if (!rst_n) begin
       kind_q    <= KIND_NEW;
       dom_q     <= '0;
-      dom_sel_q <= NumDomains'(1);
+      dom_sel_q <= NumDest'(1);
       chan_q    <= '0;
     end else if (select_fire) begin
       if (select_resend) begin
         kind_q    <= KIND_RESEND;
         dom_q     <= select_resend_dom;
-        dom_sel_q <= NumDomains'(1) << select_resend_dom;
+        dom_sel_q <= NumDest'(1) << select_resend_dom;
         chan_q    <= '0;
       end else begin
         kind_q    <= select_kind;
         dom_q     <= select_dom;
-        dom_sel_q <= NumDomains'(1) << select_dom;
+        dom_sel_q <= NumDest'(1) << select_dom;
         chan_q    <= select_chan_idx;
       end
     end
@@ -237,7 +251,7 @@ module jlb_snet_host_tx
     if (!rst_n) begin
       dom_rr_q <= '0;
     end else if (select_fire && select_resend) begin
-      dom_rr_q <= select_resend_dom + 1'b1;
+      dom_rr_q <= (select_resend_dom == DomW'(NumDest - 1)) ? '0 : select_resend_dom + 1'b1;
     end
   end
 
@@ -284,10 +298,33 @@ module jlb_snet_host_tx
     end
   end
 
-  assign cmd    = chan_cmd_t'(chan_word);
-  assign resend = win_tx_resend[dom_q];
+  assign cmd = chan_cmd_t'(chan_word);
 
-  // Header fields by kind
+  // Selected destination, AND-OR over the one-hot select
+  logic                  sel_group;
+  logic                  sel_discard;
+  logic [      SeqW-1:0] sel_tail_seq;
+  logic [     RingW-1:0] sel_replay_word;
+  logic [NumDomains-1:0] sel_mask;
+
+  assign sel_group = dom_sel_q[GroupDest];
+
+  always_comb begin
+    resend          = '0;
+    sel_discard     = 1'b0;
+    sel_tail_seq    = '0;
+    sel_replay_word = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      if (dom_sel_q[d]) begin
+        resend          = resend | win_tx_resend[d];
+        sel_discard     = sel_discard | win_tx_discard[d];
+        sel_tail_seq    = sel_tail_seq | win_tx_tail_seq[d];
+        sel_replay_word = sel_replay_word | win_tx_replay_rd_data[d];
+      end
+    end
+  end
+
+  // Group packets go to the member mask of the command or of the entry
   always_comb begin
     header        = '0;
     header.src    = HostNode;
@@ -297,10 +334,10 @@ module jlb_snet_host_tx
     unique case (kind_q)
       KIND_NEW: begin
         header.op     = cmd.op;
-        header.seq    = win_tx_tail_seq[dom_q];
+        header.seq    = sel_tail_seq;
         header.len    = cmd.len;
         header.addr   = cmd.addr;
-        header_silent = win_tx_discard[dom_q];
+        header_silent = sel_discard || (sel_group && grp_tx_reject);
       end
       KIND_RESEND: begin
         header.op   = resend.op;
@@ -311,13 +348,18 @@ module jlb_snet_host_tx
       end
       KIND_SYNC: begin
         header.op  = OP_SYNC;
-        header.seq = win_tx_tail_seq[dom_q];
+        header.seq = sel_tail_seq;
         op_d       = OP_SYNC;
       end
       default: begin
         header_silent = 1'b1;
       end
     endcase
+    sel_mask = (kind_q == KIND_RESEND) ? resend.mask : cmd.dst[NumDomains-1:0];
+    if (sel_group) begin
+      header.dst = NodeW'(sel_mask);
+      header.op  = (op_d == OP_SYNC) ? OP_GSYNC : OP_GWRITE;
+    end
   end
 
   // Trailer code is always OK on requests
@@ -373,13 +415,13 @@ module jlb_snet_host_tx
           rd_ptr_d = resend.ptr;
           left_d = (op_d == OP_WRITE) ? ((kind_q == KIND_RESEND) ? resend.len : cmd.len) : '0;
           inject_d   = !header_silent && cfg_inject_arm && !inject_spent_q &&
-              (op_d == cfg_inject_op) && (NodeW'(dom_q) == cfg_inject_dst);
+              (header.op == cfg_inject_op) && (header.dst == cfg_inject_dst);
           state_d = (left_d == '0) ? TX_TRAILER : TX_PAYLOAD;
         end
       end
       TX_PAYLOAD: begin
         if (kind_q == KIND_RESEND) begin
-          word_d     = win_tx_replay_rd_data[dom_q];
+          word_d     = sel_replay_word;
           word_valid = !silent_q;
           rd_ptr_d   = rd_ptr_q + 1'b1;
           left_d     = left_q - 1'b1;
@@ -482,14 +524,21 @@ module jlb_snet_host_tx
   // window's own state, so that one window's power input has no timing path
   // into the strobes of another window. A flush that ended since selection
   // leaves a SYNC to send ahead of a new request.
-  logic [NumDomains-1:0] header_go_dom;
+  logic [NumDest-1:0] header_go_dom;
+  logic [NumDest-1:0] reject_dom;
+
+  assign reject_dom = {grp_tx_reject, {NumDomains{1'b0}}};
 
   always_comb begin
-    for (int d = 0; d < NumDomains; d++) begin
+    for (int d = 0; d < NumDest; d++) begin
       unique case (kind_q)
-        KIND_NEW: header_go_dom[d] = win_tx_discard[d] || !win_tx_sync_need[d];
+        KIND_NEW:
+        header_go_dom[d] = win_tx_discard[d] ||
+            (reject_dom[d] ? win_tx_empty[d] : !win_tx_sync_need[d]);
         KIND_RESEND: header_go_dom[d] = win_tx_resend_ready[d];
-        KIND_SYNC: header_go_dom[d] = win_tx_sync_need[d] && win_tx_empty[d] && !win_tx_discard[d];
+        KIND_SYNC:
+        header_go_dom[d] = win_tx_sync_need[d] && win_tx_empty[d] && !win_tx_discard[d] &&
+            !reject_dom[d];
         default: header_go_dom[d] = 1'b1;
       endcase
     end
@@ -506,15 +555,16 @@ module jlb_snet_host_tx
     tx_win_alloc.len = (kind_q == KIND_SYNC) ? '0 : cmd.len;
     tx_win_alloc.addr = (kind_q == KIND_SYNC) ? '0 : cmd.addr;
     tx_win_alloc.chan = chan_q;
+    tx_win_alloc.mask = cmd.dst[NumDomains-1:0];
     tx_win_alloc.discard = header_silent;
-    for (int d = 0; d < NumDomains; d++) begin
+    for (int d = 0; d < NumDest; d++) begin
       if ((state_q == TX_HEADER) && dom_sel_q[d] && header_go_dom[d]) begin
         tx_win_alloc_p[d] = (kind_q == KIND_NEW) || (kind_q == KIND_SYNC);
         tx_win_take_p[d]  = (kind_q == KIND_RESEND);
       end
     end
     if (state_q == TX_PAYLOAD && kind_q == KIND_NEW && chan_beat) begin
-      tx_win_replay_wr_p[dom_q] = 1'b1;
+      tx_win_replay_wr_p = dom_sel_q;
     end
   end
 
@@ -553,18 +603,40 @@ module jlb_snet_host_tx
   always_comb begin
     tx_busy_dom = '0;
     if (state_q != TX_IDLE && kind_q != KIND_REJECT) begin
-      tx_busy_dom[dom_q] = 1'b1;
+      tx_busy_dom = dom_sel_q;
     end
   end
 
   // A channel shows a command beat except while its payload is being taken
+  logic [NumChannels-1:0] chan_offer;
+
   always_comb begin
     tx_offer_dom = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      if (chan_host_req_valid[c] && chan_dst_ok[c] &&
-          !((state_q == TX_PAYLOAD) && (kind_q != KIND_RESEND) && (chan_q == ChanW'(c)))) begin
+      chan_offer[c] = chan_host_req_valid[c] && chan_dst_ok[c] &&
+          !((state_q == TX_PAYLOAD) && (kind_q != KIND_RESEND) && (chan_q == ChanW'(c)));
+      if (chan_offer[c]) begin
         tx_offer_dom[chan_dom[c]] = 1'b1;
       end
+    end
+  end
+
+  // Members of the group command offered and of the group packet being built
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= '0;
+    end else if (header_fire) begin
+      mask_q <= sel_group ? header.dst[NumDomains-1:0] : '0;
+    end
+  end
+
+  always_comb begin
+    tx_busy_members = '0;
+    if (chan_offer[GroupChannel]) begin
+      tx_busy_members = chan_cmd[GroupChannel].dst[NumDomains-1:0];
+    end
+    if (state_q == TX_PAYLOAD || state_q == TX_TRAILER) begin
+      tx_busy_members = tx_busy_members | mask_q;
     end
   end
 

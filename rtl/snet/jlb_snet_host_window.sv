@@ -6,7 +6,9 @@
 module jlb_snet_host_window
   import jlb_pkg::*;
   import jlb_snet_pkg::*;
-(
+#(
+    parameter bit Group = 1'b0
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic        [    AttemptW-1:0] cfg_attempt_limit,
@@ -22,6 +24,7 @@ module jlb_snet_host_window
     output logic                           win_tx_resend_ready,
     output logic        [        SeqW-1:0] win_tx_tail_seq,
     output win_resend_t                    win_tx_resend,
+    output logic        [  NumDomains-1:0] win_tx_members,
     // builder commands
     input  logic                           tx_win_alloc_p,
     input  win_alloc_t                     tx_win_alloc,
@@ -60,6 +63,9 @@ module jlb_snet_host_window
   logic       [    AttemptW-1:0]            slot_attempts_q [      Slots];
   logic       [       Slots-1:0]            slot_acked_q;
   resp_code_e                               slot_code_q     [      Slots];
+  logic       [  NumDomains-1:0]            slot_mask_q     [      Slots];
+  logic       [  NumDomains-1:0]            slot_member_q   [      Slots];
+  logic       [       Slots-1:0]            slot_done;
 
   logic       [        SeqW-1:0]            head_seq_q;
   logic       [        SeqW-1:0]            tail_seq_q;
@@ -72,7 +78,8 @@ module jlb_snet_host_window
   logic       [       SlotW-1:0]            tail_slot;
   logic       [       SlotW-1:0]            young_slot;
   logic       [       SlotW-1:0]            resend_slot;
-  logic                                     empty;
+  logic                                     empty_q;
+  logic                                     room_q;
 
   logic       [  ReplayPtrW-1:0]            replay_wr_ptr_q;
   logic       [ReplayCountW-1:0]            replay_free_q;
@@ -86,7 +93,6 @@ module jlb_snet_host_window
   logic       [    TimeoutW-1:0]            timer_q;
 
   assign count       = WinCountW'(tail_seq_q - head_seq_q);
-  assign empty       = (count == '0);
   assign head_slot   = head_seq_q[SlotW-1:0];
   assign tail_slot   = tail_seq_q[SlotW-1:0];
   assign young_slot  = tail_slot - 1'b1;
@@ -110,45 +116,79 @@ module jlb_snet_host_window
   // Response decode
   // ==========================================================================
 
-  logic [ SeqW-1:0] rsp_dist;
-  logic             rsp_status;
-  logic             rsp_nack;
-  logic             rsp_rdata;
-  logic [Slots-1:0] ack_hit;
-  logic [SlotW-1:0] slot_pos    [Slots];
-  logic             timeout_hit;
-  logic             rewind;
-  logic [ SeqW-1:0] rewind_seq;
+  logic [      SeqW-1:0] rsp_ack;
+  logic [      SeqW-1:0] rsp_dist;
+  logic [NumDomains-1:0] rsp_member;
+  logic                  rsp_counted;
+  logic                  rsp_status;
+  logic                  rsp_nack;
+  logic                  rsp_rdata;
+  logic [     Slots-1:0] ack_hit;
+  logic [     SlotW-1:0] slot_pos    [Slots];
+  logic [     Slots-1:0] slot_valid;
+  logic                  timeout_hit;
+  logic                  rewind;
+  logic [      SeqW-1:0] rewind_seq;
+  logic [NumDomains-1:0] counted_q;
+  logic [      SeqW-1:0] sync_seq_q;
 
-  assign rsp_dist = rx_win_rsp.seq - head_seq_q;
-  assign rsp_status = rx_win_rsp_p && (rx_win_rsp.op == OP_STATUS) && !flushing &&
-      (rsp_dist <= SeqW'(count));
-  assign rsp_nack = rx_win_rsp_p && (rx_win_rsp.op == OP_NACK) && !flushing && !empty;
+  // The group window follows the group acknowledgement of the member that
+  // sent the response
+  assign rsp_ack    = Group ? rx_win_rsp.gack : rx_win_rsp.seq;
+  assign rsp_dist   = rsp_ack - head_seq_q;
+  assign rsp_member = Group ? (NumDomains'(1) << rx_win_rsp.src) : '1;
 
-  // Only the youngest entry can be a READ, because a READ is a barrier
-  assign rsp_rdata = rx_win_rsp_p && (rx_win_rsp.op == OP_RDATA) && !flushing && !empty &&
-      (slot_op_q[young_slot] == OP_READ) && !slot_acked_q[young_slot] &&
-      (rx_win_rsp.seq == tail_seq_q - 1'b1);
-
-  // STATUS retires WRITE and SYNC entries older than its seq, never a READ
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      slot_pos[s] = SlotW'(s) - head_slot;
-      ack_hit[s] = rsp_status && (SeqW'(slot_pos[s]) < rsp_dist) &&
-          (slot_op_q[s] != OP_READ) && !slot_acked_q[s];
+      slot_pos[s]   = SlotW'(s) - head_slot;
+      slot_valid[s] = (WinCountW'(slot_pos[s]) < count);
     end
   end
 
-  assign timeout_hit = !empty && !flushing && (timer_q >= cfg_response_timeout);
+  // A member that may still hold the acknowledgement of an earlier group is
+  // trusted only once it reports exactly one past the last GSYNC, which is
+  // the state that GSYNC would have left it in
+  assign rsp_counted = !Group || ((counted_q & rsp_member) != '0) ||
+      (rx_win_rsp.gack == sync_seq_q + 1'b1);
+
+  assign rsp_status = rx_win_rsp_p && (rx_win_rsp.op == OP_STATUS) && !flushing &&
+      rsp_counted && (rsp_dist <= SeqW'(count));
+  assign rsp_nack = rx_win_rsp_p && (rx_win_rsp.op == OP_NACK) && !flushing && !empty_q &&
+      (!Group || ((win_tx_members & rsp_member) != '0));
+
+  // Only the youngest entry can be a READ, because a READ is a barrier
+  assign rsp_rdata = !Group && rx_win_rsp_p && (rx_win_rsp.op == OP_RDATA) && !flushing &&
+      !empty_q && (slot_op_q[young_slot] == OP_READ) && !slot_acked_q[young_slot] &&
+      (rx_win_rsp.seq == tail_seq_q - 1'b1);
+
+  // STATUS retires WRITE and SYNC entries older than its seq, never a READ.
+  // A group entry is acknowledged member by member.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      if (Group) begin
+        ack_hit[s] = rsp_status && (SeqW'(slot_pos[s]) < rsp_dist) &&
+            (slot_op_q[s] != OP_READ) && ((slot_mask_q[s] & ~slot_member_q[s] & rsp_member) != '0);
+        slot_done[s] = ((slot_mask_q[s] & ~slot_member_q[s]) == '0);
+      end else begin
+        ack_hit[s] = rsp_status && (SeqW'(slot_pos[s]) < rsp_dist) &&
+            (slot_op_q[s] != OP_READ) && !slot_acked_q[s];
+        slot_done[s] = slot_acked_q[s];
+      end
+    end
+  end
+
+  assign timeout_hit = !empty_q && !flushing && (timer_q >= cfg_response_timeout);
   // Everything older than a NACK's seq was applied, so the resend starts
   // there. A NACK older than the window restarts from the oldest.
   always_comb begin
     rewind = timeout_hit;
     rewind_seq = head_seq_q;
-    if (rsp_nack) begin
+    if (rsp_nack && !rsp_counted) begin
+      rewind = 1'b1;
+    end else if (rsp_nack) begin
       if (rsp_dist < SeqW'(count)) begin
         rewind = 1'b1;
-        rewind_seq = rx_win_rsp.seq;
+        rewind_seq = rsp_ack;
       end else if (rsp_dist > SeqW'(count)) begin
         rewind = 1'b1;
       end
@@ -163,7 +203,7 @@ module jlb_snet_host_window
   logic [ReplayCountW-1:0] retire_words;
   logic [ReplayCountW-1:0] alloc_words;
 
-  assign retire = !empty && (flushing || slot_acked_q[head_slot]);
+  assign retire = !empty_q && (flushing || slot_done[head_slot]);
   assign retire_words = (retire && slot_op_q[head_slot] == OP_WRITE) ?
       ReplayCountW'(slot_len_q[head_slot]) : '0;
   assign alloc_words = (tx_win_alloc_p && tx_win_alloc.op == OP_WRITE) ?
@@ -233,6 +273,8 @@ module jlb_snet_host_window
         slot_ptr_q[s]      <= '0;
         slot_attempts_q[s] <= '0;
         slot_code_q[s]     <= RESP_OK;
+        slot_mask_q[s]     <= '0;
+        slot_member_q[s]   <= '0;
       end
       slot_acked_q <= '0;
     end else begin
@@ -246,11 +288,18 @@ module jlb_snet_host_window
           slot_attempts_q[s] <= AttemptW'(1);
           slot_acked_q[s]    <= 1'b0;
           slot_code_q[s]     <= RESP_OK;
+          slot_mask_q[s]     <= Group ? tx_win_alloc.mask : '0;
+          slot_member_q[s]   <= '0;
         end else begin
           if (tx_win_take_p && resend_slot == SlotW'(s) && slot_attempts_q[s] != '1) begin
             slot_attempts_q[s] <= slot_attempts_q[s] + 1'b1;
           end
-          if (ack_hit[s] || (rsp_rdata && young_slot == SlotW'(s))) begin
+          if (Group && ack_hit[s]) begin
+            slot_member_q[s] <= slot_member_q[s] | rsp_member;
+            if (rx_win_rsp.code > slot_code_q[s]) begin
+              slot_code_q[s] <= rx_win_rsp.code;
+            end
+          end else if (ack_hit[s] || (rsp_rdata && young_slot == SlotW'(s))) begin
             slot_acked_q[s] <= 1'b1;
             slot_code_q[s]  <= rx_win_rsp.code;
           end
@@ -296,6 +345,38 @@ module jlb_snet_host_window
   end
 
   assign win_tx_replay_rd_data = replay_mem_q[tx_win_replay_rd_ptr];
+
+  // ==========================================================================
+  // Group acknowledgement state
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_seq_q <= '0;
+    end else if (Group && tx_win_alloc_p && tx_win_alloc.op == OP_SYNC) begin
+      sync_seq_q <= tail_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+    end else if (Group && tx_win_alloc_p && tx_win_alloc.op == OP_SYNC) begin
+      counted_q <= '0;
+    end else if (Group && rx_win_rsp_p && rsp_counted &&
+                 (rx_win_rsp.op == OP_STATUS || rx_win_rsp.op == OP_NACK)) begin
+      counted_q <= counted_q | rsp_member;
+    end
+  end
+
+  always_comb begin
+    win_tx_members = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (Group && slot_valid[s]) begin
+        win_tx_members |= slot_mask_q[s];
+      end
+    end
+  end
 
   // ==========================================================================
   // Link state
@@ -352,10 +433,22 @@ module jlb_snet_host_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (empty || flushing || retire || rewind) begin
+    end else if (empty_q || flushing || retire || rewind) begin
       timer_q <= '0;
     end else if (timer_q != '1) begin
       timer_q <= timer_q + 1'b1;
+    end
+  end
+
+  // Occupancy flags from flops, because the builder's ready outputs depend
+  // on them through the arbiter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_q <= 1'b1;
+      room_q  <= 1'b1;
+    end else begin
+      empty_q <= (count_d == '0);
+      room_q  <= (count_d < WinCountW'(WindowDepth));
     end
   end
 
@@ -363,13 +456,13 @@ module jlb_snet_host_window
   // Outputs
   // ==========================================================================
 
-  assign win_tx_room = (count < WinCountW'(WindowDepth));
+  assign win_tx_room = room_q;
   assign win_tx_free_words = replay_free_q;
-  assign win_tx_barrier = !empty &&
+  assign win_tx_barrier = !empty_q &&
       ((slot_op_q[young_slot] == OP_SYNC) || (slot_op_q[young_slot] == OP_READ));
   assign win_tx_sync_need = sync_need_q;
   assign win_tx_discard = flushing || sync_fail_q;
-  assign win_tx_empty = empty;
+  assign win_tx_empty = empty_q;
   assign win_tx_resend_ready = resend_pending && !flushing && !give_up;
   assign win_tx_tail_seq = tail_seq_q;
 
@@ -379,9 +472,10 @@ module jlb_snet_host_window
     win_tx_resend.len  = slot_len_q[resend_slot];
     win_tx_resend.addr = slot_addr_q[resend_slot];
     win_tx_resend.ptr  = slot_ptr_q[resend_slot];
+    win_tx_resend.mask = Group ? slot_mask_q[resend_slot] : '0;
   end
 
   assign win_link_error_p = give_up;
-  assign win_power_fail_p = win_cpl_valid && (power_flush_q || !dom_pwr_on);
+  assign win_power_fail_p = !Group && win_cpl_valid && (power_flush_q || !dom_pwr_on);
 
 endmodule

@@ -19,6 +19,11 @@ package jlb_snet_pkg;
   localparam int unsigned ReplayPtrW = 5;
   localparam int unsigned ReplayCountW = 6;
   localparam int unsigned AttemptW = 4;
+
+  // The four destination windows and the group window
+  localparam int unsigned NumDest = NumDomains + 1;
+  localparam int unsigned DestW = 3;
+  localparam int unsigned GroupDest = NumDomains;
   // verilator lint_on UNUSEDPARAM
 
   // ==========================================================================
@@ -26,11 +31,12 @@ package jlb_snet_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    pkt_op_e             op;
-    logic [LenW-1:0]     len;
-    logic [RegAddrW-1:0] addr;
-    logic [ChanW-1:0]    chan;
-    logic                discard;
+    pkt_op_e               op;
+    logic [LenW-1:0]       len;
+    logic [RegAddrW-1:0]   addr;
+    logic [ChanW-1:0]      chan;
+    logic [NumDomains-1:0] mask;
+    logic                  discard;
   } win_alloc_t;
 
   typedef struct packed {
@@ -39,6 +45,7 @@ package jlb_snet_pkg;
     logic [LenW-1:0]       len;
     logic [RegAddrW-1:0]   addr;
     logic [ReplayPtrW-1:0] ptr;
+    logic [NumDomains-1:0] mask;
   } win_resend_t;
 
   // ==========================================================================
@@ -47,7 +54,9 @@ package jlb_snet_pkg;
 
   typedef struct packed {
     pkt_op_e                          op;
+    logic [DomIdxW-1:0]               src;
     logic [SeqW-1:0]                  seq;
+    logic [SeqW-1:0]                  gack;
     resp_code_e                       code;
     logic [MaxReadLen-1:0][RingW-1:0] rdata;
   } host_rsp_t;

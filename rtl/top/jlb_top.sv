@@ -166,6 +166,18 @@ module jlb_top
   status_word_t    [ NumDomains-1:0]            host_sched_status;
   logic            [ NumDomains-1:0]            host_sched_idle;
 
+  logic                                         group_host_req_valid;
+  logic                                         group_host_req_last;
+  logic            [      RingW-1:0]            group_host_req_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the scheduler's group context, which is connected at integration
+  logic                                         host_group_req_ready;
+  logic                                         host_group_cpl_valid;
+  chan_cpl_t                                    host_group_cpl;
+  logic                                         host_sched_group_idle;
+  logic                                         host_regs_group_link_error_p;
+  // verilator lint_on UNUSEDSIGNAL
+
   logic            [ NumDomains-1:0]            sched_ep_abort;
   logic            [ NumDomains-1:0]            ep_sched_idle;
   logic            [ NumDomains-1:0]            dom_pwr_on_sync;
@@ -350,26 +362,40 @@ module jlb_top
   ring_flit_t [NumDomains:0] ring_flit;
 
   jlb_snet_host u_host (
-      .clk                      (clk),
-      .rst_n                    (ctrl_rst_n),
-      .regs_host_cfg            (regs_host_cfg),
-      .host_regs_inject_done_p  (host_regs_inject_done_p),
-      .host_regs_undeliverable_p(host_regs_undeliverable_p),
-      .host_regs_link_error_p   (host_regs_link_error_p),
-      .host_regs_power_fail_p   (host_regs_power_fail_p),
-      .dom_pwr_on               (dom_pwr_on_sync),
-      .chan_host_req_valid      (chan_host_req_valid),
-      .chan_host_req_last       (chan_host_req_last),
-      .chan_host_req_data       (chan_host_req_data),
-      .host_chan_req_ready      (host_chan_req_ready),
-      .host_chan_cpl_valid      (host_chan_cpl_valid),
-      .host_chan_cpl            (host_chan_cpl),
-      .host_sched_status_valid  (host_sched_status_valid),
-      .host_sched_status        (host_sched_status),
-      .host_sched_idle          (host_sched_idle),
-      .host_ring_flit           (ring_flit[0]),
-      .ring_host_flit           (ring_flit[NumDomains])
+      .clk                         (clk),
+      .rst_n                       (ctrl_rst_n),
+      .regs_host_cfg               (regs_host_cfg),
+      .host_regs_inject_done_p     (host_regs_inject_done_p),
+      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
+      .host_regs_link_error_p      (host_regs_link_error_p),
+      .host_regs_power_fail_p      (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
+      .dom_pwr_on                  (dom_pwr_on_sync),
+      .chan_host_req_valid         (chan_host_req_valid),
+      .chan_host_req_last          (chan_host_req_last),
+      .chan_host_req_data          (chan_host_req_data),
+      .host_chan_req_ready         (host_chan_req_ready),
+      .host_chan_cpl_valid         (host_chan_cpl_valid),
+      .host_chan_cpl               (host_chan_cpl),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .host_sched_group_idle       (host_sched_group_idle),
+      .host_ring_flit              (ring_flit[0]),
+      .ring_host_flit              (ring_flit[NumDomains])
   );
+
+  // Group channel held idle until the scheduler's group context drives it
+  assign group_host_req_valid              = 1'b0;
+  assign group_host_req_last               = 1'b0;
+  assign group_host_req_data               = '0;
+
+  assign chan_host_req_valid[GroupChannel] = group_host_req_valid;
+  assign chan_host_req_last[GroupChannel]  = group_host_req_last;
+  assign chan_host_req_data[GroupChannel]  = group_host_req_data;
+  assign host_group_req_ready              = host_chan_req_ready[GroupChannel];
+  assign host_group_cpl_valid              = host_chan_cpl_valid[GroupChannel];
+  assign host_group_cpl                    = host_chan_cpl[GroupChannel];
 
   for (genvar domain = 0; domain < NumDomains; domain++) begin : g_domain
     jlb_domain #(

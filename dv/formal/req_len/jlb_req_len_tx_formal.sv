@@ -14,16 +14,17 @@ module jlb_req_len_tx_formal
     input logic        [      NodeW-1:0]                   inject_dst,
     input logic        [NumChannels-1:0]                   req_valid,
     input logic        [NumChannels-1:0][       RingW-1:0] req_data,
-    input logic        [ NumDomains-1:0]                   win_room,
-    input logic        [ NumDomains-1:0][ReplayCountW-1:0] win_free_words,
-    input logic        [ NumDomains-1:0]                   win_barrier,
-    input logic        [ NumDomains-1:0]                   win_sync_need,
-    input logic        [ NumDomains-1:0]                   win_discard,
-    input logic        [ NumDomains-1:0]                   win_empty,
-    input logic        [ NumDomains-1:0]                   win_resend_ready,
-    input logic        [ NumDomains-1:0][        SeqW-1:0] win_tail_seq,
-    input win_resend_t [ NumDomains-1:0]                   win_resend,
-    input logic        [ NumDomains-1:0][       RingW-1:0] win_replay_rd_data,
+    input logic        [    NumDest-1:0]                   win_room,
+    input logic        [    NumDest-1:0][ReplayCountW-1:0] win_free_words,
+    input logic        [    NumDest-1:0]                   win_barrier,
+    input logic        [    NumDest-1:0]                   win_sync_need,
+    input logic        [    NumDest-1:0]                   win_discard,
+    input logic        [    NumDest-1:0]                   win_empty,
+    input logic        [    NumDest-1:0]                   win_resend_ready,
+    input logic        [    NumDest-1:0][        SeqW-1:0] win_tail_seq,
+    input win_resend_t [    NumDest-1:0]                   win_resend,
+    input logic        [    NumDest-1:0][       RingW-1:0] win_replay_rd_data,
+    input logic                                            grp_reject,
     input logic                                            ext_cpl_done_p
 );
 
@@ -45,16 +46,17 @@ module jlb_req_len_tx_formal
 
   logic                                    inject_done_p;
   logic       [NumChannels-1:0]            req_ready;
-  logic       [ NumDomains-1:0]            alloc_p;
+  logic       [    NumDest-1:0]            alloc_p;
   win_alloc_t                              alloc;
-  logic       [ NumDomains-1:0]            take_p;
-  logic       [ NumDomains-1:0]            replay_wr_p;
+  logic       [    NumDest-1:0]            take_p;
+  logic       [    NumDest-1:0]            replay_wr_p;
   logic       [       RingW-1:0]           replay_wr_data;
   logic       [  ReplayPtrW-1:0]           replay_rd_ptr;
   logic                                    reject_p;
   pkt_op_e                                 reject_op;
-  logic       [ NumDomains-1:0]            busy_dom;
-  logic       [ NumDomains-1:0]            offer_dom;
+  logic       [    NumDest-1:0]            busy_dom;
+  logic       [    NumDest-1:0]            offer_dom;
+  logic       [ NumDomains-1:0]            busy_members;
   ring_flit_t                              ring_flit;
 
   jlb_snet_host_tx u_tx (
@@ -77,6 +79,7 @@ module jlb_req_len_tx_formal
       .win_tx_tail_seq        (win_tail_seq),
       .win_tx_resend          (win_resend),
       .win_tx_replay_rd_data  (win_replay_rd_data),
+      .grp_tx_reject          (grp_reject),
       .tx_win_alloc_p         (alloc_p),
       .tx_win_alloc           (alloc),
       .tx_win_take_p          (take_p),
@@ -88,6 +91,7 @@ module jlb_req_len_tx_formal
       .tx_ext_reject_op       (reject_op),
       .tx_busy_dom            (busy_dom),
       .tx_offer_dom           (offer_dom),
+      .tx_busy_members        (busy_members),
       .host_ring_flit         (ring_flit)
   );
 
@@ -102,8 +106,8 @@ module jlb_req_len_tx_formal
   chan_cmd_t   [NumChannels-1:0] cmd;
   logic        [NumChannels-1:0] take_chan_q;
   chan_cmd_t   [NumChannels-1:0] cmd_q;
-  logic        [ NumDomains-1:0] take_q;
-  win_resend_t [ NumDomains-1:0] resend_q;
+  logic        [    NumDest-1:0] take_q;
+  win_resend_t [    NumDest-1:0] resend_q;
   pkt_hdr_t                      header;
 
   assign take_chan = req_ready;
@@ -132,21 +136,30 @@ module jlb_req_len_tx_formal
   // Properties
   // ==========================================================================
 
+  // The group stream sends a WRITE as GWRITE and a SYNC as GSYNC
+  function automatic pkt_op_e sent_op(input pkt_op_e op, input bit group);
+    if (!group) return op;
+    return (op == OP_SYNC) ? OP_GSYNC : OP_GWRITE;
+  endfunction
+
   // A header sent on a channel beat carries that beat's op and length
   for (genvar c = 0; c < NumChannels; c++) begin : g_chan
     always_comb begin
       if (rst_n && ring_flit.valid && ring_flit.sop && take_chan_q[c]) begin
-        a_new_header : assert ((header.op == cmd_q[c].op) && (header.len == cmd_q[c].len));
+        a_new_header :
+        assert ((header.op == sent_op(cmd_q[c].op, c == GroupChannel)) &&
+                (header.len == cmd_q[c].len));
       end
     end
   end
 
   // A resend header carries the window entry's op, seq and length
-  for (genvar d = 0; d < NumDomains; d++) begin : g_dom
+  for (genvar d = 0; d < NumDest; d++) begin : g_dom
     always_comb begin
       if (rst_n && take_q[d]) begin
         a_resend_header :
-        assert (ring_flit.valid && ring_flit.sop && (header.op == resend_q[d].op) &&
+        assert (ring_flit.valid && ring_flit.sop &&
+                (header.op == sent_op(resend_q[d].op, d == GroupDest)) &&
                 (header.seq == resend_q[d].seq) && (header.len == resend_q[d].len));
       end
     end
@@ -155,7 +168,7 @@ module jlb_req_len_tx_formal
   always_comb begin
     if (rst_n) begin
       // every WRITE or READ header has one of these two sources
-      if (ring_flit.valid && ring_flit.sop && (header.op != OP_SYNC)) begin
+      if (ring_flit.valid && ring_flit.sop && (header.op != OP_SYNC) && (header.op != OP_GSYNC)) begin
         a_header_source : assert ((take_chan_q != '0) || (take_q != '0));
       end
 
@@ -170,6 +183,6 @@ module jlb_req_len_tx_formal
 
   logic unused_outputs;
   assign unused_outputs = ^{inject_done_p, replay_wr_p, replay_wr_data, replay_rd_ptr, reject_p,
-                            reject_op, busy_dom, offer_dom};
+                            reject_op, busy_dom, offer_dom, busy_members};
 
 endmodule

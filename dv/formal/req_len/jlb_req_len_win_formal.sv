@@ -48,6 +48,7 @@ module jlb_req_len_win_formal
   logic                    resend_ready;
   logic [        SeqW-1:0] tail_seq;
   win_resend_t             resend;
+  logic [NumDomains-1:0]   members;
   logic [       RingW-1:0] replay_rd_data;
   logic                    cpl_valid;
   logic [       ChanW-1:0] cpl_chan;
@@ -70,6 +71,7 @@ module jlb_req_len_win_formal
       .win_tx_resend_ready  (resend_ready),
       .win_tx_tail_seq      (tail_seq),
       .win_tx_resend        (resend),
+      .win_tx_members       (members),
       .tx_win_alloc_p       (alloc_p),
       .tx_win_alloc         (alloc),
       .tx_win_take_p        (take_p),
@@ -138,6 +140,6 @@ module jlb_req_len_win_formal
   logic unused_outputs;
   assign unused_outputs = ^{free_words, barrier, sync_need, discard, empty, resend.addr,
                             resend.ptr, replay_rd_data, cpl_valid, cpl_chan, cpl, link_error_p,
-                            power_fail_p};
+                            power_fail_p, members, resend.mask};
 
 endmodule

@@ -65,6 +65,8 @@ module tb_ring;
   logic         [ NumDomains-1:0]            host_sched_status_valid;
   status_word_t [ NumDomains-1:0]            host_sched_status;
   logic         [ NumDomains-1:0]            host_sched_idle;
+  logic                                      host_sched_group_idle;
+  logic                                      host_regs_group_link_error_p;
 
   ring_flit_t                                link_raw                  [  NumLinks];
   ring_flit_t                                link_out                  [  NumLinks];
@@ -109,6 +111,7 @@ module tb_ring;
       .host_regs_undeliverable_p(host_regs_undeliverable_p),
       .host_regs_link_error_p   (host_regs_link_error_p),
       .host_regs_power_fail_p   (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
       .dom_pwr_on               (dom_pwr_on),
       .chan_host_req_valid      (chan_host_req_valid),
       .chan_host_req_last       (chan_host_req_last),
@@ -119,6 +122,7 @@ module tb_ring;
       .host_sched_status_valid  (host_sched_status_valid),
       .host_sched_status        (host_sched_status),
       .host_sched_idle          (host_sched_idle),
+      .host_sched_group_idle    (host_sched_group_idle),
       .host_ring_flit           (link_raw[0]),
       .ring_host_flit           (link_out[ReturnLink])
   );
@@ -477,7 +481,7 @@ module tb_ring;
           chan_beat[c] = 0;
           chan_shown[c] = 0;
           reqs[id].t_present = cycle;
-        end else if (running && chan_quota[c] > 0 && (c < NumDomains || ext_enable) &&
+        end else if (running && chan_quota[c] > 0 && (c < NumDomains || (c == ExtChannel && ext_enable)) &&
                      int'($urandom_range(
                 99, 0
             )) >= gap_pct) begin
@@ -1403,7 +1407,8 @@ module tb_ring;
   function automatic bit all_idle();
     for (int c = 0; c < NumChannels; c++) begin
       if (chan_cur[c] >= 0 || chan_out[c].size() > 0 || chan_directed[c].size() > 0) return 0;
-      if (chan_quota[c] > 0 && (c < NumDomains ? !dst_pause[c] : ext_enable)) return 0;
+      if (chan_quota[c] > 0 && (c < NumDomains ? !dst_pause[c] : (c == ExtChannel && ext_enable)))
+        return 0;
     end
     return 1;
   endfunction
@@ -2086,7 +2091,7 @@ module tb_ring;
     directed_in_reset = 1;
     for (int c = 0; c < NumChannels; c++) begin
       if (c < NumDomains) push_directed(c, OP_WRITE, c, 2, 16 * c);
-      else push_directed(c, OP_READ, 3, 2, 16 * 3);
+      else if (c == ExtChannel) push_directed(c, OP_READ, 3, 2, 16 * 3);
     end
     wait_cycles(4);
     @(negedge clk);
