@@ -391,12 +391,13 @@ module jlb_snet_host_window
   assign discard_alloc = tx_win_alloc_p && tx_win_alloc.discard;
 
   // A power loss or a give-up fails everything and asks for SYNC. The flush
-  // runs on after a short power loss until every entry has failed.
+  // runs on after a short power loss until every entry has failed. A request
+  // failed without a send still takes a seq, so SYNC follows it too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_need_q <= 1'b1;
-    end else if (give_up || !dom_pwr_on || sync_alloc) begin
-      sync_need_q <= give_up || !dom_pwr_on;
+    end else if (give_up || !dom_pwr_on || sync_alloc || discard_alloc) begin
+      sync_need_q <= give_up || !dom_pwr_on || discard_alloc;
     end
   end
 
