@@ -5,35 +5,39 @@
 
 module jlb_snet_host_chk
   import jlb_pkg::*;
+  import jlb_snet_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic       [NumChannels-1:0]            chan_host_req_valid,
-    input logic       [NumChannels-1:0]            chan_host_req_last,
-    input logic       [NumChannels-1:0][     31:0] chan_host_req_data,
-    input logic       [NumChannels-1:0]            host_chan_req_ready,
-    input logic       [NumChannels-1:0]            host_chan_cpl_valid,
-    input chan_cpl_t  [NumChannels-1:0]            host_chan_cpl,
-    input ring_flit_t                              host_ring_flit,
-    input logic       [ NumDomains-1:0]            dom_pwr_on,
-    input logic       [ NumDomains-1:0]            host_regs_link_error_p,
-    input logic                                    host_regs_undeliverable_p,
-    input logic                                    rx_trailer,
-    input pkt_hdr_t                                rx_header,
-    input pkt_trl_t                                rx_trl,
-    input logic       [       CrcW-1:0]            rx_crc,
-    input logic       [ NumDomains-1:0]            win_timeout,
-    input logic       [ NumDomains-1:0][      3:0] win_head_op,
-    input logic       [ NumDomains-1:0]            win_alloc_p,
-    input pkt_op_e                                 win_alloc_op,
-    input logic       [       LenW-1:0]            win_alloc_len,
-    input logic       [            2:0]            win_alloc_chan,
-    input logic       [ NumDomains-1:0]            win_take_p,
-    input logic       [ NumDomains-1:0]            win_resend_ready,
-    input logic       [ NumDomains-1:0][ SeqW-1:0] win_tail_seq,
-    input pkt_op_e    [ NumDomains-1:0]            win_resend_op,
-    input logic       [ NumDomains-1:0][ SeqW-1:0] win_resend_seq,
-    input logic       [ NumDomains-1:0][ LenW-1:0] win_resend_len
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic       [NumChannels-1:0]           chan_host_req_valid,
+    input logic       [NumChannels-1:0]           chan_host_req_last,
+    input logic       [NumChannels-1:0][    31:0] chan_host_req_data,
+    input logic       [NumChannels-1:0]           host_chan_req_ready,
+    input logic       [NumChannels-1:0]           host_chan_cpl_valid,
+    input chan_cpl_t  [NumChannels-1:0]           host_chan_cpl,
+    input ring_flit_t                             host_ring_flit,
+    input logic       [ NumDomains-1:0]           dom_pwr_on,
+    input logic       [ NumDomains-1:0]           host_regs_link_error_p,
+    input logic                                   host_regs_undeliverable_p,
+    input logic                                   host_regs_group_link_error_p,
+    input logic       [ NumDomains-1:0]           host_sched_idle,
+    input logic                                   host_sched_group_idle,
+    input logic                                   rx_trailer,
+    input pkt_hdr_t                               rx_header,
+    input pkt_trl_t                               rx_trl,
+    input logic       [       CrcW-1:0]           rx_crc,
+    input logic       [ NumDomains-1:0]           win_timeout,
+    input logic       [ NumDomains-1:0][     3:0] win_head_op,
+    input logic       [    NumDest-1:0]           win_alloc_p,
+    input pkt_op_e                                win_alloc_op,
+    input logic       [       LenW-1:0]           win_alloc_len,
+    input logic       [            2:0]           win_alloc_chan,
+    input logic       [    NumDest-1:0]           win_take_p,
+    input logic       [    NumDest-1:0]           win_resend_ready,
+    input logic       [    NumDest-1:0][SeqW-1:0] win_tail_seq,
+    input pkt_op_e    [    NumDest-1:0]           win_resend_op,
+    input logic       [    NumDest-1:0][SeqW-1:0] win_resend_seq,
+    input logic       [    NumDest-1:0][LenW-1:0] win_resend_len
 );
 
   // ==========================================================================
@@ -216,21 +220,26 @@ module jlb_snet_host_chk
   a_ring_len :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_ring_flit.valid && host_ring_flit.eop && !host_ring_flit.sop |->
-      ring_words_q == ((ring_header_q.op == OP_WRITE) ? ring_header_q.len : '0))
+      ring_words_q == ((ring_header_q.op inside {OP_WRITE, OP_GWRITE}) ? ring_header_q.len : '0))
   else $error("host packet length does not match its header");
 
   a_ring_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_ring_flit.valid && host_ring_flit.sop |->
-      ring_header.src == HostNode && ring_header.dst < NodeW'(NumDomains) &&
-      ring_header.op inside {OP_WRITE, OP_READ, OP_SYNC})
+      ring_header.src == HostNode &&
+      (is_group_op(
+      ring_header.op
+  ) ? ($countones(
+      ring_header.dst
+  ) >= 2) :
+      (ring_header.dst < NodeW'(NumDomains) && ring_header.op inside {OP_WRITE, OP_READ, OP_SYNC})))
   else $error("host sent a malformed request header");
 
   // ==========================================================================
   // Window invariants
   // ==========================================================================
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_dom
+  for (genvar d = 0; d < NumDest; d++) begin : g_dom
     logic [2:0] count;
     logic [5:0] free_words;
     logic       sync_open;
@@ -263,8 +272,8 @@ module jlb_snet_host_chk
 
     a_no_send_unpowered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !dom_pwr_on[d] |-> !jlb_snet_host.g_win[d].u_win.tx_win_take_p)
-    else $error("resend to unpowered domain %0d", d);
+        !jlb_snet_host.g_win[d].u_win.dom_pwr_on |-> !jlb_snet_host.g_win[d].u_win.tx_win_take_p)
+    else $error("resend to unpowered window %0d", d);
   end
 
   // ==========================================================================
@@ -277,11 +286,15 @@ module jlb_snet_host_chk
     a_new_header :
     assert property (@(posedge clk) disable iff (!rst_n)
         host_chan_req_ready[c] ##1 (host_ring_flit.valid && host_ring_flit.sop) |->
-        ring_header.op == $past(cmd[c].op) && ring_header.len == $past(cmd[c].len))
+        ring_header.op == ((c == GroupChannel) ? OP_GWRITE : $past(
+        cmd[c].op
+    )) && ring_header.len == $past(
+        cmd[c].len
+    ))
     else $error("channel %0d request header differs from its command beat", c);
   end
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_resend
+  for (genvar d = 0; d < NumDest; d++) begin : g_resend
     a_take_ready :
     assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |-> win_resend_ready[d])
     else $error("resend to %0d taken while the window offers none", d);
@@ -289,15 +302,26 @@ module jlb_snet_host_chk
     a_resend_header :
     assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |=>
         host_ring_flit.valid && host_ring_flit.sop &&
-        ring_header.op == $past(win_resend_op[d]) && ring_header.seq == $past(win_resend_seq[d]) &&
-        ring_header.len == $past(win_resend_len[d]))
+        ring_header.op == ((d == GroupDest) ? (($past(
+        win_resend_op[d]
+    ) == OP_SYNC) ? OP_GSYNC : OP_GWRITE) : $past(
+        win_resend_op[d]
+    )) && ring_header.seq == $past(
+        win_resend_seq[d]
+    ) && ring_header.len == $past(
+        win_resend_len[d]
+    ))
     else $error("resend header to %0d differs from its window entry", d);
   end
 
   a_header_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_ring_flit.valid && host_ring_flit.sop && ring_header.op != OP_SYNC |->
-      $past(host_chan_req_ready != '0) || $past(win_take_p != '0))
+      host_ring_flit.valid && host_ring_flit.sop && !(ring_header.op inside {OP_SYNC, OP_GSYNC}) |->
+      $past(
+      host_chan_req_ready != '0
+  ) || $past(
+      win_take_p != '0
+  ))
   else $error("request header with neither a channel beat nor a resend");
 
   a_alloc_len :
@@ -310,9 +334,9 @@ module jlb_snet_host_chk
   // Each window resends the op and length allocated with the entry's seq
   localparam int unsigned SeqSpace = 1 << SeqW;
 
-  pkt_op_e [NumDomains-1:0][SeqSpace-1:0]           alloc_op_q;
-  logic    [NumDomains-1:0][SeqSpace-1:0][LenW-1:0] alloc_len_q;
-  logic    [NumDomains-1:0][SeqSpace-1:0]           alloc_seen_q;
+  pkt_op_e [NumDest-1:0][SeqSpace-1:0]           alloc_op_q;
+  logic    [NumDest-1:0][SeqSpace-1:0][LenW-1:0] alloc_len_q;
+  logic    [NumDest-1:0][SeqSpace-1:0]           alloc_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +344,7 @@ module jlb_snet_host_chk
       alloc_len_q  <= '0;
       alloc_seen_q <= '0;
     end else begin
-      for (int d = 0; d < NumDomains; d++) begin
+      for (int d = 0; d < NumDest; d++) begin
         if (win_alloc_p[d]) begin
           alloc_op_q[d][win_tail_seq[d]]   <= win_alloc_op;
           alloc_len_q[d][win_tail_seq[d]]  <= win_alloc_len;
@@ -330,7 +354,7 @@ module jlb_snet_host_chk
     end
   end
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_replay
+  for (genvar d = 0; d < NumDest; d++) begin : g_replay
     a_resend_len :
     assert property (@(posedge clk) disable iff (!rst_n) win_take_p[d] |->
         alloc_seen_q[d][win_resend_seq[d]] &&
@@ -394,6 +418,192 @@ module jlb_snet_host_chk
   c_power_loss :
   cover property (@(posedge clk) disable iff (!rst_n) (dom_pwr_on_q & ~dom_pwr_on) != '0);
 
+  // ==========================================================================
+  // Group window
+  // ==========================================================================
+
+  localparam int unsigned G = GroupDest;
+
+  logic                                       grp_alloc;
+  logic                                       grp_alloc_sent;
+  logic                                       grp_alloc_sync;
+  logic                                       grp_retire;
+  logic                                       grp_flushing;
+  logic      [      SeqW-1:0]                 grp_head;
+  logic      [      SeqW-1:0]                 grp_tail;
+  logic      [NumDomains-1:0]                 grp_members;
+  logic      [NumDomains-1:0]                 grp_alloc_mask;
+  logic      [NumDomains-1:0]                 grp_rsp_status;
+  host_rsp_t                                  grp_rsp;
+  logic      [NumDomains-1:0]                 synced_q;
+  logic      [NumDomains-1:0]                 last_mask_q;
+  logic                                       gsync_after_reset_q;
+  logic                                       gsync_after_fail_q;
+  logic      [  SeqSpace-1:0][NumDomains-1:0] entry_mask_q;
+  logic      [  SeqSpace-1:0][NumDomains-1:0] entry_acked_q;
+
+  assign grp_alloc      = win_alloc_p[G];
+  assign grp_alloc_sent = grp_alloc && !jlb_snet_host.tx_win_alloc.discard;
+  assign grp_alloc_sync = grp_alloc_sent && (win_alloc_op == OP_SYNC);
+  assign grp_alloc_mask = jlb_snet_host.tx_win_alloc.mask;
+  assign grp_retire     = jlb_snet_host.g_win[G].u_win.retire;
+  assign grp_flushing   = jlb_snet_host.g_win[G].u_win.flushing;
+  assign grp_head       = jlb_snet_host.g_win[G].u_win.head_seq_q;
+  assign grp_tail       = jlb_snet_host.g_win[G].u_win.tail_seq_q;
+  assign grp_members    = jlb_snet_host.g_win[G].u_win.win_tx_members;
+  assign grp_rsp        = jlb_snet_host.rx_win_rsp;
+  assign grp_rsp_status = jlb_snet_host.rx_dom_rsp_p & {NumDomains{grp_rsp.op == OP_STATUS}};
+
+  // The checker's own synchronized mask, from the GSYNC and the requests sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced_q <= '0;
+    end else if (host_regs_group_link_error_p) begin
+      synced_q <= '0;
+    end else if (grp_alloc_sent) begin
+      synced_q <= grp_alloc_mask & dom_pwr_on;
+    end else begin
+      synced_q <= synced_q & dom_pwr_on;
+    end
+  end
+
+  // Member acknowledgements seen by the checker, entry by entry: a STATUS
+  // from a member acknowledges every entry it passes within the window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_mask_q  <= '0;
+      entry_acked_q <= '0;
+    end else begin
+      for (int e = 0; e < SeqSpace; e++) begin
+        logic [SeqW-1:0] pos;
+        logic [SeqW-1:0] reach;
+        pos   = SeqW'(e) - grp_head;
+        reach = grp_rsp.gack - grp_head;
+        if (grp_alloc && grp_tail == SeqW'(e)) begin
+          entry_mask_q[e]  <= grp_alloc_mask;
+          entry_acked_q[e] <= '0;
+        end else if (pos < SeqW'(grp_tail - grp_head) && pos < reach &&
+                     reach <= SeqW'(grp_tail - grp_head)) begin
+          entry_acked_q[e] <= entry_acked_q[e] | grp_rsp_status;
+        end
+      end
+    end
+  end
+
+  a_group_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      SeqW'(grp_tail - grp_head) <= SeqW'(WindowDepth))
+  else $error("group window above its depth");
+
+  a_group_retire_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_retire && !grp_flushing |->
+      (entry_mask_q[grp_head] & ~entry_acked_q[grp_head]) == '0)
+  else $error("group entry %0d retired before every member acknowledged it", grp_head);
+
+  a_group_cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jlb_snet_host.win_cpl_valid[G] |-> grp_retire)
+  else $error("group completion without the oldest entry retiring");
+
+  a_gsync_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_alloc_sync |-> jlb_snet_host.g_win[G].u_win.empty_q)
+  else $error("GSYNC sent into a group window that is not empty");
+
+  a_group_synced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_alloc_sent && win_alloc_op != OP_SYNC |-> (grp_alloc_mask & ~synced_q) == '0)
+  else $error("group request to %b sent without GSYNC (synchronized %b)", grp_alloc_mask, synced_q);
+
+  a_group_members :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_alloc_sent |-> $countones(
+      grp_alloc_mask
+  ) >= 2 && win_alloc_op != OP_READ)
+  else $error("group request with fewer than two members or a READ was sent");
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_group_idle
+    a_idle_group_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) grp_members[d] |=> !host_sched_idle[d])
+    else $error("idle of domain %0d high while a group entry holds it", d);
+  end
+
+  a_group_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !jlb_snet_host.g_win[G].u_win.empty_q |=> !host_sched_group_idle)
+  else $error("group idle high with group entries outstanding");
+
+  // Cover points of the group stream
+  logic grp_sent_gwrite;
+  logic grp_sent_gsync;
+  logic grp_stale;
+
+  assign grp_sent_gwrite = host_ring_flit.valid && host_ring_flit.sop && ring_header.op == OP_GWRITE;
+  assign grp_sent_gsync = host_ring_flit.valid && host_ring_flit.sop && ring_header.op == OP_GSYNC;
+  assign grp_stale = jlb_snet_host.g_win[G].u_win.rx_win_rsp_p &&
+      !jlb_snet_host.g_win[G].u_win.rsp_counted &&
+      (grp_rsp.op inside {OP_STATUS, OP_NACK}) &&
+      ((grp_members & (NumDomains'(1) << grp_rsp.src)) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_mask_q         <= '0;
+      gsync_after_reset_q <= 1'b1;
+      gsync_after_fail_q  <= 1'b0;
+    end else begin
+      if (grp_alloc_sent) last_mask_q <= grp_alloc_mask;
+      if (grp_alloc_sync) gsync_after_reset_q <= 1'b0;
+      if (host_regs_group_link_error_p) gsync_after_fail_q <= 1'b1;
+      else if (grp_alloc_sync) gsync_after_fail_q <= 1'b0;
+    end
+  end
+
+  c_gwrite_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_sent_gwrite);
+  c_gsync_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_alloc_sync && gsync_after_reset_q);
+  c_gsync_after_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_alloc_sync && gsync_after_fail_q);
+  c_gsync_new_member :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grp_alloc_sync && !gsync_after_reset_q && !gsync_after_fail_q && synced_q != '0);
+  c_gsync_power_return :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_alloc_sync && (grp_alloc_mask & ~$past(
+      dom_pwr_on, 50
+  )) != '0);
+  c_retire_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_retire && !grp_flushing && $countones(
+      entry_mask_q[grp_head]
+  ) == 2);
+  c_retire_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_retire && !grp_flushing && $countones(
+      entry_mask_q[grp_head]
+  ) == 3);
+  c_retire_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_retire && !grp_flushing && $countones(
+      entry_mask_q[grp_head]
+  ) == 4);
+  c_mask_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grp_alloc_sent && last_mask_q != '0 && grp_alloc_mask != last_mask_q);
+  c_group_nack_resend :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      jlb_snet_host.g_win[G].u_win.rsp_nack && jlb_snet_host.g_win[G].u_win.rewind);
+  c_group_timeout_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) jlb_snet_host.g_win[G].u_win.timeout_hit);
+  c_group_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) host_regs_group_link_error_p);
+  c_group_power_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grp_retire && !jlb_snet_host.g_win[G].u_win.dom_pwr_on);
+  c_group_returned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_trailer && rx_header.dst != HostNode && is_group_op(
+      rx_header.op
+  ));
+  c_group_stale_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_stale);
+
 endmodule
 
 bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
@@ -404,11 +614,14 @@ bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
     .chan_host_req_data(chan_host_req_data),
     .host_chan_req_ready(host_chan_req_ready),
     .host_chan_cpl_valid(host_chan_cpl_valid),
-    .host_chan_cpl      (host_chan_cpl),
-    .host_ring_flit     (host_ring_flit),
-    .dom_pwr_on         (dom_pwr_on),
+    .host_chan_cpl(host_chan_cpl),
+    .host_ring_flit(host_ring_flit),
+    .dom_pwr_on(dom_pwr_on),
     .host_regs_link_error_p(host_regs_link_error_p),
     .host_regs_undeliverable_p(host_regs_undeliverable_p),
+    .host_regs_group_link_error_p(host_regs_group_link_error_p),
+    .host_sched_idle(host_sched_idle),
+    .host_sched_group_idle(host_sched_group_idle),
     .rx_trailer(u_rx.word_trailer),
     .rx_header(u_rx.header_q),
     .rx_trl(u_rx.trailer),
@@ -433,12 +646,24 @@ bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
     .win_resend_ready(win_tx_resend_ready),
     .win_tail_seq(win_tx_tail_seq),
     .win_resend_op({
-      win_tx_resend[3].op, win_tx_resend[2].op, win_tx_resend[1].op, win_tx_resend[0].op
+      win_tx_resend[4].op,
+      win_tx_resend[3].op,
+      win_tx_resend[2].op,
+      win_tx_resend[1].op,
+      win_tx_resend[0].op
     }),
     .win_resend_seq({
-      win_tx_resend[3].seq, win_tx_resend[2].seq, win_tx_resend[1].seq, win_tx_resend[0].seq
+      win_tx_resend[4].seq,
+      win_tx_resend[3].seq,
+      win_tx_resend[2].seq,
+      win_tx_resend[1].seq,
+      win_tx_resend[0].seq
     }),
     .win_resend_len({
-      win_tx_resend[3].len, win_tx_resend[2].len, win_tx_resend[1].len, win_tx_resend[0].len
+      win_tx_resend[4].len,
+      win_tx_resend[3].len,
+      win_tx_resend[2].len,
+      win_tx_resend[1].len,
+      win_tx_resend[0].len
     })
 );
