@@ -1,0 +1,5 @@
+-f rtl/snet/snet.f
+rtl/chk/jlb_snet_host_chk.sv
+dv/tb/ring/tb_ring_pkg.sv
+dv/tb/ring/tb_group_node.sv
+dv/tb/ring/tb_ring_group.sv

@@ -1,0 +1,847 @@
+// =============================================================================
+// tb_ring_group.sv
+// Ring host group channel against behavioral group nodes
+// =============================================================================
+
+module tb_ring_group;
+  import jlb_pkg::*;
+  import tb_ring_pkg::*;
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+
+  localparam longint MaxCycles = 400000;
+  localparam int DrainLimit = 60000;
+  localparam int RefuseBase = 'h700;
+  localparam int Unicast = 0;
+
+  // ===========================================================================
+  // Clock, reset and design signals
+  // ===========================================================================
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  host_cfg_t                                 host_cfg;
+  logic                                      host_regs_inject_done_p;
+  logic                                      host_regs_undeliverable_p;
+  logic         [ NumDomains-1:0]            host_regs_link_error_p;
+  logic         [ NumDomains-1:0]            host_regs_power_fail_p;
+  logic                                      host_regs_group_link_error_p;
+  logic         [ NumDomains-1:0]            dom_pwr_on;
+  logic         [NumChannels-1:0]            chan_host_req_valid;
+  logic         [NumChannels-1:0]            chan_host_req_last;
+  logic         [NumChannels-1:0][RingW-1:0] chan_host_req_data;
+  logic         [NumChannels-1:0]            host_chan_req_ready;
+  logic         [NumChannels-1:0]            host_chan_cpl_valid;
+  chan_cpl_t    [NumChannels-1:0]            host_chan_cpl;
+  logic         [ NumDomains-1:0]            host_sched_status_valid;
+  status_word_t [ NumDomains-1:0]            host_sched_status;
+  logic         [ NumDomains-1:0]            host_sched_idle;
+  logic                                      host_sched_group_idle;
+  ring_flit_t                                link_raw                     [NumLinks];
+  ring_flit_t                                link_out                     [NumLinks];
+  int                                        status_period;
+
+  // Faults: one-shot flips by link and op, and a random rate per link
+  int                                        shot_count                   [NumLinks] [16];
+  int                                        shot_mask                    [NumLinks];
+  int                                        fault_rate                   [NumLinks];
+  logic         [           15:0]            fault_ops;
+  int                                        flips;
+
+  jlb_snet_host u_host (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_host_cfg               (host_cfg),
+      .host_regs_inject_done_p     (host_regs_inject_done_p),
+      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
+      .host_regs_link_error_p      (host_regs_link_error_p),
+      .host_regs_power_fail_p      (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
+      .dom_pwr_on                  (dom_pwr_on),
+      .chan_host_req_valid         (chan_host_req_valid),
+      .chan_host_req_last          (chan_host_req_last),
+      .chan_host_req_data          (chan_host_req_data),
+      .host_chan_req_ready         (host_chan_req_ready),
+      .host_chan_cpl_valid         (host_chan_cpl_valid),
+      .host_chan_cpl               (host_chan_cpl),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .host_sched_group_idle       (host_sched_group_idle),
+      .host_ring_flit              (link_raw[0]),
+      .ring_host_flit              (link_out[ReturnLink])
+  );
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_node
+    tb_group_node #(
+        .NodeId(d)
+    ) u_node (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .dom_pwr_on   (dom_pwr_on[d]),
+        .status_period(status_period),
+        .ring_in_flit (link_out[d]),
+        .ring_out_flit(link_raw[d+1])
+    );
+  end
+
+  // Link k carries the words into node k, link 4 the words back to the host.
+  // A flip of bit 0 of the trailer always breaks the CRC.
+  for (genvar k = 0; k < NumLinks; k++) begin : g_link
+    bit flip_pkt;
+    bit flip_now;
+    always_comb begin
+      link_out[k] = link_raw[k];
+      flip_now = link_raw[k].valid && link_raw[k].eop && flip_pkt;
+      if (flip_now) link_out[k].data[0] = ~link_raw[k].data[0];
+    end
+    always @(posedge clk) begin
+      pkt_hdr_t hdr;
+      if (link_raw[k].valid && link_raw[k].sop) begin
+        hdr = pkt_hdr_t'(link_raw[k].data);
+        flip_pkt = 0;
+        if (shot_count[k][hdr.op] > 0 && (shot_mask[k] == 0 || shot_mask[k] == int'(hdr.dst))) begin
+          shot_count[k][hdr.op]--;
+          flip_pkt = 1;
+        end else if (fault_rate[k] > 0 && fault_ops[hdr.op] && int'($urandom_range(
+                9999, 0
+            )) < fault_rate[k]) begin
+          flip_pkt = 1;
+        end
+        if (link_raw[k].eop) flip_pkt = 0;
+      end
+      if (flip_now) begin
+        flips++;
+        flip_pkt = 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requests and channels
+  // ===========================================================================
+
+  typedef struct {
+    int         chan;
+    int         mask;        // member mask, or the destination bit of a unicast request
+    pkt_op_e    op;
+    int         len;
+    int         addr;
+    longint     t_present;
+    longint     t_done;
+    bit         done;
+    bit         link_error;
+    bit         may_fail;
+    bit         must_fail;
+    bit         abandoned;
+    resp_code_e code;
+  } req_t;
+
+  req_t                     reqs                    [          $];
+  longint                   first_cycle_after_reset;
+  int                       shown                   [NumChannels];
+  int                       g_node_logs_group       [ NumDomains] [$];
+  int                       g_node_logs_unicast     [ NumDomains] [$];
+  int                       pending                 [NumChannels] [$];
+  int                       out                     [NumChannels] [$];
+  int                       beat                    [NumChannels];
+  int                       errors;
+  bit                       may_fail_group;
+  bit                       offer_in_reset;
+  logic   [NumChannels-1:0] first_valid;
+  bit                       beat_gaps;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  function automatic int add(int chan, int mask, pkt_op_e op, int len, int addr);
+    req_t r;
+    r.chan = chan;
+    r.mask = mask;
+    r.op = op;
+    r.len = len;
+    r.addr = addr;
+    r.t_present = -1;
+    r.t_done = 0;
+    r.done = 0;
+    r.link_error = 0;
+    r.may_fail = 0;
+    r.must_fail = 0;
+    r.abandoned = 0;
+    r.code = RESP_OK;
+    reqs.push_back(r);
+    pending[chan].push_back(reqs.size() - 1);
+    return reqs.size() - 1;
+  endfunction
+
+  function automatic int group_write(int mask, int len, int addr);
+    return add(GroupChannel, mask, OP_WRITE, len, addr);
+  endfunction
+
+  function automatic logic [RingW-1:0] beat_word(int id, int index);
+    chan_cmd_t cmd;
+    if (index > 0) return {id[19:0], 4'(index - 1), 8'hA5};
+    cmd = '0;
+    cmd.dst = NodeW'(reqs[id].mask);
+    cmd.op = reqs[id].op;
+    cmd.len = LenW'(reqs[id].len);
+    cmd.addr = RegAddrW'(reqs[id].addr);
+    return RingW'(cmd);
+  endfunction
+
+  function automatic int beats(int id);
+    return (reqs[id].op == OP_WRITE) ? reqs[id].len + 1 : 1;
+  endfunction
+
+  // The code a member gives a write, by the refusal ranges of the nodes
+  function automatic resp_code_e member_code(int node, int addr, int len);
+    for (int a = addr; a < addr + len; a++) begin
+      if (a >= RefuseBase + 16 * node && a < RefuseBase + 16 * node + 16) return RESP_REFUSED;
+    end
+    return RESP_OK;
+  endfunction
+
+  function automatic resp_code_e expected_code(int id);
+    resp_code_e code;
+    code = RESP_OK;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (reqs[id].mask[d] && member_code(d, reqs[id].addr, reqs[id].len) > code)
+        code = member_code(d, reqs[id].addr, reqs[id].len);
+    end
+    return code;
+  endfunction
+
+  // ===========================================================================
+  // Host output reference: GSYNC and new sends of the group stream
+  // ===========================================================================
+
+  logic [      SeqW-1:0] next_group_seq;
+  logic [NumDomains-1:0] sync_mask_ref;
+  int                    gsync_sends;
+  int                    gsync_new;
+  int                    gwrite_new;
+  int                    group_resends;
+  int                    inject_bad;
+  int                    inject_done;
+  int                    undeliverable;
+  int                    group_link_errors;
+  int                    unicast_link_errors;
+  int                    power_fails;
+  int                    returned;
+  bit                    in_pkt;
+  logic [     RingW-1:0] mon_words           [$];
+
+  function automatic void monitor_host_crc(logic [RingW-1:0] words[$]);
+    logic [CrcW-1:0] crc;
+    crc = CrcInit;
+    for (int i = 0; i < words.size() - 1; i++) crc = crc16_step(crc, words[i], RingW);
+    crc = crc16_step(crc, words[words.size()-1], RingW / 2);
+    if (crc != words[words.size()-1][15:0]) inject_bad++;
+  endfunction
+
+  // Taken at the header, with the power and pulses of the same cycle
+  function automatic void monitor_host_header(pkt_hdr_t hdr);
+    logic [SeqW-1:0] back;
+    if (!is_group_op(hdr.op)) return;
+    // A request failed without a send takes a seq, so a GSYNC may skip ahead
+    back = next_group_seq - hdr.seq;
+    if (hdr.op == OP_GSYNC && (back == '0 || back > SeqW'(WindowDepth))) begin
+      next_group_seq = hdr.seq;
+    end
+    if (hdr.seq == next_group_seq) begin
+      next_group_seq = next_group_seq + 1'b1;
+      if (hdr.op == OP_GSYNC) begin
+        gsync_new++;
+        gsync_sends++;
+        sync_mask_ref = hdr.dst;
+      end else begin
+        gwrite_new++;
+        if ((hdr.dst & ~sync_mask_ref) != '0)
+          fail($sformatf(
+               "GWRITE seq %0d to mask %b without GSYNC (synchronized %b)",
+               hdr.seq,
+               hdr.dst,
+               sync_mask_ref
+               ));
+        sync_mask_ref = hdr.dst;
+      end
+    end else begin
+      back = next_group_seq - hdr.seq;
+      if (back == '0 || back > SeqW'(WindowDepth))
+        fail($sformatf("group packet seq %0d outside the window (next %0d)", hdr.seq, next_group_seq
+             ));
+      group_resends++;
+      if (hdr.op == OP_GSYNC) gsync_sends++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle process
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    int id;
+    if (!rst_n && host_chan_req_ready != '0) fail("a beat was taken during reset");
+    if (!rst_n) begin
+      next_group_seq = '0;
+      sync_mask_ref = '0;
+      in_pkt = 0;
+      first_cycle_after_reset = cycle + 1;
+    end else begin
+      cycle++;
+      if (cycle == first_cycle_after_reset) first_valid = chan_host_req_valid;
+
+      // Beats taken
+      for (int c = 0; c < NumChannels; c++) begin
+        if (chan_host_req_valid[c] && host_chan_req_ready[c]) begin
+          id = pending[c][0];
+          if (beat[c] == 0) out[c].push_back(id);
+          beat[c]++;
+          shown[c] = -1;
+          if (beat[c] == beats(id)) begin
+            void'(pending[c].pop_front());
+            beat[c] = 0;
+          end
+        end
+      end
+
+      // Completions in request order
+      for (int c = 0; c < NumChannels; c++) begin
+        if (host_chan_cpl_valid[c]) begin
+          if (out[c].size() == 0) begin
+            fail($sformatf("channel %0d: completion with nothing outstanding", c));
+            continue;
+          end
+          id = out[c].pop_front();
+          reqs[id].done = 1;
+          reqs[id].t_done = cycle;
+          reqs[id].link_error = host_chan_cpl[c].link_error;
+          reqs[id].code = host_chan_cpl[c].code;
+          if (host_chan_cpl[c].op != reqs[id].op)
+            fail($sformatf("request %0d: completion op %s", id, op_name(host_chan_cpl[c].op)));
+          if (host_chan_cpl[c].link_error && !reqs[id].may_fail && !reqs[id].must_fail &&
+              !(c == GroupChannel && may_fail_group))
+            fail($sformatf("request %0d on channel %0d failed with link_error", id, c));
+          if (!host_chan_cpl[c].link_error && reqs[id].must_fail)
+            fail($sformatf("request %0d should have failed", id));
+        end
+      end
+
+      // Idle flags stay low while a request holds the domain
+      foreach (reqs[i]) begin
+        if (reqs[i].t_present >= 0 && reqs[i].t_present < cycle - 1 && !reqs[i].done &&
+            !reqs[i].abandoned) begin
+          for (int d = 0; d < NumDomains; d++) begin
+            if (reqs[i].mask[d] && host_sched_idle[d])
+              fail($sformatf("idle[%0d] high while request %0d holds it", d, i));
+          end
+          if (reqs[i].chan == GroupChannel && host_sched_group_idle)
+            fail($sformatf("group idle high while request %0d is outstanding", i));
+        end
+      end
+
+      // Pulses
+      if (host_regs_undeliverable_p) undeliverable++;
+      if (host_regs_inject_done_p) inject_done++;
+      if (host_regs_group_link_error_p) begin
+        group_link_errors++;
+        sync_mask_ref = '0;
+      end
+      unicast_link_errors += $countones(host_regs_link_error_p);
+      power_fails += $countones(host_regs_power_fail_p);
+      sync_mask_ref = sync_mask_ref & dom_pwr_on;
+
+      if (link_out[ReturnLink].valid && link_out[ReturnLink].sop && is_group_op(
+              pkt_op_e'(link_out[ReturnLink].data[23:20])
+          ))
+        returned++;
+
+      // Host output packets
+      if (link_raw[0].valid) begin
+        if (link_raw[0].sop) begin
+          mon_words.delete();
+          in_pkt = 1;
+          monitor_host_header(pkt_hdr_t'(link_raw[0].data));
+        end
+        if (in_pkt) mon_words.push_back(link_raw[0].data);
+        if (in_pkt && link_raw[0].eop) begin
+          in_pkt = 0;
+          monitor_host_crc(mon_words);
+        end
+      end
+    end
+  end
+
+  // Channel drivers, on the falling edge. A beat once shown stays until taken.
+  always @(negedge clk) begin
+    int id;
+    bit held;
+    for (int c = 0; c < NumChannels; c++) begin
+      held = chan_host_req_valid[c] && rst_n && pending[c].size() > 0 && shown[c] == beat[c];
+      if ((rst_n || offer_in_reset) && pending[c].size() > 0 &&
+          (held || !(beat_gaps && beat[c] > 0 && $urandom_range(
+              3, 0
+          ) == 0))) begin
+        id = pending[c][0];
+        if (reqs[id].t_present < 0) reqs[id].t_present = cycle;
+        chan_host_req_valid[c] = 1'b1;
+        chan_host_req_data[c] = beat_word(id, beat[c]);
+        chan_host_req_last[c] = (beat[c] == beats(id) - 1);
+        shown[c] = beat[c];
+      end else begin
+        chan_host_req_valid[c] = 1'b0;
+        chan_host_req_data[c] = '0;
+        chan_host_req_last[c] = 1'b0;
+        shown[c] = -1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int guard;
+    bit busy;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int c = 0; c < NumChannels; c++)
+      if (pending[c].size() > 0 || out[c].size() > 0) busy = 1;
+      guard++;
+    end while (busy && guard < DrainLimit);
+    if (busy) fail("requests still outstanding after the drain limit");
+    wait_cycles(40);
+  endtask
+
+  task automatic reset_begin();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      foreach (out[c][i]) reqs[out[c][i]].abandoned = 1;
+      out[c].delete();
+      if (beat[c] > 0) reqs[pending[c].pop_front()].abandoned = 1;
+      foreach (pending[c][i]) reqs[pending[c][i]].t_present = -1;
+      beat[c] = 0;
+    end
+  endtask
+
+  task automatic reset_end(int hold);
+    repeat (hold) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Random group writes over the given masks, with unicast writes beside them
+  task automatic random_traffic(int n, int masks[$], bit unicast);
+    int mask;
+    for (int i = 0; i < n; i++) begin
+      mask = masks[$urandom_range(masks.size()-1, 0)];
+      void'(group_write(mask, $urandom_range(MaxPayload, 1), $urandom_range('h100, 0)));
+      if (unicast) begin
+        for (int d = 0; d < NumDomains; d++) begin
+          if ($urandom_range(1, 0)) void'(add(d, 1 << d, OP_WRITE, $urandom_range(4, 1), 'h200));
+        end
+      end
+      while (pending[GroupChannel].size() > 6) @(posedge clk);
+    end
+  endtask
+
+  // Every write completed without link_error was applied once by every
+  // member and by nothing else, and each member applied in request order
+  task automatic check_delivery();
+    int count[NumDomains];
+    int last;
+    foreach (reqs[id]) begin
+      if (!reqs[id].done && !reqs[id].abandoned) continue;
+      for (int d = 0; d < NumDomains; d++) count[d] = 0;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (reqs[id].chan == GroupChannel) begin
+          for (int k = 0; k < g_node_logs_group[d].size(); k++)
+          if (g_node_logs_group[d][k] == id) count[d]++;
+        end else if (reqs[id].chan < NumDomains) begin
+          for (int k = 0; k < g_node_logs_unicast[d].size(); k++)
+          if (g_node_logs_unicast[d][k] == id) count[d]++;
+        end
+        if (!reqs[id].mask[d] && count[d] != 0)
+          fail($sformatf("request %0d applied by non-member %0d", id, d));
+        if (reqs[id].mask[d] && reqs[id].done && !reqs[id].link_error &&
+            reqs[id].op == OP_WRITE && count[d] != 1)
+          fail($sformatf("request %0d applied %0d times by member %0d", id, count[d], d));
+        if (reqs[id].mask[d] && count[d] > 1)
+          fail($sformatf("request %0d applied %0d times by %0d", id, count[d], d));
+        if (reqs[id].must_fail && count[d] != 0)
+          fail($sformatf("request %0d applied although it was never to be sent", id));
+      end
+    end
+    for (int d = 0; d < NumDomains; d++) begin
+      last = -1;
+      for (int k = 0; k < g_node_logs_group[d].size(); k++) begin
+        if (g_node_logs_group[d][k] <= last)
+          fail($sformatf(
+               "member %0d applied group request %0d after %0d", d, g_node_logs_group[d][k], last));
+        last = g_node_logs_group[d][k];
+      end
+    end
+  endtask
+
+
+  function automatic void collect_logs();
+    g_node_logs_group[0]   = g_node[0].u_node.group_log;
+    g_node_logs_group[1]   = g_node[1].u_node.group_log;
+    g_node_logs_group[2]   = g_node[2].u_node.group_log;
+    g_node_logs_group[3]   = g_node[3].u_node.group_log;
+    g_node_logs_unicast[0] = g_node[0].u_node.unicast_log;
+    g_node_logs_unicast[1] = g_node[1].u_node.unicast_log;
+    g_node_logs_unicast[2] = g_node[2].u_node.unicast_log;
+    g_node_logs_unicast[3] = g_node[3].u_node.unicast_log;
+    if (g_node[0].u_node.data_errors + g_node[1].u_node.data_errors +
+        g_node[2].u_node.data_errors + g_node[3].u_node.data_errors != 0)
+      fail("a node applied payload words out of place");
+  endfunction
+
+  function automatic void expect_equal(string what, int seen, int want);
+    if (seen != want) fail($sformatf("%s: %0d, expected %0d", what, seen, want));
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  string  test;
+  int    move;
+  int    victim;
+  int    ids[$];
+
+  initial begin
+    int masks[$];
+    int first;
+    int rate;
+    longint deadline;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    if (!$value$plusargs("move=%d", move)) move = 16;
+    if (!$value$plusargs("victim=%d", victim)) victim = 3;
+    if (!$value$plusargs("rate=%d", rate)) rate = 0;
+    status_period = 0;
+    void'($value$plusargs("status_period=%d", status_period));
+    beat_gaps = $test$plusargs("beat_gaps");
+    errors = 0;
+    cycle = 0;
+    flips = 0;
+    fault_ops = '0;
+    for (int k = 0; k < NumLinks; k++) begin
+      fault_rate[k] = 0;
+      shot_mask[k]  = 0;
+      for (int o = 0; o < 16; o++) shot_count[k][o] = 0;
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      beat[c]  = 0;
+      shown[c] = -1;
+    end
+    returned = 0;
+    chan_host_req_valid = '0;
+    chan_host_req_last = '0;
+    chan_host_req_data = '0;
+    dom_pwr_on = '1;
+    host_cfg = '0;
+    host_cfg.attempt_limit = 4'd15;
+    host_cfg.response_timeout = 16'd400;
+    may_fail_group = 0;
+    offer_in_reset = 0;
+    first_valid = '0;
+    rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test)
+      // Groups of two to four members, with unicast traffic beside them
+      "basic": begin
+        masks = '{4'b0011, 4'b0101, 4'b0111, 4'b1010, 4'b1100, 4'b1111, 4'b1110};
+        random_traffic(120, masks, 1'b1);
+        drain();
+      end
+
+      // GSYNC only where a mask names a domain outside the synchronized mask
+      "mask": begin
+        void'(group_write(4'b1111, 2, 'h10));
+        drain();
+        expect_equal("GSYNC after reset", gsync_new, 1);
+        void'(group_write(4'b0011, 2, 'h10));
+        void'(group_write(4'b0001 | 4'b0010, 1, 'h12));
+        drain();
+        expect_equal("GSYNC for a mask that drops members", gsync_new, 1);
+        void'(group_write(4'b0111, 3, 'h20));
+        drain();
+        expect_equal("GSYNC for a member named again", gsync_new, 2);
+        void'(group_write(4'b0110, 3, 'h20));
+        void'(group_write(4'b1001, 3, 'h20));
+        drain();
+        expect_equal("GSYNC for a new member", gsync_new, 3);
+        void'(group_write(4'b1001, 1, 'h30));
+        drain();
+        expect_equal("GSYNC count at the end", gsync_new, 3);
+      end
+
+      // Random CRC errors on every link, requests and responses
+      "crc": begin
+        fault_ops = '1;
+        for (int k = 0; k < NumLinks; k++) fault_rate[k] = rate;
+        masks = '{4'b0011, 4'b0111, 4'b1111, 4'b1100, 4'b1010};
+        random_traffic(150, masks, 1'b1);
+        drain();
+        if (flips == 0) fail("no fault was injected");
+      end
+
+      // One corrupted packet of each kind on each link
+      "crc_each": begin
+        for (int k = 0; k < NumLinks; k++) begin
+          shot_count[k][OP_GSYNC]  = 1;
+          shot_count[k][OP_GWRITE] = 2;
+          shot_count[k][OP_STATUS] = 2;
+          shot_count[k][OP_NACK]   = 1;
+        end
+        random_traffic(60, '{4'b1111, 4'b0111, 4'b1011}, 1'b0);
+        drain();
+        for (int k = 0; k < NumLinks; k++) begin
+          if (k < NumLinks - 1 && shot_count[k][OP_GSYNC] != 0)
+            fail($sformatf("GSYNC on link %0d never corrupted", k));
+        end
+      end
+
+      // Lost responses: every STATUS and NACK at a high rate on the return link
+      "lost": begin
+        fault_ops[OP_STATUS] = 1'b1;
+        fault_ops[OP_NACK] = 1'b1;
+        fault_rate[ReturnLink] = 3000;
+        host_cfg.response_timeout = 16'd150;
+        random_traffic(80, '{4'b1111, 4'b0011, 4'b1100}, 1'b0);
+        drain();
+      end
+
+      // Attempt limit: the link into one member drops group packets for a while
+      "attempt": begin
+        host_cfg.attempt_limit = 4'd3;
+        host_cfg.response_timeout = 16'd120;
+        void'(group_write(4'b1111, 2, 'h10));
+        drain();
+        may_fail_group = 1;
+        shot_count[victim][OP_GWRITE] = 1000;
+        shot_count[victim][OP_GSYNC] = 1000;
+        for (int i = 0; i < 4; i++) void'(group_write(4'b1111, 2, 'h10 + i));
+        drain();
+        shot_count[victim][OP_GWRITE] = 0;
+        shot_count[victim][OP_GSYNC]  = 0;
+        if (group_link_errors < 1) fail("no group link error");
+        for (int i = 1; i <= 4; i++) begin
+          if (!reqs[i].link_error) fail($sformatf("request %0d did not fail", i));
+        end
+        may_fail_group = 0;
+        first = gsync_new;
+        for (int i = 0; i < 6; i++) void'(group_write(4'b1111, 3, 'h40));
+        drain();
+        expect_equal("GSYNC after the group failure", gsync_new, first + 1);
+        expect_equal("unicast link errors", unicast_link_errors, 0);
+      end
+
+      // A member loses power with group writes outstanding and returns
+      "power": begin
+        void'(group_write(4'b1111, 2, 'h10));
+        drain();
+        may_fail_group = 1;
+        for (int i = 0; i < 6; i++) void'(group_write(4'b1111, 8, 'h20));
+        wait_cycles(12);
+        dom_pwr_on[victim] = 1'b0;
+        drain();
+        // a request naming the powered-down member fails without being sent
+        first = group_write(4'b1111, 2, 'h30);
+        reqs[first].must_fail = 1;
+        // the others still work as a smaller group
+        ids.delete();
+        for (int i = 0; i < 4; i++) ids.push_back(group_write(4'b1111 & ~(1 << victim), 2, 'h40));
+        drain();
+        foreach (ids[i]) if (reqs[ids[i]].link_error) fail("smaller group failed");
+        expect_equal("group link errors", group_link_errors, 0);
+        expect_equal("power failure pulses", power_fails, 0);
+        dom_pwr_on[victim] = 1'b1;
+        may_fail_group = 0;
+        first = gsync_new;
+        for (int i = 0; i < 4; i++) void'(group_write(4'b1111, 2, 'h50));
+        drain();
+        expect_equal("GSYNC after power returned", gsync_new, first + 1);
+      end
+
+      // The last member powers down under a group packet on its way to it
+      "return": begin
+        void'(group_write(4'b1111, 2, 'h10));
+        drain();
+        may_fail_group = 1;
+        for (int i = 0; i < 6; i++) void'(group_write(4'b1111, 16, 'h20));
+        do
+        @(posedge clk);
+        while (!(link_raw[2].valid && link_raw[2].sop && is_group_op(
+            pkt_op_e'(link_raw[2].data[23:20])
+        )));
+        @(negedge clk);
+        dom_pwr_on[3] = 1'b0;
+        drain();
+        if (returned == 0) fail("no group packet came back to the host");
+        expect_equal("group link errors", group_link_errors, 0);
+        dom_pwr_on[3]  = 1'b1;
+        may_fail_group = 0;
+        for (int i = 0; i < 3; i++) void'(group_write(4'b1111, 2, 'h30));
+        drain();
+      end
+
+      // BR-1: a held acknowledgement of an earlier group after the space moved
+      "br1": begin
+        void'(group_write(4'b1100, 2, 'h10));
+        for (int i = 0; i < 5; i++) void'(group_write(4'b1100, 3, 'h20));
+        drain();
+        // {0,1} takes its GSYNC and move-1 writes
+        for (int i = 0; i < move - 1; i++) void'(group_write(4'b0011, 1, 'h30));
+        drain();
+        // {2,3} again, with its GSYNC corrupted on the link into the victim
+        shot_count[victim][OP_GSYNC] = 1;
+        first = gsync_new;
+        ids.delete();
+        for (int i = 0; i < 8; i++) ids.push_back(group_write(4'b1100, 2, 'h40 + i));
+        drain();
+        if (shot_count[victim][OP_GSYNC] != 0) fail("GSYNC was not corrupted");
+        expect_equal("GSYNC for the returning group", gsync_new, first + 1);
+        foreach (ids[i]) begin
+          if (reqs[ids[i]].link_error) fail($sformatf("request %0d failed", ids[i]));
+        end
+      end
+
+      // Member codes: the completion takes the most severe
+      "codes": begin
+        void'(group_write(4'b1111, 1, 'h10));
+        drain();
+        ids.delete();
+        for (int d = 0; d < NumDomains; d++) begin
+          ids.push_back(group_write(4'b1111, 2, RefuseBase + 16 * d));
+          drain();
+          ids.push_back(group_write(4'b0011, 2, RefuseBase + 16 * d + 4));
+          drain();
+        end
+        ids.push_back(group_write(4'b0110, 16, RefuseBase + 16 + 8));
+        drain();
+        foreach (ids[i]) begin
+          expect_equal($sformatf("code of request %0d", ids[i]), int'(reqs[ids[i]].code),
+                       int'(expected_code(ids[i])));
+        end
+      end
+
+      // Reset under traffic, then requests in the first cycle after it
+      "reset": begin
+        masks = '{4'b1111, 4'b0011, 4'b1100};
+        random_traffic(20, masks, 1'b1);
+        wait_cycles($urandom_range(200, 20));
+        reset_begin();
+        for (int c = 0; c < NumChannels; c++) begin
+          foreach (pending[c][i]) reqs[pending[c][i]].abandoned = 1;
+          pending[c].delete();
+        end
+        reset_end(3);
+        wait_cycles(60);
+        reset_begin();
+        ids.delete();
+        offer_in_reset = 1;
+        ids.push_back(group_write(4'b0110, 3, 'h60));
+        ids.push_back(add(1, 2, OP_WRITE, 2, 'h60));
+        reset_end(2);
+        wait_cycles(2);
+        offer_in_reset = 0;
+        random_traffic(20, masks, 1'b1);
+        drain();
+        foreach (ids[i]) begin
+          if (!first_valid[reqs[ids[i]].chan])
+            fail($sformatf("request %0d not offered in the first cycle after reset", ids[i]));
+          if (reqs[ids[i]].link_error) fail("request after reset failed");
+        end
+      end
+
+      // The safety-test control corrupts one group request of the armed mask
+      "inject": begin
+        void'(group_write(4'b0111, 1, 'h10));
+        drain();
+        host_cfg.inject_op  = OP_GWRITE;
+        host_cfg.inject_dst = 4'b1111;
+        host_cfg.inject_arm = 1'b1;
+        for (int i = 0; i < 4; i++) void'(group_write(4'b0111, 2, 'h20));
+        drain();
+        expect_equal("corruptions for another mask", inject_bad, 0);
+        expect_equal("done pulses for another mask", inject_done, 0);
+        host_cfg.inject_dst = 4'b0111;
+        for (int i = 0; i < 4; i++) void'(group_write(4'b0111, 2, 'h30));
+        drain();
+        host_cfg.inject_arm = 1'b0;
+        wait_cycles(2);
+        expect_equal("corrupted group requests", inject_bad, 1);
+        expect_equal("done pulses", inject_done, 1);
+        host_cfg.inject_op  = OP_GSYNC;
+        host_cfg.inject_dst = 4'b1011;
+        host_cfg.inject_arm = 1'b1;
+        for (int i = 0; i < 2; i++) void'(group_write(4'b1011, 2, 'h40));
+        drain();
+        host_cfg.inject_arm = 1'b0;
+        expect_equal("corrupted GSYNC", inject_bad, 2);
+        expect_equal("done pulses", inject_done, 2);
+      end
+
+      // READ and single-member masks are failed without a send
+      "reject": begin
+        void'(group_write(4'b0011, 1, 'h10));
+        first = add(GroupChannel, 4'b0011, OP_READ, 1, 'h10);
+        reqs[first].must_fail = 1;
+        first = group_write(4'b0100, 2, 'h10);
+        reqs[first].must_fail = 1;
+        first = group_write(4'b0000, 2, 'h10);
+        reqs[first].must_fail = 1;
+        void'(group_write(4'b0011, 1, 'h10));
+        drain();
+        expect_equal("GWRITEs sent", gwrite_new, 2);
+      end
+
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    collect_logs();
+    check_delivery();
+    foreach (reqs[i]) begin
+      if (!reqs[i].done && !reqs[i].abandoned) fail($sformatf("request %0d never completed", i));
+    end
+    expect_equal("undeliverable pulses", undeliverable, 0);
+    if (!host_sched_group_idle) fail("group idle low at the end");
+    if (host_sched_idle != '1 && dom_pwr_on == '1) fail("idle low at the end");
+    $display("test %s: %0d requests, %0d new GWRITE, %0d GSYNC, %0d resends, %0d flips", test,
+             reqs.size(), gwrite_new, gsync_new, group_resends, flips);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    wait (cycle > MaxCycles);
+    $display("TEST FAILED: cycle limit");
+    $finish;
+  end
+
+endmodule
