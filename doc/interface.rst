@@ -753,6 +753,9 @@ The host ports are listed below.
    * - ``host_regs_power_fail_p[d]``
      - out
      - A request to ``d`` failed by a power loss, one pulse per request.
+   * - ``host_regs_group_link_error_p``
+     - out
+     - The group window ran out of attempts (`Host Group Rules`_).
    * - ``dom_pwr_on[d]``
      - in
      - Synchronized power of domain ``d``
@@ -767,7 +770,10 @@ The host ports are listed below.
      - Newest good status word per domain
    * - ``host_sched_idle[d]``
      - out
-     - Nothing outstanding, being sent or offered to ``d``
+     - Nothing outstanding, being sent or offered to ``d``, group entries included
+   * - ``host_sched_group_idle``
+     - out
+     - No group entry outstanding, being sent or offered
    * - ``host_ring_flit``
      - out
      - Ring output to node 0, registered
@@ -4200,6 +4206,29 @@ that it has counted. The rules below decide everything else.
   sent and no group command is offered.
 * The safety-test control corrupts a group request when ``inject_op`` is GWRITE or GSYNC and
   ``inject_dst`` equals its member mask.
+
+The rules above leave the cases below open. The host decides them as follows.
+
+* Only a STATUS acknowledges group entries. The group acknowledgement of a NACK makes its member
+  counted when it equals ``g + 1`` and sets the point of the resend, but retires nothing, because
+  the endpoint sends a NACK ahead of a waiting STATUS and the refusal code in that STATUS would
+  otherwise be lost.
+* Every NACK carries a group acknowledgement, also one caused by a corrupted request of the
+  domain's own stream. The group window takes a NACK only from a domain in the mask of an
+  outstanding group entry.
+* A group request whose mask names a domain with ``dom_pwr_on`` low is taken with all its beats,
+  not sent, and completed with ``link_error``, as a request to a powered-down destination is.
+  This request, a READ and a mask with fewer than two members are failed only once the group
+  window is empty, so group completions stay in request order. Each of them takes a group
+  ``seq``, so the next group request is preceded by GSYNC.
+* A power loss that fails the group window also clears the synchronized mask, as a group failure
+  does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
+* A member that reports ``g + 1`` is counted even when the value is left over from an earlier
+  group. This is safe because such an endpoint is in the state that GSYNC(``g``) would have left
+  it in.
+* The channel round-robin runs over the six channels, and the resend round-robin over
+  destinations 0 to 3 and then the group window.
+* Bits 10:4 of a response ``addr`` field are not checked by the host.
 
 Group Channel Ports
 -------------------

@@ -861,6 +861,93 @@ The host sends WRITEs back to back at one word per cycle, and every node passes 
 packets without a gap. With 3-word WRITEs the host link runs at 1.0 words per cycle, against the
 20/38 (0.53) that four domains reseeding every pattern need.
 
+Group Ring Tests
+----------------
+
+``tb_ring_group`` runs the host's group channel against four behavioral nodes
+(``tb_group_node``). Each holds a node and an endpoint link written from the specification
+(`Group Delivery at the Node`_, `Endpoint Group Rules`_), because the node and endpoint RTL with
+the group rules is built on its own and joins the ring testbench when it is merged. Each node
+refuses writes to its own 16 addresses from ``0x700 + 16 * d`` with ``RESP_REFUSED``, so one
+member of a group can refuse alone, and can send a STATUS every ``+status_period`` cycles with
+whatever acknowledgements it holds. A fault on a link flips bit 0 of a trailer, either for a
+chosen number of packets of one opcode or at a rate per 10,000 packets. The ring host checker is
+bound in every run. The checks are listed below.
+
+.. list-table:: Group ring checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Delivery
+     - A group write completed without ``link_error`` was applied exactly once by every member
+       of its mask, and no write was applied by a domain outside its mask or twice by any
+       member. Each member applies group writes in request order. Unicast writes beside the
+       group stream follow the same rules at their own destination.
+   * - Completions
+     - One completion per request, in order, with the request's opcode. ``link_error`` only
+       where the test expects it, and always for a request that may not be sent.
+   * - GSYNC
+     - Every GWRITE sent for the first time has a mask inside the synchronized mask, which the
+       testbench keeps from the GSYNC and GWRITE headers, the power flags and the group link
+       error pulse. A resent group packet has a ``seq`` among the 4 before the next new one.
+   * - Idle
+     - ``host_sched_idle[d]`` is low while a request that names ``d`` has been offered and not
+       completed, and ``host_sched_group_idle`` is low while a group request is.
+   * - Returning packets
+     - No ``host_regs_undeliverable_p`` pulse in any group test.
+
+The tests are listed below. Each runs with an attempt limit of 15 and a response timeout of 400
+cycles unless stated otherwise.
+
+.. list-table:: Group ring tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Tests
+     - Stimulus and expected result
+   * - ``ring_group_basic_*``
+     - 120 group writes of 1 to 16 words over masks of two, three and four members, with
+       unicast writes on the domain channels. One run with beat gaps and periodic STATUS.
+   * - ``ring_group_mask_1``
+     - Masks 1111, 0011, 0011, 0111, 0110, 1001, 1001 without faults: exactly 3 GSYNC.
+   * - ``ring_group_crc_*``
+     - 150 group writes with unicast traffic and one flip per 10,000 / rate packets of every
+       type on every link.
+   * - ``ring_group_crc_each_*``
+     - One GSYNC, two GWRITE, two STATUS and one NACK corrupted on each of the five links.
+   * - ``ring_group_lost_1``
+     - 30% of STATUS and NACK lost on the return link, timeout 150 cycles.
+   * - ``ring_group_attempt_*``
+     - Attempt limit 3. Every group packet into one member corrupted: the four writes fail with
+       ``link_error``, at least one group link error pulse, then exactly one GSYNC and success.
+   * - ``ring_group_power_*``
+     - A member powers down with 8-word writes outstanding: they fail without a pulse, a later
+       request naming it fails without a send, the other members run as a smaller group, and
+       one GSYNC follows its return.
+   * - ``ring_group_return_1``
+     - Node 3 powers down while a group packet is on the link into node 2. The packet returns to
+       the host, which gives no pulse.
+   * - ``ring_group_br1_*``
+     - BR-1. Group {2,3} writes, {0,1} then moves the group space by 12, 14, 15, 16 or 17, and
+       {2,3} runs again with its GSYNC corrupted on the link into node 3 (member 3 alone) or
+       node 2 (both members): one GSYNC, every write applied once, in order, without
+       ``link_error``.
+   * - ``ring_group_codes_1``
+     - Writes refused by one member at a time: the completion code is the most severe of the
+       members' codes.
+   * - ``ring_group_reset_*``
+     - Controller reset under traffic, then group and unicast requests offered during reset and
+       in the first cycle after it: no beat taken in reset, both offered in that cycle and
+       completed without ``link_error``.
+   * - ``ring_group_inject_1``
+     - Safety-test injection armed for GWRITE to another mask (no corruption), for GWRITE to the
+       request's mask and for GSYNC: one corrupted packet and one done pulse per arming.
+   * - ``ring_group_reject_1``
+     - A READ, a mask of one member and an empty mask on the group channel fail with
+       ``link_error`` and nothing is sent for them.
+
 Domain Cluster Testbench
 ========================
 
