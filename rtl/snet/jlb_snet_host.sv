@@ -237,24 +237,25 @@ module jlb_snet_host
 
   // Window d serves channel d and the external channel, and the external
   // channel has one request outstanding, so no two completions collide.
-  // The group window serves only the group channel.
+  // The group window serves only the group channel. Data is selected by the
+  // head entries alone, so that it does not wait for the retire decision.
   always_comb begin
     cpl_valid_d = '0;
     cpl_d = '0;
     for (int d = 0; d < NumDomains; d++) begin
+      cpl_d[d] = win_cpl[d];
       if (win_cpl_valid[d] && win_cpl_chan[d] == ChanW'(d)) begin
         cpl_valid_d[d] = 1'b1;
-        cpl_d[d] = win_cpl[d];
       end
       if (win_cpl_valid[d] && win_cpl_chan[d] == ChanW'(ExtChannel)) begin
         cpl_valid_d[ExtChannel] = 1'b1;
-        cpl_d[ExtChannel] = win_cpl[d];
+      end
+      if (!win_tx_empty[d] && win_cpl_chan[d] == ChanW'(ExtChannel) && win_cpl[d].op != OP_SYNC) begin
+        cpl_d[ExtChannel] = cpl_d[ExtChannel] | win_cpl[d];
       end
     end
-    if (win_cpl_valid[GroupDest]) begin
-      cpl_valid_d[GroupChannel] = 1'b1;
-      cpl_d[GroupChannel] = win_cpl[GroupDest];
-    end
+    cpl_valid_d[GroupChannel] = win_cpl_valid[GroupDest];
+    cpl_d[GroupChannel] = win_cpl[GroupDest];
     if (tx_ext_reject_p) begin
       cpl_valid_d[ExtChannel] = 1'b1;
       cpl_d[ExtChannel] = '0;
@@ -285,8 +286,18 @@ module jlb_snet_host
     end
   end
 
+  // A failed request carries no code and no data
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      host_chan_cpl[c] = cpl_q[c];
+      if (cpl_q[c].link_error) begin
+        host_chan_cpl[c].code  = RESP_OK;
+        host_chan_cpl[c].rdata = '0;
+      end
+    end
+  end
+
   assign host_chan_cpl_valid = cpl_valid_q;
-  assign host_chan_cpl       = cpl_q;
 
   // ==========================================================================
   // Status outputs

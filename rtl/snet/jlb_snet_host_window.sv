@@ -125,7 +125,7 @@ module jlb_snet_host_window
   logic                  rsp_rdata;
   logic [     Slots-1:0] ack_hit;
   logic [     SlotW-1:0] slot_pos    [Slots];
-  logic [     Slots-1:0] slot_valid;
+  logic [     Slots-1:0] slot_live_q;
   logic                  timeout_hit;
   logic                  rewind;
   logic [      SeqW-1:0] rewind_seq;
@@ -140,8 +140,7 @@ module jlb_snet_host_window
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      slot_pos[s]   = SlotW'(s) - head_slot;
-      slot_valid[s] = (WinCountW'(slot_pos[s]) < count);
+      slot_pos[s] = SlotW'(s) - head_slot;
     end
   end
 
@@ -209,14 +208,17 @@ module jlb_snet_host_window
   assign alloc_words = (tx_win_alloc_p && tx_win_alloc.op == OP_WRITE) ?
       ReplayCountW'(tx_win_alloc.len) : '0;
 
+  // Code and data are given as held, and the host clears them behind its
+  // completion register when link_error is set. The power inputs then reach
+  // only the valid and link_error bits.
   always_comb begin
     win_cpl_valid = retire && (slot_op_q[head_slot] != OP_SYNC);
     win_cpl_chan = slot_chan_q[head_slot];
     win_cpl = '0;
     win_cpl.op = slot_op_q[head_slot];
     win_cpl.link_error = flushing;
-    win_cpl.code = flushing ? RESP_OK : slot_code_q[head_slot];
-    if (!flushing && slot_op_q[head_slot] == OP_READ) begin
+    win_cpl.code = slot_code_q[head_slot];
+    if (slot_op_q[head_slot] == OP_READ) begin
       win_cpl.rdata = rdata_q;
     end
   end
@@ -369,10 +371,26 @@ module jlb_snet_host_window
     end
   end
 
+  // Outstanding slots are flagged in flops, because the group window's power
+  // input is taken from the members of these slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else if (Group && (tx_win_alloc_p || retire)) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (tx_win_alloc_p && tail_slot == SlotW'(s)) begin
+          slot_live_q[s] <= 1'b1;
+        end else if (retire && head_slot == SlotW'(s)) begin
+          slot_live_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     win_tx_members = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (Group && slot_valid[s]) begin
+      if (Group && slot_live_q[s]) begin
         win_tx_members |= slot_mask_q[s];
       end
     end
