@@ -34,47 +34,63 @@ module jlb_snet_host
   // Interconnect
   // ==========================================================================
 
-  logic        [    NumDest-1:0]                   win_tx_room;
-  logic        [    NumDest-1:0][ReplayCountW-1:0] win_tx_free_words;
-  logic        [    NumDest-1:0]                   win_tx_barrier;
-  logic        [    NumDest-1:0]                   win_sync_need;
-  logic        [    NumDest-1:0]                   win_tx_sync_need;
-  logic        [    NumDest-1:0]                   win_tx_discard;
-  logic        [    NumDest-1:0]                   win_tx_empty;
-  logic        [    NumDest-1:0]                   win_tx_resend_ready;
-  logic        [    NumDest-1:0][        SeqW-1:0] win_tx_tail_seq;
-  win_resend_t [    NumDest-1:0]                   win_tx_resend;
-  logic        [    NumDest-1:0][       RingW-1:0] win_tx_replay_rd_data;
-  logic        [    NumDest-1:0][  NumDomains-1:0] win_members;
-  logic        [    NumDest-1:0]                   tx_win_alloc_p;
-  win_alloc_t                                      tx_win_alloc;
-  logic        [    NumDest-1:0]                   tx_win_take_p;
-  logic        [    NumDest-1:0]                   tx_win_replay_wr_p;
-  logic        [      RingW-1:0]                   tx_win_replay_wr_data;
-  logic        [ ReplayPtrW-1:0]                   tx_win_replay_rd_ptr;
-  logic        [    NumDest-1:0]                   rx_win_rsp_p;
-  logic        [ NumDomains-1:0]                   rx_dom_rsp_p;
-  host_rsp_t                                       rx_win_rsp;
-  logic        [    NumDest-1:0]                   win_cpl_valid;
-  logic        [    NumDest-1:0][       ChanW-1:0] win_cpl_chan;
-  chan_cpl_t   [    NumDest-1:0]                   win_cpl;
-  logic        [    NumDest-1:0]                   win_link_error_p;
+  logic        [   NumDest-1:0]                   win_tx_room;
+  logic        [   NumDest-1:0][ReplayCountW-1:0] win_tx_free_words;
+  logic        [   NumDest-1:0]                   win_tx_barrier;
+  logic        [   NumDest-1:0]                   win_sync_need;
+  logic        [   NumDest-1:0]                   win_tx_sync_need;
+  logic        [   NumDest-1:0]                   win_tx_discard;
+  logic        [   NumDest-1:0]                   win_tx_empty;
+  logic        [   NumDest-1:0]                   win_tx_resend_ready;
+  logic        [   NumDest-1:0][        SeqW-1:0] win_tx_tail_seq;
+  win_resend_t [   NumDest-1:0]                   win_tx_resend;
+  logic        [   NumDest-1:0][       RingW-1:0] win_tx_replay_rd_data;
+  logic        [   NumDest-1:0][  NumDomains-1:0] win_members;
+  logic        [   NumDest-1:0]                   tx_win_alloc_p;
+  win_alloc_t                                     tx_win_alloc;
+  logic        [   NumDest-1:0]                   tx_win_take_p;
+  logic        [   NumDest-1:0]                   tx_win_replay_wr_p;
+  logic        [     RingW-1:0]                   tx_win_replay_wr_data;
+  logic        [ReplayPtrW-1:0]                   tx_win_replay_rd_ptr;
+  logic        [   NumDest-1:0]                   rx_win_rsp_p;
+  logic        [NumDomains-1:0]                   rx_dom_rsp_p;
+  host_rsp_t                                      rx_win_rsp;
+  logic        [   NumDest-1:0]                   win_cpl_valid;
+  logic        [   NumDest-1:0][       ChanW-1:0] win_cpl_chan;
+  chan_cpl_t   [   NumDest-1:0]                   win_cpl;
+  logic        [   NumDest-1:0]                   win_link_error_p;
   // The group window gives no power failure pulse
   // verilator lint_off UNUSEDSIGNAL
-  logic        [    NumDest-1:0]                   win_power_fail_p;
+  logic        [   NumDest-1:0]                   win_power_fail_p;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [    NumDest-1:0]                   win_pwr_on;
-  logic                                            tx_ext_reject_p;
-  pkt_op_e                                         tx_ext_reject_op;
-  logic        [    NumDest-1:0]                   tx_busy_dom;
-  logic        [    NumDest-1:0]                   tx_offer_dom;
-  logic        [ NumDomains-1:0]                   tx_busy_members;
-  logic                                            ext_cpl_done_p;
-  logic                                            grp_tx_reject;
+  logic        [   NumDest-1:0]                   win_pwr_on;
+  logic                                           tx_ext_reject_p;
+  pkt_op_e                                        tx_ext_reject_op;
+  logic        [   NumDest-1:0]                   tx_busy_dom;
+  logic        [   NumDest-1:0]                   tx_offer_dom;
+  logic        [NumDomains-1:0]                   tx_busy_members;
+  logic                                           ext_cpl_done_p;
+  logic                                           grp_tx_reject;
+
+  // Retry settings are registered before they reach the five windows. They
+  // are static while requests are outstanding, and the flop takes the
+  // register block's wires off the resend decision path.
+  logic        [  AttemptW-1:0]                   attempt_limit_q;
+  logic        [  TimeoutW-1:0]                   response_timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_limit_q    <= '0;
+      response_timeout_q <= '0;
+    end else begin
+      attempt_limit_q    <= regs_host_cfg.attempt_limit;
+      response_timeout_q <= regs_host_cfg.response_timeout;
+    end
+  end
 
   // The builder takes len from the command beat, so last is only checked
   // verilator lint_off UNUSEDSIGNAL
-  logic        [NumChannels-1:0]                   req_last_unused;
+  logic [NumChannels-1:0] req_last_unused;
   // verilator lint_on UNUSEDSIGNAL
   assign req_last_unused = chan_host_req_last;
 
@@ -133,8 +149,8 @@ module jlb_snet_host
     ) u_win (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cfg_attempt_limit    (regs_host_cfg.attempt_limit),
-        .cfg_response_timeout (regs_host_cfg.response_timeout),
+        .cfg_attempt_limit    (attempt_limit_q),
+        .cfg_response_timeout (response_timeout_q),
         .dom_pwr_on           (win_pwr_on[d]),
         .win_tx_room          (win_tx_room[d]),
         .win_tx_free_words    (win_tx_free_words[d]),

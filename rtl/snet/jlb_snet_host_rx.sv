@@ -44,7 +44,8 @@ module jlb_snet_host_rx
   logic                                   overrun_q;
   logic       [      CrcW-1:0]            crc_q;
   logic       [MaxReadLen-1:0][RingW-1:0] payload_q;
-  logic       [      CrcW-1:0]            crc_seed;
+  logic       [      CrcW-1:0]            crc_header;
+  logic       [      CrcW-1:0]            crc_next;
   logic       [      CrcW-1:0]            crc_word;
   logic       [      CrcW-1:0]            crc_trailer;
   logic                                   word_header;
@@ -56,15 +57,26 @@ module jlb_snet_host_rx
   assign word_payload = in_q.valid && !in_q.sop && !in_q.eop && in_packet_q;
   assign word_trailer = in_q.valid && !in_q.sop && in_q.eop && in_packet_q;
   assign trailer      = pkt_trl_t'(in_q.data);
-  assign crc_seed     = word_header ? CrcInit : crc_q;
+
+  // Both seeds are computed and the result is selected, so that the framing
+  // bits drive 16 flop inputs instead of every term of the CRC tree
+  jlb_crc16 #(
+      .Bits(RingW)
+  ) u_crc_header (
+      .crc_in (CrcInit),
+      .data_in(in_q.data),
+      .crc_out(crc_header)
+  );
 
   jlb_crc16 #(
       .Bits(RingW)
   ) u_crc_word (
-      .crc_in (crc_seed),
+      .crc_in (crc_q),
       .data_in(in_q.data),
-      .crc_out(crc_word)
+      .crc_out(crc_next)
   );
+
+  assign crc_word = word_header ? crc_header : crc_next;
 
   jlb_crc16 #(
       .Bits(RingW / 2)

@@ -80,6 +80,7 @@ module jlb_snet_host_tx
   logic      [    NumDest-1:0]                   dom_sel_q;
   logic      [ NumDomains-1:0]                   mask_q;
   logic      [      ChanW-1:0]                   chan_q;
+  logic      [NumChannels-1:0]                   chan_sel_q;
   logic      [       LenW-1:0]                   left_q;
   logic      [       LenW-1:0]                   left_d;
   logic      [ ReplayPtrW-1:0]                   rd_ptr_q;
@@ -124,29 +125,46 @@ module jlb_snet_host_tx
     end
   end
 
+  // The window state of each channel's destination, decoded without indexing
+  // past the group window
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      logic [DomW-1:0] d;
-      logic            open;
-      logic            room;
-      d = chan_dom[c];
+      logic open;
+      logic room;
+      logic discard;
+      logic sync_need;
+      logic empty;
+      logic blocked;
       open = chan_host_req_valid[c] && !(c == ExtChannel && ext_busy_q);
-      room = win_tx_room[d] && (win_tx_free_words[d] >= chan_need[c]);
+      room = 1'b0;
+      discard = 1'b0;
+      sync_need = 1'b0;
+      empty = 1'b0;
+      blocked = 1'b0;
+      for (int d = 0; d < NumDest; d++) begin
+        if (chan_dom[c] == DomW'(d)) begin
+          room      = win_tx_room[d] && (win_tx_free_words[d] >= chan_need[c]);
+          discard   = win_tx_discard[d];
+          sync_need = win_tx_sync_need[d];
+          empty     = win_tx_empty[d];
+          blocked   = win_tx_barrier[d] || win_tx_resend_ready[d];
+        end
+      end
       chan_kind[c] = KIND_NEW;
       chan_eligible[c] = 1'b0;
       if (!chan_dst_ok[c]) begin
         chan_kind[c]     = KIND_REJECT;
         chan_eligible[c] = open;
-      end else if (win_tx_discard[d]) begin
+      end else if (discard) begin
         chan_eligible[c] = open && room;
       end else if (c == GroupChannel && grp_tx_reject) begin
         // Failed alone in an empty window, so good entries keep their order
-        chan_eligible[c] = open && win_tx_empty[d];
-      end else if (win_tx_sync_need[d]) begin
+        chan_eligible[c] = open && empty;
+      end else if (sync_need) begin
         chan_kind[c]     = KIND_SYNC;
-        chan_eligible[c] = open && win_tx_empty[d];
+        chan_eligible[c] = open && empty;
       end else begin
-        chan_eligible[c] = open && room && !win_tx_barrier[d] && !win_tx_resend_ready[d];
+        chan_eligible[c] = open && room && !blocked;
       end
     end
   end
@@ -228,21 +246,24 @@ module jlb_snet_host_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q    <= KIND_NEW;
-      dom_q     <= '0;
-      dom_sel_q <= NumDest'(1);
-      chan_q    <= '0;
+      kind_q     <= KIND_NEW;
+      dom_q      <= '0;
+      dom_sel_q  <= NumDest'(1);
+      chan_q     <= '0;
+      chan_sel_q <= '0;
     end else if (select_fire) begin
       if (select_resend) begin
-        kind_q    <= KIND_RESEND;
-        dom_q     <= select_resend_dom;
-        dom_sel_q <= NumDest'(1) << select_resend_dom;
-        chan_q    <= '0;
+        kind_q     <= KIND_RESEND;
+        dom_q      <= select_resend_dom;
+        dom_sel_q  <= NumDest'(1) << select_resend_dom;
+        chan_q     <= '0;
+        chan_sel_q <= '0;
       end else begin
-        kind_q    <= select_kind;
-        dom_q     <= select_dom;
-        dom_sel_q <= NumDest'(1) << select_dom;
-        chan_q    <= select_chan_idx;
+        kind_q     <= select_kind;
+        dom_q      <= select_dom;
+        dom_sel_q  <= NumDest'(1) << select_dom;
+        chan_q     <= select_chan_idx;
+        chan_sel_q <= NumChannels'(1) << select_chan_idx;
       end
     end
   end
@@ -291,9 +312,9 @@ module jlb_snet_host_tx
     chan_word = '0;
     chan_beat = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
-      if (chan_q == ChanW'(c)) begin
-        chan_word = chan_host_req_data[c];
-        chan_beat = chan_host_req_valid[c];
+      if (chan_sel_q[c]) begin
+        chan_word = chan_word | chan_host_req_data[c];
+        chan_beat = chan_beat | chan_host_req_valid[c];
       end
     end
   end
@@ -404,10 +425,12 @@ module jlb_snet_host_tx
 
     unique case (state_q)
       TX_HEADER: begin
+        // The header word feeds the CRC whether or not it is still wanted,
+        // which keeps the late header_go decision off the CRC path
+        word_d = header;
         if (!header_go) begin
           state_d = TX_IDLE;
         end else begin
-          word_d = header;
           word_valid = !header_silent;
           word_sop = 1'b1;
           silent_d = header_silent;
@@ -516,7 +539,7 @@ module jlb_snet_host_tx
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      host_chan_req_ready[c] = beat_take && (chan_q == ChanW'(c));
+      host_chan_req_ready[c] = beat_take && chan_sel_q[c];
     end
   end
 
@@ -614,7 +637,7 @@ module jlb_snet_host_tx
     tx_offer_dom = '0;
     for (int c = 0; c < NumChannels; c++) begin
       chan_offer[c] = chan_host_req_valid[c] && chan_dst_ok[c] &&
-          !((state_q == TX_PAYLOAD) && (kind_q != KIND_RESEND) && (chan_q == ChanW'(c)));
+          !((state_q == TX_PAYLOAD) && (kind_q != KIND_RESEND) && chan_sel_q[c]);
       if (chan_offer[c]) begin
         tx_offer_dom[chan_dom[c]] = 1'b1;
       end
