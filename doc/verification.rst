@@ -926,9 +926,11 @@ cycles unless stated otherwise.
      - A member powers down with 8-word writes outstanding: they fail without a pulse, a later
        request naming it fails without a send, the other members run as a smaller group, and
        one GSYNC follows its return.
-   * - ``ring_group_return_1``
-     - Node 3 powers down while a group packet is on the link into node 2. The packet returns to
-       the host, which gives no pulse.
+   * - ``ring_group_return_*``
+     - Node 3 powers down while a group packet to members 0, 1 and 3, or to all four, is on the
+       link into node 2. The packet returns to the host, which gives no pulse. The mask of all
+       four members equals the host's node number 15, and such a packet is dropped as a
+       malformed response.
    * - ``ring_group_br1_*``
      - BR-1. Group {2,3} writes, {0,1} then moves the group space by 12, 14, 15, 16 or 17, and
        {2,3} runs again with its GSYNC corrupted on the link into node 3 (member 3 alone) or

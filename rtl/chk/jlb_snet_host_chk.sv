@@ -597,10 +597,7 @@ module jlb_snet_host_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       grp_retire && !jlb_snet_host.g_win[G].u_win.dom_pwr_on);
   c_group_returned :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rx_trailer && rx_header.dst != HostNode && is_group_op(
-      rx_header.op
-  ));
+  cover property (@(posedge clk) disable iff (!rst_n) rx_trailer && is_group_op(rx_header.op));
   c_group_stale_ack :
   cover property (@(posedge clk) disable iff (!rst_n) grp_stale);
 

@@ -526,6 +526,7 @@ module tb_ring_group;
 
   string  test;
   int    move;
+  int    return_mask;
   int    victim;
   int    ids[$];
 
@@ -538,6 +539,7 @@ module tb_ring_group;
     if (!$value$plusargs("move=%d", move)) move = 16;
     if (!$value$plusargs("victim=%d", victim)) victim = 3;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
+    if (!$value$plusargs("mask=%d", return_mask)) return_mask = 4'b1011;
     status_period = 0;
     void'($value$plusargs("status_period=%d", status_period));
     beat_gaps = $test$plusargs("beat_gaps");
@@ -689,10 +691,10 @@ module tb_ring_group;
 
       // The last member powers down under a group packet on its way to it
       "return": begin
-        void'(group_write(4'b1111, 2, 'h10));
+        void'(group_write(return_mask, 2, 'h10));
         drain();
         may_fail_group = 1;
-        for (int i = 0; i < 6; i++) void'(group_write(4'b1111, 16, 'h20));
+        for (int i = 0; i < 6; i++) void'(group_write(return_mask, 16, 'h20));
         do
         @(posedge clk);
         while (!(link_raw[2].valid && link_raw[2].sop && is_group_op(
@@ -705,7 +707,7 @@ module tb_ring_group;
         expect_equal("group link errors", group_link_errors, 0);
         dom_pwr_on[3]  = 1'b1;
         may_fail_group = 0;
-        for (int i = 0; i < 3; i++) void'(group_write(4'b1111, 2, 'h30));
+        for (int i = 0; i < 3; i++) void'(group_write(return_mask, 2, 'h30));
         drain();
       end
 
