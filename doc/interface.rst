@@ -610,9 +610,10 @@ still on the way and spends attempts.
 Request Channels
 ----------------
 
-The host serves five request channels. Channels 0 to 3 belong to the scheduler and always
+The host serves six request channels. Channels 0 to 3 belong to the scheduler and always
 address their own domain (``cmd.dst`` is ignored). Channel 4 belongs to the external access
-path and names its domain in ``cmd.dst``.
+path and names its domain in ``cmd.dst``. Channel 5 is the scheduler's group channel, whose
+``cmd.dst`` is a member mask (`Host Group Rules`_).
 
 A request is a sequence of beats on ``chan_host_req_data`` with a valid/ready handshake. Beat 0
 is a ``chan_cmd_t`` with ``op`` WRITE or READ, ``len`` and ``addr``. A WRITE has ``len`` payload
