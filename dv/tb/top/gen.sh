@@ -21,3 +21,4 @@ python3 "$root/dv/model/top_gen.py" "$out" \
   --faults 300
 python3 "$root/dv/model/top_gen_mem.py" "$out"
 python3 "$root/dv/model/top_gen_repair.py" "$out"
+python3 "$root/dv/model/top_gen_group_err.py" "$out"

@@ -339,7 +339,7 @@ module tb_top #(
         "trigger", "end", "unlock_table": ;
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
-              !repair_setting(key, field))
+              !repair_setting(key, field) && !group_err_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -1530,6 +1530,7 @@ module tb_top #(
   `include "tb_top_resets.svh"
   `include "tb_top_mem.svh"
   `include "tb_top_repair.svh"
+  `include "tb_top_group_err.svh"
 
   // ==========================================================================
   // Sequence
@@ -1570,6 +1571,7 @@ module tb_top #(
     if (mem_mode) mem_case();
     if (rep_kind != RepNone) repair_case();
     if (resets_kind != ResetsNone) resets_case();
+    if (group_err_kind != GroupErrNone) group_err_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
     program_registers();
