@@ -305,3 +305,86 @@ specification, without the RTL. They are the scheduler's read port and beat coun
      - ``por_n`` reaches the TAP through a ``tck`` reset synchronizer, and the specification
        asks the tester for five TCK with TMS high before its first access after ``por_n``.
      - ``auth_por_phases`` (16 release phases across one TCK period)
+
+Broadcast to Identical Domains
+==============================
+
+The plan for group sessions was reviewed against the requirements, the plan and the ring and
+session context chapters of the interface specification by one reviewer. Ordinary group
+sessions, errors, resets, aborts, mask changes and the budgets were worked through it, and each
+fix below was taken into the plan before the RTL of the host, node, endpoint link and scheduler
+was changed. The findings are listed below.
+
+.. list-table:: Broadcast review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BR-1 stale group acknowledgement
+     - Group {2,3} ends with both endpoints expecting group seq 10, and their later STATUS keep
+       reporting it. Group {0,1} moves the shared space to 6. When {2,3} runs again, GSYNC(6)
+       opens 6 to 9, and the held acknowledgement of 10 retires GSYNC(6) and GWRITEs 7 to 9
+       unchecked. If GSYNC(6) is corrupted at node 2, endpoint 2 takes 7 to 9 as duplicates and
+       runs the new seeds on the old configuration and mask.
+     - high
+     - After GSYNC(``g``) the host counts a member's group acknowledgement only once that member
+       reports exactly ``g+1``. Until then a NACK from that member resends from the GSYNC.
+     - The Murphi model of the group window with two groups over the shared space and a
+       corrupted GSYNC. ``top_group_br1_stale_ack`` runs {2,3}, then {0,1} until the
+       acknowledgement held by 2 and 3 lies 2 to 4 ahead of the next GSYNC, then {2,3} with a
+       new setup and its GSYNC corrupted at member 3. Every member's verdict equals the
+       model's, the NACK carries the held acknowledgement and the GSYNC is resent.
+   * - BR-2 abort lines fall with group writes outstanding
+     - ``abort_req`` rises while the group START or its resend is still in the group window. The
+       host's idle for each domain counts only unicast entries and the endpoints are idle, so
+       every abort line falls at once and ABORT is reported. START then arrives, and the
+       endpoint isolates its domain with empty buffers and waits for seed 0 for ever.
+     - high
+     - The host's idle indication for domain ``d`` also counts the group entries whose mask
+       holds ``d``.
+     - ``top_group_br2_abort_start`` (``abort_req`` in the cycle after the group START is sent)
+       and ``top_group_br2_abort_resend`` (``abort_req`` at the resend of a START that member 2
+       answered with NACK). Every member reports ABORT and returns to function, no START
+       reaches a member and no member is isolated after its abort line has fallen, and the next
+       group program passes.
+   * - BR-3 member that ends on its own hangs the group
+     - Group {0,1}, P = 100, R = 1. The isolation of domain 1 times out and its endpoint ends
+       ERROR with no seed used. Credits follow the slowest member and stay at zero, so domain 0
+       waits at pattern 2, isolated with clocks off, for ever. Counting the emptied buffer as
+       free instead overflows endpoint 1, and its code ends healthy domain 0 with ERROR.
+     - high
+     - A member whose endpoint reaches ENDED, or whose own context ends it, leaves the group.
+       It drops out of the credit minimum and out of the masks of later group requests. An
+       endpoint with no session acknowledges group seed and golden pushes with ``RESP_OK`` and
+       discards them.
+     - ``top_group_br3_iso_timeout``: the isolation of member 1 of a group of three times out.
+       Members 0 and 2 pass with the model's verdicts, as does the same descriptor run alone on
+       each afterwards, and member 1 reports ERROR.
+   * - BR-4 group admission blocks the program
+     - Budget 100, group {0,1,2}, weight 40. The descriptor is not skipped, because 40 fits
+       alone, but 120 never fits, so the head waits for ever and the program never ends. A
+       member powered down at key-off blocks the program the same way.
+     - high
+     - A group descriptor is skipped with ERROR when its weight times the number of members
+       exceeds the budget, and skipped as NOT_RUN when a member is powered down as it reaches
+       the head.
+     - ``top_group_br4_over_budget`` and ``top_group_br4_powered_down``: the skip reports its
+       verdict once per member, in member order, and the ordinary descriptor that follows runs
+       and passes. The scheduler unit tests and the admission proof extended to group weights
+       cover the rule at unit level.
+   * - BR-5 group budgets
+     - Group packets passed all the way round load the node 3 to host link with 24 STATUS words
+       plus 9 group words per 38 cycles, 87% against the 75% bound (97% at settle 0). Refills
+       that follow the slowest member stall a member that finished its isolation 40 cycles
+       earlier, and seed 2 is 17 cycles late.
+     - medium
+     - The highest member removes the group packet, and the host consumes it when that node is
+       bypassed. Each member waits after isolation for a GO group write, sent when every member
+       is isolated or has left, so the members start within a few cycles of each other.
+     - ``top_group_link_s0`` and ``top_group_link_s2``: a group of four at L = 32, D = 1,
+       R = 1, settle 0 and 2, windows of 1, with isolation acknowledgements delayed differently
+       per member. Zero reseed stalls, and the load of every link reported against its bound.

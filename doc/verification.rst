@@ -1619,6 +1619,144 @@ The reset tests take the rules below where the interface specification is open.
   (Unlock Resets) requires.
 * After a drain the tests expect ``AXI_ERRORS`` to be zero.
 
+Group Session Error Tests
+-------------------------
+
+The error, reset and review cases of group sessions are written by
+``dv/model/top_gen_group_err.py``, run by ``dv/tb/top/gen.sh``, and driven by
+``tb_top_group_err.svh``. They use the behavioral chain plant with L = 8, D = 1 and S = 1, so the
+reference model gives every member's goldens and verdict from the same descriptor run alone. A
+case holds one or more programs in one memory image. The testbench starts them one after the
+other with ``key_off`` and checks, after each, every member's fault collector events against the
+model in order per domain and ``STATUS.PROG_RESULT``, then clears the alarm and interrupt. A
+member that the specification ends early takes its verdict from it (ERROR for a group link error
+or a power loss, ABORT for a program abort, ERROR or NOT_RUN for a skipped group). After the last
+program the usual end checks of `Top-Level Tests`_ run, and ``GROUP_STATUS.ACTIVE`` must be low.
+
+Ring errors are made by the testbench. A word is inverted in one bit on the input port of a node
+(``ring_in_flit``) or of the host (``ring_host_flit``), for one cycle, so the packet is corrupted
+from that node on and the members before it receive it intact. A request is picked among the
+host's first sends on the host link by opcode, address and occurrence in its program, and a
+response by opcode and source node on the return link. A STATUS is lost by forcing every word of
+it to zero in front of the host. The driving register must not see the force. A group header
+whose ``seq`` does not follow the previous group header is counted as a resend.
+
+.. list-table:: Group session error tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_group_error_crc_gwrite``
+     - A corrupted GWRITE is NACKed by the members from the corrupted node on, resent, and
+       applied exactly once by every member.
+     - Group {0,1,2,3}, P = 24, W = 4, R = 1: the 3rd, 7th, 11th and 15th seed refill corrupted
+       on the link into node 0, 1, 2 and 3 (payload word 1). A second session (P = 8) with its
+       mask GWRITE corrupted into node 1 and its configuration into node 3
+     - Every member PASS as the model, a NACK from each corrupted node, at least one resend
+   * - ``top_group_error_crc_gsync``
+     - A corrupted GSYNC is resent and synchronizes every member.
+     - Four sessions on {0,1}, {2,3}, {0,1}, {2,3}, each beginning with a GSYNC, whose trailer
+       is corrupted into node 0, 2, 1 and 3 in turn
+     - As above
+   * - ``top_group_error_crc_go``
+     - A corrupted GO is resent and every member starts.
+     - Four sessions on {0,1,2,3}, P = 6, the GO of session k corrupted into node k (GO bit)
+     - As above
+   * - ``top_group_error_crc_status``
+     - A STATUS of a member that fails its CRC at the host is never used.
+     - Group {0,1,2,3}, P = 16, the 2nd to 5th STATUS of members 0 to 3 after the START
+       corrupted in front of the host (``seeds_used_low`` bit 1)
+     - Every member PASS as the model
+   * - ``top_group_error_crc_nack``
+     - A lost NACK is recovered by the response timeout, and a NACK lost from one member only by
+       the others.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 24: a refill corrupted into node 2 with the
+       NACKs of members 2 and 3 corrupted, later one into node 0 with the NACK of member 0
+       corrupted
+     - Every member PASS as the model, the refills resent
+   * - ``top_group_error_status_lost``
+     - Lost STATUS of one member only delay the group.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 16, every STATUS of member 1 dropped for 400
+       cycles from the START
+     - Every member PASS as the model, STATUS dropped and group requests resent
+   * - ``top_group_error_attempt_limit``
+     - A group link error ends the session of every member with ERROR through the abort path,
+       and the program goes on.
+     - ``ATTEMPT_LIMIT`` 1, group {0,1,2}, P = 16, ``INJECT`` armed for a GWRITE to mask 0111 at
+       pattern 4 of member 0, then group {0,1,2} (P = 8) and a single session on domain 3
+     - ERROR for the three members, then PASS, ``GROUP_LINK_ERRORS`` 1, ``LINK_ERRORS`` 0, a
+       GSYNC after the error, every domain back in function
+   * - ``top_group_error_power_loss``
+     - A member's power loss ends the group with ERROR, and the next group on the returned
+       member begins with a GSYNC and passes.
+     - Group {0,1,2}, P = 30, member 1 powered down for 120 cycles in mid-shift of pattern 4. A
+       long session on domain 3 keeps the next group descriptor at the head until the power has
+       returned
+     - ERROR for the three members, PASS for the rest, ``dom_iso_req[1]`` high while off and a
+       domain reset before its release, the first group request to member 1 after the return a
+       GSYNC
+   * - ``top_group_error_reset_por``, ``top_group_error_reset_rst``,
+       ``top_group_error_reset_trst``
+     - Each reset alone in mid-session of a group, then an access in the first cycle after it.
+     - Group {1,2,3}, P = 40, W = 8, R = 1, the reset asserted for 200 cycles in mid-shift of
+       pattern 6 of member 2. An APB read of ``GROUP_STATUS`` in the first cycle after the
+       release, then a new program with group {1,2,3} and a single session on domain 0
+     - The port checks of the reset tests during the reset. After ``por_n`` and ``rst_n``
+       ``GROUP_STATUS`` reads 0, no report for the cut sessions, isolated members reset before
+       release (``rst_n``), SYNC first to every endpoint and GSYNC first on the group channel,
+       and every session of the new program PASS. After ``trst_n`` ``GROUP_STATUS`` shows the
+       running group, the first DR scan gives IDCODE and both programs pass
+   * - ``top_group_error_abort``
+     - A program abort in mid-session ends every member with ABORT.
+     - Group {0,1,2,3}, P = 40, ``abort_req`` for 200 cycles in mid-shift of pattern 6 of
+       member 2, then a new program with the group
+     - ABORT for every member, program ABORTED, no member isolated after its abort line fell,
+       the next program PASS
+   * - ``top_group_br1_stale_ack``
+     - BR-1
+     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) until the group
+       acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group ``seq``, at
+       most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
+       corrupted into node 3
+     - Every member's verdict as the model in every program, the NACK of member 3 carrying the
+       held acknowledgement, the GSYNC resent
+   * - ``top_group_br2_abort_start``, ``top_group_br2_abort_resend``
+     - BR-2
+     - Group {0,2,3}, P = 12. ``abort_req`` for 200 cycles from the cycle after the START
+       trailer left the host, or from the header of its resend after the START was corrupted
+       into node 2. Then a new program with the group
+     - ABORT for every member, the abort line of every member raised and lowered, no START on
+       the link into a member and no isolation of it after its line fell, the next program
+       PASS
+   * - ``top_group_br3_iso_timeout``
+     - BR-3
+     - ``HS_TIMEOUT`` 4 (64 cycles), the isolation acknowledge of domain 1 delayed 400 cycles.
+       Group {0,1,2}, P = 12, R = 1, then the same descriptor alone on domains 0 and 2
+     - Members 0 and 2 PASS as the model and as their sessions alone, member 1 ERROR and back
+       in function
+   * - ``top_group_br4_over_budget``
+     - BR-4, weight times members over ``BUDGET``
+     - ``BUDGET`` 100, group {0,1,2} of weight 40, then a session on domain 3 of weight 40 and a
+       group {0,1,2} of weight 30
+     - ERROR for members 0, 1 and 2 as the first three events in member order, then PASS
+   * - ``top_group_br4_powered_down``
+     - BR-4, a member powered down at the head
+     - Domain 2 powered down for 1,500 cycles from before the trigger, group {0,1,2}, then a
+       session on domain 3
+     - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
+
+The group error tests take the rules below where the interface specification is open.
+
+* A skipped group gives its reports before any other report of the program when it is the
+  first descriptor, so they are the first events seen.
+* After ``trst_n`` the group session goes on untouched, and ``GROUP_STATUS`` read in the first
+  cycle shows it in RUN with every member still in the group.
+* The first APB access after ``por_n`` or ``rst_n`` is held for at most the two wait states of
+  the register block's reset synchronizer, as in the reset tests.
+
 Top-Level Results
 -----------------
 
