@@ -1639,7 +1639,7 @@ from that node on and the members before it receive it intact. A request is pick
 host's first sends on the host link by opcode, address and occurrence in its program, and a
 response by opcode and source node on the return link. A STATUS is lost by forcing every word of
 it to zero in front of the host. The driving register must not see the force. A group header
-whose ``seq`` does not follow the previous group header is counted as a resend.
+whose ``seq`` is not the one after the newest sent is counted as a resend.
 
 .. list-table:: Group session error tests
    :header-rows: 1
@@ -1717,9 +1717,9 @@ whose ``seq`` does not follow the previous group header is counted as a resend.
        the next program PASS
    * - ``top_group_br1_stale_ack``
      - BR-1
-     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) until the group
-       acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group ``seq``, at
-       most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
+     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) at least twice and until
+       the group acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group
+       ``seq``, at most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
        corrupted into node 3
      - Every member's verdict as the model in every program, the NACK of member 3 carrying the
        held acknowledgement, the GSYNC resent

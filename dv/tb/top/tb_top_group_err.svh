@@ -123,9 +123,8 @@ endfunction
 // Group requests on the host link
 // ==========================================================================
 
-// A group header whose seq is not the one after the previous group header is
-// a resend. The monitor restarts with every reset, as the host's numbering
-// does.
+// A group header whose seq is not the next one after the newest sent is a
+// resend. The monitor restarts with every reset, as the host's numbering does.
 bit          group_seq_known;
 logic  [3:0] group_seq_next;
 int unsigned group_first_sends;
@@ -152,9 +151,9 @@ task automatic group_watch_requests();
     header = pkt_hdr_t'(link_flit[0].data);
     if (link_flit[0].sop && is_group_op(header.op)) begin
       first = !group_seq_known || header.seq == group_seq_next;
-      group_seq_next = header.seq + 4'd1;
+      if (first) group_seq_next = header.seq + 4'd1;
+      else group_resends++;
       group_seq_known = 1'b1;
-      if (!first) group_resends++;
       if (header.op == OP_GWRITE && header.addr == EpCtrl) begin
         if (first) group_starts++;
         else group_start_resends++;
@@ -714,9 +713,9 @@ task automatic group_reset_case();
   end
 endtask
 
-// BR-1: {0,1} programs until the acknowledgement held by members 2 and 3 is
-// 2 to 4 ahead of the next group seq, then the {2,3} session whose GSYNC is
-// corrupted at one member
+// BR-1: at least two {0,1} programs, and more until the acknowledgement held
+// by members 2 and 3 is 2 to 4 ahead of the next group seq, then the {2,3}
+// session whose GSYNC is corrupted at one member
 task automatic group_stale_ack_case();
   logic        [3:0] held;
   logic        [3:0] offset;
@@ -734,7 +733,7 @@ task automatic group_stale_ack_case();
   runs = 0;
   forever begin
     offset = held - group_seq_next;
-    if (offset >= 2 && offset <= 4) break;
+    if (runs >= 2 && offset >= 2 && offset <= 4) break;
     if (runs == GroupStaleRuns) begin
       fail($sformatf("BR-1: held acknowledgement %0d never 2 to 4 ahead of the next seq", held));
       break;
