@@ -1639,7 +1639,7 @@ from that node on and the members before it receive it intact. A request is pick
 host's first sends on the host link by opcode, address and occurrence in its program, and a
 response by opcode and source node on the return link. A STATUS is lost by forcing every word of
 it to zero in front of the host. The driving register must not see the force. A group header
-whose ``seq`` is not the one after the newest sent is counted as a resend.
+whose ``seq`` lies behind the one after the newest sent is counted as a resend.
 
 .. list-table:: Group session error tests
    :header-rows: 1

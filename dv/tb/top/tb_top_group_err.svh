@@ -123,8 +123,10 @@ endfunction
 // Group requests on the host link
 // ==========================================================================
 
-// A group header whose seq is not the next one after the newest sent is a
-// resend. The monitor restarts with every reset, as the host's numbering does.
+// A group header whose seq lies behind the next one after the newest sent is
+// a resend. A request failed without a send still takes a seq, so a header
+// ahead of it is a first send. The monitor restarts with every reset, as the
+// host's numbering does.
 bit          group_seq_known;
 logic  [3:0] group_seq_next;
 int unsigned group_first_sends;
@@ -150,7 +152,7 @@ task automatic group_watch_requests();
   end else if (link_flit[0].valid) begin
     header = pkt_hdr_t'(link_flit[0].data);
     if (link_flit[0].sop && is_group_op(header.op)) begin
-      first = !group_seq_known || header.seq == group_seq_next;
+      first = !group_seq_known || 4'(header.seq - group_seq_next) < 4'd8;
       if (first) group_seq_next = header.seq + 4'd1;
       else group_resends++;
       group_seq_known = 1'b1;
