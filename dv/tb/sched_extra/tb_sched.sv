@@ -542,6 +542,16 @@ module tb_sched;
     sw_abort_p = 1'b0;
   endtask
 
+  // REPAIR_REQ comes from the same register stage as CTRL, so its first pulse
+  // is no earlier either
+  task automatic request_repair(input logic [NumDomains-1:0] domains);
+    @(negedge clk);
+    while (cycle < release_cycle + 2) @(negedge clk);
+    repair_req_p = domains;
+    @(negedge clk);
+    repair_req_p = '0;
+  endtask
+
   task automatic wait_program();
     int unsigned limit;
     limit = cycle + 20000;
@@ -589,10 +599,7 @@ module tb_sched;
 
     // a software request repairs domain 1 again, with a good entry now
     put_entry(1, 512, 1'b0);
-    @(negedge clk);
-    repair_req_p = 4'b0010;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0010);
     wait_cycles(1000);
     if (requests[1].size() != 4) fail($sformatf("%0d requests on domain 1", requests[1].size()));
     else check_repair_requests(1, 0, TagW'(3));
@@ -646,15 +653,9 @@ module tb_sched;
   // A software request during the domain's repair is served after it
   task automatic test_repair_again();
     fuse_shadow_valid = 1'b1;
-    @(negedge clk);
-    repair_req_p = 4'b0100;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0100);
     while (requests[2].size() < 2) @(posedge clk);
-    @(negedge clk);
-    repair_req_p = 4'b0100;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0100);
     wait_cycles(2000);
     if (repairs.size() != 2) fail($sformatf("%0d repairs for two requests", repairs.size()));
     if (requests[2].size() != 8) fail($sformatf("%0d requests on domain 2", requests[2].size()));
@@ -703,10 +704,7 @@ module tb_sched;
     ended_hold[0] = 1'b1;
     ended_hold[1] = 1'b1;
     put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
-    @(negedge clk);
-    repair_req_p = 4'b0001;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0001);
     while (requests[0].size() < 4) @(posedge clk);
     start_program();
     while (requests[1].size() < 3) @(posedge clk);
@@ -740,10 +738,7 @@ module tb_sched;
     put_entry(1, 513, 1'b0);
     put_entry(2, 512, 1'b0);
     fuse_shadow_valid = 1'b1;
-    @(negedge clk);
-    repair_req_p = 4'b0111;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0111);
     wait_cycles(1500);
     if (requests[0].size() != 0 || requests[1].size() != 0) fail("ring request for a bad entry");
     if (requests[2].size() != 4) fail($sformatf("%0d requests on domain 2", requests[2].size()));
@@ -789,10 +784,7 @@ module tb_sched;
     fuse_shadow_valid = 1'b1;
     ended_hold[0] = 1'b1;
     put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
-    @(negedge clk);
-    repair_req_p = 4'b0001;
-    @(negedge clk);
-    repair_req_p = '0;
+    request_repair(4'b0001);
     while (requests[0].size() < 4) @(posedge clk);
     start_program();
     wait_program();
@@ -845,6 +837,36 @@ module tb_sched;
                      flag_reports[0].domain, flag_values[0], 8'hA6));
     if (flag_clears[2] != 1) fail("memory flags clear at admission");
     dom_pwr_on[2] = 1'b1;
+  endtask
+
+  // BUDGET is lowered below the weight of the first session at the edge that
+  // ends its decision cycle, as the register block writes it, while no weight
+  // is held. The session runs on under the old budget, and the next
+  // descriptor, heavier than the new budget, is skipped with ERROR while it
+  // runs.
+  task automatic test_budget_drop_idle();
+    put_memory_desc(0, 1, 1, 8'd20, 8'h01, 4'h1, 1'b0);
+    put_memory_desc(1, 2, 1, 8'd20, 8'h01, 4'h1, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    do @(negedge clk); while (!u_dut.u_admit.head_admit && results.size() == 0);
+    @(posedge clk);
+    cfg.budget <= 10'd10;
+
+    // The start pulse cycle shows the lower budget with nothing held yet
+    @(negedge clk);
+    if (u_dut.admit_ctx_start_p != 4'b0010 || cfg.budget != 10'd10 ||
+        u_dut.ctx_admit_weight_held != '0)
+      fail("BUDGET not lowered in a decision cycle with no weight held");
+    while (u_dut.ctx_admit_weight_held == '0 && results.size() == 0) @(negedge clk);
+    if (u_dut.ctx_admit_weight[1] <= WeightW'(cfg.budget))
+      fail("held weight not above the lowered budget");
+
+    wait_program();
+    expect_event(0, 2, VERDICT_ERROR, "descriptor heavier than the new budget");
+    expect_event(1, 1, VERDICT_PASS, "session admitted under the old budget");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    if (requests[2].size() != 0) fail("requests for the skipped descriptor");
   endtask
 
   // ==========================================================================
@@ -929,6 +951,7 @@ module tb_sched;
       "flags_power":         test_flags_power(power_offset);
       "program_beside_repair": test_program_beside_repair();
       "power_settle":        test_power_settle();
+      "budget_drop_idle":    test_budget_drop_idle();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 
