@@ -1805,6 +1805,12 @@ whose ``seq`` lies behind the one after the newest sent is counted as a resend.
        session on domain 3
      - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
 
+The tests were run with the simulator on the revision that first held the scheduler's group
+context, whose ring host did not yet serve the group channel. ``top_group_br4_powered_down``
+passed. The other seventeen failed because no group request reached the ring, and the two
+skip reports of ``top_group_br4_over_budget`` came out as specified before its later group hung.
+They are listed as known issues until they run on the complete design.
+
 The group error tests take the rules below where the interface specification is open.
 
 * A skipped group gives its reports before any other report of the program when it is the
@@ -4302,9 +4308,14 @@ Known Issues
 ============
 
 Each line below is a feature not built, a missed target, a failing test that stays in the
-suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
-of the lists is in ``dv/known_failing.txt`` on this revision.
+suite, or a weakness found by a probe or by reasoning. The README carries the same list. The
+group session error tests other than ``top_group_br4_powered_down`` are in
+``dv/known_failing.txt`` on this revision.
 
+* The ring host of this revision does not yet serve the group channel, so the group context
+  never gets a group request onto the ring. Every group session error test that admits a group
+  session fails on it (`Group Session Error Tests`_), and none of them has run against a design
+  with group sessions on the ring.
 * ``bash .ci/run`` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   ``make coverage`` built the top-level testbenches without optimization and its run of
