@@ -1807,8 +1807,9 @@ whose ``seq`` lies behind the one after the newest sent is counted as a resend.
 
 The tests were run with the simulator on the revision that first held the scheduler's group
 context, whose ring host did not yet serve the group channel. ``top_group_br4_powered_down``
-passed. The other seventeen failed because no group request reached the ring, and the two
-skip reports of ``top_group_br4_over_budget`` came out as specified before its later group hung.
+passed. The other seventeen failed because no group request reached the ring. In
+``top_group_br4_over_budget`` the skip reports (ERROR for members 0, 1 and 2, in member order)
+and the ordinary session came out as specified before its last group hung.
 They are listed as known issues until they run on the complete design.
 
 The group error tests take the rules below where the interface specification is open.

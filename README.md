@@ -151,6 +151,9 @@ targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
+- The ring host of this revision does not yet serve the group channel, so the group session
+  error tests that admit a group session fail and are listed in `dv/known_failing.txt`. None of
+  them has run against a design with group sessions on the ring.
 - `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   `make coverage` built the top-level testbenches without optimization and its run of
