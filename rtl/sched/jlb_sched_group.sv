@@ -116,15 +116,17 @@ module jlb_sched_group
     end
   end
 
-  // Lowest member, whose context borrows its queues to the group
-  function automatic logic [DomIdxW-1:0] lowest_member(input logic [NumDomains-1:0] mask);
-    unique casez (mask)
-      4'b???1: return 2'd0;
-      4'b??10: return 2'd1;
-      4'b?100: return 2'd2;
-      default: return 2'd3;
+  // Lowest member, whose context lends its queues to the group
+  logic [DomIdxW-1:0] admit_lead;
+
+  always_comb begin
+    unique casez (admit_group_desc.word0.members)
+      4'b???1: admit_lead = 2'd0;
+      4'b??10: admit_lead = 2'd1;
+      4'b?100: admit_lead = 2'd2;
+      default: admit_lead = 2'd3;
     endcase
-  endfunction
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,7 +140,7 @@ module jlb_sched_group
       memory_q  <= (admit_group_desc.word0.kind == DESC_MEMORY);
       members_q <= admit_group_desc.word0.members;
       left_q    <= '0;
-      lead_q    <= lowest_member(admit_group_desc.word0.members);
+      lead_q    <= admit_lead;
     end else if (session_active) begin
       left_q <= left_q | (members_q & ~ctx_group_member);
     end else if (state_q == GRP_IDLE) begin
