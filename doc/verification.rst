@@ -518,7 +518,8 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - Groups of two, three and four members with different isolation times. The group
        requests begin with the configuration and the mask of the table, START precedes GO, every
        member applies every seed and golden of the tables in order, every table word is read
-       once, and the members' own channels carry no setup WRITE.
+       once, and the members' own channels carry no setup WRITE. Member 3 isolates past
+       ``STATUS_TIMEOUT``, so every other member waiting in WAIT_GO must poll its status.
    * - ``sched_group_slowest``
      - One member runs at less than half the pattern rate of the other. Neither buffer
        overflows and both members apply every entry.
@@ -542,13 +543,17 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
    * - ``sched_group_memory``
      - A MEMORY group sends the configuration, the setup block, START with both masks and GO,
        and both members pass.
+   * - ``sched_group_memory_unrepaired``
+     - A member's automatic repair fails at boot, so its MEMORY group is skipped with ERROR for
+       both members and sends nothing, and an ordinary descriptor passes.
 
 The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 ``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
 group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
 ``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
 member leaving, each group error, GO with and without a member that left, and each group skip.
-Their hits were not counted in this change, because the simulator reports no cover results.
+Every one of them was hit by the group session tests in a Verilator build with
+``--coverage-user``, because the simulator reports no cover results.
 
 Fail Log
 --------

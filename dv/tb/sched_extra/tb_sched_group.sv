@@ -62,6 +62,7 @@ module tb_sched_group;
   logic            [NumDomains-1:0]            sched_ep_abort;
   logic            [NumDomains-1:0]            ep_sched_idle;
   logic            [NumDomains-1:0]            dom_pwr_on;
+  logic            [NumDomains-1:0]            dom_repair_done;
   logic                                        abort_req;
   sched_cfg_t                                  cfg;
   logic                                        sw_start_p;
@@ -119,7 +120,7 @@ module tb_sched_group;
       .sched_ep_abort              (sched_ep_abort),
       .ep_sched_idle               (ep_sched_idle),
       .dom_pwr_on                  (dom_pwr_on),
-      .dom_repair_done             ('1),
+      .dom_repair_done             (dom_repair_done),
       .fuse_shadow_valid           (1'b1),
       .key_on                      (1'b0),
       .key_off                     (1'b0),
@@ -847,7 +848,9 @@ module tb_sched_group;
   // A group of the given members streams its tables once and every member
   // applies every entry in order, then an ordinary descriptor runs
   task automatic test_stream(input logic [3:0] members);
+    // the last member isolates past the status timeout, so the others poll
     for (int d = 0; d < NumDomains; d++) iso_cycles[d] = 10 + 17 * d;
+    iso_cycles[3] = 700;
     put_logic_desc(0, 0, members, 8'd20, 12, 1, 2, 1'b0);
     put_logic_desc(1, 0, 4'b0000, 8'd20, 4, 1, 4, 1'b1);
     start_program();
@@ -864,6 +867,16 @@ module tb_sched_group;
       if (members[d]) begin
         expect_tables(d, 0, 12, 6, $sformatf("member %0d", d));
         expect_quiet_member(d, "group stream");
+      end
+    end
+    // members waiting in WAIT_GO past STATUS_TIMEOUT read their status
+    if (members[3]) begin
+      for (int d = 0; d < 3; d++) begin
+        int polls;
+        polls = 0;
+        for (int k = 0; k < requests[d].size(); k++)
+          if (requests[d][k].cmd.op == OP_READ && requests[d][k].cmd.addr == EpStatus) polls++;
+        if (members[d] && polls == 0) fail($sformatf("no status poll by member %0d", d));
       end
     end
     if (members[0]) expect_tables(0, 0, 12, 6, "member 0", 1'b1);
@@ -1073,6 +1086,20 @@ module tb_sched_group;
     expect_quiet_member(1, "memory group");
   endtask
 
+  // A MEMORY group with a member whose automatic repair failed at boot is
+  // skipped with ERROR for both members, and an ordinary descriptor runs
+  task automatic test_memory_unrepaired();
+    put_memory_desc(0, 0, 4'b1100, 8'd20, 1'b0);
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_count(3, VERDICT_ERROR, 2, "boot repair and the skipped group");
+    expect_count(2, VERDICT_ERROR, 1, "skipped group");
+    expect_count(2, VERDICT_PASS, 1, "ordinary descriptor after the skip");
+    if (events.size() != 4) fail($sformatf("%0d events", events.size()));
+    if (requests[GroupChannel].size() != 0) fail("group request for a skipped group");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1088,6 +1115,7 @@ module tb_sched_group;
     sw_start_p = 1'b0;
     sw_abort_p = 1'b0;
     dom_pwr_on = '1;
+    dom_repair_done = '1;
     group_fail_at = -1;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
@@ -1117,6 +1145,10 @@ module tb_sched_group;
     cfg.status_timeout = 16'd400;
     cfg.repair_weight = 8'd16;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream4";
+    if (test_name == "memory_unrepaired") begin
+      cfg.repair_auto_enable = 4'b1000;
+      dom_repair_done = 4'b0111;
+    end
 
     #1ps;
     rst_n = 1'b0;
@@ -1140,6 +1172,7 @@ module tb_sched_group;
       "abort_setup": test_abort(0);
       "abort_run":   test_abort(1);
       "memory":      test_memory();
+      "memory_unrepaired": test_memory_unrepaired();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
 
