@@ -2045,7 +2045,8 @@ the end of every program. It contains the following blocks:
   head;
 * ``jlb_sched_fetch`` is the AXI4 read manager with its burst tag FIFO;
 * ``jlb_sched_ctx`` is the session context of one domain and is instantiated four times. Its
-  ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues;
+  ``jlb_sched_ctx_fetch`` plans the table reads and holds the seed, golden and mask queues, and
+  its ``jlb_sched_ctx_pkt`` forms the request beats;
 * ``jlb_sched_group`` is the group context of `Broadcast to Identical Domains`_ and drives the
   group channel;
 * ``jlb_sched_pair`` holds a seed push back for its golden (`Credits`_), once in every session

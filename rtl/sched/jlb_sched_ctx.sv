@@ -104,22 +104,6 @@ module jlb_sched_ctx
     CTX_LEN     = 4'd11
   } ctx_state_e;
 
-  typedef enum logic [3:0] {
-    PKT_CFG         = 4'd0,
-    PKT_MASK        = 4'd1,
-    PKT_SEED        = 4'd2,
-    PKT_SEED_GOLDEN = 4'd3,
-    PKT_GOLDEN      = 4'd4,
-    PKT_START       = 4'd5,
-    PKT_FAIL_READ   = 4'd6,
-    PKT_FAIL_REMOVE = 4'd7,
-    PKT_POLL        = 4'd8,
-    PKT_CFG2        = 4'd9,
-    PKT_SETUP       = 4'd10,
-    PKT_IMAGE       = 4'd11,
-    PKT_LEN         = 4'd12
-  } pkt_kind_e;
-
   typedef enum logic [2:0] {
     FD_IDLE        = 3'd0,
     FD_READ        = 3'd1,
@@ -144,13 +128,11 @@ module jlb_sched_ctx
   verdict_e                  ended_verdict;
 
   sess_kind_e                kind_q;
-  desc_mem_word0_t           mem_word0;
   logic                      flags_pending_q;
 
   assign session_active = (state_q == CTX_ENTRY) || (state_q == CTX_CFG) ||
                           (state_q == CTX_MASK) || (state_q == CTX_PRELOAD) ||
                           (state_q == CTX_LEN) || (state_q == CTX_START) || (state_q == CTX_RUN);
-  assign mem_word0 = desc_mem_word0_t'(desc_q.word0);
 
   always_ff @(posedge clk) begin
     if (admit_ctx_start_p) begin
@@ -489,127 +471,25 @@ module jlb_sched_ctx
   assign cpl_push      = pkt_start;
   assign cpl_push_kind = pkt_start_kind;
 
-  // First beat of the packet
-  always_comb begin
-    pkt_start_cmd     = '0;
-    pkt_start_cmd.dst = NodeW'(DomainId);
-    pkt_start_cmd.op  = OP_WRITE;
-    pkt_start_payload = '0;
-    unique case (pkt_start_kind)
-      PKT_CFG: begin
-        pkt_start_cmd.addr = EpCfg0;
-        pkt_start_payload  = BeatIndexW'(3);
-      end
-      PKT_CFG2: begin
-        pkt_start_cmd.addr = EpCfg2;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      PKT_MASK: begin
-        pkt_start_cmd.addr = EpMaskBase;
-        pkt_start_payload  = BeatIndexW'(StaticMaskWords);
-      end
-      PKT_SETUP: begin
-        pkt_start_cmd.addr = EpMemSetupBase;
-        pkt_start_payload  = BeatIndexW'(SetupWords);
-      end
-      PKT_IMAGE: begin
-        pkt_start_cmd.addr = EpRepairImageBase;
-        pkt_start_payload  = BeatIndexW'(ImageWords);
-      end
-      PKT_LEN: begin
-        pkt_start_cmd.addr = EpRepairLen;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      PKT_SEED: begin
-        pkt_start_cmd.addr = EpSeedLo;
-        pkt_start_payload  = BeatIndexW'(3);
-      end
-      PKT_SEED_GOLDEN: begin
-        pkt_start_cmd.addr = EpSeedLo;
-        pkt_start_payload  = BeatIndexW'(5);
-      end
-      PKT_GOLDEN: begin
-        pkt_start_cmd.addr = EpGoldenLo;
-        pkt_start_payload  = BeatIndexW'(2);
-      end
-      PKT_START: begin
-        pkt_start_cmd.addr = EpCtrl;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      PKT_FAIL_READ: begin
-        pkt_start_cmd.op   = OP_READ;
-        pkt_start_cmd.addr = EpFailHead;
-        pkt_start_cmd.len  = LenW'(MaxReadLen);
-      end
-      PKT_FAIL_REMOVE: begin
-        pkt_start_cmd.addr = EpFailRemove;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      default: begin
-        pkt_start_cmd.op   = OP_READ;
-        pkt_start_cmd.addr = EpStatus;
-        pkt_start_cmd.len  = LenW'(1);
-      end
-    endcase
-    if (pkt_start_cmd.op == OP_WRITE) pkt_start_cmd.len = LenW'(pkt_start_payload);
-  end
-
-  // Payload beats
-  ep_cfg0_t cfg0_word;
-  ep_cfg1_t cfg1_word;
-  ep_cfg2_t cfg2_word;
-  ep_ctrl_t ctrl_word;
-
-  always_comb begin
-    cfg0_word                   = '0;
-    cfg0_word.reseed_interval   = desc_q.word0.reseed_interval;
-    cfg0_word.window_reset      = desc_q.word0.window_reset;
-    cfg0_word.settle            = desc_q.word0.settle;
-    cfg0_word.divider_m1        = desc_q.word0.divider_m1;
-    cfg0_word.chain_len_m1      = desc_q.word0.chain_len_m1;
-    cfg1_word.window_len        = desc_q.window_len;
-    cfg1_word.pattern_count     = desc_q.word0.pattern_count;
-    cfg2_word                   = '0;
-    cfg2_word.handshake_timeout = handshake_timeout_q;
-    ctrl_word                   = '0;
-    ctrl_word.tag               = tag_q;
-    ctrl_word.kind              = kind_q;
-    ctrl_word.start             = 1'b1;
-    if (kind_q == KIND_MEMORY) begin
-      ctrl_word.mem_enable = mem_word0.mem_enable;
-      ctrl_word.bg_enable  = mem_word0.bg_enable;
-    end
-  end
-
-  always_comb begin
-    beat_data = '0;
-    unique case (pkt_kind_q)
-      PKT_CFG: begin
-        if (pkt_beat_q == BeatIndexW'(1)) beat_data = cfg0_word;
-        else if (pkt_beat_q == BeatIndexW'(2)) beat_data = cfg1_word;
-        else beat_data = cfg2_word;
-      end
-      PKT_CFG2:        beat_data = cfg2_word;
-      PKT_MASK, PKT_SETUP, PKT_IMAGE: beat_data = mask_words_q[4'(pkt_beat_q-1'b1)];
-      PKT_LEN:         beat_data = RingW'(entry_len_m1);
-      PKT_SEED, PKT_SEED_GOLDEN: begin
-        unique case (pkt_beat_q)
-          BeatIndexW'(1): beat_data = seed_head.prpg_seed[31:0];
-          BeatIndexW'(2): beat_data = seed_head.prpg_seed[63:32];
-          BeatIndexW'(3): beat_data = seed_head.mask_seed;
-          BeatIndexW'(4): beat_data = golden_head[31:0];
-          default:        beat_data = golden_head[63:32];
-        endcase
-      end
-      PKT_GOLDEN: begin
-        if (pkt_beat_q == BeatIndexW'(1)) beat_data = golden_head[31:0];
-        else beat_data = golden_head[63:32];
-      end
-      PKT_START:       beat_data = ctrl_word;
-      PKT_FAIL_REMOVE: beat_data = RingW'(fail_index_q);
-      default:         beat_data = '0;
-    endcase
-  end
+  jlb_sched_ctx_pkt #(
+      .DomainId(DomainId)
+  ) u_pkt (
+      .ctx_pkt_start_kind     (pkt_start_kind),
+      .ctx_pkt_kind           (pkt_kind_q),
+      .ctx_pkt_beat           (pkt_beat_q),
+      .ctx_pkt_desc           (desc_q),
+      .ctx_pkt_tag            (tag_q),
+      .ctx_pkt_kind_session   (kind_q),
+      .ctx_pkt_hs_timeout     (handshake_timeout_q),
+      .ctx_pkt_seed_head      (seed_head),
+      .ctx_pkt_golden_head    (golden_head),
+      .ctx_pkt_mask_words     (mask_words_q),
+      .ctx_pkt_entry_len_m1   (entry_len_m1),
+      .ctx_pkt_fail_index     (fail_index_q),
+      .pkt_ctx_start_cmd      (pkt_start_cmd),
+      .pkt_ctx_start_payload  (pkt_start_payload),
+      .pkt_ctx_beat_data      (beat_data)
+  );
 
   assign beat_last = (pkt_beat_q == pkt_payload_q);
 
@@ -878,10 +758,6 @@ module jlb_sched_ctx
   logic unused_inputs;
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, fetch_ctx_beat.requester,
                            host_ctx_cpl.op, status_in.in_function,
-                           status_in.fail_overflow, status_in.windows_failed_low,
-                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1,
-                           mem_word0.reserved0,
-                           mem_word0.weight,
-                           mem_word0.last, mem_word0.reserved2, mem_word0.kind, mem_word0.domain};
+                           status_in.fail_overflow, status_in.windows_failed_low};
 
 endmodule

@@ -68,6 +68,26 @@ package jlb_sched_pkg;
   } fail_log_entry_t;
 
   // ==========================================================================
+  // Session context requests
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    PKT_CFG         = 4'd0,
+    PKT_MASK        = 4'd1,
+    PKT_SEED        = 4'd2,
+    PKT_SEED_GOLDEN = 4'd3,
+    PKT_GOLDEN      = 4'd4,
+    PKT_START       = 4'd5,
+    PKT_FAIL_READ   = 4'd6,
+    PKT_FAIL_REMOVE = 4'd7,
+    PKT_POLL        = 4'd8,
+    PKT_CFG2        = 4'd9,
+    PKT_SETUP       = 4'd10,
+    PKT_IMAGE       = 4'd11,
+    PKT_LEN         = 4'd12
+  } pkt_kind_e;
+
+  // ==========================================================================
   // Group session state for the register block
   // ==========================================================================
 
