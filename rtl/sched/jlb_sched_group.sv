@@ -212,7 +212,8 @@ module jlb_sched_group
 
   // A power loss of a member that has left the group is its own affair
   assign group_error = session_active &&
-                       (cpl_bad || lead_group_fetch_error || ((in_group & ~dom_group_pwr_on) != '0));
+                       (cpl_bad || lead_group_fetch_error ||
+                        ((in_group & ~dom_group_pwr_on) != '0));
 
   assign group_ctx_error = group_error;
   assign group_ctx_start_cpl_p = host_group_cpl_valid && !cpl_bad &&

@@ -27,55 +27,55 @@ module tb_sched_group;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        axi_arvalid;
-  logic                                        axi_arready;
-  logic            [    AxiIdW-1:0]            axi_arid;
-  logic            [  AxiAddrW-1:0]            axi_araddr;
-  logic            [           7:0]            axi_arlen;
-  logic            [           2:0]            axi_arsize;
-  logic            [           1:0]            axi_arburst;
-  logic                                        axi_arlock;
-  logic            [           3:0]            axi_arcache;
-  logic            [           2:0]            axi_arprot;
-  logic            [           3:0]            axi_arqos;
-  logic                                        axi_rvalid;
-  logic                                        axi_rready;
-  logic            [  AxiDataW-1:0]            axi_rdata;
-  logic            [           1:0]            axi_rresp;
-  logic                                        axi_rlast;
-  logic            [NumDomains-1:0]            chan_host_req_valid;
-  logic            [NumDomains-1:0]            chan_host_req_last;
-  logic            [NumDomains-1:0][RingW-1:0] chan_host_req_data;
-  logic            [NumDomains-1:0]            host_chan_cpl_valid;
-  chan_cpl_t       [NumDomains-1:0]            host_chan_cpl;
-  logic            [NumDomains-1:0]            host_sched_status_valid;
-  status_word_t    [NumDomains-1:0]            host_sched_status;
-  logic            [NumDomains-1:0]            host_sched_idle;
-  logic                                        group_host_req_valid;
-  logic                                        group_host_req_last;
-  logic            [     RingW-1:0]            group_host_req_data;
-  logic                                        host_group_cpl_valid;
-  chan_cpl_t                                   host_group_cpl;
-  logic                                        host_sched_group_idle;
-  logic            [NumDomains-1:0]            sched_ep_abort;
-  logic            [NumDomains-1:0]            ep_sched_idle;
-  logic            [NumDomains-1:0]            dom_pwr_on;
-  logic            [NumDomains-1:0]            dom_repair_done;
-  logic                                        abort_req;
-  sched_cfg_t                                  cfg;
-  logic                                        sw_start_p;
-  logic                                        sw_abort_p;
-  logic                                        prog_end_p;
-  prog_result_e                                prog_result;
-  logic                                        verdict_p;
-  logic            [   DomIdxW-1:0]            verdict_domain;
-  verdict_e                                    verdict;
-  group_status_t                               group_status;
-  logic                                        fc_event_valid;
-  logic            [   DomIdxW-1:0]            fc_event_domain;
-  logic            [           2:0]            fc_event_verdict;
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      axi_arvalid;
+  logic                                      axi_arready;
+  logic          [    AxiIdW-1:0]            axi_arid;
+  logic          [  AxiAddrW-1:0]            axi_araddr;
+  logic          [           7:0]            axi_arlen;
+  logic          [           2:0]            axi_arsize;
+  logic          [           1:0]            axi_arburst;
+  logic                                      axi_arlock;
+  logic          [           3:0]            axi_arcache;
+  logic          [           2:0]            axi_arprot;
+  logic          [           3:0]            axi_arqos;
+  logic                                      axi_rvalid;
+  logic                                      axi_rready;
+  logic          [  AxiDataW-1:0]            axi_rdata;
+  logic          [           1:0]            axi_rresp;
+  logic                                      axi_rlast;
+  logic          [NumDomains-1:0]            chan_host_req_valid;
+  logic          [NumDomains-1:0]            chan_host_req_last;
+  logic          [NumDomains-1:0][RingW-1:0] chan_host_req_data;
+  logic          [NumDomains-1:0]            host_chan_cpl_valid;
+  chan_cpl_t     [NumDomains-1:0]            host_chan_cpl;
+  logic          [NumDomains-1:0]            host_sched_status_valid;
+  status_word_t  [NumDomains-1:0]            host_sched_status;
+  logic          [NumDomains-1:0]            host_sched_idle;
+  logic                                      group_host_req_valid;
+  logic                                      group_host_req_last;
+  logic          [     RingW-1:0]            group_host_req_data;
+  logic                                      host_group_cpl_valid;
+  chan_cpl_t                                 host_group_cpl;
+  logic                                      host_sched_group_idle;
+  logic          [NumDomains-1:0]            sched_ep_abort;
+  logic          [NumDomains-1:0]            ep_sched_idle;
+  logic          [NumDomains-1:0]            dom_pwr_on;
+  logic          [NumDomains-1:0]            dom_repair_done;
+  logic                                      abort_req;
+  sched_cfg_t                                cfg;
+  logic                                      sw_start_p;
+  logic                                      sw_abort_p;
+  logic                                      prog_end_p;
+  prog_result_e                              prog_result;
+  logic                                      verdict_p;
+  logic          [   DomIdxW-1:0]            verdict_domain;
+  verdict_e                                  verdict;
+  group_status_t                             group_status;
+  logic                                      fc_event_valid;
+  logic          [   DomIdxW-1:0]            fc_event_domain;
+  logic          [           2:0]            fc_event_verdict;
 
   initial clk = 1'b0;
   always #1.111ns clk = !clk;
@@ -184,9 +184,9 @@ module tb_sched_group;
   // Memory
   // ==========================================================================
 
-  logic [63:0] mem_words[logic [31:0]];
-  bit          mem_error[logic [31:0]];
-  int unsigned mem_reads[logic [31:0]];
+  logic        [63:0] mem_words[logic [31:0]];
+  bit                 mem_error[logic [31:0]];
+  int unsigned        mem_reads[logic [31:0]];
 
   typedef struct {
     logic [31:0] addr;
@@ -251,39 +251,39 @@ module tb_sched_group;
     logic [31:0] payload[$];
   } request_t;
 
-  sess_state_e  ep_state        [NumDomains];
-  logic [7:0]   ep_tag          [NumDomains];
-  bit           ep_group        [NumDomains];
-  bit           ep_memory       [NumDomains];
-  bit           ep_member_flag  [NumDomains];
-  verdict_e     ep_verdict      [NumDomains];
-  int           ep_seeds        [NumDomains];
-  int           ep_goldens      [NumDomains];
-  int           ep_seeds_used   [NumDomains];
-  int           ep_goldens_used [NumDomains];
-  int           ep_pattern      [NumDomains];
-  int           ep_timer        [NumDomains];
-  int           ep_patterns     [NumDomains];
-  int           ep_window       [NumDomains];
-  int           ep_reseed       [NumDomains];
-  logic [63:0]  ep_seed_lo      [NumDomains];
-  logic [31:0]  ep_seed_words   [NumDomains][3];
-  logic [31:0]  ep_golden_lo    [NumDomains];
-  logic [95:0]  ep_applied_seeds[NumDomains][$];
-  logic [63:0]  ep_applied_goldens[NumDomains][$];
-  bit           ep_seed_taken   [NumDomains];
+  sess_state_e         ep_state          [NumDomains];
+  logic         [ 7:0] ep_tag            [NumDomains];
+  bit                  ep_group          [NumDomains];
+  bit                  ep_memory         [NumDomains];
+  bit                  ep_member_flag    [NumDomains];
+  verdict_e            ep_verdict        [NumDomains];
+  int                  ep_seeds          [NumDomains];
+  int                  ep_goldens        [NumDomains];
+  int                  ep_seeds_used     [NumDomains];
+  int                  ep_goldens_used   [NumDomains];
+  int                  ep_pattern        [NumDomains];
+  int                  ep_timer          [NumDomains];
+  int                  ep_patterns       [NumDomains];
+  int                  ep_window         [NumDomains];
+  int                  ep_reseed         [NumDomains];
+  logic         [63:0] ep_seed_lo        [NumDomains];
+  logic         [31:0] ep_seed_words     [NumDomains] [3];
+  logic         [31:0] ep_golden_lo      [NumDomains];
+  logic         [95:0] ep_applied_seeds  [NumDomains] [$];
+  logic         [63:0] ep_applied_goldens[NumDomains] [$];
+  bit                  ep_seed_taken     [NumDomains];
 
   // Test settings per domain
-  int           iso_cycles      [NumDomains];
-  int           pattern_cycles  [NumDomains];
-  bit           iso_error       [NumDomains];
-  int           end_error_after [NumDomains];
-  int           overflows       [NumDomains];
-  int           early_go        [NumDomains];
+  int                  iso_cycles        [NumDomains];
+  int                  pattern_cycles    [NumDomains];
+  bit                  iso_error         [NumDomains];
+  int                  end_error_after   [NumDomains];
+  int                  overflows         [NumDomains];
+  int                  early_go          [NumDomains];
 
-  status_word_t status_queue    [NumDomains][$];
-  int unsigned  status_due      [NumDomains][$];
-  status_word_t last_status     [NumDomains];
+  status_word_t        status_queue      [NumDomains] [$];
+  int unsigned         status_due        [NumDomains] [$];
+  status_word_t        last_status       [NumDomains];
 
   function automatic status_word_t ep_word(input int d);
     status_word_t word;
@@ -321,7 +321,7 @@ module tb_sched_group;
       EpCfg0: begin
         ep_member_flag[d] = group;
         if (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED) begin
-          ep_seeds[d] = 0;
+          ep_seeds[d]   = 0;
           ep_goldens[d] = 0;
         end
         ep_reseed[d] = int'(data[31:24]);
@@ -341,8 +341,8 @@ module tb_sched_group;
           fail($sformatf("seed buffer overflow at domain %0d", d));
         end else begin
           ep_seeds[d]++;
-          ep_applied_seeds[d].push_back({ep_seed_words[d][2], ep_seed_words[d][1],
-                                         ep_seed_words[d][0]});
+          ep_applied_seeds[d].push_back(
+              {ep_seed_words[d][2], ep_seed_words[d][1], ep_seed_words[d][0]});
         end
       end
       EpGoldenLo: ep_golden_lo[d] = data;
@@ -389,7 +389,7 @@ module tb_sched_group;
   task automatic ep_step(input int d);
     if (!dom_pwr_on[d]) return;
     if (sched_ep_abort[d] && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
-      ep_seeds[d] = 0;
+      ep_seeds[d]   = 0;
       ep_goldens[d] = 0;
     end
     if (sched_ep_abort[d] && ep_state[d] != SESS_IDLE && ep_state[d] != SESS_ENDED) begin
@@ -461,19 +461,19 @@ module tb_sched_group;
   // Ring host
   // ==========================================================================
 
-  request_t    requests       [NumDomains+1][$];
-  chan_cpl_t   cpl_queue      [NumDomains+1][$];
-  int unsigned cpl_due        [NumDomains+1][$];
-  logic [3:0]  cpl_mask       [NumDomains+1][$];
-  request_t    open_request   [NumDomains+1];
-  bit          open_valid     [NumDomains+1];
-  int          group_fail_at;
+  request_t          requests      [NumDomains+1] [$];
+  chan_cpl_t         cpl_queue     [NumDomains+1] [$];
+  int unsigned       cpl_due       [NumDomains+1] [$];
+  logic        [3:0] cpl_mask      [NumDomains+1] [$];
+  request_t          open_request  [NumDomains+1];
+  bit                open_valid    [NumDomains+1];
+  int                group_fail_at;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
       host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d];
       for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
-        if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
+      if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
       ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
     end
     host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
@@ -491,9 +491,10 @@ module tb_sched_group;
       mask = request.cmd.dst;
       if ($countones(mask) < 2) fail($sformatf("group request to mask 0x%0h", mask));
       if (request.cmd.op != OP_WRITE) fail("group request other than a WRITE");
-      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) cpl.link_error = 1'b1;
+      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1)
+        cpl.link_error = 1'b1;
       for (int d = 0; d < NumDomains; d++)
-        if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
+      if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
     end else if (request.cmd.op == OP_WRITE) begin
       ep_apply(channel, request, 1'b0);
     end else if (request.cmd.addr == EpStatus) begin
@@ -514,8 +515,8 @@ module tb_sched_group;
       host_group_cpl_valid <= 1'b0;
       host_sched_status_valid <= '0;
       for (int c = 0; c <= NumDomains; c++) begin
-        logic       valid;
-        logic       last;
+        logic        valid;
+        logic        last;
         logic [31:0] data;
         valid = (c == GroupChannel) ? group_host_req_valid : chan_host_req_valid[c];
         last  = (c == GroupChannel) ? group_host_req_last : chan_host_req_last[c];
@@ -536,7 +537,7 @@ module tb_sched_group;
         // A power loss fails the group entries that name the domain
         if (c == GroupChannel) begin
           for (int n = 0; n < cpl_mask[c].size(); n++)
-            if ((cpl_mask[c][n] & ~dom_pwr_on) != '0) cpl_queue[c][n].link_error = 1'b1;
+          if ((cpl_mask[c][n] & ~dom_pwr_on) != '0) cpl_queue[c][n].link_error = 1'b1;
         end else if (!dom_pwr_on[c]) begin
           for (int n = 0; n < cpl_queue[c].size(); n++) cpl_queue[c][n].link_error = 1'b1;
         end
@@ -587,7 +588,7 @@ module tb_sched_group;
     verdict_e verdict;
   } report_t;
 
-  report_t      events[$];
+  report_t      events [$];
   prog_result_e results[$];
 
   always @(posedge clk) begin
@@ -633,21 +634,21 @@ module tb_sched_group;
     word0.reseed_interval = 8'(reseed);
     word0.members = members;
     mem_words[base] = word0;
-    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
-    mem_words[base + 32'd8] = 64'(window);
-    mem_words[base + 32'd16] = {32'h0, SeedBase + 32'(n * 32'h1000)};
-    mem_words[base + 32'd24] = {32'h0, GoldenBase + 32'(n * 32'h1000)};
-    mem_words[base + 32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int k = 1; k < 8; k++) mem_words[base+32'(8*k)] = '0;
+    mem_words[base+32'd8]  = 64'(window);
+    mem_words[base+32'd16] = {32'h0, SeedBase + 32'(n * 32'h1000)};
+    mem_words[base+32'd24] = {32'h0, GoldenBase + 32'(n * 32'h1000)};
+    mem_words[base+32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
     for (int e = 0; e < ceil_div(patterns, reseed); e++) begin
-      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)] = {$urandom, $urandom};
-      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)] = {$urandom, $urandom};
+      mem_words[SeedBase+32'(n*32'h1000+16*e)]   = {$urandom, $urandom};
+      mem_words[SeedBase+32'(n*32'h1000+16*e+8)] = {$urandom, $urandom};
     end
     for (int e = 0; e < ceil_div(patterns, window); e++)
-      mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)] = {$urandom, $urandom};
-    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+      mem_words[GoldenBase+32'(n*32'h1000+8*e)] = {$urandom, $urandom};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase+32'(n*32'h100+8*k)] = {$urandom, $urandom};
     desc_patterns[n] = patterns;
-    desc_reseed[n] = reseed;
-    desc_window[n] = window;
+    desc_reseed[n]   = reseed;
+    desc_window[n]   = window;
   endtask
 
   // MEMORY descriptor n with its setup block at the mask area
@@ -665,9 +666,9 @@ module tb_sched_group;
     word0.bg_enable = 4'h5;
     word0.members = members;
     mem_words[base] = word0;
-    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
-    mem_words[base + 32'd16] = {32'h0, MaskBase + 32'(n * 32'h100)};
-    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+    for (int k = 1; k < 8; k++) mem_words[base+32'(8*k)] = '0;
+    mem_words[base+32'd16] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase+32'(n*32'h100+8*k)] = {$urandom, $urandom};
   endtask
 
   // ==========================================================================
@@ -679,8 +680,15 @@ module tb_sched_group;
     if (events.size() <= index) begin
       fail($sformatf("%s: %0d events", what, events.size()));
     end else if (events[index].domain != d || events[index].verdict != expected) begin
-      fail($sformatf("%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
-                     what, index, events[index].domain, events[index].verdict, d, expected));
+      fail($sformatf(
+           "%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
+           what,
+           index,
+           events[index].domain,
+           events[index].verdict,
+           d,
+           expected
+           ));
     end
   endtask
 
@@ -694,36 +702,50 @@ module tb_sched_group;
   task automatic expect_count(input int d, input verdict_e expected, input int count,
                               input string what);
     if (count_events(d, expected) != count)
-      fail($sformatf("%s: %0d reports of verdict %0d for domain %0d, expected %0d", what,
-                     count_events(d, expected), expected, d, count));
+      fail($sformatf(
+           "%s: %0d reports of verdict %0d for domain %0d, expected %0d",
+           what,
+           count_events(
+               d, expected
+           ),
+           expected,
+           d,
+           count
+           ));
   endtask
 
   // Each member of a group reported once with its verdict
   task automatic expect_members(input logic [3:0] members, input verdict_e expected[NumDomains],
                                 input string what);
-    for (int d = 0; d < NumDomains; d++)
-      if (members[d]) expect_count(d, expected[d], 1, what);
+    for (int d = 0; d < NumDomains; d++) if (members[d]) expect_count(d, expected[d], 1, what);
   endtask
 
   // The seeds and goldens a domain applied are the table entries in order
   task automatic expect_tables(input int d, input int n, input int seeds, input int goldens,
                                input string what, input bit prefix = 1'b0);
     if (prefix ? (ep_applied_seeds[d].size() < seeds || ep_applied_goldens[d].size() < goldens) :
-                 (ep_applied_seeds[d].size() != seeds || ep_applied_goldens[d].size() != goldens)) begin
-      fail($sformatf("%s: domain %0d applied %0d seeds and %0d goldens, expected %0d and %0d",
-                     what, d, ep_applied_seeds[d].size(), ep_applied_goldens[d].size(), seeds,
-                     goldens));
+                 (ep_applied_seeds[d].size() != seeds ||
+                  ep_applied_goldens[d].size() != goldens)) begin
+      fail($sformatf(
+           "%s: domain %0d applied %0d seeds and %0d goldens, expected %0d and %0d",
+           what,
+           d,
+           ep_applied_seeds[d].size(),
+           ep_applied_goldens[d].size(),
+           seeds,
+           goldens
+           ));
       return;
     end
     for (int e = 0; e < seeds; e++) begin
       logic [63:0] low;
       logic [63:0] high;
-      low  = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)];
-      high = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)];
+      low  = mem_words[SeedBase+32'(n*32'h1000+16*e)];
+      high = mem_words[SeedBase+32'(n*32'h1000+16*e+8)];
       if (ep_applied_seeds[d][e] != {high[31:0], low}) fail($sformatf("%s: seed %0d", what, e));
     end
     for (int e = 0; e < goldens; e++) begin
-      if (ep_applied_goldens[d][e] != mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)])
+      if (ep_applied_goldens[d][e] != mem_words[GoldenBase+32'(n*32'h1000+8*e)])
         fail($sformatf("%s: golden %0d", what, e));
     end
   endtask
@@ -732,24 +754,27 @@ module tb_sched_group;
   task automatic expect_reads_once(input int n, input string what);
     int seeds;
     int goldens;
-    seeds = ceil_div(desc_patterns[n], desc_reseed[n]);
+    seeds   = ceil_div(desc_patterns[n], desc_reseed[n]);
     goldens = ceil_div(desc_patterns[n], desc_window[n]);
     for (int e = 0; e < 2 * seeds; e++) begin
       logic [31:0] addr;
       addr = SeedBase + 32'(n * 32'h1000 + 8 * e);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: seed word %0d", what, e));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: seed word %0d", what, e));
     end
     if (mem_reads.exists(SeedBase + 32'(n * 32'h1000 + 16 * seeds)))
       fail($sformatf("%s: read past the seed table", what));
     for (int e = 0; e < goldens; e++) begin
       logic [31:0] addr;
       addr = GoldenBase + 32'(n * 32'h1000 + 8 * e);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: golden %0d", what, e));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: golden %0d", what, e));
     end
     for (int k = 0; k < 8; k++) begin
       logic [31:0] addr;
       addr = MaskBase + 32'(n * 32'h100 + 8 * k);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: mask word %0d", what, k));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: mask word %0d", what, k));
     end
   endtask
 
@@ -765,15 +790,17 @@ module tb_sched_group;
     end
     request = requests[GroupChannel][0];
     if (request.cmd.addr != EpCfg0 || request.payload.size() != 3 || request.cmd.dst != members)
-      fail($sformatf("%s: configuration request addr 0x%03h dst 0x%0h", what, request.cmd.addr,
-                     request.cmd.dst));
+      fail(
+          $sformatf(
+          "%s: configuration request addr 0x%03h dst 0x%0h", what, request.cmd.addr, request.cmd.dst
+          ));
     request = requests[GroupChannel][1];
     if (request.cmd.addr != EpMaskBase || request.payload.size() != 16)
       fail($sformatf("%s: mask request", what));
     else begin
       for (int w = 0; w < 16; w++) begin
         logic [63:0] word;
-        word = mem_words[MaskBase + 32'(n * 32'h100 + 8 * (w / 2))];
+        word = mem_words[MaskBase+32'(n*32'h100+8*(w/2))];
         if (request.payload[w] != word[32*(w%2)+:32]) fail($sformatf("%s: mask word %0d", what, w));
       end
     end
@@ -782,12 +809,16 @@ module tb_sched_group;
       if (requests[GroupChannel][k].cmd.addr == EpGo && first_go < 0) first_go = k;
     end
     if (first_go < 1) fail($sformatf("%s: no GO", what));
-    else if (requests[GroupChannel][first_go - 1].cmd.addr != EpCtrl)
+    else if (requests[GroupChannel][first_go-1].cmd.addr != EpCtrl)
       fail($sformatf("%s: GO does not follow START", what));
     for (int k = 0; k < requests[GroupChannel].size(); k++) begin
       if ((requests[GroupChannel][k].cmd.dst & ~members) != '0)
-        fail($sformatf("%s: request %0d to dst 0x%0h outside the group", what, k,
-                       requests[GroupChannel][k].cmd.dst));
+        fail($sformatf(
+             "%s: request %0d to dst 0x%0h outside the group",
+             what,
+             k,
+             requests[GroupChannel][k].cmd.dst
+             ));
     end
   endtask
 
@@ -795,8 +826,8 @@ module tb_sched_group;
   task automatic expect_quiet_member(input int d, input string what);
     for (int k = 0; k < requests[d].size(); k++) begin
       if (requests[d][k].cmd.op == OP_WRITE && requests[d][k].cmd.addr != EpFailRemove)
-        fail($sformatf("%s: WRITE at 0x%03h on member %0d's channel", what,
-                       requests[d][k].cmd.addr, d));
+        fail($sformatf(
+             "%s: WRITE at 0x%03h on member %0d's channel", what, requests[d][k].cmd.addr, d));
     end
   endtask
 
@@ -841,7 +872,7 @@ module tb_sched_group;
   // Tests
   // ==========================================================================
 
-  verdict_e all_pass[NumDomains] = '{VERDICT_PASS, VERDICT_PASS, VERDICT_PASS, VERDICT_PASS};
+  verdict_e all_pass [NumDomains] = '{VERDICT_PASS, VERDICT_PASS, VERDICT_PASS, VERDICT_PASS};
   verdict_e all_error[NumDomains] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR};
   verdict_e all_abort[NumDomains] = '{VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT};
 
@@ -875,7 +906,7 @@ module tb_sched_group;
         int polls;
         polls = 0;
         for (int k = 0; k < requests[d].size(); k++)
-          if (requests[d][k].cmd.op == OP_READ && requests[d][k].cmd.addr == EpStatus) polls++;
+        if (requests[d][k].cmd.op == OP_READ && requests[d][k].cmd.addr == EpStatus) polls++;
         if (members[d] && polls == 0) fail($sformatf("no status poll by member %0d", d));
       end
     end
@@ -907,7 +938,7 @@ module tb_sched_group;
   // A member whose isolation fails leaves before GO, GO goes to the others,
   // and they pass
   task automatic test_left_go();
-    iso_error[1] = 1'b1;
+    iso_error[1]  = 1'b1;
     iso_cycles[1] = 8;
     iso_cycles[0] = 40;
     iso_cycles[3] = 70;
@@ -926,7 +957,8 @@ module tb_sched_group;
     expect_tables(0, 0, 8, 4, "member 0");
     expect_tables(3, 0, 8, 4, "member 3");
     for (int k = 0; k < requests[GroupChannel].size(); k++) begin
-      if (requests[GroupChannel][k].cmd.addr == EpGo && requests[GroupChannel][k].cmd.dst != 4'b1001)
+      if (requests[GroupChannel][k].cmd.addr == EpGo &&
+          requests[GroupChannel][k].cmd.dst != 4'b1001)
         fail($sformatf("GO to 0x%0h", requests[GroupChannel][k].cmd.dst));
     end
     expect_group_setup(0, 4'b1011, "GO with a member that left");
@@ -955,7 +987,8 @@ module tb_sched_group;
     if ($countones(members) > 2) begin
       logic [3:0] last_dst;
       last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
-      if (last_dst[leaver]) fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
+      if (last_dst[leaver])
+        fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
     end else begin
       logic [3:0] last_dst;
       last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
@@ -981,16 +1014,22 @@ module tb_sched_group;
     // skip reports come in program order, once per member, lowest first
     begin
       report_t skips[$];
-      int      expected_domain[6] = '{0, 1, 2, 1, 3, 2};
-      verdict_e expected_verdict[6] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR,
-                                        VERDICT_NOT_RUN, VERDICT_NOT_RUN, VERDICT_ERROR};
+      int expected_domain[6] = '{0, 1, 2, 1, 3, 2};
+      verdict_e expected_verdict[6] = '{
+          VERDICT_ERROR,
+          VERDICT_ERROR,
+          VERDICT_ERROR,
+          VERDICT_NOT_RUN,
+          VERDICT_NOT_RUN,
+          VERDICT_ERROR
+      };
       foreach (events[n]) if (events[n].verdict != VERDICT_PASS) skips.push_back(events[n]);
       if (skips.size() != 6) fail($sformatf("%0d skip reports", skips.size()));
       else begin
         foreach (skips[n]) begin
           if (skips[n].domain != expected_domain[n] || skips[n].verdict != expected_verdict[n])
-            fail($sformatf("skip report %0d domain %0d verdict %0d", n, skips[n].domain,
-                           skips[n].verdict));
+            fail($sformatf(
+                 "skip report %0d domain %0d verdict %0d", n, skips[n].domain, skips[n].verdict));
         end
       end
     end
@@ -1010,8 +1049,8 @@ module tb_sched_group;
     put_logic_desc(0, 1, members, 8'd20, 10, 1, 1, 1'b0);
     put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
     case (kind)
-      "link": group_fail_at = 7;
-      "axi": mem_error[SeedBase + 32'(16 * 5)] = 1'b1;
+      "link":  group_fail_at = 7;
+      "axi":   mem_error[SeedBase+32'(16*5)] = 1'b1;
       default: ;
     endcase
     start_program();
@@ -1070,7 +1109,8 @@ module tb_sched_group;
     if (requests[GroupChannel].size() != 4) begin
       fail($sformatf("%0d group requests", requests[GroupChannel].size()));
     end else begin
-      if (requests[GroupChannel][0].cmd.addr != EpCfg2 || requests[GroupChannel][0].payload.size() != 1)
+      if (requests[GroupChannel][0].cmd.addr != EpCfg2 ||
+          requests[GroupChannel][0].payload.size() != 1)
         fail("memory configuration");
       if (requests[GroupChannel][1].cmd.addr != EpMemSetupBase ||
           requests[GroupChannel][1].payload.size() != 16)
@@ -1079,7 +1119,8 @@ module tb_sched_group;
       if (requests[GroupChannel][2].cmd.addr != EpCtrl || ctrl.kind != KIND_MEMORY ||
           ctrl.mem_enable != 8'h81 || ctrl.bg_enable != 4'h5 || !ctrl.start)
         fail("memory START");
-      if (requests[GroupChannel][3].cmd.addr != EpGo || requests[GroupChannel][3].payload[0] != 32'h1)
+      if (requests[GroupChannel][3].cmd.addr != EpGo ||
+          requests[GroupChannel][3].payload[0] != 32'h1)
         fail("memory GO");
     end
     expect_quiet_member(0, "memory group");
@@ -1158,22 +1199,22 @@ module tb_sched_group;
     reset_records();
 
     case (test_name)
-      "stream2":     test_stream(4'b1001);
-      "stream3":     test_stream(4'b1110);
-      "stream4":     test_stream(4'b1111);
-      "slowest":     test_slowest();
-      "left_go":     test_left_go();
-      "leave3":      test_leave(4'b0111, 2);
-      "leave2":      test_leave(4'b0011, 1);
-      "skips":       test_skips();
-      "link_error":  test_group_error("link");
-      "axi_error":   test_group_error("axi");
-      "power_loss":  test_group_error("power");
-      "abort_setup": test_abort(0);
-      "abort_run":   test_abort(1);
-      "memory":      test_memory();
+      "stream2":           test_stream(4'b1001);
+      "stream3":           test_stream(4'b1110);
+      "stream4":           test_stream(4'b1111);
+      "slowest":           test_slowest();
+      "left_go":           test_left_go();
+      "leave3":            test_leave(4'b0111, 2);
+      "leave2":            test_leave(4'b0011, 1);
+      "skips":             test_skips();
+      "link_error":        test_group_error("link");
+      "axi_error":         test_group_error("axi");
+      "power_loss":        test_group_error("power");
+      "abort_setup":       test_abort(0);
+      "abort_run":         test_abort(1);
+      "memory":            test_memory();
       "memory_unrepaired": test_memory_unrepaired();
-      default:       fail($sformatf("unknown test %s", test_name));
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
     wait_cycles(20);
