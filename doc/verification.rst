@@ -530,6 +530,13 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - A member ends with ERROR after three patterns. In a group of three the later refills
        leave it out of the mask, in a group of two they keep the previous mask, and the other
        members pass without an overflow at the member that left.
+   * - ``sched_group_leave_lead``
+     - The lowest member, whose queues serve the group, ends after two patterns. The other
+       members still apply every entry, the tables are read once, and the lowest member's
+       domain gets no configuration until the group context is idle.
+   * - ``sched_group_budget_wait``
+     - A group whose weight times members does not fit beside a running session waits at the
+       head, and no later descriptor passes it, until that session has ended.
    * - ``sched_group_skips``
      - Weight times members over the budget (ERROR), a powered-down member (NOT_RUN) and a
        single member (ERROR), each reported once per member in member order and each followed

@@ -280,6 +280,7 @@ module tb_sched_group;
   int                  end_error_after   [NumDomains];
   int                  overflows         [NumDomains];
   int                  early_go          [NumDomains];
+  int                  cfg_in_group      [NumDomains];
 
   status_word_t        status_queue      [NumDomains] [$];
   int unsigned         status_due        [NumDomains] [$];
@@ -496,6 +497,7 @@ module tb_sched_group;
       for (int d = 0; d < NumDomains; d++)
       if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
     end else if (request.cmd.op == OP_WRITE) begin
+      if (request.cmd.addr == EpCfg0 && group_status.active) cfg_in_group[channel]++;
       ep_apply(channel, request, 1'b0);
     end else if (request.cmd.addr == EpStatus) begin
       cpl.rdata[0] = ep_word(channel);
@@ -1127,6 +1129,50 @@ module tb_sched_group;
     expect_quiet_member(1, "memory group");
   endtask
 
+  // A group whose weight times members does not fit beside a running session
+  // waits at the head until that session has released its weight
+  task automatic test_budget_wait();
+    pattern_cycles[0] = 60;
+    put_logic_desc(0, 0, 4'b0000, 8'd50, 8, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0110, 8'd30, 4, 1, 1, 1'b0);
+    put_logic_desc(2, 3, 4'b0000, 8'd10, 3, 1, 1, 1'b1);
+    start_program();
+    while (requests[GroupChannel].size() == 0 && results.size() == 0) @(posedge clk);
+    if (ep_state[0] != SESS_ENDED) fail("group started while the first session held its weight");
+    if (requests[3].size() != 0) fail("later descriptor admitted ahead of the waiting group");
+    wait_program(1);
+    expect_count(0, VERDICT_PASS, 1, "first session");
+    expect_members(4'b0110, all_pass, "group after the wait");
+    expect_count(3, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    expect_tables(1, 1, 4, 4, "member 1");
+    expect_tables(2, 1, 4, 4, "member 2");
+  endtask
+
+  // The lowest member, whose queues serve the group, leaves early. The others
+  // still get every entry, and its domain runs again only after the group.
+  task automatic test_leave_lead();
+    end_error_after[1] = 2;
+    put_logic_desc(0, 0, 4'b1110, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    while (ep_state[1] != SESS_ENDED) @(posedge clk);
+    end_error_after[1] = 0;
+    wait_program(1);
+    if (cfg_in_group[1] != 0) fail("domain of the lowest member admitted while the group ran");
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[1] = VERDICT_ERROR;
+      expect_members(4'b1100, expected, "lowest member leaving");
+    end
+    expect_count(1, VERDICT_ERROR, 1, "lowest member");
+    expect_count(1, VERDICT_PASS, 1, "ordinary descriptor on the lowest member's domain");
+    expect_event(events.size() - 1, 1, VERDICT_PASS, "ordinary descriptor after the group");
+    expect_tables(2, 0, 10, 10, "member 2");
+    expect_tables(3, 0, 10, 10, "member 3");
+    expect_reads_once(0, "group tables");
+  endtask
+
   // A MEMORY group with a member whose automatic repair failed at boot is
   // skipped with ERROR for both members, and an ordinary descriptor runs
   task automatic test_memory_unrepaired();
@@ -1176,6 +1222,7 @@ module tb_sched_group;
       end_error_after[d] = 0;
       overflows[d] = 0;
       early_go[d] = 0;
+      cfg_in_group[d] = 0;
       last_status[d] = '0;
     end
     cfg = '0;
@@ -1214,6 +1261,8 @@ module tb_sched_group;
       "abort_run":         test_abort(1);
       "memory":            test_memory();
       "memory_unrepaired": test_memory_unrepaired();
+      "budget_wait": test_budget_wait();
+      "leave_lead": test_leave_lead();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
