@@ -305,7 +305,7 @@ module tb_sched_group;
   task automatic enter(input int d, input sess_state_e state);
     ep_state[d] = state;
     ep_timer[d] = 0;
-    // the buffers empty at the end of every session, as DR-7 has it
+    // the buffers empty at the end of every session
     if (state == SESS_ENDED) begin
       ep_member_flag[d] = 1'b0;
       ep_seeds[d] = 0;
@@ -998,7 +998,7 @@ module tb_sched_group;
     end
   endtask
 
-  // Skips of BR-4: weight times members over the budget, a member powered
+  // Group skips: weight times members over the budget, a member powered
   // down and a single member, each reported once per member in order, each
   // followed by an ordinary descriptor that runs
   task automatic test_skips();
