@@ -537,6 +537,10 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
    * - ``sched_group_budget_wait``
      - A group whose weight times members does not fit beside a running session waits at the
        head, and no later descriptor passes it, until that session has ended.
+   * - ``sched_group_fail_drain``
+     - A member fails three windows. Its context reads and removes each fail FIFO entry on the
+       member's own channel, the fail log receives them in window order with every field, and
+       the member reports FAIL while the other passes.
    * - ``sched_group_skips``
      - Weight times members over the budget (ERROR), a powered-down member (NOT_RUN) and a
        single member (ERROR), each reported once per member in member order and each followed

@@ -27,55 +27,57 @@ module tb_sched_group;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                                      clk;
-  logic                                      rst_n;
-  logic                                      axi_arvalid;
-  logic                                      axi_arready;
-  logic          [    AxiIdW-1:0]            axi_arid;
-  logic          [  AxiAddrW-1:0]            axi_araddr;
-  logic          [           7:0]            axi_arlen;
-  logic          [           2:0]            axi_arsize;
-  logic          [           1:0]            axi_arburst;
-  logic                                      axi_arlock;
-  logic          [           3:0]            axi_arcache;
-  logic          [           2:0]            axi_arprot;
-  logic          [           3:0]            axi_arqos;
-  logic                                      axi_rvalid;
-  logic                                      axi_rready;
-  logic          [  AxiDataW-1:0]            axi_rdata;
-  logic          [           1:0]            axi_rresp;
-  logic                                      axi_rlast;
-  logic          [NumDomains-1:0]            chan_host_req_valid;
-  logic          [NumDomains-1:0]            chan_host_req_last;
-  logic          [NumDomains-1:0][RingW-1:0] chan_host_req_data;
-  logic          [NumDomains-1:0]            host_chan_cpl_valid;
-  chan_cpl_t     [NumDomains-1:0]            host_chan_cpl;
-  logic          [NumDomains-1:0]            host_sched_status_valid;
-  status_word_t  [NumDomains-1:0]            host_sched_status;
-  logic          [NumDomains-1:0]            host_sched_idle;
-  logic                                      group_host_req_valid;
-  logic                                      group_host_req_last;
-  logic          [     RingW-1:0]            group_host_req_data;
-  logic                                      host_group_cpl_valid;
-  chan_cpl_t                                 host_group_cpl;
-  logic                                      host_sched_group_idle;
-  logic          [NumDomains-1:0]            sched_ep_abort;
-  logic          [NumDomains-1:0]            ep_sched_idle;
-  logic          [NumDomains-1:0]            dom_pwr_on;
-  logic          [NumDomains-1:0]            dom_repair_done;
-  logic                                      abort_req;
-  sched_cfg_t                                cfg;
-  logic                                      sw_start_p;
-  logic                                      sw_abort_p;
-  logic                                      prog_end_p;
-  prog_result_e                              prog_result;
-  logic                                      verdict_p;
-  logic          [   DomIdxW-1:0]            verdict_domain;
-  verdict_e                                  verdict;
-  group_status_t                             group_status;
-  logic                                      fc_event_valid;
-  logic          [   DomIdxW-1:0]            fc_event_domain;
-  logic          [           2:0]            fc_event_verdict;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        axi_arvalid;
+  logic                                        axi_arready;
+  logic            [    AxiIdW-1:0]            axi_arid;
+  logic            [  AxiAddrW-1:0]            axi_araddr;
+  logic            [           7:0]            axi_arlen;
+  logic            [           2:0]            axi_arsize;
+  logic            [           1:0]            axi_arburst;
+  logic                                        axi_arlock;
+  logic            [           3:0]            axi_arcache;
+  logic            [           2:0]            axi_arprot;
+  logic            [           3:0]            axi_arqos;
+  logic                                        axi_rvalid;
+  logic                                        axi_rready;
+  logic            [  AxiDataW-1:0]            axi_rdata;
+  logic            [           1:0]            axi_rresp;
+  logic                                        axi_rlast;
+  logic            [NumDomains-1:0]            chan_host_req_valid;
+  logic            [NumDomains-1:0]            chan_host_req_last;
+  logic            [NumDomains-1:0][RingW-1:0] chan_host_req_data;
+  logic            [NumDomains-1:0]            host_chan_cpl_valid;
+  chan_cpl_t       [NumDomains-1:0]            host_chan_cpl;
+  logic            [NumDomains-1:0]            host_sched_status_valid;
+  status_word_t    [NumDomains-1:0]            host_sched_status;
+  logic            [NumDomains-1:0]            host_sched_idle;
+  logic                                        group_host_req_valid;
+  logic                                        group_host_req_last;
+  logic            [     RingW-1:0]            group_host_req_data;
+  logic                                        host_group_cpl_valid;
+  chan_cpl_t                                   host_group_cpl;
+  logic                                        host_sched_group_idle;
+  logic            [NumDomains-1:0]            sched_ep_abort;
+  logic            [NumDomains-1:0]            ep_sched_idle;
+  logic            [NumDomains-1:0]            dom_pwr_on;
+  logic            [NumDomains-1:0]            dom_repair_done;
+  logic                                        abort_req;
+  sched_cfg_t                                  cfg;
+  logic                                        sw_start_p;
+  logic                                        sw_abort_p;
+  logic                                        prog_end_p;
+  prog_result_e                                prog_result;
+  logic                                        verdict_p;
+  logic            [   DomIdxW-1:0]            verdict_domain;
+  verdict_e                                    verdict;
+  group_status_t                               group_status;
+  logic                                        fail_valid_p;
+  fail_log_entry_t                             fail_entry;
+  logic                                        fc_event_valid;
+  logic            [   DomIdxW-1:0]            fc_event_domain;
+  logic            [           2:0]            fc_event_verdict;
 
   initial clk = 1'b0;
   always #1.111ns clk = !clk;
@@ -138,8 +140,8 @@ module tb_sched_group;
       .sched_regs_verdict_p        (verdict_p),
       .sched_regs_verdict_domain   (verdict_domain),
       .sched_regs_verdict          (verdict),
-      .sched_regs_fail_valid_p     (),
-      .sched_regs_fail             (),
+      .sched_regs_fail_valid_p     (fail_valid_p),
+      .sched_regs_fail             (fail_entry),
       .sched_regs_axi_error_p      (),
       .sched_regs_axi_stray_p      (),
       .regs_sched_repair_req_p     ('0),
@@ -267,10 +269,10 @@ module tb_sched_group;
   int                  ep_window         [NumDomains];
   int                  ep_reseed         [NumDomains];
   logic         [63:0] ep_seed_lo        [NumDomains];
-  logic         [31:0] ep_seed_words     [NumDomains] [3];
+  logic         [31:0] ep_seed_words     [NumDomains] [ 3];
   logic         [31:0] ep_golden_lo      [NumDomains];
-  logic         [95:0] ep_applied_seeds  [NumDomains] [$];
-  logic         [63:0] ep_applied_goldens[NumDomains] [$];
+  logic         [95:0] ep_applied_seeds  [NumDomains] [ $];
+  logic         [63:0] ep_applied_goldens[NumDomains] [ $];
   bit                  ep_seed_taken     [NumDomains];
 
   // Test settings per domain
@@ -281,9 +283,14 @@ module tb_sched_group;
   int                  overflows         [NumDomains];
   int                  early_go          [NumDomains];
   int                  cfg_in_group      [NumDomains];
+  int                  ep_fails          [NumDomains] [ $];
+  int                  ep_fail_index     [NumDomains] [ $];
+  int                  ep_next_index     [NumDomains];
+  bit                  ep_failed         [NumDomains];
+  bit                  fail_window       [NumDomains] [64];
 
-  status_word_t        status_queue      [NumDomains] [$];
-  int unsigned         status_due        [NumDomains] [$];
+  status_word_t        status_queue      [NumDomains] [ $];
+  int unsigned         status_due        [NumDomains] [ $];
   status_word_t        last_status       [NumDomains];
 
   function automatic status_word_t ep_word(input int d);
@@ -294,7 +301,19 @@ module tb_sched_group;
     word.verdict          = (ep_state[d] == SESS_ENDED) ? ep_verdict[d] : VERDICT_NONE;
     word.seeds_used_low   = 4'(ep_seeds_used[d]);
     word.goldens_used_low = 4'(ep_goldens_used[d]);
+    word.fail_count       = 4'(ep_fails[d].size());
     return word;
+  endfunction
+
+  // Fail FIFO head as EP_FAIL_HEAD0 to 3 show it
+  function automatic chan_cpl_t fail_head(input int d, input chan_cpl_t cpl);
+    if (ep_fails[d].size() != 0) begin
+      cpl.rdata[0] = {1'b1, 7'b0, 8'(ep_fail_index[d][0]), 16'(ep_fails[d][0])};
+      cpl.rdata[1] = {12'b0, 4'(ep_fails[d].size()), 16'(ep_fails[d][0])};
+      cpl.rdata[2] = 32'hA5A5_0000 | 32'(ep_fails[d][0]);
+      cpl.rdata[3] = 32'(d);
+    end
+    return cpl;
   endfunction
 
   task automatic send_status(input int d);
@@ -366,8 +385,15 @@ module tb_sched_group;
           ep_goldens_used[d] = 0;
           ep_pattern[d] = 0;
           ep_seed_taken[d] = 1'b0;
+          ep_failed[d] = 1'b0;
           ep_memory[d] = (ctrl.kind == KIND_MEMORY);
           enter(d, SESS_ISOLATE);
+        end
+      end
+      EpFailRemove: begin
+        if (ep_fails[d].size() != 0 && 8'(ep_fail_index[d][0]) == data[7:0]) begin
+          void'(ep_fails[d].pop_front());
+          void'(ep_fail_index[d].pop_front());
         end
       end
       EpGo: begin
@@ -440,6 +466,13 @@ module tb_sched_group;
                 ep_goldens_used[d]++;
                 send_status(d);
               end
+              if (window_end && fail_window[d][ep_pattern[d]]) begin
+                ep_fails[d].push_back(ep_pattern[d]);
+                ep_fail_index[d].push_back(ep_next_index[d]);
+                ep_next_index[d]++;
+                ep_failed[d] = 1'b1;
+                send_status(d);
+              end
               ep_pattern[d]++;
               ep_timer[d] = 0;
               ep_seed_taken[d] = 1'b0;
@@ -447,7 +480,7 @@ module tb_sched_group;
                 ep_verdict[d] = VERDICT_ERROR;
                 enter(d, SESS_ENDED);
               end else if (ep_pattern[d] == ep_patterns[d]) begin
-                ep_verdict[d] = VERDICT_PASS;
+                ep_verdict[d] = ep_failed[d] ? VERDICT_FAIL : VERDICT_PASS;
                 enter(d, SESS_ENDED);
               end
             end
@@ -501,6 +534,8 @@ module tb_sched_group;
       ep_apply(channel, request, 1'b0);
     end else if (request.cmd.addr == EpStatus) begin
       cpl.rdata[0] = ep_word(channel);
+    end else if (request.cmd.addr == EpFailHead) begin
+      cpl = fail_head(channel, cpl);
     end
     cpl_queue[channel].push_back(cpl);
     cpl_due[channel].push_back(cycle + CplLatency);
@@ -590,8 +625,9 @@ module tb_sched_group;
     verdict_e verdict;
   } report_t;
 
-  report_t      events [$];
-  prog_result_e results[$];
+  report_t         events  [$];
+  prog_result_e    results [$];
+  fail_log_entry_t fail_log[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -604,6 +640,7 @@ module tb_sched_group;
           fail("register verdict report differs from the fault collector event");
       end
       if (prog_end_p) results.push_back(prog_result);
+      if (fail_valid_p) fail_log.push_back(fail_entry);
     end
   end
 
@@ -1173,6 +1210,45 @@ module tb_sched_group;
     expect_reads_once(0, "group tables");
   endtask
 
+  // A member with failing windows drains its fail FIFO on its own channel
+  // into the fail log, in window order, and reports FAIL; the other passes
+  task automatic test_fail_drain();
+    fail_window[2][1] = 1'b1;
+    fail_window[2][3] = 1'b1;
+    fail_window[2][4] = 1'b1;
+    put_logic_desc(0, 0, 4'b0101, 8'd20, 6, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[2] = VERDICT_FAIL;
+      expect_members(4'b0100, expected, "member with failing windows");
+    end
+    expect_count(0, VERDICT_PASS, 2, "member 0 and the ordinary descriptor");
+    if (fail_log.size() != 3) begin
+      fail($sformatf("%0d fail log entries", fail_log.size()));
+    end else begin
+      int windows[3] = '{1, 3, 4};
+      foreach (fail_log[n]) begin
+        if (fail_log[n].domain != 2 || fail_log[n].entry.window_index != 16'(windows[n]) ||
+            fail_log[n].entry.last_pattern != 16'(windows[n]) ||
+            fail_log[n].entry.signature != {32'd2, 32'hA5A5_0000 | 32'(windows[n])})
+          fail($sformatf(
+               "fail log entry %0d: domain %0d window %0d",
+               n,
+               fail_log[n].domain,
+               fail_log[n].entry.window_index
+               ));
+      end
+    end
+    if (ep_fails[2].size() != 0) fail("entries left in the member's fail FIFO");
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpFailRemove) fail("fail removal as a group write");
+    end
+  endtask
+
   // A MEMORY group with a member whose automatic repair failed at boot is
   // skipped with ERROR for both members, and an ordinary descriptor runs
   task automatic test_memory_unrepaired();
@@ -1223,6 +1299,9 @@ module tb_sched_group;
       overflows[d] = 0;
       early_go[d] = 0;
       cfg_in_group[d] = 0;
+      ep_next_index[d] = 0;
+      ep_failed[d] = 1'b0;
+      for (int w = 0; w < 64; w++) fail_window[d][w] = 1'b0;
       last_status[d] = '0;
     end
     cfg = '0;
@@ -1261,8 +1340,9 @@ module tb_sched_group;
       "abort_run":         test_abort(1);
       "memory":            test_memory();
       "memory_unrepaired": test_memory_unrepaired();
-      "budget_wait": test_budget_wait();
-      "leave_lead": test_leave_lead();
+      "budget_wait":       test_budget_wait();
+      "leave_lead":        test_leave_lead();
+      "fail_drain":        test_fail_drain();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
