@@ -780,9 +780,24 @@ module jlb_sched_chk
   assign group_members  = sched_regs_group_status.members;
   assign group_active   = sched_regs_group_status.active;
 
+  // A command beat is formed a cycle before it is shown and holds while it
+  // waits for ready, so it is judged against the members of that cycle
+  logic                  group_cmd_shown_q;
+  logic                  group_cmd_new;
+  logic [NumDomains-1:0] group_in_prev_q;
+
+  assign group_cmd_new = group_host_req_valid && !group_open_q && !group_cmd_shown_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) group_open_q <= 1'b0;
-    else if (group_host_req_valid && host_group_req_ready) group_open_q <= !group_host_req_last;
+    if (!rst_n) begin
+      group_open_q      <= 1'b0;
+      group_cmd_shown_q <= 1'b0;
+      group_in_prev_q   <= '0;
+    end else begin
+      group_in_prev_q <= group_in;
+      if (group_host_req_valid && host_group_req_ready) group_open_q <= !group_host_req_last;
+      group_cmd_shown_q <= group_host_req_valid && !group_open_q && !host_group_req_ready;
+    end
   end
 
   // At most one group session, admitted only while none runs
@@ -799,7 +814,7 @@ module jlb_sched_chk
 
   a_group_no_left_member :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (group_cmd_fire && ($countones(group_in) >= 2)) |-> (group_cmd.dst == group_in));
+    (group_cmd_new && ($countones(group_in_prev_q) >= 2)) |-> (group_cmd.dst == group_in_prev_q));
 
   // GO goes out only when every member still in the group is ready for it
   a_group_go_ready :
