@@ -141,10 +141,10 @@ module jlb_sched_group
       members_q <= admit_group_desc.word0.members;
       left_q    <= '0;
       lead_q    <= admit_lead;
-    end else if (session_active) begin
-      left_q <= left_q | (members_q & ~ctx_group_member);
     end else if (state_q == GRP_IDLE) begin
       left_q <= members_q;
+    end else begin
+      left_q <= left_q | (members_q & ~ctx_group_member);
     end
   end
 
