@@ -545,9 +545,11 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - Weight times members over the budget (ERROR), a powered-down member (NOT_RUN) and a
        single member (ERROR), each reported once per member in member order and each followed
        by an ordinary descriptor that passes, then a group of exactly the budget that passes.
-   * - ``sched_group_link_error``, ``sched_group_axi_error``, ``sched_group_power_loss``
-     - A group completion with ``link_error``, a read error on the seed table and a member's
-       power loss each end every member with ERROR, and the endpoints are left idle.
+   * - ``sched_group_link_error``, ``sched_group_code_error``, ``sched_group_axi_error``,
+       ``sched_group_power_loss``
+     - A group completion with ``link_error``, a group completion with ``RESP_BUSY``, a read
+       error on the seed table and a member's power loss each end every member with ERROR, and
+       the endpoints are left idle.
    * - ``sched_group_abort_setup``, ``sched_group_abort_run``
      - A software abort during the setup and during the run ends every member with ABORT and
        the program with ABORTED. The next program passes with no further group request.

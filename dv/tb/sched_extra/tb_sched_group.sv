@@ -495,13 +495,14 @@ module tb_sched_group;
   // Ring host
   // ==========================================================================
 
-  request_t          requests      [NumDomains+1] [$];
-  chan_cpl_t         cpl_queue     [NumDomains+1] [$];
-  int unsigned       cpl_due       [NumDomains+1] [$];
-  logic        [3:0] cpl_mask      [NumDomains+1] [$];
-  request_t          open_request  [NumDomains+1];
-  bit                open_valid    [NumDomains+1];
+  request_t          requests        [NumDomains+1] [$];
+  chan_cpl_t         cpl_queue       [NumDomains+1] [$];
+  int unsigned       cpl_due         [NumDomains+1] [$];
+  logic        [3:0] cpl_mask        [NumDomains+1] [$];
+  request_t          open_request    [NumDomains+1];
+  bit                open_valid      [NumDomains+1];
   int                group_fail_at;
+  resp_code_e        group_fail_code;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
@@ -525,8 +526,11 @@ module tb_sched_group;
       mask = request.cmd.dst;
       if ($countones(mask) < 2) fail($sformatf("group request to mask 0x%0h", mask));
       if (request.cmd.op != OP_WRITE) fail("group request other than a WRITE");
-      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1)
-        cpl.link_error = 1'b1;
+      // the failing request ends with a link error, or is applied and refused
+      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) begin
+        if (group_fail_code == RESP_OK) cpl.link_error = 1'b1;
+        else cpl.code = group_fail_code;
+      end
       for (int d = 0; d < NumDomains; d++)
       if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
     end else if (request.cmd.op == OP_WRITE) begin
@@ -1089,6 +1093,10 @@ module tb_sched_group;
     put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
     case (kind)
       "link":  group_fail_at = 7;
+      "code": begin
+        group_fail_at   = 6;
+        group_fail_code = RESP_BUSY;
+      end
       "axi":   mem_error[SeedBase+32'(16*5)] = 1'b1;
       default: ;
     endcase
@@ -1280,6 +1288,7 @@ module tb_sched_group;
     dom_pwr_on = '1;
     dom_repair_done = '1;
     group_fail_at = -1;
+    group_fail_code = RESP_OK;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1334,6 +1343,7 @@ module tb_sched_group;
       "leave2":            test_leave(4'b0011, 1);
       "skips":             test_skips();
       "link_error":        test_group_error("link");
+      "code_error":        test_group_error("code");
       "axi_error":         test_group_error("axi");
       "power_loss":        test_group_error("power");
       "abort_setup":       test_abort(0);
