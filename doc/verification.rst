@@ -518,7 +518,8 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - Groups of two, three and four members with different isolation times. The group
        requests begin with the configuration and the mask of the table, START precedes GO, every
        member applies every seed and golden of the tables in order, every table word is read
-       once, and the members' own channels carry no setup WRITE.
+       once, and the members' own channels carry no setup WRITE. Member 3 isolates past
+       ``STATUS_TIMEOUT``, so every other member waiting in WAIT_GO must poll its status.
    * - ``sched_group_slowest``
      - One member runs at less than half the pattern rate of the other. Neither buffer
        overflows and both members apply every entry.
@@ -529,26 +530,43 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - A member ends with ERROR after three patterns. In a group of three the later refills
        leave it out of the mask, in a group of two they keep the previous mask, and the other
        members pass without an overflow at the member that left.
+   * - ``sched_group_leave_lead``
+     - The lowest member, whose queues serve the group, ends after two patterns. The other
+       members still apply every entry, the tables are read once, and the lowest member's
+       domain gets no configuration until the group context is idle.
+   * - ``sched_group_budget_wait``
+     - A group whose weight times members does not fit beside a running session waits at the
+       head, and no later descriptor passes it, until that session has ended.
+   * - ``sched_group_fail_drain``
+     - A member fails three windows. Its context reads and removes each fail FIFO entry on the
+       member's own channel, the fail log receives them in window order with every field, and
+       the member reports FAIL while the other passes.
    * - ``sched_group_skips``
      - Weight times members over the budget (ERROR), a powered-down member (NOT_RUN) and a
        single member (ERROR), each reported once per member in member order and each followed
        by an ordinary descriptor that passes, then a group of exactly the budget that passes.
-   * - ``sched_group_link_error``, ``sched_group_axi_error``, ``sched_group_power_loss``
-     - A group completion with ``link_error``, a read error on the seed table and a member's
-       power loss each end every member with ERROR, and the endpoints are left idle.
+   * - ``sched_group_link_error``, ``sched_group_code_error``, ``sched_group_axi_error``,
+       ``sched_group_power_loss``
+     - A group completion with ``link_error``, a group completion with ``RESP_BUSY``, a read
+       error on the seed table and a member's power loss each end every member with ERROR, and
+       the endpoints are left idle.
    * - ``sched_group_abort_setup``, ``sched_group_abort_run``
      - A software abort during the setup and during the run ends every member with ABORT and
        the program with ABORTED. The next program passes with no further group request.
    * - ``sched_group_memory``
      - A MEMORY group sends the configuration, the setup block, START with both masks and GO,
        and both members pass.
+   * - ``sched_group_memory_unrepaired``
+     - A member's automatic repair fails at boot, so its MEMORY group is skipped with ERROR for
+       both members and sends nothing, and an ordinary descriptor passes.
 
 The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 ``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
 group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
 ``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
 member leaving, each group error, GO with and without a member that left, and each group skip.
-Their hits were not counted in this change, because the simulator reports no cover results.
+Every one of them was hit by the group session tests in a Verilator build with
+``--coverage-user``, because the simulator reports no cover results.
 
 Fail Log
 --------
@@ -4523,3 +4541,12 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
+* Group sessions are built in the scheduler and the register block only. Until the ring host
+  serves the group channel, ``jlb_top`` ties that channel to constants (ready high, no completion,
+  idle), so no top-level test runs a group session, and the group tests run against the
+  scheduler bench's own ring and endpoint models.
+* When one member is left in a group, the group requests keep the previous mask, because the host
+  refuses a mask of one member. A power loss of a member that has left then fails the group
+  requests, and the remaining member ends with ERROR (a specified decision, no test).
+* The lowest member's domain is not admitted again until the group context is idle, because its
+  queues serve the group, even when that member has left the group early.

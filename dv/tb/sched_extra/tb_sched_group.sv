@@ -62,6 +62,7 @@ module tb_sched_group;
   logic            [NumDomains-1:0]            sched_ep_abort;
   logic            [NumDomains-1:0]            ep_sched_idle;
   logic            [NumDomains-1:0]            dom_pwr_on;
+  logic            [NumDomains-1:0]            dom_repair_done;
   logic                                        abort_req;
   sched_cfg_t                                  cfg;
   logic                                        sw_start_p;
@@ -72,6 +73,8 @@ module tb_sched_group;
   logic            [   DomIdxW-1:0]            verdict_domain;
   verdict_e                                    verdict;
   group_status_t                               group_status;
+  logic                                        fail_valid_p;
+  fail_log_entry_t                             fail_entry;
   logic                                        fc_event_valid;
   logic            [   DomIdxW-1:0]            fc_event_domain;
   logic            [           2:0]            fc_event_verdict;
@@ -119,7 +122,7 @@ module tb_sched_group;
       .sched_ep_abort              (sched_ep_abort),
       .ep_sched_idle               (ep_sched_idle),
       .dom_pwr_on                  (dom_pwr_on),
-      .dom_repair_done             ('1),
+      .dom_repair_done             (dom_repair_done),
       .fuse_shadow_valid           (1'b1),
       .key_on                      (1'b0),
       .key_off                     (1'b0),
@@ -137,8 +140,8 @@ module tb_sched_group;
       .sched_regs_verdict_p        (verdict_p),
       .sched_regs_verdict_domain   (verdict_domain),
       .sched_regs_verdict          (verdict),
-      .sched_regs_fail_valid_p     (),
-      .sched_regs_fail             (),
+      .sched_regs_fail_valid_p     (fail_valid_p),
+      .sched_regs_fail             (fail_entry),
       .sched_regs_axi_error_p      (),
       .sched_regs_axi_stray_p      (),
       .regs_sched_repair_req_p     ('0),
@@ -183,9 +186,9 @@ module tb_sched_group;
   // Memory
   // ==========================================================================
 
-  logic [63:0] mem_words[logic [31:0]];
-  bit          mem_error[logic [31:0]];
-  int unsigned mem_reads[logic [31:0]];
+  logic        [63:0] mem_words[logic [31:0]];
+  bit                 mem_error[logic [31:0]];
+  int unsigned        mem_reads[logic [31:0]];
 
   typedef struct {
     logic [31:0] addr;
@@ -250,39 +253,45 @@ module tb_sched_group;
     logic [31:0] payload[$];
   } request_t;
 
-  sess_state_e  ep_state        [NumDomains];
-  logic [7:0]   ep_tag          [NumDomains];
-  bit           ep_group        [NumDomains];
-  bit           ep_memory       [NumDomains];
-  bit           ep_member_flag  [NumDomains];
-  verdict_e     ep_verdict      [NumDomains];
-  int           ep_seeds        [NumDomains];
-  int           ep_goldens      [NumDomains];
-  int           ep_seeds_used   [NumDomains];
-  int           ep_goldens_used [NumDomains];
-  int           ep_pattern      [NumDomains];
-  int           ep_timer        [NumDomains];
-  int           ep_patterns     [NumDomains];
-  int           ep_window       [NumDomains];
-  int           ep_reseed       [NumDomains];
-  logic [63:0]  ep_seed_lo      [NumDomains];
-  logic [31:0]  ep_seed_words   [NumDomains][3];
-  logic [31:0]  ep_golden_lo    [NumDomains];
-  logic [95:0]  ep_applied_seeds[NumDomains][$];
-  logic [63:0]  ep_applied_goldens[NumDomains][$];
-  bit           ep_seed_taken   [NumDomains];
+  sess_state_e         ep_state          [NumDomains];
+  logic         [ 7:0] ep_tag            [NumDomains];
+  bit                  ep_group          [NumDomains];
+  bit                  ep_memory         [NumDomains];
+  bit                  ep_member_flag    [NumDomains];
+  verdict_e            ep_verdict        [NumDomains];
+  int                  ep_seeds          [NumDomains];
+  int                  ep_goldens        [NumDomains];
+  int                  ep_seeds_used     [NumDomains];
+  int                  ep_goldens_used   [NumDomains];
+  int                  ep_pattern        [NumDomains];
+  int                  ep_timer          [NumDomains];
+  int                  ep_patterns       [NumDomains];
+  int                  ep_window         [NumDomains];
+  int                  ep_reseed         [NumDomains];
+  logic         [63:0] ep_seed_lo        [NumDomains];
+  logic         [31:0] ep_seed_words     [NumDomains] [ 3];
+  logic         [31:0] ep_golden_lo      [NumDomains];
+  logic         [95:0] ep_applied_seeds  [NumDomains] [ $];
+  logic         [63:0] ep_applied_goldens[NumDomains] [ $];
+  bit                  ep_seed_taken     [NumDomains];
 
   // Test settings per domain
-  int           iso_cycles      [NumDomains];
-  int           pattern_cycles  [NumDomains];
-  bit           iso_error       [NumDomains];
-  int           end_error_after [NumDomains];
-  int           overflows       [NumDomains];
-  int           early_go        [NumDomains];
+  int                  iso_cycles        [NumDomains];
+  int                  pattern_cycles    [NumDomains];
+  bit                  iso_error         [NumDomains];
+  int                  end_error_after   [NumDomains];
+  int                  overflows         [NumDomains];
+  int                  early_go          [NumDomains];
+  int                  cfg_in_group      [NumDomains];
+  int                  ep_fails          [NumDomains] [ $];
+  int                  ep_fail_index     [NumDomains] [ $];
+  int                  ep_next_index     [NumDomains];
+  bit                  ep_failed         [NumDomains];
+  bit                  fail_window       [NumDomains] [64];
 
-  status_word_t status_queue    [NumDomains][$];
-  int unsigned  status_due      [NumDomains][$];
-  status_word_t last_status     [NumDomains];
+  status_word_t        status_queue      [NumDomains] [ $];
+  int unsigned         status_due        [NumDomains] [ $];
+  status_word_t        last_status       [NumDomains];
 
   function automatic status_word_t ep_word(input int d);
     status_word_t word;
@@ -292,7 +301,19 @@ module tb_sched_group;
     word.verdict          = (ep_state[d] == SESS_ENDED) ? ep_verdict[d] : VERDICT_NONE;
     word.seeds_used_low   = 4'(ep_seeds_used[d]);
     word.goldens_used_low = 4'(ep_goldens_used[d]);
+    word.fail_count       = 4'(ep_fails[d].size());
     return word;
+  endfunction
+
+  // Fail FIFO head as EP_FAIL_HEAD0 to 3 show it
+  function automatic chan_cpl_t fail_head(input int d, input chan_cpl_t cpl);
+    if (ep_fails[d].size() != 0) begin
+      cpl.rdata[0] = {1'b1, 7'b0, 8'(ep_fail_index[d][0]), 16'(ep_fails[d][0])};
+      cpl.rdata[1] = {12'b0, 4'(ep_fails[d].size()), 16'(ep_fails[d][0])};
+      cpl.rdata[2] = 32'hA5A5_0000 | 32'(ep_fails[d][0]);
+      cpl.rdata[3] = 32'(d);
+    end
+    return cpl;
   endfunction
 
   task automatic send_status(input int d);
@@ -303,7 +324,7 @@ module tb_sched_group;
   task automatic enter(input int d, input sess_state_e state);
     ep_state[d] = state;
     ep_timer[d] = 0;
-    // the buffers empty at the end of every session, as DR-7 has it
+    // the buffers empty at the end of every session
     if (state == SESS_ENDED) begin
       ep_member_flag[d] = 1'b0;
       ep_seeds[d] = 0;
@@ -320,7 +341,7 @@ module tb_sched_group;
       EpCfg0: begin
         ep_member_flag[d] = group;
         if (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED) begin
-          ep_seeds[d] = 0;
+          ep_seeds[d]   = 0;
           ep_goldens[d] = 0;
         end
         ep_reseed[d] = int'(data[31:24]);
@@ -340,8 +361,8 @@ module tb_sched_group;
           fail($sformatf("seed buffer overflow at domain %0d", d));
         end else begin
           ep_seeds[d]++;
-          ep_applied_seeds[d].push_back({ep_seed_words[d][2], ep_seed_words[d][1],
-                                         ep_seed_words[d][0]});
+          ep_applied_seeds[d].push_back(
+              {ep_seed_words[d][2], ep_seed_words[d][1], ep_seed_words[d][0]});
         end
       end
       EpGoldenLo: ep_golden_lo[d] = data;
@@ -364,8 +385,15 @@ module tb_sched_group;
           ep_goldens_used[d] = 0;
           ep_pattern[d] = 0;
           ep_seed_taken[d] = 1'b0;
+          ep_failed[d] = 1'b0;
           ep_memory[d] = (ctrl.kind == KIND_MEMORY);
           enter(d, SESS_ISOLATE);
+        end
+      end
+      EpFailRemove: begin
+        if (ep_fails[d].size() != 0 && 8'(ep_fail_index[d][0]) == data[7:0]) begin
+          void'(ep_fails[d].pop_front());
+          void'(ep_fail_index[d].pop_front());
         end
       end
       EpGo: begin
@@ -388,7 +416,7 @@ module tb_sched_group;
   task automatic ep_step(input int d);
     if (!dom_pwr_on[d]) return;
     if (sched_ep_abort[d] && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
-      ep_seeds[d] = 0;
+      ep_seeds[d]   = 0;
       ep_goldens[d] = 0;
     end
     if (sched_ep_abort[d] && ep_state[d] != SESS_IDLE && ep_state[d] != SESS_ENDED) begin
@@ -438,6 +466,13 @@ module tb_sched_group;
                 ep_goldens_used[d]++;
                 send_status(d);
               end
+              if (window_end && fail_window[d][ep_pattern[d]]) begin
+                ep_fails[d].push_back(ep_pattern[d]);
+                ep_fail_index[d].push_back(ep_next_index[d]);
+                ep_next_index[d]++;
+                ep_failed[d] = 1'b1;
+                send_status(d);
+              end
               ep_pattern[d]++;
               ep_timer[d] = 0;
               ep_seed_taken[d] = 1'b0;
@@ -445,7 +480,7 @@ module tb_sched_group;
                 ep_verdict[d] = VERDICT_ERROR;
                 enter(d, SESS_ENDED);
               end else if (ep_pattern[d] == ep_patterns[d]) begin
-                ep_verdict[d] = VERDICT_PASS;
+                ep_verdict[d] = ep_failed[d] ? VERDICT_FAIL : VERDICT_PASS;
                 enter(d, SESS_ENDED);
               end
             end
@@ -460,19 +495,20 @@ module tb_sched_group;
   // Ring host
   // ==========================================================================
 
-  request_t    requests       [NumDomains+1][$];
-  chan_cpl_t   cpl_queue      [NumDomains+1][$];
-  int unsigned cpl_due        [NumDomains+1][$];
-  logic [3:0]  cpl_mask       [NumDomains+1][$];
-  request_t    open_request   [NumDomains+1];
-  bit          open_valid     [NumDomains+1];
-  int          group_fail_at;
+  request_t          requests        [NumDomains+1] [$];
+  chan_cpl_t         cpl_queue       [NumDomains+1] [$];
+  int unsigned       cpl_due         [NumDomains+1] [$];
+  logic        [3:0] cpl_mask        [NumDomains+1] [$];
+  request_t          open_request    [NumDomains+1];
+  bit                open_valid      [NumDomains+1];
+  int                group_fail_at;
+  resp_code_e        group_fail_code;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
       host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d];
       for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
-        if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
+      if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
       ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
     end
     host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
@@ -490,13 +526,20 @@ module tb_sched_group;
       mask = request.cmd.dst;
       if ($countones(mask) < 2) fail($sformatf("group request to mask 0x%0h", mask));
       if (request.cmd.op != OP_WRITE) fail("group request other than a WRITE");
-      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) cpl.link_error = 1'b1;
+      // the failing request ends with a link error, or is applied and refused
+      if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) begin
+        if (group_fail_code == RESP_OK) cpl.link_error = 1'b1;
+        else cpl.code = group_fail_code;
+      end
       for (int d = 0; d < NumDomains; d++)
-        if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
+      if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
     end else if (request.cmd.op == OP_WRITE) begin
+      if (request.cmd.addr == EpCfg0 && group_status.active) cfg_in_group[channel]++;
       ep_apply(channel, request, 1'b0);
     end else if (request.cmd.addr == EpStatus) begin
       cpl.rdata[0] = ep_word(channel);
+    end else if (request.cmd.addr == EpFailHead) begin
+      cpl = fail_head(channel, cpl);
     end
     cpl_queue[channel].push_back(cpl);
     cpl_due[channel].push_back(cycle + CplLatency);
@@ -513,8 +556,8 @@ module tb_sched_group;
       host_group_cpl_valid <= 1'b0;
       host_sched_status_valid <= '0;
       for (int c = 0; c <= NumDomains; c++) begin
-        logic       valid;
-        logic       last;
+        logic        valid;
+        logic        last;
         logic [31:0] data;
         valid = (c == GroupChannel) ? group_host_req_valid : chan_host_req_valid[c];
         last  = (c == GroupChannel) ? group_host_req_last : chan_host_req_last[c];
@@ -535,7 +578,7 @@ module tb_sched_group;
         // A power loss fails the group entries that name the domain
         if (c == GroupChannel) begin
           for (int n = 0; n < cpl_mask[c].size(); n++)
-            if ((cpl_mask[c][n] & ~dom_pwr_on) != '0) cpl_queue[c][n].link_error = 1'b1;
+          if ((cpl_mask[c][n] & ~dom_pwr_on) != '0) cpl_queue[c][n].link_error = 1'b1;
         end else if (!dom_pwr_on[c]) begin
           for (int n = 0; n < cpl_queue[c].size(); n++) cpl_queue[c][n].link_error = 1'b1;
         end
@@ -586,8 +629,9 @@ module tb_sched_group;
     verdict_e verdict;
   } report_t;
 
-  report_t      events[$];
-  prog_result_e results[$];
+  report_t         events  [$];
+  prog_result_e    results [$];
+  fail_log_entry_t fail_log[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -600,6 +644,7 @@ module tb_sched_group;
           fail("register verdict report differs from the fault collector event");
       end
       if (prog_end_p) results.push_back(prog_result);
+      if (fail_valid_p) fail_log.push_back(fail_entry);
     end
   end
 
@@ -632,21 +677,21 @@ module tb_sched_group;
     word0.reseed_interval = 8'(reseed);
     word0.members = members;
     mem_words[base] = word0;
-    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
-    mem_words[base + 32'd8] = 64'(window);
-    mem_words[base + 32'd16] = {32'h0, SeedBase + 32'(n * 32'h1000)};
-    mem_words[base + 32'd24] = {32'h0, GoldenBase + 32'(n * 32'h1000)};
-    mem_words[base + 32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int k = 1; k < 8; k++) mem_words[base+32'(8*k)] = '0;
+    mem_words[base+32'd8]  = 64'(window);
+    mem_words[base+32'd16] = {32'h0, SeedBase + 32'(n * 32'h1000)};
+    mem_words[base+32'd24] = {32'h0, GoldenBase + 32'(n * 32'h1000)};
+    mem_words[base+32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
     for (int e = 0; e < ceil_div(patterns, reseed); e++) begin
-      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)] = {$urandom, $urandom};
-      mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)] = {$urandom, $urandom};
+      mem_words[SeedBase+32'(n*32'h1000+16*e)]   = {$urandom, $urandom};
+      mem_words[SeedBase+32'(n*32'h1000+16*e+8)] = {$urandom, $urandom};
     end
     for (int e = 0; e < ceil_div(patterns, window); e++)
-      mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)] = {$urandom, $urandom};
-    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+      mem_words[GoldenBase+32'(n*32'h1000+8*e)] = {$urandom, $urandom};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase+32'(n*32'h100+8*k)] = {$urandom, $urandom};
     desc_patterns[n] = patterns;
-    desc_reseed[n] = reseed;
-    desc_window[n] = window;
+    desc_reseed[n]   = reseed;
+    desc_window[n]   = window;
   endtask
 
   // MEMORY descriptor n with its setup block at the mask area
@@ -664,9 +709,9 @@ module tb_sched_group;
     word0.bg_enable = 4'h5;
     word0.members = members;
     mem_words[base] = word0;
-    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
-    mem_words[base + 32'd16] = {32'h0, MaskBase + 32'(n * 32'h100)};
-    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+    for (int k = 1; k < 8; k++) mem_words[base+32'(8*k)] = '0;
+    mem_words[base+32'd16] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase+32'(n*32'h100+8*k)] = {$urandom, $urandom};
   endtask
 
   // ==========================================================================
@@ -678,8 +723,15 @@ module tb_sched_group;
     if (events.size() <= index) begin
       fail($sformatf("%s: %0d events", what, events.size()));
     end else if (events[index].domain != d || events[index].verdict != expected) begin
-      fail($sformatf("%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
-                     what, index, events[index].domain, events[index].verdict, d, expected));
+      fail($sformatf(
+           "%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
+           what,
+           index,
+           events[index].domain,
+           events[index].verdict,
+           d,
+           expected
+           ));
     end
   endtask
 
@@ -693,36 +745,50 @@ module tb_sched_group;
   task automatic expect_count(input int d, input verdict_e expected, input int count,
                               input string what);
     if (count_events(d, expected) != count)
-      fail($sformatf("%s: %0d reports of verdict %0d for domain %0d, expected %0d", what,
-                     count_events(d, expected), expected, d, count));
+      fail($sformatf(
+           "%s: %0d reports of verdict %0d for domain %0d, expected %0d",
+           what,
+           count_events(
+               d, expected
+           ),
+           expected,
+           d,
+           count
+           ));
   endtask
 
   // Each member of a group reported once with its verdict
   task automatic expect_members(input logic [3:0] members, input verdict_e expected[NumDomains],
                                 input string what);
-    for (int d = 0; d < NumDomains; d++)
-      if (members[d]) expect_count(d, expected[d], 1, what);
+    for (int d = 0; d < NumDomains; d++) if (members[d]) expect_count(d, expected[d], 1, what);
   endtask
 
   // The seeds and goldens a domain applied are the table entries in order
   task automatic expect_tables(input int d, input int n, input int seeds, input int goldens,
                                input string what, input bit prefix = 1'b0);
     if (prefix ? (ep_applied_seeds[d].size() < seeds || ep_applied_goldens[d].size() < goldens) :
-                 (ep_applied_seeds[d].size() != seeds || ep_applied_goldens[d].size() != goldens)) begin
-      fail($sformatf("%s: domain %0d applied %0d seeds and %0d goldens, expected %0d and %0d",
-                     what, d, ep_applied_seeds[d].size(), ep_applied_goldens[d].size(), seeds,
-                     goldens));
+                 (ep_applied_seeds[d].size() != seeds ||
+                  ep_applied_goldens[d].size() != goldens)) begin
+      fail($sformatf(
+           "%s: domain %0d applied %0d seeds and %0d goldens, expected %0d and %0d",
+           what,
+           d,
+           ep_applied_seeds[d].size(),
+           ep_applied_goldens[d].size(),
+           seeds,
+           goldens
+           ));
       return;
     end
     for (int e = 0; e < seeds; e++) begin
       logic [63:0] low;
       logic [63:0] high;
-      low  = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e)];
-      high = mem_words[SeedBase + 32'(n * 32'h1000 + 16 * e + 8)];
+      low  = mem_words[SeedBase+32'(n*32'h1000+16*e)];
+      high = mem_words[SeedBase+32'(n*32'h1000+16*e+8)];
       if (ep_applied_seeds[d][e] != {high[31:0], low}) fail($sformatf("%s: seed %0d", what, e));
     end
     for (int e = 0; e < goldens; e++) begin
-      if (ep_applied_goldens[d][e] != mem_words[GoldenBase + 32'(n * 32'h1000 + 8 * e)])
+      if (ep_applied_goldens[d][e] != mem_words[GoldenBase+32'(n*32'h1000+8*e)])
         fail($sformatf("%s: golden %0d", what, e));
     end
   endtask
@@ -731,24 +797,27 @@ module tb_sched_group;
   task automatic expect_reads_once(input int n, input string what);
     int seeds;
     int goldens;
-    seeds = ceil_div(desc_patterns[n], desc_reseed[n]);
+    seeds   = ceil_div(desc_patterns[n], desc_reseed[n]);
     goldens = ceil_div(desc_patterns[n], desc_window[n]);
     for (int e = 0; e < 2 * seeds; e++) begin
       logic [31:0] addr;
       addr = SeedBase + 32'(n * 32'h1000 + 8 * e);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: seed word %0d", what, e));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: seed word %0d", what, e));
     end
     if (mem_reads.exists(SeedBase + 32'(n * 32'h1000 + 16 * seeds)))
       fail($sformatf("%s: read past the seed table", what));
     for (int e = 0; e < goldens; e++) begin
       logic [31:0] addr;
       addr = GoldenBase + 32'(n * 32'h1000 + 8 * e);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: golden %0d", what, e));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: golden %0d", what, e));
     end
     for (int k = 0; k < 8; k++) begin
       logic [31:0] addr;
       addr = MaskBase + 32'(n * 32'h100 + 8 * k);
-      if (!mem_reads.exists(addr) || mem_reads[addr] != 1) fail($sformatf("%s: mask word %0d", what, k));
+      if (!mem_reads.exists(addr) || mem_reads[addr] != 1)
+        fail($sformatf("%s: mask word %0d", what, k));
     end
   endtask
 
@@ -764,15 +833,17 @@ module tb_sched_group;
     end
     request = requests[GroupChannel][0];
     if (request.cmd.addr != EpCfg0 || request.payload.size() != 3 || request.cmd.dst != members)
-      fail($sformatf("%s: configuration request addr 0x%03h dst 0x%0h", what, request.cmd.addr,
-                     request.cmd.dst));
+      fail(
+          $sformatf(
+          "%s: configuration request addr 0x%03h dst 0x%0h", what, request.cmd.addr, request.cmd.dst
+          ));
     request = requests[GroupChannel][1];
     if (request.cmd.addr != EpMaskBase || request.payload.size() != 16)
       fail($sformatf("%s: mask request", what));
     else begin
       for (int w = 0; w < 16; w++) begin
         logic [63:0] word;
-        word = mem_words[MaskBase + 32'(n * 32'h100 + 8 * (w / 2))];
+        word = mem_words[MaskBase+32'(n*32'h100+8*(w/2))];
         if (request.payload[w] != word[32*(w%2)+:32]) fail($sformatf("%s: mask word %0d", what, w));
       end
     end
@@ -781,12 +852,16 @@ module tb_sched_group;
       if (requests[GroupChannel][k].cmd.addr == EpGo && first_go < 0) first_go = k;
     end
     if (first_go < 1) fail($sformatf("%s: no GO", what));
-    else if (requests[GroupChannel][first_go - 1].cmd.addr != EpCtrl)
+    else if (requests[GroupChannel][first_go-1].cmd.addr != EpCtrl)
       fail($sformatf("%s: GO does not follow START", what));
     for (int k = 0; k < requests[GroupChannel].size(); k++) begin
       if ((requests[GroupChannel][k].cmd.dst & ~members) != '0)
-        fail($sformatf("%s: request %0d to dst 0x%0h outside the group", what, k,
-                       requests[GroupChannel][k].cmd.dst));
+        fail($sformatf(
+             "%s: request %0d to dst 0x%0h outside the group",
+             what,
+             k,
+             requests[GroupChannel][k].cmd.dst
+             ));
     end
   endtask
 
@@ -794,8 +869,8 @@ module tb_sched_group;
   task automatic expect_quiet_member(input int d, input string what);
     for (int k = 0; k < requests[d].size(); k++) begin
       if (requests[d][k].cmd.op == OP_WRITE && requests[d][k].cmd.addr != EpFailRemove)
-        fail($sformatf("%s: WRITE at 0x%03h on member %0d's channel", what,
-                       requests[d][k].cmd.addr, d));
+        fail($sformatf(
+             "%s: WRITE at 0x%03h on member %0d's channel", what, requests[d][k].cmd.addr, d));
     end
   endtask
 
@@ -840,14 +915,16 @@ module tb_sched_group;
   // Tests
   // ==========================================================================
 
-  verdict_e all_pass[NumDomains] = '{VERDICT_PASS, VERDICT_PASS, VERDICT_PASS, VERDICT_PASS};
+  verdict_e all_pass [NumDomains] = '{VERDICT_PASS, VERDICT_PASS, VERDICT_PASS, VERDICT_PASS};
   verdict_e all_error[NumDomains] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR};
   verdict_e all_abort[NumDomains] = '{VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT, VERDICT_ABORT};
 
   // A group of the given members streams its tables once and every member
   // applies every entry in order, then an ordinary descriptor runs
   task automatic test_stream(input logic [3:0] members);
+    // the last member isolates past the status timeout, so the others poll
     for (int d = 0; d < NumDomains; d++) iso_cycles[d] = 10 + 17 * d;
+    iso_cycles[3] = 700;
     put_logic_desc(0, 0, members, 8'd20, 12, 1, 2, 1'b0);
     put_logic_desc(1, 0, 4'b0000, 8'd20, 4, 1, 4, 1'b1);
     start_program();
@@ -864,6 +941,16 @@ module tb_sched_group;
       if (members[d]) begin
         expect_tables(d, 0, 12, 6, $sformatf("member %0d", d));
         expect_quiet_member(d, "group stream");
+      end
+    end
+    // members waiting in WAIT_GO past STATUS_TIMEOUT read their status
+    if (members[3]) begin
+      for (int d = 0; d < 3; d++) begin
+        int polls;
+        polls = 0;
+        for (int k = 0; k < requests[d].size(); k++)
+        if (requests[d][k].cmd.op == OP_READ && requests[d][k].cmd.addr == EpStatus) polls++;
+        if (members[d] && polls == 0) fail($sformatf("no status poll by member %0d", d));
       end
     end
     if (members[0]) expect_tables(0, 0, 12, 6, "member 0", 1'b1);
@@ -894,7 +981,7 @@ module tb_sched_group;
   // A member whose isolation fails leaves before GO, GO goes to the others,
   // and they pass
   task automatic test_left_go();
-    iso_error[1] = 1'b1;
+    iso_error[1]  = 1'b1;
     iso_cycles[1] = 8;
     iso_cycles[0] = 40;
     iso_cycles[3] = 70;
@@ -913,7 +1000,8 @@ module tb_sched_group;
     expect_tables(0, 0, 8, 4, "member 0");
     expect_tables(3, 0, 8, 4, "member 3");
     for (int k = 0; k < requests[GroupChannel].size(); k++) begin
-      if (requests[GroupChannel][k].cmd.addr == EpGo && requests[GroupChannel][k].cmd.dst != 4'b1001)
+      if (requests[GroupChannel][k].cmd.addr == EpGo &&
+          requests[GroupChannel][k].cmd.dst != 4'b1001)
         fail($sformatf("GO to 0x%0h", requests[GroupChannel][k].cmd.dst));
     end
     expect_group_setup(0, 4'b1011, "GO with a member that left");
@@ -942,7 +1030,8 @@ module tb_sched_group;
     if ($countones(members) > 2) begin
       logic [3:0] last_dst;
       last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
-      if (last_dst[leaver]) fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
+      if (last_dst[leaver])
+        fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
     end else begin
       logic [3:0] last_dst;
       last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
@@ -950,7 +1039,7 @@ module tb_sched_group;
     end
   endtask
 
-  // Skips of BR-4: weight times members over the budget, a member powered
+  // Group skips: weight times members over the budget, a member powered
   // down and a single member, each reported once per member in order, each
   // followed by an ordinary descriptor that runs
   task automatic test_skips();
@@ -968,16 +1057,22 @@ module tb_sched_group;
     // skip reports come in program order, once per member, lowest first
     begin
       report_t skips[$];
-      int      expected_domain[6] = '{0, 1, 2, 1, 3, 2};
-      verdict_e expected_verdict[6] = '{VERDICT_ERROR, VERDICT_ERROR, VERDICT_ERROR,
-                                        VERDICT_NOT_RUN, VERDICT_NOT_RUN, VERDICT_ERROR};
+      int expected_domain[6] = '{0, 1, 2, 1, 3, 2};
+      verdict_e expected_verdict[6] = '{
+          VERDICT_ERROR,
+          VERDICT_ERROR,
+          VERDICT_ERROR,
+          VERDICT_NOT_RUN,
+          VERDICT_NOT_RUN,
+          VERDICT_ERROR
+      };
       foreach (events[n]) if (events[n].verdict != VERDICT_PASS) skips.push_back(events[n]);
       if (skips.size() != 6) fail($sformatf("%0d skip reports", skips.size()));
       else begin
         foreach (skips[n]) begin
           if (skips[n].domain != expected_domain[n] || skips[n].verdict != expected_verdict[n])
-            fail($sformatf("skip report %0d domain %0d verdict %0d", n, skips[n].domain,
-                           skips[n].verdict));
+            fail($sformatf(
+                 "skip report %0d domain %0d verdict %0d", n, skips[n].domain, skips[n].verdict));
         end
       end
     end
@@ -997,8 +1092,12 @@ module tb_sched_group;
     put_logic_desc(0, 1, members, 8'd20, 10, 1, 1, 1'b0);
     put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
     case (kind)
-      "link": group_fail_at = 7;
-      "axi": mem_error[SeedBase + 32'(16 * 5)] = 1'b1;
+      "link":  group_fail_at = 7;
+      "code": begin
+        group_fail_at   = 6;
+        group_fail_code = RESP_BUSY;
+      end
+      "axi":   mem_error[SeedBase+32'(16*5)] = 1'b1;
       default: ;
     endcase
     start_program();
@@ -1057,7 +1156,8 @@ module tb_sched_group;
     if (requests[GroupChannel].size() != 4) begin
       fail($sformatf("%0d group requests", requests[GroupChannel].size()));
     end else begin
-      if (requests[GroupChannel][0].cmd.addr != EpCfg2 || requests[GroupChannel][0].payload.size() != 1)
+      if (requests[GroupChannel][0].cmd.addr != EpCfg2 ||
+          requests[GroupChannel][0].payload.size() != 1)
         fail("memory configuration");
       if (requests[GroupChannel][1].cmd.addr != EpMemSetupBase ||
           requests[GroupChannel][1].payload.size() != 16)
@@ -1066,11 +1166,109 @@ module tb_sched_group;
       if (requests[GroupChannel][2].cmd.addr != EpCtrl || ctrl.kind != KIND_MEMORY ||
           ctrl.mem_enable != 8'h81 || ctrl.bg_enable != 4'h5 || !ctrl.start)
         fail("memory START");
-      if (requests[GroupChannel][3].cmd.addr != EpGo || requests[GroupChannel][3].payload[0] != 32'h1)
+      if (requests[GroupChannel][3].cmd.addr != EpGo ||
+          requests[GroupChannel][3].payload[0] != 32'h1)
         fail("memory GO");
     end
     expect_quiet_member(0, "memory group");
     expect_quiet_member(1, "memory group");
+  endtask
+
+  // A group whose weight times members does not fit beside a running session
+  // waits at the head until that session has released its weight
+  task automatic test_budget_wait();
+    pattern_cycles[0] = 60;
+    put_logic_desc(0, 0, 4'b0000, 8'd50, 8, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0110, 8'd30, 4, 1, 1, 1'b0);
+    put_logic_desc(2, 3, 4'b0000, 8'd10, 3, 1, 1, 1'b1);
+    start_program();
+    while (requests[GroupChannel].size() == 0 && results.size() == 0) @(posedge clk);
+    if (ep_state[0] != SESS_ENDED) fail("group started while the first session held its weight");
+    if (requests[3].size() != 0) fail("later descriptor admitted ahead of the waiting group");
+    wait_program(1);
+    expect_count(0, VERDICT_PASS, 1, "first session");
+    expect_members(4'b0110, all_pass, "group after the wait");
+    expect_count(3, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    expect_tables(1, 1, 4, 4, "member 1");
+    expect_tables(2, 1, 4, 4, "member 2");
+  endtask
+
+  // The lowest member, whose queues serve the group, leaves early. The others
+  // still get every entry, and its domain runs again only after the group.
+  task automatic test_leave_lead();
+    end_error_after[1] = 2;
+    put_logic_desc(0, 0, 4'b1110, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    while (ep_state[1] != SESS_ENDED) @(posedge clk);
+    end_error_after[1] = 0;
+    wait_program(1);
+    if (cfg_in_group[1] != 0) fail("domain of the lowest member admitted while the group ran");
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[1] = VERDICT_ERROR;
+      expect_members(4'b1100, expected, "lowest member leaving");
+    end
+    expect_count(1, VERDICT_ERROR, 1, "lowest member");
+    expect_count(1, VERDICT_PASS, 1, "ordinary descriptor on the lowest member's domain");
+    expect_event(events.size() - 1, 1, VERDICT_PASS, "ordinary descriptor after the group");
+    expect_tables(2, 0, 10, 10, "member 2");
+    expect_tables(3, 0, 10, 10, "member 3");
+    expect_reads_once(0, "group tables");
+  endtask
+
+  // A member with failing windows drains its fail FIFO on its own channel
+  // into the fail log, in window order, and reports FAIL; the other passes
+  task automatic test_fail_drain();
+    fail_window[2][1] = 1'b1;
+    fail_window[2][3] = 1'b1;
+    fail_window[2][4] = 1'b1;
+    put_logic_desc(0, 0, 4'b0101, 8'd20, 6, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[2] = VERDICT_FAIL;
+      expect_members(4'b0100, expected, "member with failing windows");
+    end
+    expect_count(0, VERDICT_PASS, 2, "member 0 and the ordinary descriptor");
+    if (fail_log.size() != 3) begin
+      fail($sformatf("%0d fail log entries", fail_log.size()));
+    end else begin
+      int windows[3] = '{1, 3, 4};
+      foreach (fail_log[n]) begin
+        if (fail_log[n].domain != 2 || fail_log[n].entry.window_index != 16'(windows[n]) ||
+            fail_log[n].entry.last_pattern != 16'(windows[n]) ||
+            fail_log[n].entry.signature != {32'd2, 32'hA5A5_0000 | 32'(windows[n])})
+          fail($sformatf(
+               "fail log entry %0d: domain %0d window %0d",
+               n,
+               fail_log[n].domain,
+               fail_log[n].entry.window_index
+               ));
+      end
+    end
+    if (ep_fails[2].size() != 0) fail("entries left in the member's fail FIFO");
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpFailRemove) fail("fail removal as a group write");
+    end
+  endtask
+
+  // A MEMORY group with a member whose automatic repair failed at boot is
+  // skipped with ERROR for both members, and an ordinary descriptor runs
+  task automatic test_memory_unrepaired();
+    put_memory_desc(0, 0, 4'b1100, 8'd20, 1'b0);
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_count(3, VERDICT_ERROR, 2, "boot repair and the skipped group");
+    expect_count(2, VERDICT_ERROR, 1, "skipped group");
+    expect_count(2, VERDICT_PASS, 1, "ordinary descriptor after the skip");
+    if (events.size() != 4) fail($sformatf("%0d events", events.size()));
+    if (requests[GroupChannel].size() != 0) fail("group request for a skipped group");
   endtask
 
   // ==========================================================================
@@ -1088,7 +1286,9 @@ module tb_sched_group;
     sw_start_p = 1'b0;
     sw_abort_p = 1'b0;
     dom_pwr_on = '1;
+    dom_repair_done = '1;
     group_fail_at = -1;
+    group_fail_code = RESP_OK;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1107,6 +1307,10 @@ module tb_sched_group;
       end_error_after[d] = 0;
       overflows[d] = 0;
       early_go[d] = 0;
+      cfg_in_group[d] = 0;
+      ep_next_index[d] = 0;
+      ep_failed[d] = 1'b0;
+      for (int w = 0; w < 64; w++) fail_window[d][w] = 1'b0;
       last_status[d] = '0;
     end
     cfg = '0;
@@ -1117,6 +1321,10 @@ module tb_sched_group;
     cfg.status_timeout = 16'd400;
     cfg.repair_weight = 8'd16;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream4";
+    if (test_name == "memory_unrepaired") begin
+      cfg.repair_auto_enable = 4'b1000;
+      dom_repair_done = 4'b0111;
+    end
 
     #1ps;
     rst_n = 1'b0;
@@ -1126,21 +1334,26 @@ module tb_sched_group;
     reset_records();
 
     case (test_name)
-      "stream2":     test_stream(4'b1001);
-      "stream3":     test_stream(4'b1110);
-      "stream4":     test_stream(4'b1111);
-      "slowest":     test_slowest();
-      "left_go":     test_left_go();
-      "leave3":      test_leave(4'b0111, 2);
-      "leave2":      test_leave(4'b0011, 1);
-      "skips":       test_skips();
-      "link_error":  test_group_error("link");
-      "axi_error":   test_group_error("axi");
-      "power_loss":  test_group_error("power");
-      "abort_setup": test_abort(0);
-      "abort_run":   test_abort(1);
-      "memory":      test_memory();
-      default:       fail($sformatf("unknown test %s", test_name));
+      "stream2":           test_stream(4'b1001);
+      "stream3":           test_stream(4'b1110);
+      "stream4":           test_stream(4'b1111);
+      "slowest":           test_slowest();
+      "left_go":           test_left_go();
+      "leave3":            test_leave(4'b0111, 2);
+      "leave2":            test_leave(4'b0011, 1);
+      "skips":             test_skips();
+      "link_error":        test_group_error("link");
+      "code_error":        test_group_error("code");
+      "axi_error":         test_group_error("axi");
+      "power_loss":        test_group_error("power");
+      "abort_setup":       test_abort(0);
+      "abort_run":         test_abort(1);
+      "memory":            test_memory();
+      "memory_unrepaired": test_memory_unrepaired();
+      "budget_wait":       test_budget_wait();
+      "leave_lead":        test_leave_lead();
+      "fail_drain":        test_fail_drain();
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
     wait_cycles(20);
