@@ -233,7 +233,7 @@ always @(posedge clk) begin
 
   header = pkt_hdr_t'(link_flit[0].data);
   if (por_n && rst_n && link_flit[0].valid && link_flit[0].sop && header.dst < NumDomains &&
-      sync_armed[header.dst] && !sync_seen[header.dst]) begin
+      !is_group_op(header.op) && sync_armed[header.dst] && !sync_seen[header.dst]) begin
     sync_seen[header.dst] <= 1'b1;
     if (header.op != OP_SYNC)
       fail($sformatf(
