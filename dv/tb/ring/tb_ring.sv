@@ -1155,6 +1155,9 @@ module tb_ring;
     int d;
     logic [SeqW-1:0] acked;
     d = int'(pkt.hdr.src);
+    // A returning group packet, or one whose header a fault made one, is
+    // consumed without an undeliverable pulse
+    if (pkt.hdr.dst != HostNode && is_group_op(pkt.hdr.op)) return;
     if (pkt.hdr.dst != HostNode) begin
       undeliverable_seen++;
       note($sformatf("undeliverable %s dst %0d back at the host", op_name(pkt.hdr.op), pkt.hdr.dst
