@@ -48,20 +48,16 @@ module jlb_mbist
     ST_FINISH = 3'd4
   } state_e;
 
+  // The expected word is rebuilt at the compare from its background, the
+  // inversion and the row and column bits of its address
   typedef struct packed {
-    logic [MemAddrW-1:0]  words_m1;
-    logic [MemWidthW-1:0] width_m1;
-    logic [ColBitsW-1:0]  col_bits;
-    logic [ReadLatW-1:0]  read_latency_m1;
-  } mem_geom_t;
-
-  typedef struct packed {
-    logic [MemIdxW-1:0]  memory;
     background_e         background;
+    logic                invert;
+    logic                row_bit;
+    logic                col_bit;
     logic [ElemIdxW-1:0] element;
     logic [OpIdxW-1:0]   operation;
     logic [MemAddrW-1:0] address;
-    logic [MemDataW-1:0] expected;
   } read_slot_t;
 
   localparam int unsigned NumSlots = ReadLatMax + 2;
@@ -72,11 +68,11 @@ module jlb_mbist
   // Helpers
   // ==========================================================================
 
-  function automatic logic [NumMemories-1:0] lowest_one(input logic [NumMemories-1:0] bits);
+  function automatic logic [NumMemories-1:0] lowest_memory(input logic [NumMemories-1:0] bits);
     return bits & (~bits + 1'b1);
   endfunction
 
-  function automatic logic [MemIdxW-1:0] encode_one(input logic [NumMemories-1:0] onehot);
+  function automatic logic [MemIdxW-1:0] encode_memory(input logic [NumMemories-1:0] onehot);
     logic [MemIdxW-1:0] index;
     index = '0;
     for (int i = 0; i < NumMemories; i++) begin
@@ -85,6 +81,22 @@ module jlb_mbist
       end
     end
     return index;
+  endfunction
+
+  function automatic logic [NumBackgrounds-1:0] lowest_background(
+      input logic [NumBackgrounds-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  function automatic background_e encode_background(input logic [NumBackgrounds-1:0] onehot);
+    logic [BgIdxW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumBackgrounds; i++) begin
+      if (onehot[i]) begin
+        index = index | BgIdxW'(i);
+      end
+    end
+    return background_e'(index);
   endfunction
 
   function automatic logic is_last_op(input logic [2:0] op_count_m1, input logic [OpIdxW-1:0] op);
@@ -105,44 +117,31 @@ module jlb_mbist
     return picked;
   endfunction
 
-  // ==========================================================================
-  // Setup held while idle
-  // ==========================================================================
-
-  // The endpoint refuses setup writes during a session, so a copy taken in
-  // every idle cycle is the setup of the session that starts.
-  state_e                           state_q;
-  mem_geom_t   [   NumMemories-1:0] geom_q;
-  march_elem_t [   MaxElements-1:0] elements_q;
-  logic        [      ElemIdxW-1:0] elem_count_m1_q;
-  logic        [NumBackgrounds-1:0] bg_enable_q;
-  logic                             idle;
-
-  assign idle = (state_q == ST_IDLE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geom_q          <= '0;
-      elements_q      <= '0;
-      elem_count_m1_q <= '0;
-      bg_enable_q     <= '0;
-    end else if (idle) begin
-      for (int m = 0; m < NumMemories; m++) begin
-        geom_q[m].words_m1        <= ep_mbist_setup.mems[m].words_m1;
-        geom_q[m].width_m1        <= ep_mbist_setup.mems[m].width_m1;
-        geom_q[m].col_bits        <= ep_mbist_setup.mems[m].col_bits;
-        geom_q[m].read_latency_m1 <= ep_mbist_setup.mems[m].read_latency_m1;
+  // Word of one background and address, before the width mask
+  function automatic logic [MemDataW-1:0] pattern_word(
+      input background_e background, input logic row_bit, input logic col_bit, input logic invert);
+    logic base_bit;
+    logic odd_flip;
+    unique case (background)
+      BG_CHECKER: begin
+        base_bit = row_bit ^ col_bit;
+        odd_flip = 1'b1;
       end
-      elements_q      <= ep_mbist_setup.elements;
-      elem_count_m1_q <= ep_mbist_setup.elem_count_m1;
-      bg_enable_q     <= ep_mbist_bg_enable;
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // reserved setup words and fields
-  logic unused_setup;
-  assign unused_setup = ^{ep_mbist_setup.reserved1, ep_mbist_setup.reserved0};
-  /* verilator lint_on UNUSEDSIGNAL */
+      BG_ROW_STRIPE: begin
+        base_bit = row_bit;
+        odd_flip = 1'b0;
+      end
+      BG_COL_STRIPE: begin
+        base_bit = col_bit;
+        odd_flip = 1'b1;
+      end
+      default: begin
+        base_bit = 1'b0;
+        odd_flip = 1'b0;
+      end
+    endcase
+    return {MemDataW{base_bit ^ invert}} ^ (odd_flip ? OddBits : '0);
+  endfunction
 
   // ==========================================================================
   // Address and operation generator
@@ -150,6 +149,13 @@ module jlb_mbist
 
   // The generator runs one cycle ahead of the bus: its state in one cycle is
   // what the bus shows in the next.
+  //
+  // The setup block and the enables are read from the endpoint registers
+  // with no copy. The endpoint refuses setup writes and STARTs while a
+  // session is active, and the session stays active until this engine is
+  // idle again, so they hold still through a run.
+  state_e                           state_q;
+  logic                             idle;
   logic        [   NumMemories-1:0] mem_left_q;
   logic        [NumBackgrounds-1:0] bg_left_q;
   logic        [       MemIdxW-1:0] mem_q;
@@ -169,23 +175,31 @@ module jlb_mbist
   logic                             busy_q;
   logic                             done_q;
 
+  assign idle = (state_q == ST_IDLE);
+
   // Memory and background picks
   logic        [   NumMemories-1:0] mem_pick_onehot;
   logic        [       MemIdxW-1:0] mem_pick;
-  mem_geom_t                        geom_pick;
-  logic        [   NumMemories-1:0] bg_pick_onehot;
+  mem_cfg_t                         geom_pick;
+  logic        [NumBackgrounds-1:0] bg_pick_onehot;
   logic        [NumBackgrounds-1:0] bg_source;
   logic        [NumBackgrounds-1:0] bg_left_next;
   background_e                      bg_pick;
 
-  assign mem_pick_onehot = lowest_one(mem_left_q);
-  assign mem_pick        = encode_one(mem_pick_onehot);
-  assign geom_pick       = geom_q[mem_pick];
+  assign mem_pick_onehot = lowest_memory(mem_left_q);
+  assign mem_pick        = encode_memory(mem_pick_onehot);
+  assign geom_pick       = ep_mbist_setup.mems[mem_pick];
 
-  assign bg_source       = (state_q == ST_SELECT) ? bg_enable_q : bg_left_q;
-  assign bg_pick_onehot  = lowest_one(NumMemories'(bg_source));
-  assign bg_pick         = background_e'(encode_one(bg_pick_onehot));
-  assign bg_left_next    = bg_source & ~bg_pick_onehot[NumBackgrounds-1:0];
+  assign bg_source       = (state_q == ST_SELECT) ? ep_mbist_bg_enable : bg_left_q;
+  assign bg_pick_onehot  = lowest_background(bg_source);
+  assign bg_pick         = encode_background(bg_pick_onehot);
+  assign bg_left_next    = bg_source & ~bg_pick_onehot;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved setup words and fields
+  logic unused_setup;
+  assign unused_setup = ^{ep_mbist_setup.reserved1, ep_mbist_setup.reserved0,
+                          geom_pick.reserved2, geom_pick.reserved1, geom_pick.reserved0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Step of the current cycle
   logic start;
@@ -216,7 +230,7 @@ module jlb_mbist
 
   assign element_load = (state_q == ST_SELECT) || elem_step || bg_step;
   assign elem_next    = elem_step ? elem_q + 1'b1 : '0;
-  assign element_next = elements_q[elem_next];
+  assign element_next = ep_mbist_setup.elements[elem_next];
   assign words_next   = (state_q == ST_SELECT) ? geom_pick.words_m1 : words_cur_q;
 
   // Next address within the element
@@ -249,7 +263,7 @@ module jlb_mbist
           // with no operation here.
           if (mem_left_q == '0) begin
             state_q <= ST_FINISH;
-          end else if (bg_enable_q == '0) begin
+          end else if (ep_mbist_bg_enable == '0) begin
             state_q <= ST_DRAIN;
             drain_q <= DrainW'(geom_pick.read_latency_m1) + DrainW'(2);
           end else begin
@@ -320,7 +334,7 @@ module jlb_mbist
     end else if (element_load) begin
       elem_q      <= elem_next;
       element_q   <= element_next;
-      elem_last_q <= (elem_next == elem_count_m1_q);
+      elem_last_q <= (elem_next == ep_mbist_setup.elem_count_m1);
       addr_q      <= element_next.down ? words_next : '0;
       addr_last_q <= (words_next == '0);
       op_q        <= '0;
@@ -358,37 +372,13 @@ module jlb_mbist
   logic                     issue;
   logic                     row_bit;
   logic                     col_bit;
-  logic                     base_bit;
-  logic                     odd_flip;
   logic      [MemDataW-1:0] word;
 
   assign op      = pick_op(element_q.ops, op_q);
   assign issue   = in_ops;
   assign row_bit = addr_q[4'(col_bits_cur_q)];
   assign col_bit = (col_bits_cur_q != '0) && addr_q[0];
-
-  always_comb begin
-    unique case (bg_q)
-      BG_CHECKER: begin
-        base_bit = row_bit ^ col_bit;
-        odd_flip = 1'b1;
-      end
-      BG_ROW_STRIPE: begin
-        base_bit = row_bit;
-        odd_flip = 1'b0;
-      end
-      BG_COL_STRIPE: begin
-        base_bit = col_bit;
-        odd_flip = 1'b1;
-      end
-      default: begin
-        base_bit = 1'b0;
-        odd_flip = 1'b0;
-      end
-    endcase
-  end
-
-  assign word = ({MemDataW{base_bit ^ op.invert}} ^ (odd_flip ? OddBits : '0)) & width_mask_q;
+  assign word    = pattern_word(bg_q, row_bit, col_bit, op.invert) & width_mask_q;
 
   // ==========================================================================
   // Memory bus
@@ -458,12 +448,13 @@ module jlb_mbist
   assign read_issue  = issue && !op.write;
 
   always_comb begin
-    read_new.memory     = mem_q;
     read_new.background = bg_q;
+    read_new.invert     = op.invert;
+    read_new.row_bit    = row_bit;
+    read_new.col_bit    = col_bit;
     read_new.element    = elem_q;
     read_new.operation  = op_q;
     read_new.address    = addr_q;
-    read_new.expected   = word;
   end
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
@@ -515,14 +506,20 @@ module jlb_mbist
   // Compare and fail log
   // ==========================================================================
 
-  mem_fail_entry_t read_tag;
-  read_slot_t      compare_slot;
+  // The drain keeps mem_q and width_mask_q on the memory of the slots until
+  // their last compare. Bits above the width are masked in the log.
+  mem_fail_entry_t                read_tag;
+  read_slot_t                     compare_slot;
+  logic            [MemDataW-1:0] compare_expected;
 
   assign compare_slot = slot_q[NumSlots-1];
+  assign compare_expected = pattern_word(
+      compare_slot.background, compare_slot.row_bit, compare_slot.col_bit, compare_slot.invert
+  );
 
   always_comb begin
     read_tag            = '0;
-    read_tag.memory     = compare_slot.memory;
+    read_tag.memory     = mem_q;
     read_tag.background = compare_slot.background;
     read_tag.element    = compare_slot.element;
     read_tag.operation  = compare_slot.operation;
@@ -538,7 +535,7 @@ module jlb_mbist
       .abort            (ep_mbist_abort),
       .read_valid       (slot_valid_q[NumSlots-1]),
       .read_tag         (read_tag),
-      .read_expected    (compare_slot.expected),
+      .read_expected    (compare_expected),
       .read_data        (rdata_q),
       .width_mask       (width_mask_q),
       .fail_flags       (mbist_ep_fail_flags),
