@@ -19,7 +19,7 @@ module jlb_bisr_chk
     input logic                 dom_rep_si,
     input logic                 dom_rep_update,
     input logic [          2:0] state_q,
-    input logic [ImageIdxW-1:0] len_m1_q,
+    input logic [ImageIdxW-1:0] ep_bisr_len_m1,
     input logic                 compare_q,
     input logic                 bit_wrong
 );
@@ -86,8 +86,8 @@ module jlb_bisr_chk
   a_update_after_full_match :
   assert property (@(posedge clk) disable iff (in_reset_q) dom_rep_update |->
     !bisr_ep_mismatch && !aborted_q &&
-    (shifts_q == CountW'(2) * (CountW'(len_m1_q) + 1'b1)) &&
-    (compares_q == CountW'(len_m1_q) + 1'b1) &&
+    (shifts_q == CountW'(2) * (CountW'(ep_bisr_len_m1) + 1'b1)) &&
+    (compares_q == CountW'(ep_bisr_len_m1) + 1'b1) &&
     $past(
       dom_rep_shift, 3
   ) && !$past(
@@ -110,7 +110,7 @@ module jlb_bisr_chk
 
   a_shift_count :
   assert property (@(posedge clk) disable iff (in_reset_q)
-    bisr_ep_busy |-> shifts_q <= CountW'(2) * (CountW'(len_m1_q) + 1'b1))
+    bisr_ep_busy |-> shifts_q <= CountW'(2) * (CountW'(ep_bisr_len_m1) + 1'b1))
   else $error("jlb_bisr: more than two passes of shifts");
 
   // ==========================================================================
@@ -124,9 +124,9 @@ module jlb_bisr_chk
   c_done_after_mismatch :
   cover property (@(posedge clk) disable iff (in_reset_q) bisr_ep_done_p && bisr_ep_mismatch);
   c_length_one :
-  cover property (@(posedge clk) disable iff (in_reset_q) dom_rep_update && (len_m1_q == '0));
+  cover property (@(posedge clk) disable iff (in_reset_q) dom_rep_update && (ep_bisr_len_m1 == '0));
   c_length_max :
-  cover property (@(posedge clk) disable iff (in_reset_q) dom_rep_update && (len_m1_q == '1));
+  cover property (@(posedge clk) disable iff (in_reset_q) dom_rep_update && (ep_bisr_len_m1 == '1));
   c_abort_load :
   cover property (@(posedge clk) disable iff (in_reset_q) ep_bisr_abort && (state_q == StLoad));
   c_abort_first_pass :
@@ -152,7 +152,7 @@ bind jlb_bisr jlb_bisr_chk #(
     .dom_rep_si      (dom_rep_si),
     .dom_rep_update  (dom_rep_update),
     .state_q         (state_q),
-    .len_m1_q        (len_m1_q),
+    .ep_bisr_len_m1  (ep_bisr_len_m1),
     .compare_q       (compare_q),
     .bit_wrong       (bit_wrong)
 );

@@ -43,14 +43,13 @@ module jlb_bisr
   // ==========================================================================
 
   state_e                 state_q;
-  logic   [ImageIdxW-1:0] len_m1_q;
   logic   [ImageIdxW-1:0] bit_q;
   logic   [          1:0] tail_q;
   logic                   pass_end;
   logic                   shifting;
 
   assign shifting = (state_q == ST_FIRST) || (state_q == ST_CHECK);
-  assign pass_end = shifting && (bit_q == len_m1_q);
+  assign pass_end = shifting && (bit_q == ep_bisr_len_m1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,14 +101,6 @@ module jlb_bisr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      len_m1_q <= '0;
-    end else if (state_q == ST_IDLE) begin
-      len_m1_q <= ep_bisr_len_m1;
-    end
-  end
-
   // ==========================================================================
   // Serial image
   // ==========================================================================
@@ -117,18 +108,24 @@ module jlb_bisr
   // Stage n-1 takes the serial input and passes it down, so bit k goes in at
   // shift cycle k for stage i to hold bit i. The check pass returns the bits
   // in that same order, so the bit sent is also the bit expected back.
-  logic [ImageLen-1:0] out_q;
-  logic                reload;
+  //
+  // The image is read from the endpoint register, which refuses writes while
+  // the session is active. The bit of the next shift cycle is selected one
+  // cycle ahead, so the wide mux ends in a flop.
+  logic                 image_bit_q;
+  logic                 reload;
+  logic [ImageIdxW-1:0] bit_next;
 
-  assign reload = (state_q == ST_LOAD) || ((state_q == ST_FIRST) && pass_end);
+  assign reload   = (state_q == ST_LOAD) || ((state_q == ST_FIRST) && pass_end);
+  assign bit_next = bit_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_q <= '0;
+      image_bit_q <= 1'b0;
     end else if (reload) begin
-      out_q <= ep_bisr_image;
+      image_bit_q <= ep_bisr_image[0];
     end else if (shifting) begin
-      out_q <= {1'b0, out_q[ImageLen-1:1]};
+      image_bit_q <= ep_bisr_image[bit_next];
     end
   end
 
@@ -150,7 +147,7 @@ module jlb_bisr
       si_q    <= 1'b0;
     end else if (shifting || shift_q) begin
       shift_q <= shifting;
-      si_q    <= shifting && out_q[0];
+      si_q    <= shifting && image_bit_q;
     end
   end
 
@@ -186,7 +183,7 @@ module jlb_bisr
 
   always_ff @(posedge clk) begin
     if (state_q == ST_CHECK) begin
-      port_expect_q <= out_q[0];
+      port_expect_q <= image_bit_q;
       port_bit_q    <= bit_q;
     end
     if (port_check_q) begin
