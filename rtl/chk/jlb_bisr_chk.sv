@@ -6,6 +6,7 @@
 module jlb_bisr_chk
   import jlb_pkg::*;
 #(
+    parameter int unsigned ImageLen  = RepairLenMax,
     parameter int unsigned ImageIdxW = RepairLenW
 ) (
     input logic                 clk,
@@ -15,6 +16,7 @@ module jlb_bisr_chk
     input logic                 bisr_ep_busy,
     input logic                 bisr_ep_done_p,
     input logic                 bisr_ep_mismatch,
+    input logic [ ImageLen-1:0] ep_bisr_image,
     input logic                 dom_rep_shift,
     input logic                 dom_rep_si,
     input logic                 dom_rep_update,
@@ -70,6 +72,19 @@ module jlb_bisr_chk
       end
     end
   end
+
+  // ==========================================================================
+  // Image held through a session
+  // ==========================================================================
+
+  // The controller keeps no copy of the image, so the endpoint must hold it
+  a_image_held :
+  assert property (@(posedge clk) disable iff (in_reset_q) bisr_ep_busy |-> $stable(
+      ep_bisr_image
+  ) && $stable(
+      ep_bisr_len_m1
+  ))
+  else $error("jlb_bisr: image or length changed during a session");
 
   // ==========================================================================
   // Chain ports
@@ -139,6 +154,7 @@ module jlb_bisr_chk
 endmodule
 
 bind jlb_bisr jlb_bisr_chk #(
+    .ImageLen (ImageLen),
     .ImageIdxW(ImageIdxW)
 ) u_jlb_bisr_chk (
     .clk             (clk),
@@ -148,6 +164,7 @@ bind jlb_bisr jlb_bisr_chk #(
     .bisr_ep_busy    (bisr_ep_busy),
     .bisr_ep_done_p  (bisr_ep_done_p),
     .bisr_ep_mismatch(bisr_ep_mismatch),
+    .ep_bisr_image   (ep_bisr_image),
     .dom_rep_shift   (dom_rep_shift),
     .dom_rep_si      (dom_rep_si),
     .dom_rep_update  (dom_rep_update),

@@ -8,45 +8,47 @@ module jlb_mbist_chk
 #(
     parameter int unsigned FailReadsW = MemFailReadsW
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             ep_mbist_start_p,
-    input logic                             ep_mbist_abort,
-    input logic                             ep_mbist_clear_p,
-    input logic                             mbist_ep_busy,
-    input logic                             mbist_ep_done_p,
-    input logic                             dom_mem_test_en,
-    input logic            [   MemIdxW-1:0] dom_mem_sel,
-    input logic            [  MemAddrW-1:0] dom_mem_addr,
-    input logic                             dom_mem_we,
-    input logic                             dom_mem_re,
-    input logic            [  MemDataW-1:0] dom_mem_wdata,
-    input logic            [  MemDataW-1:0] width_mask_q,
-    input logic            [           2:0] state_q,
-    input logic                             in_ops,
-    input logic                             issue,
-    input march_op_t                        op,
-    input logic                             element_down,
-    input logic            [  ElemIdxW-1:0] elem_q,
-    input logic            [    OpIdxW-1:0] op_q,
-    input logic            [  MemAddrW-1:0] addr_q,
-    input logic            [  MemAddrW-1:0] words_cur_q,
-    input logic                             element_load,
-    input logic                             addr_step,
-    input logic                             elem_step,
-    input logic                             bg_step,
-    input logic                             mem_end,
-    input logic            [    BgIdxW-1:0] bg_q,
-    input logic            [  ReadLatW-1:0] lat_cur_q,
-    input logic                             fail_read,
-    input logic                             fail_push,
-    input logic                             fail_full,
-    input logic                             fail_overflow,
-    input mem_fail_entry_t                  push_entry,
-    input logic            [FailReadsW-1:0] fail_reads,
-    input logic            [FailCountW-1:0] fail_count,
-    input logic                             fail_valid,
-    input logic                             ep_mbist_fail_remove_p
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 ep_mbist_start_p,
+    input logic                                 ep_mbist_abort,
+    input logic                                 ep_mbist_clear_p,
+    input mem_setup_t                           ep_mbist_setup,
+    input logic            [NumBackgrounds-1:0] ep_mbist_bg_enable,
+    input logic                                 mbist_ep_busy,
+    input logic                                 mbist_ep_done_p,
+    input logic                                 dom_mem_test_en,
+    input logic            [       MemIdxW-1:0] dom_mem_sel,
+    input logic            [      MemAddrW-1:0] dom_mem_addr,
+    input logic                                 dom_mem_we,
+    input logic                                 dom_mem_re,
+    input logic            [      MemDataW-1:0] dom_mem_wdata,
+    input logic            [      MemDataW-1:0] width_mask_q,
+    input logic            [               2:0] state_q,
+    input logic                                 in_ops,
+    input logic                                 issue,
+    input march_op_t                            op,
+    input logic                                 element_down,
+    input logic            [      ElemIdxW-1:0] elem_q,
+    input logic            [        OpIdxW-1:0] op_q,
+    input logic            [      MemAddrW-1:0] addr_q,
+    input logic            [      MemAddrW-1:0] words_cur_q,
+    input logic                                 element_load,
+    input logic                                 addr_step,
+    input logic                                 elem_step,
+    input logic                                 bg_step,
+    input logic                                 mem_end,
+    input logic            [        BgIdxW-1:0] bg_q,
+    input logic            [      ReadLatW-1:0] lat_cur_q,
+    input logic                                 fail_read,
+    input logic                                 fail_push,
+    input logic                                 fail_full,
+    input logic                                 fail_overflow,
+    input mem_fail_entry_t                      push_entry,
+    input logic            [    FailReadsW-1:0] fail_reads,
+    input logic            [    FailCountW-1:0] fail_count,
+    input logic                                 fail_valid,
+    input logic                                 ep_mbist_fail_remove_p
 );
 
   localparam logic [2:0] StSelect = 3'd1;
@@ -64,6 +66,19 @@ module jlb_mbist_chk
       in_reset_q <= 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Setup held through a run
+  // ==========================================================================
+
+  // The engine keeps no copy of the setup, so the endpoint must hold it
+  a_setup_held :
+  assert property (@(posedge clk) disable iff (in_reset_q) mbist_ep_busy |-> $stable(
+      ep_mbist_setup
+  ) && $stable(
+      ep_mbist_bg_enable
+  ))
+  else $error("jlb_mbist: setup block or background enable changed during a run");
 
   // ==========================================================================
   // Memory bus
@@ -282,6 +297,8 @@ bind jlb_mbist jlb_mbist_chk #(
     .ep_mbist_start_p      (ep_mbist_start_p),
     .ep_mbist_abort        (ep_mbist_abort),
     .ep_mbist_clear_p      (ep_mbist_clear_p),
+    .ep_mbist_setup        (ep_mbist_setup),
+    .ep_mbist_bg_enable    (ep_mbist_bg_enable),
     .mbist_ep_busy         (mbist_ep_busy),
     .mbist_ep_done_p       (mbist_ep_done_p),
     .dom_mem_test_en       (dom_mem_test_en),
