@@ -3569,12 +3569,12 @@ element, every address in the element's order and every operation of the element
 address. It issues one operation per cycle, with no idle cycle between operations, addresses,
 elements or backgrounds of one memory.
 
-A write drives ``B(a)`` or its inverse on ``dom_mem_wdata``. A read carries its expected word in
-a pipeline whose depth follows the read latency of the memory. The failing bits of a read are
-the registered read data XOR the expected word, limited to the data width. A read with any
-failing bit is a failing read: it sets the sticky fail flag of its memory and adds one to the
-failing read count, which saturates at ``2^24 - 1``. The flags and the count are cleared by an
-accepted START of any kind.
+A write drives ``B(a)`` or its inverse on ``dom_mem_wdata``. A read is compared in a pipeline
+whose depth follows the read latency of the memory, and its expected word is ``B(a)`` or its
+inverse, as for a write. The failing bits of a read are the registered read data XOR the
+expected word, limited to the data width. A read with any failing bit is a failing read: it sets
+the sticky fail flag of its memory and adds one to the failing read count, which saturates at
+``2^24 - 1``. The flags and the count are cleared by an accepted START of any kind.
 
 The engine run of a session starts in the cycle in which ``dom_mem_test_en`` rises and ends in the
 cycle in which it falls. Each enabled memory ``m`` takes one select cycle, in which

@@ -125,18 +125,18 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 265,435
-     - 63,984
-     - 41,033.6
+     - 252,290
+     - 58,972
+     - 38,514.4
      - +7
-     - +63.3
-     - +1,936.0
+     - +164.2
+     - +1,936.4
    * - ``jlb_domain``
-     - 41,088
-     - 10,200
-     - 6,537.2
-     - +7
-     - +199.4
+     - 37,782
+     - 8,953
+     - 5,889.6
+     - +30
+     - +240.5
      -
    * - ``jlb_sched``
      - 54,021
@@ -181,18 +181,18 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - +296.5
      -
    * - ``jlb_mbist``
-     - 6,885
-     - 2,156
-     - 1,168.2
-     - +462
-     - +380.0
+     - 5,354
+     - 1,429
+     - 808.7
+     - +296
+     - +297.7
      -
    * - ``jlb_bisr``
-     - 1,773
-     - 574
-     - 335.6
-     - +1,042
-     - +1,112.9
+     - 602
+     - 54
+     - 78.4
+     - +1,025
+     - +1,040.9
      -
    * - ``jlb_iso``
      - 229
@@ -208,6 +208,89 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - +544
      - +404.0
      - +1,971.5
+
+March Engine and Repair Chain State
+-----------------------------------
+
+The March engine reads its setup block and enables from the endpoint registers, which refuse
+writes while a session is active, and keeps no copy of them. Its read pipeline carries the
+background, the inversion and the row and column bits of each read, and the expected word is
+rebuilt from them at the compare. The repair chain controller selects each image bit from the
+endpoint's image register one cycle ahead of its shift cycle, in place of shifting its own copy
+of the image. The operation rate, the compare pipeline and the ports are unchanged.
+
+The table below compares ``make synth`` of the affected tops on the release RTL and on this
+revision, both run with two threads on the same constraints. The rows of these four tops in the
+table above are from the second run. The other units, whose RTL did not change, keep the
+figures of the release run.
+
+.. list-table:: Removal of the copied state (make synth)
+   :header-rows: 1
+   :widths: 18 18 14 12 19 19
+
+   * - Top
+     - RTL
+     - Cells
+     - Flops
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+   * - ``jlb_top``
+     - Release
+     - 265,435
+     - 63,984
+     - +7
+     - +63.3
+   * - ``jlb_top``
+     - This revision
+     - 252,290
+     - 58,972
+     - +7
+     - +164.2
+   * - ``jlb_domain``
+     - Release
+     - 41,088
+     - 10,200
+     - +7
+     - +199.4
+   * - ``jlb_domain``
+     - This revision
+     - 37,782
+     - 8,953
+     - +30
+     - +240.5
+   * - ``jlb_mbist``
+     - Release
+     - 6,885
+     - 2,156
+     - +462
+     - +380.0
+   * - ``jlb_mbist``
+     - This revision
+     - 5,354
+     - 1,429
+     - +296
+     - +297.7
+   * - ``jlb_bisr``
+     - Release
+     - 1,773
+     - 574
+     - +1,042
+     - +1,112.9
+   * - ``jlb_bisr``
+     - This revision
+     - 602
+     - 54
+     - +1,025
+     - +1,040.9
+
+Each domain holds 1,247 fewer flops. The March engine drops the 343 flops of its setup copy
+and the 384 of the six expected words in its read pipeline, and the repair chain controller
+drops the 512 image bits and the 9 length bits of its copy for the one flop of the selected
+bit. The worst ideal path of the March engine built alone is now its address step, from the
+element's order bit to the last-address flag, at +297.7 ps against +422.0 ps on the release RTL.
+The change did not touch that path, and the order bit drives more loads in the new netlist.
+``make resets`` and ``make pnr`` were not run again on this revision, so `Reset Structure`_ and
+`Layout and Sign-off`_ give the figures of the release RTL.
 
 Reset Structure
 ===============

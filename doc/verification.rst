@@ -525,7 +525,11 @@ then the fail flags, the failing read count and the fail log against the referen
 length against the specification's cycle count. ``tb_mbist_sat`` is the same bench with a 4-bit
 failing read count, so that the count reaches its maximum in a short run. ``tb_bisr`` holds a
 repair chain of settable length with an optional stuck or cut stage, and checks the shift, update
-and serial ports against the rules of the repair chain. The tests are listed below.
+and serial ports against the rules of the repair chain. Neither unit keeps a copy of the
+endpoint's setup block or repair image, so ``a_setup_held`` and ``a_image_held`` check that the
+setup block, background enable, image and length do not change while the unit is busy. In the
+unit benches they hold by the testbench's own order, and in the cluster and top-level tests
+they check the endpoint's refusal of these writes during a session. The tests are listed below.
 
 .. list-table:: March engine and repair chain tests
    :header-rows: 1
@@ -2120,6 +2124,15 @@ wall-clock times of the simulator with two jobs on a shared eight-core machine.
    * - Run time of the 27 memory tests
      - 3 min 23 s
      - all
+
+After the March engine and the repair chain controller stopped keeping copies of the endpoint's
+setup block and repair image and of the expected words of their reads, the ``mbist_*`` and
+``bisr_*`` unit tests, the cluster and memory model tests, the memory and repair top-level tests
+(``top_mem_*``, ``top_rep_*``), ``cluster_single_rinit``, ``cluster_abort_rinit`` and the four
+top-level tests of `Random Initial State`_ were run again, together with the three proofs of
+`March Engine and Repair Chain Proofs`_. All passed, with the same engine run length and fail
+records as above. The rest of ``make test``, ``make coverage`` and ``make mutants`` were not run
+again, apart from mutant M39, whose line moved.
 
 Memory Limits
 -------------
@@ -4059,8 +4072,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
-  ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (58,972 in
+  ``make synth``).
 * The repair request registers of the scheduler take the controller reset at once, not through
   the scheduler's sampled reset like its other registers. The reset structure query finds no
   path from them to a register reset by ``por_n`` alone.

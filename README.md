@@ -114,10 +114,14 @@ through `bash .ci/run` on a clean clone of the release with an empty `HOME`. `ma
 `make resets` ran on the release's RTL. Only the minimum delays of the unit constraints changed
 after `make synth`, and synthesis does not time hold. `make pnr` ran on the release's RTL with
 the top constraints as they are now, and its gate-level step was rerun after a probe point was
-added to the testbench (Known issues). Later commits changed only documents. The synthesis
-document gives the details of
-`make synth`, `make resets` and `make pnr`, and the verification document those of the other
-targets.
+added to the testbench (Known issues). After the release, the March engine and the repair chain
+controller stopped keeping copies of the endpoint's setup block and repair image and of the
+expected words of their reads. For that change `make lint`, the memory BIST unit, cluster and
+memory top-level tests, the three memory BIST proofs and `make synth` of `jlb_top`,
+`jlb_domain`, `jlb_mbist` and `jlb_bisr` were run again, and the two synthesis rows below come
+from that run. The other figures were not measured again. Apart from that change, later commits
+changed only documents. The synthesis document gives the details of `make synth`, `make resets`
+and `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -134,8 +138,8 @@ targets.
 | Lint runs, tests, mutants, proofs | 20 of 20, 292 of 292 (no known failures), 38 of 38 (35 killed, 2 proved equivalent, 1 waived), 26 of 26 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches, over 265 of the 267 runs (Known issues) | 90% per unit | `make coverage` |
 | Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +63.3 ps on `clk` (+7 ps by the layout estimate) and +1,936.0 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 265,435 cells, 63,984 flops | none | `make synth` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 252,290 cells, 58,972 flops (release: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 24,658 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
 | Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +635.9 ps and +32.4 ps, BC +1,111.4 ps and +21.4 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
@@ -172,8 +176,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Only `top_keyoff_one` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
-  `make synth`). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (58,972 in
+  `make synth`).
 - The repair request registers of the scheduler take the controller reset at once, not through
   the scheduler's sampled reset like its other registers. The reset structure query finds no
   path from them to a register reset by `por_n` alone.
