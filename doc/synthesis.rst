@@ -283,14 +283,17 @@ figures of the release run.
      - +1,025
      - +1,040.9
 
-Each domain holds 1,247 fewer flops. The March engine drops the 343 flops of its setup copy
-and the 384 of the six expected words in its read pipeline, and the repair chain controller
-drops the 512 image bits and the 9 length bits of its copy for the one flop of the selected
-bit. The worst ideal path of the March engine built alone is now its address step, from the
-element's order bit to the last-address flag, at +297.7 ps against +422.0 ps on the release RTL.
-The change did not touch that path, and the order bit drives more loads in the new netlist.
-``make resets`` and ``make pnr`` were not run again on this revision, so `Reset Structure`_ and
-`Layout and Sign-off`_ give the figures of the release RTL.
+Each domain holds 1,247 fewer flops. The March engine drops the 343 flops of its setup copy and
+the 384 of the six expected words in its read pipeline, and the repair chain controller drops
+the 512 image bits and the 9 length bits of its copy for the one flop of the selected bit. The
+worst ideal path of the March engine built alone is now its address step, from the element's
+order bit to the last-address flag, at +297.7 ps against +422.0 ps on the release RTL. The
+change did not touch that path, and the order bit drives more loads in the new netlist.
+``make resets-query`` on the ``jlb_top`` netlist of this revision passes with 21,182 reset and
+set pins, against 24,658 on the release RTL. All of the difference is in flops behind the
+cluster reset synchronizers, and the 6,859 input sources of ``por_n`` registers are unchanged,
+none refused. The tables of `Reset Structure`_ keep the figures of the release RTL. ``make pnr``
+was not run again, so `Layout and Sign-off`_ also gives the figures of the release RTL.
 
 Reset Structure
 ===============

@@ -2127,12 +2127,13 @@ wall-clock times of the simulator with two jobs on a shared eight-core machine.
 
 After the March engine and the repair chain controller stopped keeping copies of the endpoint's
 setup block and repair image and of the expected words of their reads, the ``mbist_*`` and
-``bisr_*`` unit tests, the cluster and memory model tests, the memory and repair top-level tests
-(``top_mem_*``, ``top_rep_*``), ``cluster_single_rinit``, ``cluster_abort_rinit`` and the four
-top-level tests of `Random Initial State`_ were run again, together with the three proofs of
-`March Engine and Repair Chain Proofs`_. All passed, with the same engine run length and fail
-records as above. The rest of ``make test``, ``make coverage`` and ``make mutants`` were not run
-again, apart from mutant M39, whose line moved.
+``bisr_*`` unit tests, every test of ``dv/tb/cluster``, ``dv/tb/memmodel`` and ``dv/tb/top``,
+``cluster_single_rinit``, ``cluster_abort_rinit`` and the four top-level tests of
+`Random Initial State`_ were run again, together with the three proofs of
+`March Engine and Repair Chain Proofs`_ and the memory BIST mutants M35, M37 and M39. All
+passed, with the same engine run length and fail records as above. The tests of the other
+benches, whose file lists hold none of the changed RTL, and ``make coverage`` were not run
+again.
 
 Memory Limits
 -------------

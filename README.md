@@ -116,12 +116,14 @@ after `make synth`, and synthesis does not time hold. `make pnr` ran on the rele
 the top constraints as they are now, and its gate-level step was rerun after a probe point was
 added to the testbench (Known issues). After the release, the March engine and the repair chain
 controller stopped keeping copies of the endpoint's setup block and repair image and of the
-expected words of their reads. For that change `make lint`, the memory BIST unit, cluster and
-memory top-level tests, the three memory BIST proofs and `make synth` of `jlb_top`,
-`jlb_domain`, `jlb_mbist` and `jlb_bisr` were run again, and the two synthesis rows below come
-from that run. The other figures were not measured again. Apart from that change, later commits
-changed only documents. The synthesis document gives the details of `make synth`, `make resets`
-and `make pnr`, and the verification document those of the other targets.
+expected words of their reads. For that change `make lint`, `make elab`, the March engine and
+repair chain unit tests, every cluster, memory model and top-level test, the three memory BIST
+proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and `jlb_bisr`, and
+`make resets-query` on that `jlb_top` netlist were run again, and all passed. The two synthesis
+rows and the reset structure row below come from those runs, and the other figures were not
+measured again. Apart from that change, later commits changed only documents. The synthesis
+document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
+document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -140,7 +142,7 @@ and `make pnr`, and the verification document those of the other targets.
 | Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 252,290 cells, 58,972 flops (release: 265,435 and 63,984) | none | `make synth` |
-| Reset structure query of `jlb_top` | 24,658 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Reset structure query of `jlb_top` | 21,182 reset and set pins (release: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
 | Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +635.9 ps and +32.4 ps, BC +1,111.4 ps and +21.4 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
 | Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 20,667 | none | `make pnr` |
