@@ -2133,7 +2133,9 @@ setup block and repair image and of the expected words of their reads, the ``mbi
 `March Engine and Repair Chain Proofs`_ and the memory BIST mutants M35, M37 and M39. All
 passed, with the same engine run length and fail records as above. The tests of the other
 benches, whose file lists hold none of the changed RTL, and ``make coverage`` were not run
-again.
+again. A coverage run of ``dv/coverage/run.py`` over ``dv/tb/mbist/tests.txt`` alone, with the
+exclusions applied, covers every line and branch of ``jlb_mbist``, ``jlb_mbist_log``,
+``jlb_mbist_fail_fifo`` and ``jlb_bisr``.
 
 Memory Limits
 -------------
