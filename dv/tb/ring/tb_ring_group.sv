@@ -148,6 +148,7 @@ module tb_ring_group;
 
   req_t                     reqs                    [          $];
   longint                   first_cycle_after_reset;
+  int                       sim_edges;
   int                       shown                   [NumChannels];
   int                       g_node_logs_group       [ NumDomains] [$];
   int                       g_node_logs_unicast     [ NumDomains] [$];
@@ -292,7 +293,9 @@ module tb_ring_group;
 
   always @(posedge clk) begin
     int id;
-    if (!rst_n && host_chan_req_ready != '0) fail("a beat was taken during reset");
+    // From a random start the flops take their reset at the first edge
+    if (!rst_n && sim_edges > 0 && host_chan_req_ready != '0) fail("a beat was taken during reset");
+    sim_edges++;
     if (!rst_n) begin
       next_group_seq = '0;
       sync_mask_ref = '0;
@@ -567,6 +570,7 @@ module tb_ring_group;
     may_fail_group = 0;
     offer_in_reset = 0;
     first_valid = '0;
+    sim_edges = 0;
     rst_n = 1'b0;
     wait_cycles(5);
     @(negedge clk);
