@@ -209,6 +209,30 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - +404.0
      - +1,971.5
 
+After the group channel was added to the ring host, ``jlb_snet_host`` alone was synthesized
+again with ``make synth SYNTH_ONLY=jlb_snet_host`` on two threads. Its figures are in the table
+below. The other rows were not run again. In ``jlb_top`` the group channel is held idle until
+the scheduler drives it, so a run of the whole block would not yet time the group logic.
+
+.. list-table:: Ring host with the group channel (make synth SYNTH_ONLY=jlb_snet_host)
+   :header-rows: 1
+   :widths: 18 12 11 13 14 16 16
+
+   * - Top
+     - Cells
+     - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+     - WNS tck (ps)
+   * - ``jlb_snet_host``
+     - 31,543
+     - 8,282
+     - 4,862.4
+     - +25
+     - +34.1
+     -
+
 Reset Structure
 ===============
 
