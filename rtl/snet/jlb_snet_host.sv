@@ -72,9 +72,9 @@ module jlb_snet_host
   logic                                           ext_cpl_done_p;
   logic                                           grp_tx_reject;
 
-  // Retry settings are registered before they reach the five windows. They
-  // are static while requests are outstanding, and the flop takes the
-  // register block's wires off the resend decision path.
+  // Retry settings reach the five windows through a flop, so a change takes
+  // effect one cycle later and the register block's wires stay off the
+  // resend decision path.
   logic        [  AttemptW-1:0]                   attempt_limit_q;
   logic        [  TimeoutW-1:0]                   response_timeout_q;
 
