@@ -4230,6 +4230,8 @@ The rules above leave the cases below open. The host decides them as follows.
 * The channel round-robin runs over the six channels, and the resend round-robin over
   destinations 0 to 3 and then the group window.
 * Bits 10:4 of a response ``addr`` field are not checked by the host.
+* A returning group packet to all four members carries ``dst`` 15, the host's own node number,
+  and is dropped with the malformed responses, also without ``host_regs_undeliverable_p``.
 
 Group Channel Ports
 -------------------
