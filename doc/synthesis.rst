@@ -295,6 +295,30 @@ cluster reset synchronizers, and the 6,859 input sources of ``por_n`` registers 
 none refused. The tables of `Reset Structure`_ keep the figures of the release RTL. ``make pnr``
 was not run again, so `Layout and Sign-off`_ also gives the figures of the release RTL.
 
+After the group channel was added to the ring host, ``jlb_snet_host`` alone was synthesized
+again with ``make synth SYNTH_ONLY=jlb_snet_host`` on two threads. Its figures are in the table
+below. The other rows were not run again. In ``jlb_top`` the group channel is held idle until
+the scheduler drives it, so a run of the whole block would not yet time the group logic.
+
+.. list-table:: Ring host with the group channel (make synth SYNTH_ONLY=jlb_snet_host)
+   :header-rows: 1
+   :widths: 18 12 11 13 14 16 16
+
+   * - Top
+     - Cells
+     - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+     - WNS tck (ps)
+   * - ``jlb_snet_host``
+     - 31,543
+     - 8,282
+     - 4,862.4
+     - +25
+     - +34.1
+     -
+
 Reset Structure
 ===============
 
