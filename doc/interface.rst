@@ -489,6 +489,7 @@ per cycle and never stalls the node.
 
 A packet with a good CRC is well formed when its destination equals ``DomainId``, its opcode is
 WRITE, READ or SYNC, and its payload count equals ``len`` for WRITE and zero for READ and SYNC.
+GWRITE and GSYNC follow `Endpoint Group Rules`_.
 A packet with more than 16 payload words, or one that finds the receive buffer full, is treated
 as having a bad CRC. A ``sop`` inside a packet abandons the packet in progress.
 
@@ -781,7 +782,7 @@ Node
 A node removes the packets addressed to it and inserts its endpoint's responses. The decision is
 taken on the header. A packet whose ``dst`` equals ``NodeId`` while ``dom_pwr_on`` is high goes
 to ``node_ep_rx_flit``, word by word, and leaves the ring. All other words pass to
-``ring_out_flit``.
+``ring_out_flit``. Group packets follow `Group Delivery at the Node`_.
 
 The endpoint presents the head word of its transmit queue on ``ep_node_tx_flit`` and offers a
 packet only when all of it is buffered. The node starts an insertion when ``sop`` is offered, no
@@ -812,6 +813,9 @@ The node timing is listed below.
    * - Word on ``ring_in_flit`` of a packet for this node
      - Same word on ``node_ep_rx_flit``
      - 1
+   * - Word on ``ring_in_flit`` of a group packet for a lower member
+     - Same word on ``node_ep_rx_flit`` and on ``ring_out_flit``
+     - 1, plus the words waiting in the FIFO on ``ring_out_flit``
    * - ``node_ep_tx_ready`` with ``ep_node_tx_flit.valid``
      - Popped word on ``ring_out_flit``
      - 1
@@ -1011,6 +1015,9 @@ because the ring testbench drives it from a register model.
    * - ``link_ep_wr_last``
      - out
      - High with the last word of a WRITE.
+   * - ``link_ep_wr_group``
+     - out
+     - High with every word of a GWRITE, low with every word of a WRITE.
    * - ``ep_link_wr_code``
      - in
      - Code of the whole WRITE, valid in the cycle after ``link_ep_wr_last``.
@@ -1145,6 +1152,13 @@ given in the table below.
      - ``seed_count[1:0]``, ``golden_count[9:8]``, ``seq_busy[16]``, ``seq_stall[17]``,
        ``cmp_idle[18]``
      - 0x40000
+     -
+   * - 0x036
+     - EP_GO
+     - WO
+     - ``go[0]``. Starts a group session waiting in WAIT_GO (`Group Writes to the Registers`_).
+       Reads zero.
+     -
      -
    * - 0x038
      - EP_FAIL_HEAD0
@@ -4110,7 +4124,10 @@ A GWRITE completes in the cycle its code arrives and a GSYNC two cycles after it
 the per-destination requests do, and the group acknowledgement never covers a GWRITE whose code
 is not yet known. The trailer code of a STATUS is the most severe code of every WRITE and GWRITE
 completed since the previous STATUS header left. A GSYNC makes a STATUS pending even before the
-first SYNC.
+first SYNC, and it also counts as that first SYNC for STATUS caused by a status change. A member
+whose own channel has sent nothing since its reset therefore reports WAIT_GO and its later
+status changes without being polled. The host ignores the per-destination acknowledgement of
+such a STATUS, because it lies outside an empty window.
 
 Group Writes to the Registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4119,17 +4136,21 @@ A GWRITE writes the registers of `Endpoint Registers`_ with the same checks and 
 with the three exceptions below.
 
 * A START applied from a GWRITE starts a group session. Once its domain is isolated, a group
-  session enters WAIT_GO instead of starting the sequencer or the March engine.
+  session enters WAIT_GO instead of starting the sequencer or the March engine. A START of kind
+  REPAIR from a GWRITE is refused with ``RESP_REFUSED``, because every domain has its own repair
+  image.
 * ``EP_GO`` (0x036, write only, reads zero) with bit 0 set, applied from a GWRITE or a WRITE,
   moves a session in WAIT_GO to RUN and starts the sequencer or engine in the next cycle, as the
-  isolation does in a session of one domain. In any other state it is ignored and answered with
-  ``RESP_OK``.
+  isolation does in a session of one domain. In any other state, or with bit 0 clear, it is
+  ignored and answered with ``RESP_OK``.
 * The endpoint keeps a group member flag. It is set by an applied GWRITE to ``EP_CFG0`` to
   ``EP_CFG2``, to a mask word or to a setup block word, and cleared by an applied WRITE to any
   of them, by entry to ENDED and by the endpoint's reset. A GWRITE to ``EP_SEED_PUSH`` or
   ``EP_GOLDEN_PUSH`` while the flag is clear is answered with ``RESP_OK`` and not applied, and
   the buffers do not change. This lets a member that has left its group discard the entries
-  still on their way to it.
+  still on their way to it. The staging registers ``EP_SEED_LO``, ``EP_SEED_HI`` and
+  ``EP_GOLDEN_LO`` are written by such a GWRITE as usual, since every push writes them again. A
+  group write refused with ``RESP_BUSY`` is not applied and leaves the flag unchanged.
 
 The session states gain WAIT_GO, listed below with the states it connects.
 
@@ -4146,9 +4167,12 @@ The session states gain WAIT_GO, listed below with the states it connects.
        condition enters RESTORE, as in a session of one domain.
    * - WAIT_GO
      - 6
-     - The domain is isolated and every clock enable of the sequencer is low. An applied GO
-       enters RUN and raises ``ep_seq_start_p`` or ``ep_mbist_start_p`` in the next cycle. A
-       stop condition enters RESTORE. The status word changes, so a STATUS is pending.
+     - The domain stays isolated and the sequencer and March engine are not started, so no
+       shift or capture pulse is given and ``dom_scan_en`` stays low. ``dom_clk_en`` keeps its
+       outside-test value, as in ISOLATE. An applied GO enters RUN and raises
+       ``ep_seq_start_p`` or ``ep_mbist_start_p`` in the next cycle. A stop condition enters
+       RESTORE with no engine abort, since no engine was started. The status word changes, so a
+       STATUS is pending.
 
 Host Group Rules
 ----------------
@@ -4376,6 +4400,17 @@ The cases below meet in the group stream.
      - The abort wins. GO is not sent.
    * - Two group requests with different masks in the window
      - Each retires when every member of its own mask has acknowledged it.
+   * - A GWRITE and a WRITE complete between two STATUS headers
+     - One STATUS carries both acknowledgements, and its code is the most severe of the two.
+   * - A duplicate GWRITE after a STATUS lost with a refusal code
+     - The duplicate is acknowledged with ``RESP_OK``, so the group entry completes with OK.
+       The refused word was not applied, and the member's own status word shows what followed
+       (an overflow during a session ends it with ERROR).
+   * - GO and a stop condition in the same cycle in WAIT_GO
+     - The stop condition wins. RESTORE is entered and GO is ignored.
+   * - An abort in WAIT_GO
+     - RESTORE, then ENDED with ABORT. No shift pulse is given and the domain returns to function
+       through the normal reset path.
 
 Requests that Meet
 ==================
