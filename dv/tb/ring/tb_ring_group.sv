@@ -121,7 +121,8 @@ module tb_ring_group;
           end
         end
         ep_link_status_req_p[d] <= 1'b0;
-        if (status_period > 0 && --wait_left <= 0) begin
+        wait_left--;
+        if (status_period > 0 && wait_left <= 0) begin
           ep_link_status_req_p[d] <= 1'b1;
           wait_left = status_period / 2 + $urandom_range(status_period, 0);
         end

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 46
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top jlb_snet_ring_group_formal -G CleanRing=1 -G CompleteCycle=42 -DFORMAL jlb_pkg.sv jlb_snet_node.sv jlb_ep_link.sv jlb_snet_ring_group_formal.sv
+prep -top jlb_snet_ring_group_formal
+
+[files]
+../../../rtl/common/jlb_pkg.sv
+../../../rtl/snet/jlb_snet_node.sv
+../../../rtl/ep/jlb_ep_link.sv
+jlb_snet_ring_group_formal.sv
