@@ -2209,7 +2209,7 @@ module tb_cluster;
         while (dom_iso_req) @(negedge clk);
         repeat (4) @(negedge clk);
         outside_check = 1'b1;
-        words = {32'h1, 32'h2, 32'h3};
+        words = {32'h1, 32'h2, 32'h3, 32'h4, 32'h5};
         group_write(EpSeedLo, words);
         expect_group_code(RESP_OK, "group push after ENDED");
         expect_buffers(0, 0, "group push after ENDED");
