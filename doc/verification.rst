@@ -861,6 +861,78 @@ The host sends WRITEs back to back at one word per cycle, and every node passes 
 packets without a gap. With 3-word WRITEs the host link runs at 1.0 words per cycle, against the
 20/38 (0.53) that four domains reseeding every pattern need.
 
+Group Ring Bench
+----------------
+
+The testbench ``tb_ring_group`` checks group delivery on the ring of four nodes and four
+endpoint links of ``tb_ring``, with the same register models and fault injectors, and with a
+stand-in for the host written from the interface specification, sections Host Rules and Host
+Group Rules. The stand-in keeps a window of four requests for each destination and one for
+the group stream. It sends SYNC and GSYNC first, counts a member's group acknowledgement only
+once it reports GSYNC + 1, retires a group entry when every powered member of its mask has
+acknowledged it, and resends on NACK and after a timeout of 400 cycles. It consumes every packet
+that returns to it. The real host is not used, so the bench does not depend on its group channel.
+
+The reference checks are listed below. They are written from the specification and never read
+design state.
+
+.. list-table:: Group ring checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Application
+     - Every GWRITE is applied by every member that was powered when it entered the window, once,
+       in window order, with its address, data and ``link_ep_wr_group`` high, and by no other
+       endpoint. Every WRITE is applied as in `Ring Checks`_, with ``link_ep_wr_group`` low.
+   * - Removal
+     - No group word leaves a powered node that is the highest member of the packet's mask.
+       A group packet returns to the host only when its highest member is powered down.
+   * - Responses
+     - STATUS and NACK carry zero in ``addr`` bits 10:4 and RDATA has ``addr`` 0.
+   * - End of test
+     - Every request has been applied by every endpoint that had to apply it.
+
+``jlb_snet_node_chk``, ``jlb_snet_ring_chk`` and ``jlb_ep_link_chk`` are bound in every run.
+The tests are listed below.
+
+.. list-table:: Group ring tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Tests
+     - What it checks
+     - Stimulus
+   * - ``ring_group_rules_1``
+     - GSYNC opening the group space at 5 with STATUS before any SYNC, GWRITE in sequence,
+       duplicate with ``RESP_OK``, out of sequence dropped with no response, a refused word's
+       code, NACK with both acknowledgements, SYNC and WRITE in their own space, a GSYNC to
+       another mask, a GWRITE of length 0 with ``RESP_BAD_LEN``
+     - Hand-built packets to mask ``0110``, each followed by a check of the responses
+   * - ``ring_group_random_1``, ``_2``
+     - The group ring checks above
+     - 300 writes, 60% or 90% GWRITEs of 1 to 16 words to random masks of two to four
+       members, the rest WRITEs of 1 to 4 words. STATUS requests of the register models in
+       ``_2``.
+   * - ``ring_group_crc_1``, ``_2``
+     - The same under bit errors
+     - One flip per 65536 / rate packets of every type on every link (rate 3000 and 8000)
+   * - ``ring_group_power_1``
+     - Bypass of a powered-down highest member (the packet returns to the host) and of a
+       powered-down lower member, GSYNC before a member whose power returned
+     - Masks ``1010`` with node 3 down, ``0110`` and ``1011`` with node 1 down, then random
+       traffic with all powered
+   * - ``ring_group_reset_1``, ``_2``
+     - Reset in mid-traffic, a GSYNC header in the first cycle after the reset answered by every
+       member with group acknowledgement 4, then random traffic
+     - Random traffic with bit errors, reset after 800 to 3,000 cycles
+   * - ``ring_group_proof_sim_1``, ``_2``
+     - The harness of `Group Delivery`_ in the simulator with its concurrent assertions: seven
+       group writes with a window of three, applied once and in order by both members, and the
+       clean ring of the proof
+     - Bit errors on 10% and 30% of the cycles of each link for 1,500 cycles, then none
+
 Domain Cluster Testbench
 ========================
 
@@ -932,6 +1004,28 @@ the datapath, the isolation controller and the common blocks to the cluster buil
    * - ``jlb_cmp_fail_fifo_chk``
      - Count within depth and equal to the index distance, no pop when empty, empty after
        START.
+
+Group Sessions in the Cluster
+-----------------------------
+
+With ``+group`` the driver sends the configuration, the mask or setup block, the seeds and
+goldens, START and GO as GWRITEs to the member mask (``+group_mask``, default ``0011``). A
+stand-in for the host's group channel places them on the link into the domain between the host's
+packets, keeps a group window of four with GSYNC first, resends on NACK and after 600 cycles, and
+consumes the group packets that return past node 0, which is never the highest member. A share
+of the group packets can leave with a corrupted CRC (``+group_corrupt``, percent). Fail FIFO
+reads and removals, status polls and the code checks stay on channel 0 of the host. The group
+setup of a session waits for every request of channel 0 to complete, because the two streams
+are not ordered.
+
+After the group START the driver waits for a STATUS that shows WAIT_GO, which must reach the
+host within 2,000 cycles without a READ. It checks that no shift pulse and no memory test cycle
+has happened, waits a random 0 to ``+go_delay`` cycles (default 100) while checking that the
+domain stays isolated and unclocked by the sequencer, and sends GO. Every other check of the
+session, and the expected values from the model, are those of the same case without ``+group``.
+With ``+group_cut=N`` the controller reset is applied at shift pulse ``N`` of the first session,
+the stand-in restarts with a GSYNC whose header is on the link in the first cycle after the
+reset, and the session then runs again from its start.
 
 Cluster Tests
 -------------
@@ -1013,6 +1107,40 @@ Every test runs several sessions back to back on the same domain. The tests are 
    * - ``cluster_random0`` to ``3``
      - Mixed configurations
      - Random ``P``, ``L``, ``D``, ``S``, ``W``, ``R``, modes and masks
+     - Model goldens, scan monitor
+   * - ``cluster_group_single``, ``_reseed``, ``_windows``, ``_timing_l32``, ``_late_seed``,
+       ``_fault_fail``, ``_fault_drain``, ``_random0``, ``_random1``, ``_all_members``
+     - The cases of the same names as group sessions, with WAIT_GO and GO. A member flag set by
+       the group configuration lets the group pushes through, and a BUSY write of its own
+       channel leaves it set (``_codes``).
+     - As the cases named, over the group stream. Corrupted group packets in ``_fault_drain``
+       (5%), ``_random0`` (10%) and ``_random1`` (15%, GO delayed up to 400 cycles). Mask
+       ``1111`` in ``_all_members``.
+     - Model goldens, scan monitor, `Group Sessions in the Cluster`_
+   * - ``cluster_group_abort``, ``_abort_states``, ``_codes``
+     - Abort in every session state, including WAIT_GO and GO arriving after the abort, and the
+       completion codes, in group sessions
+     - As ``cluster_abort``, ``cluster_abort_states`` and ``cluster_codes``
+     - Scan monitor, verdicts, codes
+   * - ``cluster_group_mem_pass``, ``_mem_stuck``, ``_mem_abort``
+     - MEMORY sessions wait in WAIT_GO and start the March engine only after GO
+     - As ``cluster_mem_pass``, ``cluster_mem_stuck`` and ``cluster_mem_abort``, setup block
+       and START over the group stream
+     - Memory model, fail log
+   * - ``cluster_group_rules``
+     - Group pushes after reset, after an own configuration write and after ENDED are
+       acknowledged with ``RESP_OK`` and not applied, and applied after a group configuration
+       write. A GWRITE to a mask without node 0, sent with the seq that node 0 expects, is not
+       applied. GO in IDLE and in ISOLATE is ignored, an abort in WAIT_GO ends with ABORT and no
+       shift pulse, a REPAIR START from a GWRITE is refused, and a full group session started
+       by a GO from channel 0 uses three seeds and three goldens.
+     - Directed, ``EP_BUFFERS``, ``EP_STATUS`` and ``EP_CFG1`` read on channel 0
+     - Buffer counts, states, STATUS codes
+   * - ``cluster_group_reset_1``, ``_2``
+     - Controller reset in mid-session, GSYNC header in the first cycle after it, then the whole
+       session again with the model's results
+     - ``random1`` cut at shift pulse 60, ``reseed`` cut at pulse 200 with 10% corrupted group
+       packets
      - Model goldens, scan monitor
 
 Pattern Time
@@ -2297,9 +2425,10 @@ it exits non-zero unless every proof passed. A proof passes only when the engine
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the three ring delivery proofs, the crossing's progress proof
+Every proof is unbounded except the five ring delivery proofs, the crossing's progress proof
 and the March engine's address order proof, which are bounded model checks to the depth given in
-`Ring Delivery`_, `Handshake Crossing`_ and `March Engine and Repair Chain Proofs`_. The FIFO,
+`Ring Delivery`_, `Group Delivery`_, `Handshake Crossing`_ and `March Engine and Repair Chain
+Proofs`_. The FIFO,
 node, endpoint buffer, isolation, crossing, request length, repair update and fail count proofs use
 ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
 depth applies. The admission, compaction, MISR and unlock proofs use
@@ -2347,15 +2476,21 @@ minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
      - ``snet_node``
      - Passing words leave in order and exactly once, with their sop and eop, and at most
        seven are held in the node. Words of a packet for the node reach the endpoint one cycle
-       later, unchanged, and are never forwarded. While ``dom_pwr_on`` is low at a header the
-       packet is forwarded, and no insertion starts. Inserted words leave in order and exactly
-       once. The output never nests a packet in another or splits one, and the zero end word
-       appears only after the endpoint dropped a packet.
+       later, unchanged, and are never forwarded. A group packet (node 2 as a member below,
+       at or above the highest member, or outside the mask) reaches the endpoint of a powered
+       member one cycle later, is removed by the highest powered member and passed by every
+       other node. While ``dom_pwr_on`` is low at a header the packet is forwarded, and no
+       insertion starts. Inserted words leave in order and exactly once. The output never nests
+       a packet in another or splits one, and the zero end word appears only after the
+       endpoint dropped a packet.
      - Pass
-     - 186 s
+     - 331 s
      - ``a_pass_order``, ``a_pass_in_flight``, ``a_rx_exact``, ``a_tx_word``,
        ``a_closing_word``, ``a_out_framing``, ``a_out_not_split``,
-       ``a_bypass_inserts_nothing``, in the ring and top-level tests
+       ``a_bypass_inserts_nothing``, ``a_pass_rule``, ``a_group_last_member_removes``,
+       ``a_group_lower_member_passes``, ``a_group_other_passes``,
+       ``a_group_member_delivers``, ``a_group_other_no_delivery``, in the ring, group ring and
+       top-level tests
    * - Ring of ``jlb_snet_host``, two ``jlb_snet_node`` and two ``jlb_ep_link``
      - ``snet_ring_far``, ``snet_ring_near`` (depth 37), ``snet_ring_clean`` (depth 60)
      - A write is applied only at its destination, at most once and in order, and exactly
@@ -2367,6 +2502,18 @@ minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
      - ``a_apply_own_node``, ``a_apply_once_in_order``, ``a_apply_when_due``,
        ``a_expected_seq`` of ``jlb_snet_ring_chk`` and ``a_cpl_in_order``,
        ``a_cpl_error_clean`` of ``jlb_snet_host_chk``, in the ring and top-level tests
+   * - Ring of a stand-in group sender, two ``jlb_snet_node`` and two ``jlb_ep_link``
+     - ``snet_ring_group`` (depth 34), ``snet_ring_group_clean`` (depth 46)
+     - Every group write is applied by both members exactly once, in order, as a group write,
+       and only once sent. On the clean ring the highest member removes every group packet
+       and both members have applied all three writes by cycle 42 (`Group Delivery`_).
+     - Pass, bounded
+     - 161 s, 25 s
+     - ``a_apply_once_in_order``, ``a_apply_when_due``, ``a_group_expected_seq`` of
+       ``jlb_snet_ring_chk``, ``a_group_write_applied`` and ``a_group_flag_stream`` of
+       ``jlb_ep_link_chk``, ``a_group_last_member_removes`` of ``jlb_snet_node_chk``, in the
+       group ring tests. The harness holds each property also as a concurrent assertion,
+       run in ``ring_group_proof_sim_1`` and ``_2``.
    * - ``jlb_ep_regs``
      - ``ep_buf_push_full``
      - Neither the seed nor the golden buffer is ever pushed while full (`Endpoint Buffers`_).
@@ -2716,6 +2863,52 @@ endpoint link layer, and by the ring delivery section of ``jlb_snet_host_chk``. 
 checker keeps its own CRC check, packet queue and expected sequence number per the endpoint
 receive rules. The link between a channel's request and the endpoint's write, and the
 completion bound, are checked only by the proofs.
+
+Group Delivery
+--------------
+
+The group delivery proofs join nodes 0 and 1 and two endpoint link layers in a ring with a
+stand-in for the host's group channel (``dv/formal/snet_ring``), because the host's group
+channel is not part of the proof. The stand-in is written from the host group rules of the
+interface specification. It sends GSYNC(0) to mask ``0011`` and then three one-word GWRITEs with
+seq 1 to 3, each carrying its write number in bits 2:0, with a group window of two and GSYNC as
+a barrier. It counts a member's acknowledgement once the member has reported 1, retires the
+oldest entry when both counted acknowledgements have passed it, resends from a counted member's
+acknowledgement on NACK (from the oldest entry otherwise) and from the oldest entry after 24
+cycles without a retirement. The register side of each endpoint is replaced by constants as in
+`Ring Delivery`_, the links corrupt as there, and the reset is asserted in the first cycle only.
+
+``snet_ring_group`` runs with corruption to depth 34. That covers the GSYNC round trip through
+both members, the first two GWRITEs applied by both, and corruption of any word in that time
+with the NACK resends it starts, but not a resend by timeout. ``snet_ring_group_clean`` runs
+without corruption to depth 46 and adds the removal by node 1 and completion of all three writes
+by both members by cycle 42. The fault-free run applies the last write at cycle 41, and the
+proof was shown failing with a bound of 40. The harness properties are listed below.
+
+.. list-table:: Group delivery properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_group_write_flag``
+     - Every write applied by a member carries ``link_ep_wr_group``.
+   * - ``a_group_once_in_order``
+     - The applied write number is the member's next one, so each write is applied once, in
+       order and without a gap.
+   * - ``a_group_only_sent``
+     - The applied write number was admitted by the sender.
+   * - ``a_group_single_word``
+     - A one-word GWRITE applies one word at its address.
+   * - ``a_group_removed_by_last``
+     - ``snet_ring_group_clean`` only: no group word on the link from node 1 to the host.
+   * - ``a_group_complete``
+     - ``snet_ring_group_clean`` only: both members have applied all three writes by cycle 42.
+
+``a_group_once_in_order`` failed, as it should, in a copy of the link that took a duplicate
+GWRITE as in sequence, run in the simulator build of the harness. The proofs leave out
+per-destination traffic beside the group stream, multi-word GWRITEs, power loss, endpoint reset
+and a group of more than two members. The group ring tests cover those in simulation.
 
 Endpoint Buffers
 ----------------
@@ -3599,6 +3792,40 @@ All of them were hit in the partial ``make coverage`` run of `Coverage Results`_
      - A repair waiting for fuse shadow valid, repair requests raised by a reset, a power
        return and software, a repair entry with a bad CRC, and a MEMORY descriptor that waits
        for a repair or is skipped as unrepaired
+
+Broadcast Cover Points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points added with group sessions are listed below by checker. Each was seen hit in
+the group ring tests or in the group cluster tests run with every checker bound. No
+``make coverage`` run has counted them yet.
+
+.. list-table:: Broadcast cover points
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Checker
+     - Points
+     - Covers
+   * - ``jlb_snet_node_chk``
+     - ``c_group_delivered_removed``, ``c_group_delivered_passed``, ``c_group_passed_other``,
+       ``c_group_passed_powered_down``, ``c_group_inserted_around``
+     - A group header at the highest powered member, at a lower member, at a node outside the
+       mask and at a powered-down member, and a group word passing during an insertion
+   * - ``jlb_ep_link_chk``
+     - ``c_rx_gsync``, ``c_rx_gwrite_applied``, ``c_rx_gwrite_duplicate``,
+       ``c_rx_gwrite_out_of_seq``, ``c_rx_crc_group``, ``c_rx_gwrite_multi_word``,
+       ``c_tx_nack_group_ack``
+     - Each group receive case, a multi-word GWRITE, and a NACK carrying a non-zero group
+       acknowledgement
+   * - ``jlb_ep_regs_chk``
+     - ``c_seed_push_discarded``, ``c_golden_push_discarded``, ``c_group_push_applied``,
+       ``c_member_cleared_by_write``, ``c_member_cleared_by_end``, ``c_group_repair_refused``
+     - Group pushes discarded and applied, the member flag cleared by an own write and by
+       ENDED, and a REPAIR START from the group stream
+   * - ``jlb_ep_chk``
+     - ``c_group_start``, ``c_go_in_wait_go``, ``c_go_ignored``, ``c_abort_in_wait_go``
+     - A group START, GO in WAIT_GO, GO in another state, and an abort in WAIT_GO
 
 Mutation Tests
 ==============
