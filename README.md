@@ -99,7 +99,7 @@ each step.
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (38 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
@@ -210,6 +210,15 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   the clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (`top_short_preload`). No target is set for such sessions.
+- Group delivery at the node, endpoint link, registers and session control was added after the
+  figures of this release. On it only the ring and cluster test lists, the node, ring, group
+  delivery and endpoint buffer proofs, lint of the three shipped builds and synthesis of
+  `jlb_ep` and `jlb_snet_node` alone were run. `make test`, `make coverage`, `make mutants`,
+  `make elab`, `make synth` of `jlb_top`, `make pnr` and the top-level tests were not rerun, and
+  the host's group channel is not yet in the design, so no top-level test sends a group packet.
+- Group delivery is proved with a stand-in for the host's group sender, not the host, by
+  bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
+  ring), and a resend by timeout lies beyond the depth with corruption.
 - Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
   on a clean ring), and completion within a bound after corruption stops is not proved. The
   checkers hold no concurrent form of the proofs' link between a request and its write, nor of
