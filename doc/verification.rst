@@ -4324,6 +4324,17 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   the clock enables.
 * Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (``top_short_preload``). No target is set for such sessions.
+* Group delivery at the node, endpoint link, registers and session control was added after the
+  figures of this release. On it the ring and cluster test lists, the top-level tests except
+  ``top_faults300``, the node, ring delivery, group delivery and endpoint buffer proofs, the
+  equivalence proof of M24, ``make elab``, lint of ``jlb_ep``, ``jlb_snet_host``, ``jlb_domain``
+  and ``jlb_top``, and synthesis of ``jlb_ep`` and ``jlb_snet_node`` alone were run, and all
+  passed. The full ``make test``, ``make coverage``, ``make mutants``, ``make formal``,
+  ``make synth`` of ``jlb_top`` and ``make pnr`` were not rerun. The host's group channel is not
+  yet in the design, so no top-level test sends a group packet.
+* Group delivery is proved with a stand-in for the host's group sender, not the host, by bounded
+  runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean ring), and a
+  resend by timeout lies beyond the depth with corruption.
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
   on a clean ring), and completion within a bound after corruption stops is not proved. The
   checkers hold no concurrent form of the proofs' link between a request and its write, nor of
