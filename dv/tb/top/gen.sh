@@ -21,3 +21,7 @@ python3 "$root/dv/model/top_gen.py" "$out" \
   --faults 300
 python3 "$root/dv/model/top_gen_mem.py" "$out"
 python3 "$root/dv/model/top_gen_repair.py" "$out"
+python3 "$root/dv/model/top_gen_group.py" "$out" \
+  --netlist "$out/jlb_plant_netlist.v" \
+  --chain-len "$chain_length" \
+  --long-chain-len 32

@@ -1530,6 +1530,7 @@ module tb_top #(
   `include "tb_top_resets.svh"
   `include "tb_top_mem.svh"
   `include "tb_top_repair.svh"
+  `include "tb_top_group.svh"
 
   // ==========================================================================
   // Sequence

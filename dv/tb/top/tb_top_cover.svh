@@ -24,3 +24,13 @@ initial begin
     $display("pwr_off: domain %0d power on at cycle %0d", off_domain, cycle);
   end
 end
+
+// ==========================================================================
+// Group sessions
+// ==========================================================================
+
+c_group_two: cover property (@(posedge clk) group_start_p && group_start_count == 2);
+c_group_three: cover property (@(posedge clk) group_start_p && group_start_count == 3);
+c_group_four: cover property (@(posedge clk) group_start_p && group_start_count == 4);
+c_group_memory: cover property (@(posedge clk) group_start_p && group_start_memory);
+c_group_fault_one: cover property (@(posedge clk) group_fault_one_p);
