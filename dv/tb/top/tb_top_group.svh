@@ -343,15 +343,15 @@ always @(posedge clk) begin
     end
   end
 
-  // The session of the stall phase starts at isolation, after begin_session
-  // has counted it, and ends when isolation is released
+  // Counts are taken at every isolation, because begin_session may count the
+  // session in the same cycle, and kept at the release of the stall phase
   if (group_stall_enable && por_n) begin
     for (int d = 0; d < NumDomains; d++) begin
+      if (u_device.dom_iso_req[d] && !group_iso_q[d]) begin
+        group_stall_start[d] = u_device.stall_cycles[d];
+        group_patterns_at[d] = u_device.patterns_seen[d];
+      end
       if (session_index[d] == group_stall_phase + 1 && u_device.dom_iso_req[d]) begin
-        if (!group_iso_q[d]) begin
-          group_stall_start[d] = u_device.stall_cycles[d];
-          group_patterns_at[d] = u_device.patterns_seen[d];
-        end
         if (!group_shift_seen[d] && u_device.dom_clk_en[d] && u_device.dom_scan_en[d]) begin
           group_shift_seen[d]  = 1'b1;
           group_shift_cycle[d] = cycle;
