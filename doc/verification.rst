@@ -2196,6 +2196,120 @@ Memory Limits
   before reading it, so only a transition fault on the first write could tell the difference,
   and no case has one there.
 
+Broadcast to Identical Domains
+==============================
+
+Group Cases
+-----------
+
+The generator ``dv/model/top_gen_group.py``, called by ``dv/tb/top/gen.sh`` after the other
+generators, writes the group cases. A group session is modelled as one session per member with
+the descriptor's configuration, tables and mask, so each member gets its own verdict, fail log
+entries and signatures from the reference model, with kyupy responses for the gate-level plant and
+the behavioral chain model for L = 32. A fault is given to one member only, and the other members
+run the fault-free plant. The generator also writes, for every group descriptor, the register
+writes that each member must apply from the group stream: the configuration words, the 16 mask or
+setup block words, every seed and golden entry of the tables in order, the START word with the
+tag of the admission and, for MEMORY, both masks, and one GO. Tags are counted over the program's
+admissions from 1. Each descriptor gets tables of its own, so the AXI reads of every descriptor
+can be counted apart. The memory group case is built on the memory case of ``top_gen_mem.py``,
+with identical memories in its members. The generator checks that its gate table equals the one
+written by ``top_gen.py``, because the fault nets index that table.
+
+Besides the usual settings and expectation files, a group case has a ``.gcfg`` file with the
+expected group writes, the table address ranges, the pairs of sessions that must report alike,
+and the settings of the acceptance runs. ``tb_top_group.svh`` reads it in ``tb_top``.
+
+Group Checks
+------------
+
+A probe on ``node_ep_rx_flit`` of every node decodes each packet handed to the endpoint, checks
+its CRC and applies the endpoint's group receive rules of the interface specification (group
+expected sequence number, GSYNC, duplicates). The register writes a member applies from the group
+stream are thereby known without a look inside the endpoint. At the end of the program the bench
+adds the checks listed below to those of every top-level test (`Top-Level Tests`_).
+
+.. list-table:: Group checks
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Pass condition
+   * - Group writes per member
+     - Every member applies, per group session, the model's configuration, mask or setup block
+       and START word, the model's seed and golden entries exactly once and in order, the
+       preload of two entries (or the whole table) before START, and one GO after START. A
+       MEMORY session writes no ``EP_CFG0`` or ``EP_CFG1``.
+   * - Own stream of a member
+     - From the applied group START until isolation is released, the member's own channel
+       writes only ``EP_FAIL_REMOVE``.
+   * - Table reads
+     - Every word of every seed, golden, mask and setup table is read exactly once, so a group
+       descriptor reads the same bytes as the same descriptor run alone.
+   * - Member against alone
+     - The fault collector verdict of a member's group session equals that of the same
+       descriptor run alone on that domain afterwards. Both are also checked against the model,
+       with the fail log entries.
+   * - Reseed stalls
+     - Zero stall cycles in every member's group session, counted by the domain monitor, and
+       all patterns of the session seen.
+   * - Link loads
+     - In the steady state of each phase (every domain past its second pattern and two or more
+       from its end), the host-to-node 0 load of the group is at most a third of that of the same
+       four sessions run one per domain, and the node 3 to host load with the group stays under
+       the bound of the architecture.
+
+The collar models take the session kind from the START seen on the host link. In group sessions
+the kind is taken from the START that the probe sees applied at each member.
+
+Group Tests
+-----------
+
+The group tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``make test``.
+
+.. list-table:: Group tests
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_group_two``
+     - LOGIC group of domains 1 and 2, P = 8, L = 8, S = 1, W = 4 cumulative, R = 2, random
+       mask seeds, domain field 3, then the same descriptor alone on domain 1
+     - Both members PASS, domains 0 and 3 never isolated, group writes, equal table reads,
+       member against alone
+   * - ``top_group_three``
+     - LOGIC group of domains 0, 1 and 3, P = 8, W = 1 in reset mode, R = 4, a stuck-at fault
+       in domain 3 only, then the descriptor alone on each member with the same fault
+     - Domain 3 FAIL with the model's first failing windows in the fail log, domains 0 and 1
+       PASS, group writes, equal table reads, member against alone
+   * - ``top_group_four``
+     - LOGIC group of all four domains, P = 12, D = 2, S = 2, W = 2 cumulative, R = 3, weight
+       2, a stuck-at fault in domain 0 only
+     - Domain 0 FAIL with the model's fail log, the others PASS, group writes, table reads
+   * - ``top_group_beside``
+     - Session of domain 3, then a group of domains 0 and 1 (W = 1, a fault in domain 1 that
+       fails several windows), then sessions of domains 2 and 3, ``STATUS_TIMEOUT`` 0x80
+     - Every verdict and fail log entry against the model, member fail drains with status
+       polls beside the group stream, only ``EP_FAIL_REMOVE`` on a member's own channel
+   * - ``top_group_memory``
+     - MEMORY group of domains 0 and 2 with identical memories, March C- on two backgrounds, a
+       stuck-at and a transition fault in domain 2 only, then the descriptor alone on each
+       member
+     - Reports, fail log records and ``MEM_FLAGS`` against the memory model, group writes with
+       the setup block and both masks, equal setup block reads, member against alone
+   * - ``top_group_load_s0``, ``top_group_load_s2``
+     - Group of four at L = 32, D = 1, R = 1, W = 1 in reset mode, P = 48, S = 0 or 2, isolation
+       acknowledged after 3, 41, 12 and 77 cycles, then the same four sessions one per domain
+     - Zero reseed stalls in the group sessions, host-to-node 0 load at most a third of the
+       separate sessions', node 3 to host load under 85% (S = 0) or 75% (S = 2)
+
+The testbench cover include holds five cover points of these tests: a group START applied with
+two, three and four members (``c_group_two``, ``c_group_three``, ``c_group_four``), a MEMORY group
+(``c_group_memory``), and a group session in which exactly one member fails and the others pass
+(``c_group_fault_one``).
+
 Protocol Model Check
 ====================
 
