@@ -288,8 +288,12 @@ netlist, as the synthesis document describes in its section Reset Structure.
 * The scheduler and the unlock engine take the controller reset through a two-flop
   synchronizer cleared by ``por_n``. Their registers enter reset at the second ``clk`` edge
   after the controller reset asserts and leave it two edges after the controller reset is
-  released. The scheduler's report and fail log registers, which drive ``fc_event_*`` and the
-  fail log, take the controller reset at once.
+  released. In the scheduler this sampled reset clears every register with a reset apart from
+  the read port, which only ``por_n`` clears, and the registers that pass reports on to the fault
+  collector and the register block (``fc_event_*``, the verdict, repair verdict, memory fail
+  flags and fail log reports). Those take the controller reset at once, so the ports they
+  drive are quiet from the assertion on. The repair requests and the power return detection
+  take the sampled reset like the admission that reads them.
 * The endpoint, datapath, memory BIST engine and repair chain controller of domain ``d`` take
   the cluster reset, a two-flop synchronizer cleared by ``por_n`` that samples the controller
   reset and the synchronized ``dom_pwr_on[d]``. They enter reset at the second ``clk`` edge
@@ -610,9 +614,10 @@ still on the way and spends attempts.
 Request Channels
 ----------------
 
-The host serves five request channels. Channels 0 to 3 belong to the scheduler and always
+The host serves six request channels. Channels 0 to 3 belong to the scheduler and always
 address their own domain (``cmd.dst`` is ignored). Channel 4 belongs to the external access
-path and names its domain in ``cmd.dst``.
+path and names its domain in ``cmd.dst``. Channel 5 is the scheduler's group channel, whose
+``cmd.dst`` is a member mask (`Host Group Rules`_).
 
 A request is a sequence of beats on ``chan_host_req_data`` with a valid/ready handshake. Beat 0
 is a ``chan_cmd_t`` with ``op`` WRITE or READ, ``len`` and ``addr``. A WRITE has ``len`` payload
@@ -753,6 +758,9 @@ The host ports are listed below.
    * - ``host_regs_power_fail_p[d]``
      - out
      - A request to ``d`` failed by a power loss, one pulse per request.
+   * - ``host_regs_group_link_error_p``
+     - out
+     - The group window ran out of attempts (`Host Group Rules`_).
    * - ``dom_pwr_on[d]``
      - in
      - Synchronized power of domain ``d``
@@ -767,7 +775,10 @@ The host ports are listed below.
      - Newest good status word per domain
    * - ``host_sched_idle[d]``
      - out
-     - Nothing outstanding, being sent or offered to ``d``
+     - Nothing outstanding, being sent or offered to ``d``, group entries included
+   * - ``host_sched_group_idle``
+     - out
+     - No group entry outstanding, being sent or offered
    * - ``host_ring_flit``
      - out
      - Ring output to node 0, registered
@@ -3866,15 +3877,17 @@ Repair Requests
 Repairs are not part of test programs. Each domain has a repair request, which is raised:
 
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set and whose ``dom_repair_done`` is low,
-  in the first cycle after the controller reset (``por_n`` or ``rst_n``) is released;
+  in the first cycle after the scheduler's own reset is released, which is the third cycle
+  after the release of the controller reset (``por_n`` or ``rst_n``);
 * for every domain whose bit in ``REPAIR_AUTO_EN`` is set, at a power return of the domain;
 * by a write of 1 to its bit of ``REPAIR_REQ``.
 
 A power return is a rise of the domain's power flag as the scheduler sees it
 (``dom_pwr_on_sync`` of `Domain Cluster`_) after the flag has been low. That flag rises a few
 cycles after every release of the controller reset, when the cluster reset ends, so a low flag
-in the first seven cycles after the release is not counted. A flag that is still low after them
-and rises later is a power return, also when the domain was never powered since the reset.
+in the first seven cycles after the release of the scheduler's own reset (the first nine after
+the controller reset) is not counted. A flag that is still low after them and rises later is a
+power return, also when the domain was never powered since the reset.
 
 A pending request waits until the synchronized ``fuse_shadow_valid`` is high. It is then admitted,
 ahead of the program's head descriptor and whether or not a program runs, when its domain has no
@@ -4216,6 +4229,29 @@ that it has counted. The rules below decide everything else.
   sent and no group command is offered.
 * The safety-test control corrupts a group request when ``inject_op`` is GWRITE or GSYNC and
   ``inject_dst`` equals its member mask.
+
+The rules above leave the cases below open. The host decides them as follows.
+
+* Only a STATUS acknowledges group entries. The group acknowledgement of a NACK makes its member
+  counted when it equals ``g + 1`` and sets the point of the resend, but retires nothing, because
+  the endpoint sends a NACK ahead of a waiting STATUS and the refusal code in that STATUS would
+  otherwise be lost.
+* Every NACK carries a group acknowledgement, also one caused by a corrupted request of the
+  domain's own stream. The group window takes a NACK only from a domain in the mask of an
+  outstanding group entry.
+* A group request whose mask names a domain with ``dom_pwr_on`` low is taken with all its beats,
+  not sent, and completed with ``link_error``, as a request to a powered-down destination is.
+  This request, a READ and a mask with fewer than two members are failed only once the group
+  window is empty, so group completions stay in request order. Each of them takes a group
+  ``seq``, so the next group request is preceded by GSYNC.
+* A power loss that fails the group window also clears the synchronized mask, as a group failure
+  does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
+* A member that reports ``g + 1`` is counted even when the value is left over from an earlier
+  group. This is safe because such an endpoint is in the state that GSYNC(``g``) would have left
+  it in.
+* The channel round-robin runs over the six channels, and the resend round-robin over
+  destinations 0 to 3 and then the group window.
+* Bits 10:4 of a response ``addr`` field are not checked by the host.
 
 Group Channel Ports
 -------------------

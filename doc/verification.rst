@@ -918,6 +918,95 @@ The host sends WRITEs back to back at one word per cycle, and every node passes 
 packets without a gap. With 3-word WRITEs the host link runs at 1.0 words per cycle, against the
 20/38 (0.53) that four domains reseeding every pattern need.
 
+Group Ring Tests
+----------------
+
+``tb_ring_host_group`` runs the host's group channel against four behavioral nodes
+(``tb_group_node``). Each holds a node and an endpoint link written from the specification
+(`Group Delivery at the Node`_, `Endpoint Group Rules`_), because the node and endpoint RTL with
+the group rules is built on its own and joins the ring testbench when it is merged. Each node
+refuses writes to its own 16 addresses from ``0x700 + 16 * d`` with ``RESP_REFUSED``, so one
+member of a group can refuse alone, and can send a STATUS every ``+status_period`` cycles with
+whatever acknowledgements it holds. A fault on a link flips bit 0 of a trailer, either for a
+chosen number of packets of one opcode or at a rate per 10,000 packets. The ring host checker is
+bound in every run. The checks are listed below.
+
+.. list-table:: Group ring checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Delivery
+     - A group write completed without ``link_error`` was applied exactly once by every member
+       of its mask, and no write was applied by a domain outside its mask or twice by any
+       member. Each member applies group writes in request order. Unicast writes beside the
+       group stream follow the same rules at their own destination.
+   * - Completions
+     - One completion per request, in order, with the request's opcode. ``link_error`` only
+       where the test expects it, and always for a request that may not be sent.
+   * - GSYNC
+     - Every GWRITE sent for the first time has a mask inside the synchronized mask, which the
+       testbench keeps from the GSYNC and GWRITE headers, the power flags and the group link
+       error pulse. A resent group packet has a ``seq`` among the 4 before the next new one.
+   * - Idle
+     - ``host_sched_idle[d]`` is low while a request that names ``d`` has been offered and not
+       completed, and ``host_sched_group_idle`` is low while a group request is.
+   * - Returning packets
+     - No ``host_regs_undeliverable_p`` pulse in any group test.
+
+The tests are listed below. Each runs with an attempt limit of 15 and a response timeout of 400
+cycles unless stated otherwise.
+
+.. list-table:: Group ring tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Tests
+     - Stimulus and expected result
+   * - ``ring_host_group_basic_*``
+     - 120 group writes of 1 to 16 words over masks of two, three and four members, with
+       unicast writes on the domain channels. One run with beat gaps and periodic STATUS.
+   * - ``ring_host_group_mask_1``
+     - Masks 1111, 0011, 0011, 0111, 0110, 1001, 1001 without faults: exactly 3 GSYNC.
+   * - ``ring_host_group_crc_*``
+     - 150 group writes with unicast traffic and one flip per 10,000 / rate packets of every
+       type on every link.
+   * - ``ring_host_group_crc_each_*``
+     - One GSYNC, two GWRITE, two STATUS and one NACK corrupted on each of the five links.
+   * - ``ring_host_group_lost_1``
+     - 30% of STATUS and NACK lost on the return link, timeout 150 cycles.
+   * - ``ring_host_group_attempt_*``
+     - Attempt limit 3. Every group packet into one member corrupted: the four writes fail with
+       ``link_error``, at least one group link error pulse, then exactly one GSYNC and success.
+   * - ``ring_host_group_power_*``
+     - A member powers down with 8-word writes outstanding: they fail without a pulse, a later
+       request naming it fails without a send, the other members run as a smaller group, and
+       one GSYNC follows its return.
+   * - ``ring_host_group_return_*``
+     - Node 3 powers down while a group packet to members 0, 1 and 3, or to all four, is on the
+       link into node 2. The packet returns to the host, which gives no pulse. The mask of all
+       four members equals the host's node number 15, and such a packet is dropped as a
+       malformed response.
+   * - ``ring_host_group_br1_*``
+     - BR-1. Group {2,3} writes, {0,1} then moves the group space by 12, 14, 15, 16 or 17, and
+       {2,3} runs again with its GSYNC corrupted on the link into node 3 (member 3 alone) or
+       node 2 (both members): one GSYNC, every write applied once, in order, without
+       ``link_error``.
+   * - ``ring_host_group_codes_1``
+     - Writes refused by one member at a time: the completion code is the most severe of the
+       members' codes.
+   * - ``ring_host_group_reset_*``
+     - Controller reset under traffic, then group and unicast requests offered during reset and
+       in the first cycle after it: no beat taken in reset, both offered in that cycle and
+       completed without ``link_error``.
+   * - ``ring_host_group_inject_1``
+     - Safety-test injection armed for GWRITE to another mask (no corruption), for GWRITE to the
+       request's mask and for GSYNC: one corrupted packet and one done pulse per arming.
+   * - ``ring_host_group_reject_1``
+     - A READ, a mask of one member and an empty mask on the group channel fail with
+       ``link_error`` and nothing is sent for them.
+
 Domain Cluster Testbench
 ========================
 
@@ -1676,6 +1765,151 @@ The reset tests take the rules below where the interface specification is open.
   (Unlock Resets) requires.
 * After a drain the tests expect ``AXI_ERRORS`` to be zero.
 
+Group Session Error Tests
+-------------------------
+
+The error, reset and review cases of group sessions are written by
+``dv/model/top_gen_group_err.py``, run by ``dv/tb/top/gen.sh``, and driven by
+``tb_top_group_err.svh``. They use the behavioral chain plant with L = 8, D = 1 and S = 1, so the
+reference model gives every member's goldens and verdict from the same descriptor run alone. A
+case holds one or more programs in one memory image. The testbench starts them one after the
+other with ``key_off`` and checks, after each, every member's fault collector events against the
+model in order per domain and ``STATUS.PROG_RESULT``, then clears the alarm and interrupt. A
+member that the specification ends early takes its verdict from it (ERROR for a group link error
+or a power loss, ABORT for a program abort, ERROR or NOT_RUN for a skipped group). After the last
+program the usual end checks of `Top-Level Tests`_ run, and ``GROUP_STATUS.ACTIVE`` must be low.
+
+Ring errors are made by the testbench. A word is inverted in one bit on the input port of a node
+(``ring_in_flit``) or of the host (``ring_host_flit``), for one cycle, so the packet is corrupted
+from that node on and the members before it receive it intact. A request is picked among the
+host's first sends on the host link by opcode, address and occurrence in its program, and a
+response by opcode and source node on the return link. A STATUS is lost by forcing every word of
+it to zero in front of the host. The driving register must not see the force. A group header
+whose ``seq`` lies behind the one after the newest sent is counted as a resend.
+
+.. list-table:: Group session error tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_group_error_crc_gwrite``
+     - A corrupted GWRITE is NACKed by the members from the corrupted node on, resent, and
+       applied exactly once by every member.
+     - Group {0,1,2,3}, P = 24, W = 4, R = 1: the 3rd, 7th, 11th and 15th seed refill corrupted
+       on the link into node 0, 1, 2 and 3 (payload word 1). A second session (P = 8) with its
+       mask GWRITE corrupted into node 1 and its configuration into node 3
+     - Every member PASS as the model, a NACK from each corrupted node, at least one resend
+   * - ``top_group_error_crc_gsync``
+     - A corrupted GSYNC is resent and synchronizes every member.
+     - Four sessions on {0,1}, {2,3}, {0,1}, {2,3}, each beginning with a GSYNC, whose trailer
+       is corrupted into node 0, 2, 1 and 3 in turn
+     - As above
+   * - ``top_group_error_crc_go``
+     - A corrupted GO is resent and every member starts.
+     - Four sessions on {0,1,2,3}, P = 6, the GO of session k corrupted into node k (GO bit)
+     - As above
+   * - ``top_group_error_crc_status``
+     - A STATUS of a member that fails its CRC at the host is never used.
+     - Group {0,1,2,3}, P = 16, the 2nd to 5th STATUS of members 0 to 3 after the START
+       corrupted in front of the host (``seeds_used_low`` bit 1)
+     - Every member PASS as the model
+   * - ``top_group_error_crc_nack``
+     - A lost NACK is recovered by the response timeout, and a NACK lost from one member only by
+       the others.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 24: a refill corrupted into node 2 with the
+       NACKs of members 2 and 3 corrupted, later one into node 0 with the NACK of member 0
+       corrupted
+     - Every member PASS as the model, the refills resent
+   * - ``top_group_error_status_lost``
+     - Lost STATUS of one member only delay the group.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 16, every STATUS of member 1 dropped for 400
+       cycles from the START
+     - Every member PASS as the model, STATUS dropped and group requests resent
+   * - ``top_group_error_attempt_limit``
+     - A group link error ends the session of every member with ERROR through the abort path,
+       and the program goes on.
+     - ``ATTEMPT_LIMIT`` 1, group {0,1,2}, P = 16, ``INJECT`` armed for a GWRITE to mask 0111 at
+       pattern 4 of member 0, then group {0,1,2} (P = 8) and a single session on domain 3
+     - ERROR for the three members, then PASS, ``GROUP_LINK_ERRORS`` 1, ``LINK_ERRORS`` 0, a
+       GSYNC after the error, every domain back in function
+   * - ``top_group_error_power_loss``
+     - A member's power loss ends the group with ERROR, and the next group on the returned
+       member begins with a GSYNC and passes.
+     - Group {0,1,2}, P = 30, member 1 powered down for 120 cycles in mid-shift of pattern 4. A
+       long session on domain 3 keeps the next group descriptor at the head until the power has
+       returned
+     - ERROR for the three members, PASS for the rest, ``dom_iso_req[1]`` high while off and a
+       domain reset before its release, the first group request to member 1 after the return a
+       GSYNC
+   * - ``top_group_error_reset_por``, ``top_group_error_reset_rst``,
+       ``top_group_error_reset_trst``
+     - Each reset alone in mid-session of a group, then an access in the first cycle after it.
+     - Group {1,2,3}, P = 40, W = 8, R = 1, the reset asserted for 200 cycles in mid-shift of
+       pattern 6 of member 2. An APB read of ``GROUP_STATUS`` in the first cycle after the
+       release, then a new program with group {1,2,3} and a single session on domain 0
+     - The port checks of the reset tests during the reset. After ``por_n`` and ``rst_n``
+       ``GROUP_STATUS`` reads 0, no report for the cut sessions, isolated members reset before
+       release (``rst_n``), SYNC first to every endpoint and GSYNC first on the group channel,
+       and every session of the new program PASS. After ``trst_n`` ``GROUP_STATUS`` shows the
+       running group, the first DR scan gives IDCODE and both programs pass
+   * - ``top_group_error_abort``
+     - A program abort in mid-session ends every member with ABORT.
+     - Group {0,1,2,3}, P = 40, ``abort_req`` for 200 cycles in mid-shift of pattern 6 of
+       member 2, then a new program with the group
+     - ABORT for every member, program ABORTED, no member isolated after its abort line fell,
+       the next program PASS
+   * - ``top_group_br1_stale_ack``
+     - BR-1
+     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) at least twice and until
+       the group acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group
+       ``seq``, at most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
+       corrupted into node 3
+     - Every member's verdict as the model in every program, the NACK of member 3 carrying the
+       held acknowledgement, the GSYNC resent
+   * - ``top_group_br2_abort_start``, ``top_group_br2_abort_resend``
+     - BR-2
+     - Group {0,2,3}, P = 12. ``abort_req`` for 200 cycles from the cycle after the START
+       trailer left the host, or from the header of its resend after the START was corrupted
+       into node 2. Then a new program with the group
+     - ABORT for every member, the abort line of every member raised and lowered, no START on
+       the link into a member and no isolation of it after its line fell, the next program
+       PASS
+   * - ``top_group_br3_iso_timeout``
+     - BR-3
+     - ``HS_TIMEOUT`` 4 (64 cycles), the isolation acknowledge of domain 1 delayed 400 cycles.
+       Group {0,1,2}, P = 12, R = 1, then the same descriptor alone on domains 0 and 2
+     - Members 0 and 2 PASS as the model and as their sessions alone, member 1 ERROR and back
+       in function
+   * - ``top_group_br4_over_budget``
+     - BR-4, weight times members over ``BUDGET``
+     - ``BUDGET`` 100, group {0,1,2} of weight 40, then a session on domain 3 of weight 40 and a
+       group {0,1,2} of weight 30
+     - ERROR for members 0, 1 and 2 as the first three events in member order, then PASS
+   * - ``top_group_br4_powered_down``
+     - BR-4, a member powered down at the head
+     - Domain 2 powered down for 1,500 cycles from before the trigger, group {0,1,2}, then a
+       session on domain 3
+     - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
+
+The tests were run with the simulator on the revision that first held the scheduler's group
+context, whose ring host did not yet serve the group channel. ``top_group_br4_powered_down``
+passed. The other seventeen failed because no group request reached the ring. In
+``top_group_br4_over_budget`` the skip reports (ERROR for members 0, 1 and 2, in member order)
+and the ordinary session came out as specified before its last group hung.
+They are listed as known issues until they run on the complete design.
+
+The group error tests take the rules below where the interface specification is open.
+
+* A skipped group gives its reports before any other report of the program when it is the
+  first descriptor, so they are the first events seen.
+* After ``trst_n`` the group session goes on untouched, and ``GROUP_STATUS`` read in the first
+  cycle shows it in RUN with every member still in the group.
+* The first APB access after ``por_n`` or ``rst_n`` is held for at most the two wait states of
+  the register block's reset synchronizer, as in the reset tests.
+
 Top-Level Results
 -----------------
 
@@ -1826,7 +2060,12 @@ L = 8 stall about 5 cycles per pattern (``MEASURE`` lines of ``top_diag_faults``
 
 ``tb_secrecy`` drives both devices from models that follow device A, which is valid only while
 the outputs agree. In the second phase they differ only on TDO and read data, which feed no
-model. The outputs are compared once per ``clk`` cycle, at the falling edge.
+model. The outputs are compared once per ``clk`` cycle, at the falling edge. The first ten cycles
+with a difference are printed with the name of every output that differs, and the names are
+expanded from ``jlb_tb_device_ports.svh``, so every output of ``jlb_top`` is named. A copy of
+the bench in a scratch folder that inverted ``axi_arqos``, one address of ``dom_mem_addr`` and
+``dom_repair_done`` of the twin for three cycles, and ``dom_rep_si`` for one, failed with those
+names in its four difference lines. That copy is not committed.
 
 No top-level test drives a tester ring access that is under way at ``rst_n``. Whether read beats
 are owed at the ``rst_n`` of ``top_reset_rst`` depends on timing, so the owed-beat rule is driven
@@ -2684,9 +2923,9 @@ minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
    * - ``jlb_mbist_log``
      - ``mbist_count_saturate``
      - The failing read count counts logged failing reads, saturates at its maximum and is zero
-       after a clear.
+       after a clear, at 8 bits (`March Engine and Repair Chain Proofs`_).
      - pass
-     - 24 s
+     - 2 s
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
@@ -2778,6 +3017,16 @@ youngest of them was admitted, follows because a session's weight only leaves th
 was also written as a proof of its own over the subset sums of every admission order, and
 neither ``abc pdr`` (10 minutes) nor k-induction (5 minutes) decided it, so it is not part of
 ``make formal``.
+
+In simulation the standing form is checked by ``a_held_within_budget`` of the scheduler
+checker. The check is suspended from a lowering of ``BUDGET`` until the held weight is zero in a
+cycle without a start pulse, because a session decided under the old budget shows as held only
+in the cycle after its start pulse. ``sched_budget_drop_idle`` lowers ``BUDGET`` from 100 to 10
+at the edge that ends the decision cycle of a session of weight 20, while no weight is held. It
+fails unless the start pulse cycle shows the lower budget with nothing held, and expects that
+session to pass and the next descriptor, also of weight 20, to be skipped with ERROR. With the
+suspension ended by a zero held weight alone, as before, the test fails on
+``a_held_within_budget`` in 97 consecutive cycles while the session holds its weight.
 
 The proof leaves out the real contexts, whose held flag is checked against the harness's model
 by ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` in the scheduler
@@ -3102,7 +3351,8 @@ Three proofs cover the March engine and the repair chain controller. They are li
        exactly twice the length in shift cycles, when every bit of the second pass returned the
        image bit of its shift cycle, and never together with a shift. ``abc pdr``, unbounded.
    * - ``mbist_count_saturate``
-     - ``jlb_mbist_log`` alone. The failing read count never decreases, grows by one for each
+     - ``jlb_mbist_log`` alone, with its count width parameter ``FailReadsW`` set to 8 in
+       place of the product's 24. The failing read count never decreases, grows by one for each
        logged failing read until it reaches its maximum and then holds it, and is zero after a
        clear. ``abc pdr``, unbounded.
 
@@ -3111,6 +3361,50 @@ The concurrent forms of these properties are ``a_element_first_address``, ``a_ad
 ``jlb_mbist_chk`` and ``a_update_after_full_match``, ``a_update_single``,
 ``a_no_update_after_abort`` and ``a_shift_count`` of ``jlb_bisr_chk``. They run in the
 ``mbist_*`` and ``bisr_*`` tests, the memory cluster tests and the memory top-level tests.
+
+The count reaches its maximum only after ``2^FailReadsW - 1`` failing reads, so a fault in the
+saturation step is found only by a trace that long. At the product width of 24 bits a planted
+fault was not found within 300 s, which is why the proof runs at 8 bits. The saturation step
+compares with the all-ones value of the parameter and does not depend on the width otherwise.
+To show that the proof finds such a fault, each fault below was applied to a copy of
+``jlb_mbist_log.sv`` in a scratch folder under ``build/``, together with copies of the proof
+files, and the proof was run there with ``sby`` as ``make formal`` runs it. The same proof on the
+unchanged RTL passed in 2 s through ``dv/formal/run.sh``, run on a scratch copy that held this
+proof alone. The machine was shared, at a load average of 16 to 19 on eight cores. The runs
+are not committed.
+
+.. list-table:: Planted faults in the saturation step
+   :header-rows: 1
+   :widths: 44 10 26 20
+
+   * - Fault in the copy
+     - Width
+     - Result
+     - Time
+   * - None
+     - 8
+     - pass
+     - 2 s to 3 s
+   * - None
+     - 24
+     - pass
+     - 34 s
+   * - Count wraps: ``fail_read && (reads_q != ReadsMax)`` becomes ``fail_read``
+     - 8
+     - fail at step 258
+     - 14 s
+   * - Count stops one short: ``ReadsMax`` becomes ``ReadsMax - 1'b1`` in that condition
+     - 8
+     - fail at step 257
+     - 10 s
+   * - Count wraps
+     - 12
+     - fail
+     - 89 s
+   * - Count wraps
+     - 16
+     - no result, stopped
+     - 300 s
 
 Properties in Simulation
 ------------------------
@@ -3496,10 +3790,10 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 162, one for each feature, mode and corner case of the
+section of each checker. There are 163, one for each feature, mode and corner case of the
 requirements and the interface specification that a checker can observe. The 100 of release 1.0
-are listed first, and the 62 of memory BIST and repair loading follow in `Memory BIST Cover
-Points`_. The testbenches hold no
+and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
+follow in `Memory BIST Cover Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
 monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
@@ -3655,6 +3949,10 @@ the end of this section). The hit counts of a run are printed by ``make coverage
      - ``jlb_sched_chk``
      - All four domains holding weight
      - ``top_keyoff_all``, ``top_credit_stall``
+   * - ``c_budget_drop_at_start``
+     - ``jlb_sched_chk``
+     - ``BUDGET`` lowered at the edge that ends a decision cycle, while no weight is held
+     - ``sched_budget_drop_idle``
    * - ``c_divider_1`` to ``c_divider_8``, ``c_settle_0`` to ``c_settle_2``
      - ``jlb_seq_chk``
      - Session started with each divider and settle value
@@ -3707,7 +4005,9 @@ Three points were missed in an earlier run and are dealt with as follows.
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
-`Coverage Results`_.
+`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run. It was hit once in a
+coverage build of ``sched_budget_drop_idle`` alone, and ``make coverage`` has not been run
+again since.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4212,9 +4512,14 @@ Known Issues
 ============
 
 Each line below is a feature not built, a missed target, a failing test that stays in the
-suite, or a weakness found by a probe or by reasoning. The README carries the same list. No test
-of the lists is in ``dv/known_failing.txt`` on this revision.
+suite, or a weakness found by a probe or by reasoning. The README carries the same list. The
+group session error tests other than ``top_group_br4_powered_down`` are in
+``dv/known_failing.txt`` on this revision.
 
+* The ring host of this revision does not yet serve the group channel, so the group context
+  never gets a group request onto the ring. Every group session error test that admits a group
+  session fails on it (`Group Session Error Tests`_), and none of them has run against a design
+  with group sessions on the ring.
 * ``bash .ci/run`` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   ``make coverage`` built the top-level testbenches without optimization and its run of
@@ -4238,9 +4543,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
   ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
-* The repair request registers of the scheduler take the controller reset at once, not through
-  the scheduler's sampled reset like its other registers. The reset structure query finds no
-  path from them to a register reset by ``por_n`` alone.
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
   synchronizer in front of it.
@@ -4281,9 +4583,6 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 * The budget rule is proved in its form at admission, and its standing form was not decided.
-  ``a_held_within_budget`` can fire on a correct design if ``BUDGET`` is lowered in a decision
-  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
-  no test).
 * The compactor proof uses an all-zero good response, so linearity in the sample rests on the
   compactor's structure and on the simulation checker.
 * The request length proofs leave out a request cut by the controller reset in the unlock unit.
@@ -4301,8 +4600,8 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 * The repair update proof uses an 8-bit chain only.
-* The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
-  the proof within 300 s, so its power to catch a fault is not shown.
+* The saturation proof covers the fail log unit alone, with an 8-bit count in place of the
+  product's 24 bits.
 * The failing read count is not visible in the registers at the top level (only over the ring),
   so its saturation is shown by the unit test and the proof alone.
 * March SS does not run on the 65,536-word memory, which runs March C- only.
@@ -4326,8 +4625,7 @@ of the lists is in ``dv/known_failing.txt`` on this revision.
 * The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
   fails the build, and ``tb_gl_reset`` leaves an input without a listed idle value at X.
 * The twin device of the secrecy bench shares every input of the first device, the memory and
-  repair inputs included, and the models answer the first device only. Its per-port difference
-  report names the release 1.0 ports only, although a difference on any output fails the test.
+  repair inputs included, and the models answer the first device only.
 * The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
   files of each area.
 * The Murphi models leave out power loss, more than one destination and a corrupted destination

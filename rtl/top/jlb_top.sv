@@ -195,17 +195,6 @@ module jlb_top
   logic                                         host_sched_group_idle;
   logic                                         host_regs_group_link_error_p;
 
-  // Group channel of the ring host, tied off until the host serves it. Ready
-  // high takes every beat, and no completion ever comes.
-  assign host_group_req_ready         = 1'b1;
-  assign host_group_cpl_valid         = 1'b0;
-  assign host_group_cpl               = '0;
-  assign host_sched_group_idle        = 1'b1;
-  assign host_regs_group_link_error_p = 1'b0;
-
-  logic unused_group_request;
-  assign unused_group_request = ^{group_host_req_valid, group_host_req_last, group_host_req_data};
-
   jlb_regs #(
       .RepairBaseReset(RepairBaseReset),
       .RepairAutoReset(RepairAutoReset)
@@ -380,26 +369,36 @@ module jlb_top
   ring_flit_t [NumDomains:0] ring_flit;
 
   jlb_snet_host u_host (
-      .clk                      (clk),
-      .rst_n                    (ctrl_rst_n),
-      .regs_host_cfg            (regs_host_cfg),
-      .host_regs_inject_done_p  (host_regs_inject_done_p),
-      .host_regs_undeliverable_p(host_regs_undeliverable_p),
-      .host_regs_link_error_p   (host_regs_link_error_p),
-      .host_regs_power_fail_p   (host_regs_power_fail_p),
-      .dom_pwr_on               (dom_pwr_on_sync),
-      .chan_host_req_valid      (chan_host_req_valid),
-      .chan_host_req_last       (chan_host_req_last),
-      .chan_host_req_data       (chan_host_req_data),
-      .host_chan_req_ready      (host_chan_req_ready),
-      .host_chan_cpl_valid      (host_chan_cpl_valid),
-      .host_chan_cpl            (host_chan_cpl),
-      .host_sched_status_valid  (host_sched_status_valid),
-      .host_sched_status        (host_sched_status),
-      .host_sched_idle          (host_sched_idle),
-      .host_ring_flit           (ring_flit[0]),
-      .ring_host_flit           (ring_flit[NumDomains])
+      .clk                         (clk),
+      .rst_n                       (ctrl_rst_n),
+      .regs_host_cfg               (regs_host_cfg),
+      .host_regs_inject_done_p     (host_regs_inject_done_p),
+      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
+      .host_regs_link_error_p      (host_regs_link_error_p),
+      .host_regs_power_fail_p      (host_regs_power_fail_p),
+      .host_regs_group_link_error_p(host_regs_group_link_error_p),
+      .dom_pwr_on                  (dom_pwr_on_sync),
+      .chan_host_req_valid         (chan_host_req_valid),
+      .chan_host_req_last          (chan_host_req_last),
+      .chan_host_req_data          (chan_host_req_data),
+      .host_chan_req_ready         (host_chan_req_ready),
+      .host_chan_cpl_valid         (host_chan_cpl_valid),
+      .host_chan_cpl               (host_chan_cpl),
+      .host_sched_status_valid     (host_sched_status_valid),
+      .host_sched_status           (host_sched_status),
+      .host_sched_idle             (host_sched_idle),
+      .host_sched_group_idle       (host_sched_group_idle),
+      .host_ring_flit              (ring_flit[0]),
+      .ring_host_flit              (ring_flit[NumDomains])
   );
+
+  // Group channel
+  assign chan_host_req_valid[GroupChannel] = group_host_req_valid;
+  assign chan_host_req_last[GroupChannel]  = group_host_req_last;
+  assign chan_host_req_data[GroupChannel]  = group_host_req_data;
+  assign host_group_req_ready              = host_chan_req_ready[GroupChannel];
+  assign host_group_cpl_valid              = host_chan_cpl_valid[GroupChannel];
+  assign host_group_cpl                    = host_chan_cpl[GroupChannel];
 
   for (genvar domain = 0; domain < NumDomains; domain++) begin : g_domain
     jlb_domain #(

@@ -25,3 +25,4 @@ python3 "$root/dv/model/top_gen_group.py" "$out" \
   --netlist "$out/jlb_plant_netlist.v" \
   --chain-len "$chain_length" \
   --long-chain-len 32
+python3 "$root/dv/model/top_gen_group_err.py" "$out"

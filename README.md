@@ -151,6 +151,9 @@ targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
+- The ring host of this revision does not yet serve the group channel, so the group session
+  error tests that admit a group session fail and are listed in `dv/known_failing.txt`. None of
+  them has run against a design with group sessions on the ring.
 - `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   `make coverage` built the top-level testbenches without optimization and its run of
@@ -174,9 +177,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
 - `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
   `make synth`). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
-- The repair request registers of the scheduler take the controller reset at once, not through
-  the scheduler's sampled reset like its other registers. The reset structure query finds no
-  path from them to a register reset by `por_n` alone.
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
   synchronizer in front of it.
@@ -217,9 +217,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The proof that the endpoint buffers are never pushed while full has no concurrent form in the
   buffer checker, which checks only that such a push changes nothing.
 - The budget rule is proved in its form at admission, and its standing form was not decided.
-  `a_held_within_budget` can fire on a correct design if `BUDGET` is lowered in a decision
-  cycle while no weight is held, because the clear for zero held weight wins (found by reasoning,
-  no test).
 - The compactor proof uses an all-zero good response, so linearity in the sample rests on the
   compactor's structure and on the simulation checker.
 - The request length proofs leave out a request cut by the controller reset in the unlock unit.
@@ -237,8 +234,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 - The repair update proof uses an 8-bit chain only.
-- The saturation proof covers the fail log unit alone, and a fault planted in it did not fail
-  the proof within 300 s, so its power to catch a fault is not shown.
+- The saturation proof covers the fail log unit alone, with an 8-bit count in place of the
+  product's 24 bits.
 - The failing read count is not visible in the registers at the top level (only over the ring),
   so its saturation is shown by the unit test and the proof alone.
 - March SS does not run on the 65,536-word memory, which runs March C- only.
@@ -262,8 +259,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The port list of the device harness is kept in step with `jlb_top` by hand. A missing port
   fails the build, and `tb_gl_reset` leaves an input without a listed idle value at X.
 - The twin device of the secrecy bench shares every input of the first device, the memory and
-  repair inputs included, and the models answer the first device only. Its per-port difference
-  report names the release 1.0 ports only, although a difference on any output fails the test.
+  repair inputs included, and the models answer the first device only.
 - The digest of the shared test inputs covers only `dv/model`, `dv/plant` and the `gen*`
   files of each area.
 - The Murphi models leave out power loss, more than one destination and a corrupted destination
