@@ -2549,6 +2549,72 @@ two, three and four members (``c_group_two``, ``c_group_three``, ``c_group_four`
 (``c_group_memory``), and a group session in which exactly one member fails and the others pass
 (``c_group_fault_one``).
 
+Group Results
+-------------
+
+The figures below were measured by the group tests on the merged design, on the revision that
+holds them. The tests were run alone with the test runner of ``make test`` and the case folder
+of the top-level area, two jobs at a time (``python3 scripts/run_tests.py --only <test>
+dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``, ``make coverage`` and the
+mutants were not run on this revision. Run times are wall-clock times of the simulator on an
+eight-core machine shared with other jobs.
+
+.. list-table:: Group results
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Quantity
+     - Value
+     - Test
+   * - Reseed stall cycles of every member, group of four, L = 32, D = 1, R = 1, W = 1,
+       isolation acknowledged after 3, 41, 12 and 77 cycles (target 0)
+     - 0 over 48 patterns per member at S = 0 and at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Cycles between the first shift of the first and the last member
+     - 3 at S = 0 and at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Host-to-node 0 load, group against the same four sessions one per domain (target at most
+       a third), S = 0
+     - 20.8% against 82.5%, ratio 0.252
+     - ``top_group_load_s0``
+   * - Host-to-node 0 load, group against separate sessions, S = 2
+     - 18.5% against 73.6%, ratio 0.251
+     - ``top_group_load_s2``
+   * - Node 3 to host load with the group (bound 85% at S = 0, 75% at S = 2)
+     - 70.7% at S = 0, 63.1% at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Loads of the links leaving nodes 0, 1 and 2 with the group, S = 0
+     - 38.4%, 56.1% and 73.8%
+     - ``top_group_load_s0``
+   * - Table bytes read by the group descriptor and by the same descriptor alone (seeds,
+       goldens, mask)
+     - 64, 16 and 64 bytes each, every word once
+     - ``top_group_two``
+   * - Setup block bytes read by the MEMORY group descriptor and by each member alone
+     - 64 bytes each, every word once
+     - ``top_group_memory``
+   * - Group writes applied per member (no duplicate, no bad CRC)
+     - 37, 43, 45 and 77 words in the two-, three-, four-member and beside cases, 19 in the
+       MEMORY case
+     - ``top_group_*``
+   * - Run times of the seven tests
+     - 3.6 s, 8.9 s, 10.8 s, 13.3 s, 7.3 s, 47.3 s and 42.7 s
+     - ``top_group_two`` to ``top_group_load_s2`` in list order
+
+Group Limits
+------------
+
+* The member probe decodes the ring with its own copy of the endpoint's group receive rules and
+  does not model the group member flag. These tests have no member that leaves its group, and
+  leaving members, CRC errors, resets and aborts are covered by `Group Session Error Tests`_.
+* A member's fail log entries and those of its session alone are each checked against the model,
+  not against each other. Their fault collector verdicts are also compared directly.
+* The separate sessions of the load comparison run after the group in the same program, and their
+  START writes are spread by the setup of each domain, so the comparison uses the steady state of
+  each phase only.
+* The start skew of the members is reported and not checked, because the specification gives no
+  figure for it.
+
 Protocol Model Check
 ====================
 
