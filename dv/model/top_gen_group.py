@@ -190,8 +190,7 @@ class GroupCase(gen.Case):
                        (k, TABLE_GOLDENS, golden_addr, 8 * cfg.num_windows),
                        (k, TABLE_MASK, mask_addr, 64)]
 
-            word0 = gen.desc_word0(entry.domain if kind == "group" else entry.domain, cfg,
-                                   entry.weight, k == count - 1)
+            word0 = gen.desc_word0(entry.domain, cfg, entry.weight, k == count - 1)
             tag = tag % 255 + 1
             if kind == "group":
                 word0 |= (entry.members & 0xF) << 56
@@ -357,7 +356,7 @@ def make_logic_cases(gate_plant, chain_plant, tables, rng):
 # MEMORY group case
 # ============================================================================
 
-def make_memory_case(rng):
+def make_memory_case():
     """Group {0, 2} of identical memories with a fault in member 2 only,
     then the same descriptor alone on each member."""
     members = 0b0101
@@ -453,7 +452,7 @@ def main():
     cases = make_logic_cases(gate_plant, chain_plant, tables, rng)
     for case in cases:
         case.write(args.outdir)
-    write_memory_group(make_memory_case(random.Random(args.seed + 1)), args.outdir)
+    write_memory_group(make_memory_case(), args.outdir)
     print(f"top_gen_group: {len(cases) + 1} cases")
 
 

@@ -641,8 +641,9 @@ task automatic group_finish();
   group_checked = 1'b1;
   for (int d = 0; d < NumDomains; d++) begin
     group_check_member(d);
-    $display("MEASURE domain=%0d group_writes_applied=%0d duplicates=%0d bad_crc=%0d", d,
-             group_applied[d].size(), group_duplicates[d], group_bad_crc[d]);
+    $display("MEASURE domain=%0d group_writes_applied=%0d duplicates=%0d bad_crc=%0d %s", d,
+             group_applied[d].size(), group_duplicates[d], group_bad_crc[d],
+             $sformatf("own_writes_in_group=%0d", group_unicast_writes[d]));
   end
   group_check_tables();
   group_check_pairs();
