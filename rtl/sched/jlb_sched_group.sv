@@ -116,15 +116,17 @@ module jlb_sched_group
     end
   end
 
-  // Lowest member, whose context borrows its queues to the group
-  function automatic logic [DomIdxW-1:0] lowest_member(input logic [NumDomains-1:0] mask);
-    unique casez (mask)
-      4'b???1: return 2'd0;
-      4'b??10: return 2'd1;
-      4'b?100: return 2'd2;
-      default: return 2'd3;
+  // Lowest member, whose context lends its queues to the group
+  logic [DomIdxW-1:0] admit_lead;
+
+  always_comb begin
+    unique casez (admit_group_desc.word0.members)
+      4'b???1: admit_lead = 2'd0;
+      4'b??10: admit_lead = 2'd1;
+      4'b?100: admit_lead = 2'd2;
+      default: admit_lead = 2'd3;
     endcase
-  endfunction
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,11 +140,11 @@ module jlb_sched_group
       memory_q  <= (admit_group_desc.word0.kind == DESC_MEMORY);
       members_q <= admit_group_desc.word0.members;
       left_q    <= '0;
-      lead_q    <= lowest_member(admit_group_desc.word0.members);
-    end else if (session_active) begin
-      left_q <= left_q | (members_q & ~ctx_group_member);
+      lead_q    <= admit_lead;
     end else if (state_q == GRP_IDLE) begin
       left_q <= members_q;
+    end else begin
+      left_q <= left_q | (members_q & ~ctx_group_member);
     end
   end
 
@@ -210,7 +212,8 @@ module jlb_sched_group
 
   // A power loss of a member that has left the group is its own affair
   assign group_error = session_active &&
-                       (cpl_bad || lead_group_fetch_error || ((in_group & ~dom_group_pwr_on) != '0));
+                       (cpl_bad || lead_group_fetch_error ||
+                        ((in_group & ~dom_group_pwr_on) != '0));
 
   assign group_ctx_error = group_error;
   assign group_ctx_start_cpl_p = host_group_cpl_valid && !cpl_bad &&
