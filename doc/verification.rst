@@ -2572,8 +2572,8 @@ Group Results
 
 The figures below were measured by the group tests on the merged design, on the revision that
 holds them. The tests were run alone with the test runner of ``make test`` and the case folder
-of the top-level area, two jobs at a time (``python3 scripts/run_tests.py --only <test>
-dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``, ``make coverage`` and the
+of the top-level area, one job at a time (``python3 scripts/run_tests.py`` with a list of the
+seven entries of ``dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``, ``make coverage`` and the
 mutants were not run on this revision. Run times are wall-clock times of the simulator on an
 eight-core machine shared with other jobs.
 
@@ -2616,7 +2616,7 @@ eight-core machine shared with other jobs.
        MEMORY case
      - ``top_group_*``
    * - Run times of the seven tests
-     - 3.6 s, 8.9 s, 10.8 s, 13.3 s, 7.3 s, 47.3 s and 42.7 s
+     - 2.1 s, 3.2 s, 2.7 s, 3.6 s, 3.3 s, 12.1 s and 9.7 s
      - ``top_group_two`` to ``top_group_load_s2`` in list order
 
 Group Limits
