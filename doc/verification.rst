@@ -2573,9 +2573,9 @@ Group Results
 The figures below were measured by the group tests on the merged design, on the revision that
 holds them. The tests were run alone with the test runner of ``make test`` and the case folder
 of the top-level area, one job at a time (``python3 scripts/run_tests.py`` with a list of the
-seven entries of ``dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``, ``make coverage`` and the
-mutants were not run on this revision. Run times are wall-clock times of the simulator on an
-eight-core machine shared with other jobs.
+seven entries of ``dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``,
+``make coverage`` and the mutants were not run on this revision. Run times are wall-clock times
+of the simulator on an eight-core machine shared with other jobs.
 
 .. list-table:: Group results
    :header-rows: 1
