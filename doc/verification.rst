@@ -2563,9 +2563,12 @@ The group tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in
        separate sessions', node 3 to host load under 85% (S = 0) or 75% (S = 2)
 
 The testbench cover include holds five cover points of these tests: a group START applied with
-two, three and four members (``c_group_two``, ``c_group_three``, ``c_group_four``), a MEMORY group
-(``c_group_memory``), and a group session in which exactly one member fails and the others pass
-(``c_group_fault_one``).
+two, three and four members (``c_top_group_two``, ``c_top_group_three``, ``c_top_group_four``), a
+MEMORY group (``c_top_group_memory``), and a group session in which exactly one member fails and
+the others pass (``c_top_group_fault_one``). In a Verilator build of ``tb_top`` with
+``--coverage-user``, ``top_group_two`` hit the first, ``top_group_three`` the second and the
+last, ``top_group_four`` the third and the last, and ``top_group_memory`` the first, the fourth
+and the last. That build was run on these four cases by hand, not through ``make coverage``.
 
 Group Results
 -------------

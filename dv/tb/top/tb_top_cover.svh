@@ -29,8 +29,8 @@ end
 // Group sessions
 // ==========================================================================
 
-c_group_two: cover property (@(posedge clk) group_start_p && group_start_count == 2);
-c_group_three: cover property (@(posedge clk) group_start_p && group_start_count == 3);
-c_group_four: cover property (@(posedge clk) group_start_p && group_start_count == 4);
-c_group_memory: cover property (@(posedge clk) group_start_p && group_start_memory);
-c_group_fault_one: cover property (@(posedge clk) group_fault_one_p);
+c_top_group_two: cover property (@(posedge clk) group_start_p && group_start_count == 2);
+c_top_group_three: cover property (@(posedge clk) group_start_p && group_start_count == 3);
+c_top_group_four: cover property (@(posedge clk) group_start_p && group_start_count == 4);
+c_top_group_memory: cover property (@(posedge clk) group_start_p && group_start_memory);
+c_top_group_fault_one: cover property (@(posedge clk) group_fault_one_p);
