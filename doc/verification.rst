@@ -2568,7 +2568,8 @@ MEMORY group (``c_top_group_memory``), and a group session in which exactly one 
 the others pass (``c_top_group_fault_one``). In a Verilator build of ``tb_top`` with
 ``--coverage-user``, ``top_group_two`` hit the first, ``top_group_three`` the second and the
 last, ``top_group_four`` the third and the last, and ``top_group_memory`` the first, the fourth
-and the last. That build was run on these four cases by hand, not through ``make coverage``.
+and the last. All four passed in that build, which was run on these cases by hand, not through
+``make coverage``.
 
 Group Results
 -------------
@@ -3882,7 +3883,8 @@ requirements and the interface specification that a checker can observe. The 100
 and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
 follow in `Memory BIST Cover Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
-monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
+monitor (``c_release_after_reset``) and the five group cover points of its cover include
+(`Group Tests`_). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
 the end of this section). The hit counts of a run are printed by ``make coverage``.
 
