@@ -600,7 +600,11 @@ then the fail flags, the failing read count and the fail log against the referen
 length against the specification's cycle count. ``tb_mbist_sat`` is the same bench with a 4-bit
 failing read count, so that the count reaches its maximum in a short run. ``tb_bisr`` holds a
 repair chain of settable length with an optional stuck or cut stage, and checks the shift, update
-and serial ports against the rules of the repair chain. The tests are listed below.
+and serial ports against the rules of the repair chain. Neither unit keeps a copy of the
+endpoint's setup block or repair image, so ``a_setup_held`` and ``a_image_held`` check that the
+setup block, background enable, image and length do not change while the unit is busy. In the
+unit benches they hold by the testbench's own order, and in the cluster and top-level tests
+they check the endpoint's refusal of these writes during a session. The tests are listed below.
 
 .. list-table:: March engine and repair chain tests
    :header-rows: 1
@@ -2434,6 +2438,18 @@ wall-clock times of the simulator with two jobs on a shared eight-core machine.
    * - Run time of the 27 memory tests
      - 3 min 23 s
      - all
+
+After the March engine and the repair chain controller stopped keeping copies of the endpoint's
+setup block and repair image and of the expected words of their reads, the ``mbist_*`` and
+``bisr_*`` unit tests, every test of ``dv/tb/cluster``, ``dv/tb/memmodel`` and ``dv/tb/top``,
+``cluster_single_rinit``, ``cluster_abort_rinit`` and the four top-level tests of
+`Random Initial State`_ were run again, together with the three proofs of
+`March Engine and Repair Chain Proofs`_ and the memory BIST mutants M35, M37 and M39. All
+passed, with the same engine run length and fail records as above. The tests of the other
+benches, whose file lists hold none of the changed RTL, and ``make coverage`` were not run
+again. A coverage run of ``dv/coverage/run.py`` over ``dv/tb/mbist/tests.txt`` alone, with the
+exclusions applied, covers every line and branch of ``jlb_mbist``, ``jlb_mbist_log``,
+``jlb_mbist_fail_fifo`` and ``jlb_bisr``.
 
 Memory Limits
 -------------
@@ -4630,8 +4646,8 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (63,984 in
-  ``make synth``). Each March engine adds about 340 flops that copy the setup and about 550 that carry expected words through the read pipeline.
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (58,972 in
+  ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
   synchronizer in front of it.
