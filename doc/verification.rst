@@ -2475,8 +2475,8 @@ Broadcast to Identical Domains
 Group Cases
 -----------
 
-The generator ``dv/model/top_gen_group.py``, called by ``dv/tb/top/gen.sh`` after the other
-generators, writes the group cases. A group session is modelled as one session per member with
+The generator ``dv/model/top_gen_group.py``, called by ``dv/tb/top/gen.sh``, writes the group
+cases. A group session is modelled as one session per member with
 the descriptor's configuration, tables and mask, so each member gets its own verdict, fail log
 entries and signatures from the reference model, with kyupy responses for the gate-level plant and
 the behavioral chain model for L = 32. A fault is given to one member only, and the other members
