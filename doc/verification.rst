@@ -2598,6 +2598,190 @@ Memory Limits
   before reading it, so only a transition fault on the first write could tell the difference,
   and no case has one there.
 
+Broadcast to Identical Domains
+==============================
+
+Group Cases
+-----------
+
+The generator ``dv/model/top_gen_group.py``, called by ``dv/tb/top/gen.sh``, writes the group
+cases. A group session is modelled as one session per member with
+the descriptor's configuration, tables and mask, so each member gets its own verdict, fail log
+entries and signatures from the reference model, with kyupy responses for the gate-level plant and
+the behavioral chain model for L = 32. A fault is given to one member only, and the other members
+run the fault-free plant. The generator also writes, for every group descriptor, the register
+writes that each member must apply from the group stream: the configuration words, the 16 mask or
+setup block words, every seed and golden entry of the tables in order, the START word with the
+tag of the admission and, for MEMORY, both masks, and one GO. Tags are counted over the program's
+admissions from 1. Each descriptor gets tables of its own, so the AXI reads of every descriptor
+can be counted apart. The memory group case is built on the memory case of ``top_gen_mem.py``,
+with identical memories in its members. The generator checks that its gate table equals the one
+written by ``top_gen.py``, because the fault nets index that table.
+
+Besides the usual settings and expectation files, a group case has a ``.gcfg`` file with the
+expected group writes, the table address ranges, the pairs of sessions that must report alike,
+and the settings of the acceptance runs. ``tb_top_group.svh`` reads it in ``tb_top``.
+
+Group Checks
+------------
+
+A probe on ``node_ep_rx_flit`` of every node decodes each packet handed to the endpoint, checks
+its CRC and applies the endpoint's group receive rules of the interface specification (group
+expected sequence number, GSYNC, duplicates). The register writes a member applies from the group
+stream are thereby known without a look inside the endpoint. At the end of the program the bench
+adds the checks listed below to those of every top-level test (`Top-Level Tests`_).
+
+.. list-table:: Group checks
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Pass condition
+   * - Group writes per member
+     - Every member applies, per group session, the model's configuration, mask or setup block
+       and START word, the model's seed and golden entries exactly once and in order, the
+       preload of two entries (or the whole table) before START, and one GO after START. A
+       MEMORY session writes no ``EP_CFG0`` or ``EP_CFG1``.
+   * - Own stream of a member
+     - From the applied group START until isolation is released, the member's own channel
+       writes only ``EP_FAIL_REMOVE``.
+   * - Table reads
+     - Every word of every seed, golden, mask and setup table is read exactly once, so a group
+       descriptor reads the same bytes as the same descriptor run alone.
+   * - Member against alone
+     - The fault collector verdict of a member's group session equals that of the same
+       descriptor run alone on that domain afterwards. Both are also checked against the model,
+       with the fail log entries.
+   * - Reseed stalls
+     - Zero stall cycles in every member's group session, counted by the domain monitor, and
+       all patterns of the session seen.
+   * - Link loads
+     - In the steady state of each phase (every domain past its second pattern and two or more
+       from its end), the host-to-node 0 load of the group is at most a third of that of the same
+       four sessions run one per domain, and the node 3 to host load with the group stays under
+       the bound of the architecture.
+
+The collar models take the session kind from the START seen on the host link. In group sessions
+the kind is taken from the START that the probe sees applied at each member.
+
+Group Tests
+-----------
+
+The group tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``make test``.
+
+.. list-table:: Group tests
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_group_two``
+     - LOGIC group of domains 1 and 2, P = 8, L = 8, S = 1, W = 4 cumulative, R = 2, random
+       mask seeds, domain field 3, then the same descriptor alone on domain 1
+     - Both members PASS, domains 0 and 3 never isolated, group writes, equal table reads,
+       member against alone
+   * - ``top_group_three``
+     - LOGIC group of domains 0, 1 and 3, P = 8, W = 1 in reset mode, R = 4, a stuck-at fault
+       in domain 3 only, then the descriptor alone on each member with the same fault
+     - Domain 3 FAIL with the model's first failing windows in the fail log, domains 0 and 1
+       PASS, group writes, equal table reads, member against alone
+   * - ``top_group_four``
+     - LOGIC group of all four domains, P = 12, D = 2, S = 2, W = 2 cumulative, R = 3, weight
+       2, a stuck-at fault in domain 0 only
+     - Domain 0 FAIL with the model's fail log, the others PASS, group writes, table reads
+   * - ``top_group_beside``
+     - Session of domain 3, then a group of domains 0 and 1 (W = 1, a fault in domain 1 that
+       fails several windows), then sessions of domains 2 and 3, ``STATUS_TIMEOUT`` 0x80
+     - Every verdict and fail log entry against the model, member fail drains with status
+       polls beside the group stream, only ``EP_FAIL_REMOVE`` on a member's own channel
+   * - ``top_group_memory``
+     - MEMORY group of domains 0 and 2 with identical memories, March C- on two backgrounds, a
+       stuck-at and a transition fault in domain 2 only, then the descriptor alone on each
+       member
+     - Reports, fail log records and ``MEM_FLAGS`` against the memory model, group writes with
+       the setup block and both masks, equal setup block reads, member against alone
+   * - ``top_group_load_s0``, ``top_group_load_s2``
+     - Group of four at L = 32, D = 1, R = 1, W = 1 in reset mode, P = 48, S = 0 or 2, isolation
+       acknowledged after 3, 41, 12 and 77 cycles, then the same four sessions one per domain
+     - Zero reseed stalls in the group sessions, host-to-node 0 load at most a third of the
+       separate sessions', node 3 to host load under 85% (S = 0) or 75% (S = 2)
+
+The testbench cover include holds five cover points of these tests: a group START applied with
+two, three and four members (``c_top_group_two``, ``c_top_group_three``, ``c_top_group_four``), a
+MEMORY group (``c_top_group_memory``), and a group session in which exactly one member fails and
+the others pass (``c_top_group_fault_one``). In a Verilator build of ``tb_top`` with
+``--coverage-user``, ``top_group_two`` hit the first, ``top_group_three`` the second and the
+last, ``top_group_four`` the third and the last, and ``top_group_memory`` the first, the fourth
+and the last. All four passed in that build, which was run on these cases by hand, not through
+``make coverage``.
+
+Group Results
+-------------
+
+The figures below were measured by the group tests on the merged design, on the revision that
+holds them. The tests were run alone with the test runner of ``make test`` and the case folder
+of the top-level area, two jobs at a time (``python3 scripts/run_tests.py`` with a list of the
+seven entries of ``dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``,
+``make coverage`` and the mutants were not run on this revision. Run times are wall-clock times
+of the simulator on an eight-core machine shared with other jobs.
+
+.. list-table:: Group results
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Quantity
+     - Value
+     - Test
+   * - Reseed stall cycles of every member, group of four, L = 32, D = 1, R = 1, W = 1,
+       isolation acknowledged after 3, 41, 12 and 77 cycles (target 0)
+     - 0 over 48 patterns per member at S = 0 and at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Cycles between the first shift of the first and the last member
+     - 3 at S = 0 and at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Host-to-node 0 load, group against the same four sessions one per domain (target at most
+       a third), S = 0
+     - 20.8% against 82.5%, ratio 0.252
+     - ``top_group_load_s0``
+   * - Host-to-node 0 load, group against separate sessions, S = 2
+     - 18.5% against 73.6%, ratio 0.251
+     - ``top_group_load_s2``
+   * - Node 3 to host load with the group (bound 85% at S = 0, 75% at S = 2)
+     - 70.7% at S = 0, 63.1% at S = 2
+     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Loads of the links leaving nodes 0, 1 and 2 with the group, S = 0
+     - 38.4%, 56.1% and 73.8%
+     - ``top_group_load_s0``
+   * - Table bytes read by the group descriptor and by the same descriptor alone (seeds,
+       goldens, mask)
+     - 64, 16 and 64 bytes each, every word once
+     - ``top_group_two``
+   * - Setup block bytes read by the MEMORY group descriptor and by each member alone
+     - 64 bytes each, every word once
+     - ``top_group_memory``
+   * - Group writes applied per member (no duplicate, no bad CRC)
+     - 37, 43, 45 and 77 words in the two-, three-, four-member and beside cases, 19 in the
+       MEMORY case
+     - ``top_group_*``
+   * - Run times of the seven tests
+     - 1.4 s, 1.9 s, 1.7 s, 2.5 s, 2.6 s, 9.6 s and 9.9 s
+     - ``top_group_two`` to ``top_group_load_s2`` in list order
+
+Group Limits
+------------
+
+* The member probe decodes the ring with its own copy of the endpoint's group receive rules and
+  does not model the group member flag. These tests have no member that leaves its group, and
+  leaving members, CRC errors, resets and aborts are covered by `Group Session Error Tests`_.
+* A member's fail log entries and those of its session alone are each checked against the model,
+  not against each other. Their fault collector verdicts are also compared directly.
+* The separate sessions of the load comparison run after the group in the same program, and their
+  START writes are spread by the setup of each domain, so the comparison uses the steady state of
+  each phase only.
+* The start skew of the members is reported and not checked, because the specification gives no
+  figure for it.
+
 Protocol Model Check
 ====================
 
@@ -3909,7 +4093,8 @@ requirements and the interface specification that a checker can observe. The 100
 and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
 follow in `Memory BIST Cover Points`_. The testbenches hold no
 covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
-monitor (``c_release_after_reset``). The points are listed below with tests that hit them, taken
+monitor (``c_release_after_reset``) and the five group cover points of its cover include
+(`Group Tests`_). The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
 the end of this section). The hit counts of a run are printed by ``make coverage``.
 
