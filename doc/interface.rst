@@ -11,8 +11,9 @@ configuration, PRPG seeds and golden signatures over a 32-bit packet ring to one
 domain. Each endpoint isolates its domain, shifts pseudo-random patterns into 512 scan chains
 through clock enables, compacts and compresses the responses, compares the signature at the end
 of every compare window, and returns the domain to function through reset. Verdicts reach the
-registers, the interrupt line and the safety fault collector. A tester can reach the ring over
-JTAG once it has passed a PRESENT-80 challenge-response unlock.
+registers, the interrupt line and the safety fault collector. Domains built from one netlist can
+run as a group, whose configuration, mask and tables are sent once and applied by every member. A
+tester can reach the ring over JTAG once it has passed a PRESENT-80 challenge-response unlock.
 
 The units and the ring order are shown below.
 
@@ -21,7 +22,7 @@ The units and the ring order are shown below.
               APB4 --> jlb_regs <---------------+             OTP key, TRNG
                           | config, status      |                  |
    AXI4 (read) <--> jlb_sched --- verdicts -----+    JTAG --> jlb_auth (TAP, unlock engine)
-                          | four request channels                  | external channel
+                          | four request channels, group channel   | external channel
                           v                                        v
                     jlb_snet_host --> node 0 --> node 1 --> node 2 --> node 3 --+
                           ^             |          |          |          |      |
@@ -354,9 +355,10 @@ node 0, each node drives the next, and node 3 drives the host. Every node has on
 stage, so a word moves one node per cycle and no combinational path runs from a node's ring
 input to its ring output. The link has no backpressure. The host is the only terminator. It
 consumes every word that comes back, and a packet that no node took returns to it as
-undeliverable. Requests (WRITE, READ, SYNC) go from the host to one endpoint, and responses
-(STATUS, NACK, RDATA) go from an endpoint to the host. Delivery is go-back-N per destination
-with a window of 4 requests.
+undeliverable. Requests (WRITE, READ, SYNC) go from the host to one endpoint, group requests
+(GWRITE, GSYNC) go to every member of a group, and responses (STATUS, NACK, RDATA) go from an
+endpoint to the host. Delivery is go-back-N with a window of 4 requests per destination and one
+of 4 group requests (`Broadcast to Identical Domains`_).
 
 Link and Packets
 ----------------
@@ -402,7 +404,8 @@ The header fields (``pkt_hdr_t``) are listed below.
      - Meaning
    * - 31:28
      - ``dst``
-     - Destination node, 0 to 3 for endpoints, 15 for the host
+     - Destination node, 0 to 3 for endpoints, 15 for the host. Member mask in GWRITE and
+       GSYNC.
    * - 27:24
      - ``src``
      - Source node
@@ -411,13 +414,14 @@ The header fields (``pkt_hdr_t``) are listed below.
      - Packet type (``pkt_op_e``)
    * - 19:16
      - ``seq``
-     - Sequence number, per destination, modulo 16
+     - Sequence number, per destination or in the group space, modulo 16
    * - 15:11
      - ``len``
      - Payload words, or words to read for READ
    * - 10:0
      - ``addr``
-     - Word address in the endpoint register space
+     - Word address in the endpoint register space. Group acknowledgement in STATUS and NACK
+       (`Group Packets`_).
 
 The trailer holds the response code in bits 31:16 (``resp_code_e``, always ``RESP_OK`` in
 requests) and the CRC in bits 15:0. The CRC is CRC-16 with polynomial 0x1021 and initial value
@@ -426,8 +430,9 @@ requests) and the CRC in bits 15:0. The CRC is CRC-16 with polynomial 0x1021 and
 (``jlb_pkg::crc16_step``). A receiver recomputes it over the same bits and compares it with
 trailer bits 15:0.
 
-The packet types are listed below. Responses carry ``dst`` 15, ``src`` equal to the endpoint's
-node number and ``addr`` 0.
+The packet types of the per-destination streams are listed below. Responses carry ``dst`` 15
+and ``src`` equal to the endpoint's node number. RDATA carries ``addr`` 0, and STATUS and NACK
+carry the group acknowledgement in ``addr``. GWRITE and GSYNC are given in `Group Packets`_.
 
 .. list-table:: Packet types
    :header-rows: 1
@@ -536,7 +541,8 @@ The acknowledgement carried by STATUS and NACK is the expected sequence number o
 that have completed. A WRITE completes in the cycle its code arrives, a READ when its data is
 captured and a SYNC two cycles after its decision. Because the acknowledgement is taken when the
 header leaves, it never covers a WRITE whose code is not yet known. RDATA carries the sequence
-number of the READ it answers.
+number of the READ it answers. The group acknowledgement follows the same rule for the group
+stream (`Endpoint Group Rules`_).
 
 Transmit Queue
 ~~~~~~~~~~~~~~
@@ -555,13 +561,14 @@ header can follow a trailer at once. The offered header may change until the nod
 because a slot that becomes ready takes precedence over a waiting STATUS. The CRC is computed as
 the words leave.
 
-The trailer code of a STATUS is the most severe code of the WRITEs that completed since the
-previous STATUS header left. Severity is the numeric order of the codes, ``RESP_BAD_LEN``
+The trailer code of a STATUS is the most severe code of the WRITEs and GWRITEs that completed since
+the previous STATUS header left. Severity is the numeric order of the codes, ``RESP_BAD_LEN``
 highest. The trailer code of RDATA is its read code and that of NACK is ``RESP_OK``.
 
 A SYNC, WRITE or duplicate WRITE always makes a STATUS pending. No STATUS caused by a status
 change is sent between reset and the first SYNC, because the acknowledgement has no meaning for
-the host before then.
+the host before then. The group requests, and a GSYNC that arrives before the first SYNC, follow
+`Endpoint Group Rules`_.
 
 Host Rules
 ----------
@@ -569,7 +576,8 @@ Host Rules
 The host keeps for each destination a window of at most 4 outstanding requests, in ``seq``
 order, and a 32-word replay buffer for their payload. Sequence numbers start at 0 after reset. A
 request is sent once when it enters the window, and each send counts one attempt. The rules
-below decide everything else.
+below decide everything else. The group window keeps them with the changes of `Host Group
+Rules`_.
 
 * Only STATUS retires WRITE and SYNC entries. STATUS(a) acknowledges every WRITE and SYNC entry
   older than ``a``. A STATUS whose ``a`` is outside the window is ignored. NACK and RDATA never
@@ -655,15 +663,15 @@ Host Arbitration
 ----------------
 
 The builder sends one packet at a time, one word per cycle. When it is idle, or in the cycle in
-which it produces a trailer, it selects the next packet, so packets leave back to back. Resends
-come first, round-robin over the destinations. Otherwise the builder selects round-robin,
-starting after the channel last served, among the channels that have a request waiting and whose
-destination can take it. A destination can take a request when its window has fewer than 4
-entries, its replay buffer has ``len`` free words for a WRITE, no READ or SYNC is outstanding and
-no resend is waiting. A destination that needs a SYNC takes the channel's turn for the SYNC when
-its window is empty, and the channel's request waits. A destination whose domain is powered
-down, or which is failing its outstanding requests, takes requests without sending them, and
-they complete with ``link_error``.
+which it produces a trailer, it selects the next packet, so packets leave back to back. Resends come
+first, round-robin over the destinations and then the group window. Otherwise the builder selects
+round-robin, starting after the channel last served, among the channels that have a request waiting
+and whose destination can take it. A destination can take a request when its window has fewer than 4
+entries, its replay buffer has ``len`` free words for a WRITE, no READ or SYNC is outstanding and no
+resend is waiting. The group channel's condition is given in `Host Group Rules`_. A destination that
+needs a SYNC takes the channel's turn for the SYNC when its window is empty, and the channel's
+request waits. A destination whose domain is powered down, or which is failing its outstanding
+requests, takes requests without sending them, and they complete with ``link_error``.
 
 A node drains its insertion FIFO only in cycles in which its input is idle. To keep a saturated
 host link from starving the nodes' responses, the builder leaves the ring idle for one cycle
@@ -699,7 +707,8 @@ completions caused by the same response follow one per cycle.
    * - Trailer of a STATUS or RDATA on ``ring_host_flit``
      - First completion it causes on ``host_chan_cpl_valid``
      - 4
-   * - Trailer of any packet with ``dst`` other than 15 on ``ring_host_flit``
+   * - Trailer of any packet with ``dst`` other than 15 on ``ring_host_flit``, except a
+       returning GWRITE or GSYNC
      - ``host_regs_undeliverable_p``
      - 2
 
@@ -712,7 +721,8 @@ Every good STATUS from domain ``d`` pulses ``host_sched_status_valid[d]`` and up
 request to ``d`` is outstanding, the builder is sending a packet to ``d``, or a channel shows the
 command beat of a request to ``d`` with its valid high (channel ``d`` for its own requests, the
 external channel when the command's ``dst`` is ``d``). A request offered but not yet taken
-therefore keeps its destination busy. The flag is registered and is 1 during reset.
+therefore keeps its destination busy. Group entries count as well (`Host Group Rules`_). The
+flag is registered and is 1 during reset.
 
 When ``dom_pwr_on[d]`` is low for one cycle or more, the host fails every request outstanding to
 ``d`` with ``link_error``, one per cycle, and takes new requests to ``d`` without sending them,
@@ -722,15 +732,16 @@ Instead, ``host_regs_power_fail_p[d]`` pulses once for every request to ``d`` th
 started is still failing entries. The pulse is in the cycle after the completion leaves the
 window, which is the cycle of ``host_chan_cpl_valid``. SYNC entries have no completion and give
 no pulse. The register block counts the pulses in ``POWER_FAILS``. When
-``dom_pwr_on[d]`` rises, the next request to ``d`` is preceded by SYNC.
+``dom_pwr_on[d]`` rises, the next request to ``d`` is preceded by SYNC. Group entries are failed
+by a power loss as given in `Host Group Rules`_.
 
-The safety-test control in ``host_cfg_t`` corrupts one request. While ``inject_arm`` is high,
-the next request packet sent with ``op`` equal to ``inject_op`` to destination ``inject_dst`` is
-sent with bit 0 of its CRC inverted, whether it is a first send or a resend (``inject_op`` can be
-SYNC). ``host_regs_inject_done_p`` pulses in the cycle in which that trailer is built, and the
-trailer is on ``host_ring_flit`` one cycle later. After the pulse the control is ignored until
-``inject_arm`` has been seen low, so one arming corrupts exactly one packet. The corrupted
-request is answered by NACK and resent like any other.
+The safety-test control in ``host_cfg_t`` corrupts one request. While ``inject_arm`` is high, the
+next request packet sent with ``op`` equal to ``inject_op`` to destination ``inject_dst`` is sent
+with bit 0 of its CRC inverted, whether it is a first send or a resend (``inject_op`` can be SYNC).
+``host_regs_inject_done_p`` pulses in the cycle in which that trailer is built, and the trailer is
+on ``host_ring_flit`` one cycle later. For a group request ``inject_dst`` is the member mask. After
+the pulse the control is ignored until ``inject_arm`` has been seen low, so one arming corrupts
+exactly one packet. The corrupted request is answered by NACK and resent like any other.
 
 Host Ports
 ----------
@@ -752,7 +763,7 @@ The host ports are listed below.
      - The armed corruption was applied.
    * - ``host_regs_undeliverable_p``
      - out
-     - A packet with ``dst`` other than 15 came back.
+     - A packet with ``dst`` other than 15 came back, other than a GWRITE or GSYNC.
    * - ``host_regs_link_error_p[d]``
      - out
      - Destination ``d`` ran out of attempts.
@@ -868,10 +879,11 @@ The node ports are listed below.
 Protocol Findings and Decisions
 -------------------------------
 
-The replay protocol was model-checked in Murphi before its RTL was written. The models and what
-they leave out are described in the verification document, section Protocol Model Check. The
-rules as first written failed in the four cases below, and the rules of `Host Rules`_ and
-`Endpoint Link Rules`_ hold the fixes.
+The replay protocol was model-checked in Murphi before its RTL was written. The models and what they
+leave out are described in the verification document, section Protocol Model Check. They hold no
+group window, so the rules of `Host Group Rules`_ are not model-checked. The rules as first written
+failed in the four cases below, and the rules of `Host Rules`_ and `Endpoint Link Rules`_ hold the
+fixes.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -1196,7 +1208,7 @@ given in the table below.
      - 0
      -
 
-A session is active from an accepted START until ENDED, that is in ISOLATE, RUN, DRAIN and
+A session is active from an accepted START until ENDED, that is in ISOLATE, WAIT_GO, RUN, DRAIN and
 RESTORE. The fail FIFO fields, ``fail_count`` and ``fail_overflow`` read as zero from an accepted
 START until the sequencer is started, so nothing of the previous session shows under the new tag.
 
@@ -1221,7 +1233,9 @@ Session States
 A session is started by a write of ``EP_CTRL`` with ``start`` set. The START is accepted only
 when no session is active, the abort line is low, and ``pattern_count``, ``window_len`` and
 ``reseed_interval`` are all non-zero. An accepted START records the tag, sets the verdict to
-NONE, clears the four counts and enters ISOLATE. The states are listed below.
+NONE, clears the four counts and enters ISOLATE. The states of a session of one domain are
+listed below. A group session also passes through WAIT_GO between ISOLATE and RUN (`Group
+Writes to the Registers`_).
 
 .. list-table:: Session states
    :header-rows: 1
@@ -1308,7 +1322,7 @@ The status word is sent in STATUS and read at ``EP_STATUS``. Its layout is given
      - Tag of the last accepted START
    * - 23:21
      - ``state``
-     - Session state (`Session States`_)
+     - Session state (`Session States`_, and `Group Writes to the Registers`_ for WAIT_GO)
    * - 20:18
      - ``verdict``
      - Verdict (`Verdicts`_)
@@ -1334,13 +1348,13 @@ The status word is sent in STATUS and read at ``EP_STATUS``. Its layout is given
 The counts are kept by the endpoint from the datapath pulses and cleared by START. A READ returns
 the live status word, so a READ that follows a WRITE sees the effect of that WRITE.
 
-A STATUS is made pending by every completed WRITE, duplicate WRITE and SYNC, and by every change
-of the status word. A change caused by a pattern boundary (``seq_ep_seed_pop_p`` or
-``seq_ep_pattern_p``) is held until the compare of that boundary has finished, shown by
-``cmp_ep_compare_p`` or ``cmp_ep_idle``, so one STATUS carries both the freed seed entry and the
-window result. The hold ends after at most 15 cycles even when the compare is still waiting for
-its golden entry, so the seed credit is never delayed longer. A later change is reported by a
-later STATUS.
+A STATUS is made pending by every completed WRITE, duplicate WRITE and SYNC, by their group
+counterparts, and by every change of the status word. A change caused by a pattern boundary
+(``seq_ep_seed_pop_p`` or ``seq_ep_pattern_p``) is held until the compare of that boundary has
+finished, shown by ``cmp_ep_compare_p`` or ``cmp_ep_idle``, so one STATUS carries both the freed
+seed entry and the window result. The hold ends after at most 15 cycles even when the compare is
+still waiting for its golden entry, so the seed credit is never delayed longer. A later change is
+reported by a later STATUS.
 
 Domain Cluster
 --------------
@@ -2058,11 +2072,12 @@ Scheduler
 Scheduler Structure
 -------------------
 
-The scheduler ``jlb_sched`` reads a test program from memory over a read-only AXI4 manager,
-admits its sessions in program order under the power budget, and runs each admitted session on
-its domain endpoint through the domain's request channel of the ring host. It reports one
-verdict per session to the fault collector and to the register block, and a program status at
-the end of every program. It contains the following blocks:
+The scheduler ``jlb_sched`` reads a test program from memory over a read-only AXI4 manager, admits
+its sessions in program order under the power budget, and runs each admitted session on its domain
+endpoint through the domain's request channel of the ring host. A group session sends its setup and
+tables once, on the group channel, to every member. It reports one verdict per session to the fault
+collector and to the register block, and a program status at the end of every program. It contains
+the following blocks:
 
 * ``jlb_sched_prog`` takes the triggers, runs the program sequence and the program abort, and
   produces the program status;
@@ -2088,8 +2103,8 @@ Scheduler Ports
 ---------------
 
 The AXI4 ports are those of ``jlb_top``. The channel ports are the domain channels 0 to 3 of the
-ring host. The remaining ports are listed below. Types are those of ``jlb_pkg`` and
-``jlb_sched_pkg``.
+ring host, and the group channel ports are given in `Group Channel Ports`_. The remaining ports are
+listed below. Types are those of ``jlb_pkg`` and ``jlb_sched_pkg``.
 
 .. list-table:: Scheduler ports
    :header-rows: 1
@@ -2203,7 +2218,7 @@ fields should be zero and are ignored.
    * - 0
      - 1:0
      - domain
-     - Domain 0 to 3.
+     - Domain 0 to 3. Ignored in a group descriptor.
    * - 0
      - 6:2
      - reserved
@@ -2245,7 +2260,12 @@ fields should be zero and are ignored.
      - reseed interval R
      - 1 to 255.
    * - 7
-     - 7:0
+     - 3:0
+     - member mask
+     - Bit ``d`` names domain ``d`` as a group member. 0 for a session of one domain
+       (`Group Descriptor`_).
+   * - 7
+     - 7:4
      - reserved
      -
    * - 8 to 9
@@ -2544,6 +2564,8 @@ sum includes it). The checks are made in the order below.
    * - Otherwise
      - Waits. Later descriptors wait behind it.
 
+A group descriptor at the head is handled by `Group Admission`_ instead.
+
 A session holds its weight from admission until a tagged status word shows ENDED, or, on the
 abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission,
 and lowering it never stops a running session. Tags run from 1 to 255 and wrap to 1, one per
@@ -2665,16 +2687,18 @@ context finishes the request beat sequence it has started, sends nothing more, a
 ``sched_ep_abort`` of its domain. The line falls in the cycle after ``host_sched_idle`` and
 ``ep_sched_idle`` are both high and every completion has arrived. The weight is then released and
 the session reported with ABORT or ERROR. A session on the abort path is never reported PASS,
-whatever the endpoint reports.
+whatever the endpoint reports. The causes that end a group member on this path are given in
+`Group Context`_.
 
 Reporting
 ---------
 
-Every admitted or skipped session gives exactly one report: a one-cycle ``fc_event_valid`` with
-the domain and the verdict, and the same values on ``sched_regs_verdict_*``, which update the
-domain's ``VERDICT`` register. Reports of several sessions in one cycle are served one per cycle
-in the order domain 0 to 3, then skipped descriptors. Fail FIFO entries of several domains in one
-cycle are passed on one per cycle in the same order.
+Every admitted or skipped session gives exactly one report: a one-cycle ``fc_event_valid`` with the
+domain and the verdict, and the same values on ``sched_regs_verdict_*``, which update the domain's
+``VERDICT`` register. Reports of several sessions in one cycle are served one per cycle in the order
+domain 0 to 3, then skipped descriptors. A group session, admitted or skipped, gives one report for
+each member. Fail FIFO entries of several domains in one cycle are passed on one per cycle in the
+same order.
 
 Registers
 =========
@@ -2738,10 +2762,6 @@ ports are listed below.
      - in
      - 1
      - The group window ran out of attempts. Counted in ``GROUP_LINK_ERRORS``.
-   * - ``sched_regs_group_status``
-     - in
-     - ``group_status_t``
-     - Group context state, members, members still in the group and tag.
    * - ``irq``
      - out
      - 1
@@ -2944,6 +2964,9 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - 0
      - [8d+7:8d] requests to domain d failed by a power loss, saturating. No interrupt, no
        parity.
+
+The memory and repair registers at 0x0C0 to 0x0D4 are given in `Memory and Repair Registers`_,
+and the group registers at 0x0E0 and 0x0E4 in `Group Registers`_.
 
 The protected registers and their REG numbers for ``PARITY_TEST`` and ``PARITY_STATUS`` are
 TRIG_EN 0, BASE_SW 1, BASE_KEY_ON 2, BASE_KEY_OFF 3, BASE_TIMER 4, BUDGET 5, TIMER_PERIOD 6,
@@ -3863,6 +3886,10 @@ its other bytes are reserved.
      - 3:0
      - background mask
      - Backgrounds to run. Zero is skipped with ERROR.
+   * - 7
+     - 3:0
+     - member mask
+     - As in a LOGIC descriptor.
    * - 16 to 19
      - 31:0
      - setup block address
@@ -4150,14 +4177,13 @@ request, and the group expected value is not changed by a per-destination reques
    * - Any group request, ``d`` in 1 to 7
      - Out of sequence. Dropped, no response.
 
-A GWRITE completes in the cycle its code arrives and a GSYNC two cycles after its decision, as
-the per-destination requests do, and the group acknowledgement never covers a GWRITE whose code
-is not yet known. The trailer code of a STATUS is the most severe code of every WRITE and GWRITE
-completed since the previous STATUS header left. A GSYNC makes a STATUS pending even before the
-first SYNC, and it also counts as that first SYNC for STATUS caused by a status change. A member
-whose own channel has sent nothing since its reset therefore reports WAIT_GO and its later
-status changes without being polled. The host ignores the per-destination acknowledgement of
-such a STATUS, because it lies outside an empty window.
+A GWRITE completes in the cycle its code arrives and a GSYNC two cycles after its decision, as the
+per-destination requests do, and the group acknowledgement never covers a GWRITE whose code is not
+yet known. A GSYNC makes a STATUS pending even before the first SYNC, and it also counts as that
+first SYNC for STATUS caused by a status change. A member whose own channel has sent nothing since
+its reset therefore reports WAIT_GO and its later status changes without being polled. The host
+ignores the per-destination acknowledgement of such a STATUS, because it lies outside an empty
+window.
 
 Group Writes to the Registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4283,11 +4309,11 @@ The rules above leave the cases below open. The host decides them as follows.
 Group Channel Ports
 -------------------
 
-The host and the scheduler gain the ports below. The group channel's request and completion
-ports are index 5 of the host's channel arrays, and jlb_top connects them to the scheduler's
-group ports.
+The group channel is index 5 of the host's channel arrays (`Host Ports`_), and ``jlb_top``
+connects it to the scheduler's group ports listed below. ``host_sched_group_idle`` and
+``host_regs_group_link_error_p`` are host ports.
 
-.. list-table:: Group channel ports
+.. list-table:: Group ports of jlb_sched
    :header-rows: 1
    :widths: 36 10 54
 
@@ -4295,7 +4321,7 @@ group ports.
      - Dir
      - Meaning
    * - ``group_host_req_valid``, ``group_host_req_last``, ``group_host_req_data``
-     - out of ``jlb_sched``
+     - out
      - Request beats of the group context
    * - ``host_group_req_ready``
      - in
@@ -4304,11 +4330,8 @@ group ports.
      - in
      - One completion per group request, in order
    * - ``host_sched_group_idle``
-     - out of ``jlb_snet_host``
+     - in
      - No group entry outstanding, being sent or offered
-   * - ``host_regs_group_link_error_p``
-     - out of ``jlb_snet_host``
-     - The group window ran out of attempts
 
 Group Descriptor
 ----------------
@@ -4433,7 +4456,8 @@ The decisions below complete the rules above. Verification relies on each of the
 Group Registers
 ---------------
 
-Two registers show the group stream to software. They are listed below.
+Two registers of `Register Map`_ show the group context and the group channel to software. They
+are listed below.
 
 .. list-table:: Group registers
    :header-rows: 1
@@ -4475,8 +4499,8 @@ The cases below meet in the group stream.
      - Outcome
    * - A GWRITE and a member's own WRITE or READ on the ring at once
      - The two streams are not ordered with each other. Each is applied in its own order. The
-       scheduler sends nothing on a member's channel during setup, so only status polls and
-       fail drains meet the group stream.
+       scheduler sends no setup request on a member's channel, so only status polls and fail
+       drains meet the group stream.
    * - GO reaches a member still in ISOLATE
      - Ignored with ``RESP_OK``. The group context sends GO only when every member shows
        WAIT_GO or later, so this needs a status word older than the START.
@@ -4506,7 +4530,9 @@ Requests that Meet
 
 This chapter gives the outcome, or states that the order is free, wherever two requests or
 events meet on one address, buffer, handshake or register. Resets that meet a transfer are
-covered in `Resets`_, `Isolation Resets`_, `Unlock Resets`_ and `Clock Crossing Resets`_.
+covered in `Resets`_, `Isolation Resets`_, `Unlock Resets`_ and `Clock Crossing Resets`_. The
+cases of memory, repair and group sessions are given in `Memory and Repair Requests that Meet`_
+and `Group Requests that Meet`_.
 
 Across Units
 ------------
