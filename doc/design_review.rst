@@ -333,11 +333,12 @@ was changed. The findings are listed below.
      - high
      - After GSYNC(``g``) the host counts a member's group acknowledgement only once that member
        reports exactly ``g+1``. Until then a NACK from that member resends from the GSYNC.
-     - The Murphi model of the group window with two groups over the shared space and a
-       corrupted GSYNC. ``top_group_br1_stale_ack`` runs {2,3}, then {0,1} until the
-       acknowledgement held by 2 and 3 lies 2 to 4 ahead of the next GSYNC, then {2,3} with a
-       new setup and its GSYNC corrupted at member 3. Every member's verdict equals the
-       model's, the NACK carries the held acknowledgement and the GSYNC is resent.
+     - ``top_group_br1_stale_ack`` runs {2,3}, then {0,1} until the acknowledgement held by 2
+       and 3 lies 2 to 4 ahead of the next GSYNC, then {2,3} with a new setup and its GSYNC
+       corrupted at member 3. Every member's verdict equals the model's, the NACK carries the
+       held acknowledgement and the GSYNC is resent. ``ring_host_group_br1_*`` move the group
+       space by 12, 14, 15, 16 or 17 and corrupt the GSYNC into one or both members. The
+       Murphi models hold no group window, so this case was not model-checked.
    * - BR-2 abort lines fall with group writes outstanding
      - ``abort_req`` rises while the group START or its resend is still in the group window. The
        host's idle for each domain counts only unicast entries and the endpoints are idle, so
@@ -363,7 +364,8 @@ was changed. The findings are listed below.
        discards them.
      - ``top_group_br3_iso_timeout``: the isolation of member 1 of a group of three times out.
        Members 0 and 2 pass with the model's verdicts, as does the same descriptor run alone on
-       each afterwards, and member 1 reports ERROR.
+       each afterwards, and member 1 reports ERROR. In the scheduler alone,
+       ``sched_group_leave3`` and ``sched_group_leave2`` end a member after three patterns.
    * - BR-4 group admission blocks the program
      - Budget 100, group {0,1,2}, weight 40. The descriptor is not skipped, because 40 fits
        alone, but 120 never fits, so the head waits for ever and the program never ends. A
@@ -374,8 +376,8 @@ was changed. The findings are listed below.
        the head.
      - ``top_group_br4_over_budget`` and ``top_group_br4_powered_down``: the skip reports its
        verdict once per member, in member order, and the ordinary descriptor that follows runs
-       and passes. The scheduler unit tests and the admission proof extended to group weights
-       cover the rule at unit level.
+       and passes. In the scheduler alone, ``sched_group_skips`` runs both skips, and the
+       admission proof ``sched_admit`` counts a group's weight once per member.
    * - BR-5 group budgets
      - Group packets passed all the way round load the node 3 to host link with 24 STATUS words
        plus 9 group words per 38 cycles, 87% against the 75% bound (97% at settle 0). Refills
@@ -385,6 +387,7 @@ was changed. The findings are listed below.
      - The highest member removes the group packet, and the host consumes it when that node is
        bypassed. Each member waits after isolation for a GO group write, sent when every member
        is isolated or has left, so the members start within a few cycles of each other.
-     - ``top_group_link_s0`` and ``top_group_link_s2``: a group of four at L = 32, D = 1,
+     - ``top_group_load_s0`` and ``top_group_load_s2``: a group of four at L = 32, D = 1,
        R = 1, settle 0 and 2, windows of 1, with isolation acknowledgements delayed differently
-       per member. Zero reseed stalls, and the load of every link reported against its bound.
+       per member. Zero reseed stalls, a host-to-node 0 load of at most a third of the same
+       four sessions run one per domain, and a node 3 to host load under its bound.
