@@ -297,8 +297,8 @@ was not run again, so `Layout and Sign-off`_ also gives the figures of the relea
 
 After the group channel was added to the ring host, ``jlb_snet_host`` alone was synthesized
 again with ``make synth SYNTH_ONLY=jlb_snet_host`` on two threads. Its figures are in the table
-below. The other rows were not run again. In ``jlb_top`` the group channel is held idle until
-the scheduler drives it, so a run of the whole block would not yet time the group logic.
+below. The other rows were not run again. ``make synth`` of ``jlb_top`` has not been run with
+the scheduler driving the group channel, so the group logic of the whole block is not yet timed.
 
 .. list-table:: Ring host with the group channel (make synth SYNTH_ONLY=jlb_snet_host)
    :header-rows: 1

@@ -940,20 +940,92 @@ The host sends WRITEs back to back at one word per cycle, and every node passes 
 packets without a gap. With 3-word WRITEs the host link runs at 1.0 words per cycle, against the
 20/38 (0.53) that four domains reseeding every pattern need.
 
-Group Ring Tests
-----------------
+Group Delivery Tests
+--------------------
+
+The testbench ``tb_ring_group`` checks group delivery on the ring of four nodes and four
+endpoint links of ``tb_ring``, with the same register models and fault injectors, and with a
+stand-in for the host written from the interface specification, sections Host Rules and Host
+Group Rules. The stand-in keeps a window of four requests for each destination and one for
+the group stream. It sends SYNC and GSYNC first, counts a member's group acknowledgement only
+once it reports GSYNC + 1, retires a group entry when every powered member of its mask has
+acknowledged it, and resends on NACK and after a timeout of 400 cycles. It consumes every packet
+that returns to it. The host's own group channel is tested in `Host Group Channel Tests`_.
+
+The reference checks are listed below. They are written from the specification and never read
+design state.
+
+.. list-table:: Group delivery checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Application
+     - Every GWRITE is applied by every member that was powered when it entered the window, once,
+       in window order, with its address, data and ``link_ep_wr_group`` high, and by no other
+       endpoint. Every WRITE is applied as in `Ring Checks`_, with ``link_ep_wr_group`` low.
+   * - Removal
+     - No group word leaves a powered node that is the highest member of the packet's mask.
+       A group packet returns to the host only when its highest member is powered down.
+   * - Responses
+     - STATUS and NACK carry zero in ``addr`` bits 10:4 and RDATA has ``addr`` 0.
+   * - End of test
+     - Every request has been applied by every endpoint that had to apply it.
+
+``jlb_snet_node_chk``, ``jlb_snet_ring_chk`` and ``jlb_ep_link_chk`` are bound in every run.
+The tests are listed below.
+
+.. list-table:: Group delivery tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Tests
+     - What it checks
+     - Stimulus
+   * - ``ring_group_rules_1``
+     - GSYNC opening the group space at 5 with STATUS before any SYNC, GWRITE in sequence,
+       duplicate with ``RESP_OK``, out of sequence dropped with no response, a refused word's
+       code, NACK with both acknowledgements, SYNC and WRITE in their own space, a GSYNC to
+       another mask, a GWRITE of length 0 with ``RESP_BAD_LEN``
+     - Hand-built packets to mask ``0110``, each followed by a check of the responses
+   * - ``ring_group_random_1``, ``_2``
+     - The group ring checks above
+     - 300 writes, 60% or 90% GWRITEs of 1 to 16 words to random masks of two to four
+       members, the rest WRITEs of 1 to 4 words. STATUS requests of the register models in
+       ``_2``.
+   * - ``ring_group_crc_1``, ``_2``
+     - The same under bit errors
+     - One flip per 65536 / rate packets of every type on every link (rate 3000 and 8000)
+   * - ``ring_group_power_1``
+     - Bypass of a powered-down highest member (the packet returns to the host) and of a
+       powered-down lower member, GSYNC before a member whose power returned
+     - Masks ``1010`` with node 3 down, ``0110`` and ``1011`` with node 1 down, then random
+       traffic with all powered
+   * - ``ring_group_reset_1``, ``_2``
+     - Reset in mid-traffic, a GSYNC header in the first cycle after the reset answered by every
+       member with group acknowledgement 4, then random traffic
+     - Random traffic with bit errors, reset after 800 to 3,000 cycles
+   * - ``ring_group_proof_sim_1``, ``_2``
+     - The harness of `Group Delivery`_ in the simulator with its concurrent assertions: seven
+       group writes with a window of three, applied once and in order by both members, and the
+       clean ring of the proof
+     - Bit errors on 10% and 30% of the cycles of each link for 1,500 cycles, then none
+
+Host Group Channel Tests
+------------------------
 
 ``tb_ring_host_group`` runs the host's group channel against four behavioral nodes
-(``tb_group_node``). Each holds a node and an endpoint link written from the specification
-(`Group Delivery at the Node`_, `Endpoint Group Rules`_), because the node and endpoint RTL with
-the group rules is built on its own and joins the ring testbench when it is merged. Each node
-refuses writes to its own 16 addresses from ``0x700 + 16 * d`` with ``RESP_REFUSED``, so one
-member of a group can refuse alone, and can send a STATUS every ``+status_period`` cycles with
-whatever acknowledgements it holds. A fault on a link flips bit 0 of a trailer, either for a
-chosen number of packets of one opcode or at a rate per 10,000 packets. The ring host checker is
-bound in every run. The checks are listed below.
+(``tb_group_node``). Each holds a node and an endpoint link written from the specification (`Group
+Delivery at the Node`_, `Endpoint Group Rules`_), so the host's group window is checked against the
+rules alone, and the node and endpoint RTL are checked in `Group Delivery Tests`_. Each node refuses
+writes to its own 16 addresses from ``0x700 + 16 * d`` with ``RESP_REFUSED``, so one member of a
+group can refuse alone, and can send a STATUS every ``+status_period`` cycles with whatever
+acknowledgements it holds. A fault on a link flips bit 0 of a trailer, either for a chosen number of
+packets of one opcode or at a rate per 10,000 packets. The ring host checker is bound in every run.
+The checks are listed below.
 
-.. list-table:: Group ring checks
+.. list-table:: Host group channel checks
    :header-rows: 1
    :widths: 24 76
 
@@ -980,7 +1052,7 @@ bound in every run. The checks are listed below.
 The tests are listed below. Each runs with an attempt limit of 15 and a response timeout of 400
 cycles unless stated otherwise.
 
-.. list-table:: Group ring tests
+.. list-table:: Host group channel tests
    :header-rows: 1
    :widths: 22 78
 
@@ -1028,79 +1100,6 @@ cycles unless stated otherwise.
    * - ``ring_host_group_reject_1``
      - A READ, a mask of one member and an empty mask on the group channel fail with
        ``link_error`` and nothing is sent for them.
-
-
-Group Ring Bench
-----------------
-
-The testbench ``tb_ring_group`` checks group delivery on the ring of four nodes and four
-endpoint links of ``tb_ring``, with the same register models and fault injectors, and with a
-stand-in for the host written from the interface specification, sections Host Rules and Host
-Group Rules. The stand-in keeps a window of four requests for each destination and one for
-the group stream. It sends SYNC and GSYNC first, counts a member's group acknowledgement only
-once it reports GSYNC + 1, retires a group entry when every powered member of its mask has
-acknowledged it, and resends on NACK and after a timeout of 400 cycles. It consumes every packet
-that returns to it. The real host is not used, so the bench does not depend on its group channel.
-
-The reference checks are listed below. They are written from the specification and never read
-design state.
-
-.. list-table:: Group ring checks
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Check
-     - Rule
-   * - Application
-     - Every GWRITE is applied by every member that was powered when it entered the window, once,
-       in window order, with its address, data and ``link_ep_wr_group`` high, and by no other
-       endpoint. Every WRITE is applied as in `Ring Checks`_, with ``link_ep_wr_group`` low.
-   * - Removal
-     - No group word leaves a powered node that is the highest member of the packet's mask.
-       A group packet returns to the host only when its highest member is powered down.
-   * - Responses
-     - STATUS and NACK carry zero in ``addr`` bits 10:4 and RDATA has ``addr`` 0.
-   * - End of test
-     - Every request has been applied by every endpoint that had to apply it.
-
-``jlb_snet_node_chk``, ``jlb_snet_ring_chk`` and ``jlb_ep_link_chk`` are bound in every run.
-The tests are listed below.
-
-.. list-table:: Group ring tests
-   :header-rows: 1
-   :widths: 22 40 38
-
-   * - Tests
-     - What it checks
-     - Stimulus
-   * - ``ring_group_rules_1``
-     - GSYNC opening the group space at 5 with STATUS before any SYNC, GWRITE in sequence,
-       duplicate with ``RESP_OK``, out of sequence dropped with no response, a refused word's
-       code, NACK with both acknowledgements, SYNC and WRITE in their own space, a GSYNC to
-       another mask, a GWRITE of length 0 with ``RESP_BAD_LEN``
-     - Hand-built packets to mask ``0110``, each followed by a check of the responses
-   * - ``ring_group_random_1``, ``_2``
-     - The group ring checks above
-     - 300 writes, 60% or 90% GWRITEs of 1 to 16 words to random masks of two to four
-       members, the rest WRITEs of 1 to 4 words. STATUS requests of the register models in
-       ``_2``.
-   * - ``ring_group_crc_1``, ``_2``
-     - The same under bit errors
-     - One flip per 65536 / rate packets of every type on every link (rate 3000 and 8000)
-   * - ``ring_group_power_1``
-     - Bypass of a powered-down highest member (the packet returns to the host) and of a
-       powered-down lower member, GSYNC before a member whose power returned
-     - Masks ``1010`` with node 3 down, ``0110`` and ``1011`` with node 1 down, then random
-       traffic with all powered
-   * - ``ring_group_reset_1``, ``_2``
-     - Reset in mid-traffic, a GSYNC header in the first cycle after the reset answered by every
-       member with group acknowledgement 4, then random traffic
-     - Random traffic with bit errors, reset after 800 to 3,000 cycles
-   * - ``ring_group_proof_sim_1``, ``_2``
-     - The harness of `Group Delivery`_ in the simulator with its concurrent assertions: seven
-       group writes with a window of three, applied once and in order by both members, and the
-       clean ring of the proof
-     - Bit errors on 10% and 30% of the cycles of each link for 1,500 cycles, then none
 
 Domain Cluster Testbench
 ========================
@@ -1916,151 +1915,6 @@ The reset tests take the rules below where the interface specification is open.
   (Unlock Resets) requires.
 * After a drain the tests expect ``AXI_ERRORS`` to be zero.
 
-Group Session Error Tests
--------------------------
-
-The error, reset and review cases of group sessions are written by
-``dv/model/top_gen_group_err.py``, run by ``dv/tb/top/gen.sh``, and driven by
-``tb_top_group_err.svh``. They use the behavioral chain plant with L = 8, D = 1 and S = 1, so the
-reference model gives every member's goldens and verdict from the same descriptor run alone. A
-case holds one or more programs in one memory image. The testbench starts them one after the
-other with ``key_off`` and checks, after each, every member's fault collector events against the
-model in order per domain and ``STATUS.PROG_RESULT``, then clears the alarm and interrupt. A
-member that the specification ends early takes its verdict from it (ERROR for a group link error
-or a power loss, ABORT for a program abort, ERROR or NOT_RUN for a skipped group). After the last
-program the usual end checks of `Top-Level Tests`_ run, and ``GROUP_STATUS.ACTIVE`` must be low.
-
-Ring errors are made by the testbench. A word is inverted in one bit on the input port of a node
-(``ring_in_flit``) or of the host (``ring_host_flit``), for one cycle, so the packet is corrupted
-from that node on and the members before it receive it intact. A request is picked among the
-host's first sends on the host link by opcode, address and occurrence in its program, and a
-response by opcode and source node on the return link. A STATUS is lost by forcing every word of
-it to zero in front of the host. The driving register must not see the force. A group header
-whose ``seq`` lies behind the one after the newest sent is counted as a resend.
-
-.. list-table:: Group session error tests
-   :header-rows: 1
-   :widths: 16 28 32 24
-
-   * - Test
-     - Checks
-     - Stimulus
-     - Checker
-   * - ``top_group_error_crc_gwrite``
-     - A corrupted GWRITE is NACKed by the members from the corrupted node on, resent, and
-       applied exactly once by every member.
-     - Group {0,1,2,3}, P = 24, W = 4, R = 1: the 3rd, 7th, 11th and 15th seed refill corrupted
-       on the link into node 0, 1, 2 and 3 (payload word 1). A second session (P = 8) with its
-       mask GWRITE corrupted into node 1 and its configuration into node 3
-     - Every member PASS as the model, a NACK from each corrupted node, at least one resend
-   * - ``top_group_error_crc_gsync``
-     - A corrupted GSYNC is resent and synchronizes every member.
-     - Four sessions on {0,1}, {2,3}, {0,1}, {2,3}, each beginning with a GSYNC, whose trailer
-       is corrupted into node 0, 2, 1 and 3 in turn
-     - As above
-   * - ``top_group_error_crc_go``
-     - A corrupted GO is resent and every member starts.
-     - Four sessions on {0,1,2,3}, P = 6, the GO of session k corrupted into node k (GO bit)
-     - As above
-   * - ``top_group_error_crc_status``
-     - A STATUS of a member that fails its CRC at the host is never used.
-     - Group {0,1,2,3}, P = 16, the 2nd to 5th STATUS of members 0 to 3 after the START
-       corrupted in front of the host (``seeds_used_low`` bit 1)
-     - Every member PASS as the model
-   * - ``top_group_error_crc_nack``
-     - A lost NACK is recovered by the response timeout, and a NACK lost from one member only by
-       the others.
-     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 24: a refill corrupted into node 2 with the
-       NACKs of members 2 and 3 corrupted, later one into node 0 with the NACK of member 0
-       corrupted
-     - Every member PASS as the model, the refills resent
-   * - ``top_group_error_status_lost``
-     - Lost STATUS of one member only delay the group.
-     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 16, every STATUS of member 1 dropped for 400
-       cycles from the START
-     - Every member PASS as the model, STATUS dropped and group requests resent
-   * - ``top_group_error_attempt_limit``
-     - A group link error ends the session of every member with ERROR through the abort path,
-       and the program goes on.
-     - ``ATTEMPT_LIMIT`` 1, group {0,1,2}, P = 16, ``INJECT`` armed for a GWRITE to mask 0111 at
-       pattern 4 of member 0, then group {0,1,2} (P = 8) and a single session on domain 3
-     - ERROR for the three members, then PASS, ``GROUP_LINK_ERRORS`` 1, ``LINK_ERRORS`` 0, a
-       GSYNC after the error, every domain back in function
-   * - ``top_group_error_power_loss``
-     - A member's power loss ends the group with ERROR, and the next group on the returned
-       member begins with a GSYNC and passes.
-     - Group {0,1,2}, P = 30, member 1 powered down for 120 cycles in mid-shift of pattern 4. A
-       long session on domain 3 keeps the next group descriptor at the head until the power has
-       returned
-     - ERROR for the three members, PASS for the rest, ``dom_iso_req[1]`` high while off and a
-       domain reset before its release, the first group request to member 1 after the return a
-       GSYNC
-   * - ``top_group_error_reset_por``, ``top_group_error_reset_rst``,
-       ``top_group_error_reset_trst``
-     - Each reset alone in mid-session of a group, then an access in the first cycle after it.
-     - Group {1,2,3}, P = 40, W = 8, R = 1, the reset asserted for 200 cycles in mid-shift of
-       pattern 6 of member 2. An APB read of ``GROUP_STATUS`` in the first cycle after the
-       release, then a new program with group {1,2,3} and a single session on domain 0
-     - The port checks of the reset tests during the reset. After ``por_n`` and ``rst_n``
-       ``GROUP_STATUS`` reads 0, no report for the cut sessions, isolated members reset before
-       release (``rst_n``), SYNC first to every endpoint and GSYNC first on the group channel,
-       and every session of the new program PASS. After ``trst_n`` ``GROUP_STATUS`` shows the
-       running group, the first DR scan gives IDCODE and both programs pass
-   * - ``top_group_error_abort``
-     - A program abort in mid-session ends every member with ABORT.
-     - Group {0,1,2,3}, P = 40, ``abort_req`` for 200 cycles in mid-shift of pattern 6 of
-       member 2, then a new program with the group
-     - ABORT for every member, program ABORTED, no member isolated after its abort line fell,
-       the next program PASS
-   * - ``top_group_br1_stale_ack``
-     - BR-1
-     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) at least twice and until
-       the group acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group
-       ``seq``, at most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
-       corrupted into node 3
-     - Every member's verdict as the model in every program, the NACK of member 3 carrying the
-       held acknowledgement, the GSYNC resent
-   * - ``top_group_br2_abort_start``, ``top_group_br2_abort_resend``
-     - BR-2
-     - Group {0,2,3}, P = 12. ``abort_req`` for 200 cycles from the cycle after the START
-       trailer left the host, or from the header of its resend after the START was corrupted
-       into node 2. Then a new program with the group
-     - ABORT for every member, the abort line of every member raised and lowered, no START on
-       the link into a member and no isolation of it after its line fell, the next program
-       PASS
-   * - ``top_group_br3_iso_timeout``
-     - BR-3
-     - ``HS_TIMEOUT`` 4 (64 cycles), the isolation acknowledge of domain 1 delayed 400 cycles.
-       Group {0,1,2}, P = 12, R = 1, then the same descriptor alone on domains 0 and 2
-     - Members 0 and 2 PASS as the model and as their sessions alone, member 1 ERROR and back
-       in function
-   * - ``top_group_br4_over_budget``
-     - BR-4, weight times members over ``BUDGET``
-     - ``BUDGET`` 100, group {0,1,2} of weight 40, then a session on domain 3 of weight 40 and a
-       group {0,1,2} of weight 30
-     - ERROR for members 0, 1 and 2 as the first three events in member order, then PASS
-   * - ``top_group_br4_powered_down``
-     - BR-4, a member powered down at the head
-     - Domain 2 powered down for 1,500 cycles from before the trigger, group {0,1,2}, then a
-       session on domain 3
-     - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
-
-The tests were run with the simulator on the revision that first held the scheduler's group
-context, whose ring host did not yet serve the group channel. ``top_group_br4_powered_down``
-passed. The other seventeen failed because no group request reached the ring. In
-``top_group_br4_over_budget`` the skip reports (ERROR for members 0, 1 and 2, in member order)
-and the ordinary session came out as specified before its last group hung.
-They are listed as known issues until they run on the complete design.
-
-The group error tests take the rules below where the interface specification is open.
-
-* A skipped group gives its reports before any other report of the program when it is the
-  first descriptor, so they are the first events seen.
-* After ``trst_n`` the group session goes on untouched, and ``GROUP_STATUS`` read in the first
-  cycle shows it in RUN with every member still in the group.
-* The first APB access after ``por_n`` or ``rst_n`` is held for at most the two wait states of
-  the register block's reset synchronizer, as in the reset tests.
-
 Top-Level Results
 -----------------
 
@@ -2601,6 +2455,14 @@ Memory Limits
 Broadcast to Identical Domains
 ==============================
 
+Group sessions are tested at every level. The scheduler runs them alone against endpoint models
+(`Group Sessions`_), the ring testbench checks group delivery and the host's group channel
+(`Group Delivery Tests`_, `Host Group Channel Tests`_), and the cluster testbench checks the
+endpoint's group rules (`Group Sessions in the Cluster`_). The top-level tests of this chapter
+run group sessions on the whole block. The group cases compare each member with the same
+descriptor run alone on its domain and measure the acceptance figures, and the error tests add
+ring errors, resets, aborts and the cases of the design review.
+
 Group Cases
 -----------
 
@@ -2716,15 +2578,166 @@ last, ``top_group_four`` the third and the last, and ``top_group_memory`` the fi
 and the last. All four passed in that build, which was run on these cases by hand, not through
 ``make coverage``.
 
+Group Session Error Tests
+-------------------------
+
+The error, reset and review cases of group sessions are written by
+``dv/model/top_gen_group_err.py``, run by ``dv/tb/top/gen.sh``, and driven by
+``tb_top_group_err.svh``. They use the behavioral chain plant with L = 8, D = 1 and S = 1, so the
+reference model gives every member's goldens and verdict from the same descriptor run alone. A
+case holds one or more programs in one memory image. The testbench starts them one after the
+other with ``key_off`` and checks, after each, every member's fault collector events against the
+model in order per domain and ``STATUS.PROG_RESULT``, then clears the alarm and interrupt. A
+member that the specification ends early takes its verdict from it (ERROR for a group link error
+or a power loss, ABORT for a program abort, ERROR or NOT_RUN for a skipped group). After the last
+program the usual end checks of `Top-Level Tests`_ run, and ``GROUP_STATUS.ACTIVE`` must be low.
+
+Ring errors are made by the testbench. A word is inverted in one bit on the input port of a node
+(``ring_in_flit``) or of the host (``ring_host_flit``), for one cycle, so the packet is corrupted
+from that node on and the members before it receive it intact. A request is picked among the
+host's first sends on the host link by opcode, address and occurrence in its program, and a
+response by opcode and source node on the return link. A STATUS is lost by forcing every word of
+it to zero in front of the host. The driving register must not see the force. A group header
+whose ``seq`` lies behind the one after the newest sent is counted as a resend.
+
+.. list-table:: Group session error tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_group_error_crc_gwrite``
+     - A corrupted GWRITE is NACKed by the members from the corrupted node on, resent, and
+       applied exactly once by every member.
+     - Group {0,1,2,3}, P = 24, W = 4, R = 1: the 3rd, 7th, 11th and 15th seed refill corrupted
+       on the link into node 0, 1, 2 and 3 (payload word 1). A second session (P = 8) with its
+       mask GWRITE corrupted into node 1 and its configuration into node 3
+     - Every member PASS as the model, a NACK from each corrupted node, at least one resend
+   * - ``top_group_error_crc_gsync``
+     - A corrupted GSYNC is resent and synchronizes every member.
+     - Four sessions on {0,1}, {2,3}, {0,1}, {2,3}, each beginning with a GSYNC, whose trailer
+       is corrupted into node 0, 2, 1 and 3 in turn
+     - As above
+   * - ``top_group_error_crc_go``
+     - A corrupted GO is resent and every member starts.
+     - Four sessions on {0,1,2,3}, P = 6, the GO of session k corrupted into node k (GO bit)
+     - As above
+   * - ``top_group_error_crc_status``
+     - A STATUS of a member that fails its CRC at the host is never used.
+     - Group {0,1,2,3}, P = 16, the 2nd to 5th STATUS of members 0 to 3 after the START
+       corrupted in front of the host (``seeds_used_low`` bit 1)
+     - Every member PASS as the model
+   * - ``top_group_error_crc_nack``
+     - A lost NACK is recovered by the response timeout, and a NACK lost from one member only by
+       the others.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 24: a refill corrupted into node 2 with the
+       NACKs of members 2 and 3 corrupted, later one into node 0 with the NACK of member 0
+       corrupted
+     - Every member PASS as the model, the refills resent
+   * - ``top_group_error_status_lost``
+     - Lost STATUS of one member only delay the group.
+     - ``RESP_TIMEOUT`` 0x100. Group {0,1,2,3}, P = 16, every STATUS of member 1 dropped for 400
+       cycles from the START
+     - Every member PASS as the model, STATUS dropped and group requests resent
+   * - ``top_group_error_attempt_limit``
+     - A group link error ends the session of every member with ERROR through the abort path,
+       and the program goes on.
+     - ``ATTEMPT_LIMIT`` 1, group {0,1,2}, P = 16, ``INJECT`` armed for a GWRITE to mask 0111 at
+       pattern 4 of member 0, then group {0,1,2} (P = 8) and a single session on domain 3
+     - ERROR for the three members, then PASS, ``GROUP_LINK_ERRORS`` 1, ``LINK_ERRORS`` 0, a
+       GSYNC after the error, every domain back in function
+   * - ``top_group_error_power_loss``
+     - A member's power loss ends the group with ERROR, and the next group on the returned
+       member begins with a GSYNC and passes.
+     - Group {0,1,2}, P = 30, member 1 powered down for 120 cycles in mid-shift of pattern 4. A
+       long session on domain 3 keeps the next group descriptor at the head until the power has
+       returned
+     - ERROR for the three members, PASS for the rest, ``dom_iso_req[1]`` high while off and a
+       domain reset before its release, the first group request to member 1 after the return a
+       GSYNC
+   * - ``top_group_error_reset_por``, ``top_group_error_reset_rst``,
+       ``top_group_error_reset_trst``
+     - Each reset alone in mid-session of a group, then an access in the first cycle after it.
+     - Group {1,2,3}, P = 40, W = 8, R = 1, the reset asserted for 200 cycles in mid-shift of
+       pattern 6 of member 2. An APB read of ``GROUP_STATUS`` in the first cycle after the
+       release, then a new program with group {1,2,3} and a single session on domain 0
+     - The port checks of the reset tests during the reset. After ``por_n`` and ``rst_n``
+       ``GROUP_STATUS`` reads 0, no report for the cut sessions, isolated members reset before
+       release (``rst_n``), SYNC first to every endpoint and GSYNC first on the group channel,
+       and every session of the new program PASS. After ``trst_n`` ``GROUP_STATUS`` shows the
+       running group, the first DR scan gives IDCODE and both programs pass
+   * - ``top_group_error_abort``
+     - A program abort in mid-session ends every member with ABORT.
+     - Group {0,1,2,3}, P = 40, ``abort_req`` for 200 cycles in mid-shift of pattern 6 of
+       member 2, then a new program with the group
+     - ABORT for every member, program ABORTED, no member isolated after its abort line fell,
+       the next program PASS
+   * - ``top_group_br1_stale_ack``
+     - BR-1
+     - Group {2,3} (P = 6), then {0,1} (P = 5 or 6, picked at random) at least twice and until
+       the group acknowledgement held by members 2 and 3 lies 2 to 4 ahead of the next group
+       ``seq``, at most 24 times, then {2,3} with a new configuration and 40 more masked chains, its GSYNC
+       corrupted into node 3
+     - Every member's verdict as the model in every program, the NACK of member 3 carrying the
+       held acknowledgement, the GSYNC resent
+   * - ``top_group_br2_abort_start``, ``top_group_br2_abort_resend``
+     - BR-2
+     - Group {0,2,3}, P = 12. ``abort_req`` for 200 cycles from the cycle after the START
+       trailer left the host, or from the header of its resend after the START was corrupted
+       into node 2. Then a new program with the group
+     - ABORT for every member, the abort line of every member raised and lowered, no START on
+       the link into a member and no isolation of it after its line fell, the next program
+       PASS
+   * - ``top_group_br3_iso_timeout``
+     - BR-3
+     - ``HS_TIMEOUT`` 4 (64 cycles), the isolation acknowledge of domain 1 delayed 400 cycles.
+       Group {0,1,2}, P = 12, R = 1, then the same descriptor alone on domains 0 and 2
+     - Members 0 and 2 PASS as the model and as their sessions alone, member 1 ERROR and back
+       in function
+   * - ``top_group_br4_over_budget``
+     - BR-4, weight times members over ``BUDGET``
+     - ``BUDGET`` 100, group {0,1,2} of weight 40, then a session on domain 3 of weight 40 and a
+       group {0,1,2} of weight 30
+     - ERROR for members 0, 1 and 2 as the first three events in member order, then PASS
+   * - ``top_group_br4_powered_down``
+     - BR-4, a member powered down at the head
+     - Domain 2 powered down for 1,500 cycles from before the trigger, group {0,1,2}, then a
+       session on domain 3
+     - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
+
+The eighteen tests were run on the merged design with the test runner of ``make test``, from a
+list of the group entries of ``dv/tb/top/tests.txt`` and with cases generated by
+``dv/tb/top/gen.sh``. Seventeen passed. ``top_group_error_reset_trst`` failed at its last check,
+which requires that an endpoint armed for the SYNC-first check has seen a packet since the
+reset. The testbench arms the endpoints only after a reset that clears the controller, which
+``trst_n`` does not, so after ``trst_n`` the check fails whatever the design does. Every check
+before it passed in that run. ``GROUP_STATUS`` showed the running group with every member in the
+first cycle after the release, the first DR scan gave IDCODE, and every session of both programs
+passed. The test is not listed in ``dv/known_failing.txt``, so ``make test`` fails on it
+(`Known Issues`_).
+
+The group error tests take the rules below where the interface specification is open.
+
+* A skipped group gives its reports before any other report of the program when it is the
+  first descriptor, so they are the first events seen.
+* After ``trst_n`` the group session goes on untouched, and ``GROUP_STATUS`` read in the first
+  cycle shows it in RUN with every member still in the group.
+* The first APB access after ``por_n`` or ``rst_n`` is held for at most the two wait states of
+  the register block's reset synchronizer, as in the reset tests.
+
 Group Results
 -------------
 
 The figures below were measured by the group tests on the merged design, on the revision that
 holds them. The tests were run alone with the test runner of ``make test`` and the case folder
 of the top-level area, two jobs at a time (``python3 scripts/run_tests.py`` with a list of the
-seven entries of ``dv/tb/top/tests.txt``). All seven passed. The rest of ``make test``,
-``make coverage`` and the mutants were not run on this revision. Run times are wall-clock times
-of the simulator on an eight-core machine shared with other jobs.
+seven entries of ``dv/tb/top/tests.txt``). All seven passed. They were run again with the
+group session error tests (`Group Session Error Tests`_) on a more heavily loaded machine, passed
+and gave the same figures. The rest of ``make test``, ``make coverage`` and the mutants were not
+run on this revision. Run times are wall-clock times of the first run, of the simulator on an
+eight-core machine shared with other jobs.
 
 .. list-table:: Group results
    :header-rows: 1
@@ -2773,7 +2786,7 @@ Group Limits
 
 * The member probe decodes the ring with its own copy of the endpoint's group receive rules and
   does not model the group member flag. These tests have no member that leaves its group, and
-  leaving members, CRC errors, resets and aborts are covered by `Group Session Error Tests`_.
+  leaving members, CRC errors, resets and aborts are tested in `Group Session Error Tests`_.
 * A member's fail log entries and those of its session alone are each checked against the model,
   not against each other. Their fault collector verdicts are also compared directly.
 * The separate sessions of the load comparison run after the group in the same program, and their
@@ -2875,6 +2888,9 @@ The models leave the items below out.
   with seq modulo 8.
 * Timeouts shorter than the round trip in the message model (M-4).
 * Ring timing, insertion delay and the replay buffer's word accounting.
+* The group window, the group acknowledgement and the rule that counts a member only once it
+  reports the GSYNC's ``seq`` plus one (BR-1). The models were not extended for group sessions,
+  and these rules are tested in simulation only (`Host Group Channel Tests`_).
 
 Model Cases
 -----------
@@ -4845,14 +4861,13 @@ Known Issues
 ============
 
 Each line below is a feature not built, a missed target, a failing test that stays in the
-suite, or a weakness found by a probe or by reasoning. The README carries the same list. The
-group session error tests other than ``top_group_br4_powered_down`` are in
-``dv/known_failing.txt`` on this revision.
+suite, or a weakness found by a probe or by reasoning. The README carries the same list.
 
-* The ring host of this revision does not yet serve the group channel, so the group context
-  never gets a group request onto the ring. Every group session error test that admits a group
-  session fails on it (`Group Session Error Tests`_), and none of them has run against a design
-  with group sessions on the ring.
+* ``top_group_error_reset_trst`` fails on this revision at its last check, which needs an
+  endpoint armed for the SYNC-first check to have seen a packet since the reset. The testbench
+  arms none after ``trst_n``, which clears no controller state, so the test fails whatever the
+  design does. Every earlier check of the test passed. It is not in ``dv/known_failing.txt``, so
+  ``make test`` fails on it.
 * ``bash .ci/run`` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   ``make coverage`` built the top-level testbenches without optimization and its run of
@@ -4909,14 +4924,17 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   the clock enables.
 * Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (``top_short_preload``). No target is set for such sessions.
-* Group delivery at the node, endpoint link, registers and session control was added after the
-  figures of this release. On it the ring and cluster test lists, the top-level tests except
-  ``top_faults300``, the node, ring delivery, group delivery and endpoint buffer proofs, the
-  equivalence proof of M24, ``make elab``, lint of ``jlb_ep``, ``jlb_snet_host``, ``jlb_domain``
-  and ``jlb_top``, and synthesis of ``jlb_ep`` and ``jlb_snet_node`` alone were run, and all
-  passed. The full ``make test``, ``make coverage``, ``make mutants``, ``make formal``,
-  ``make synth`` of ``jlb_top`` and ``make pnr`` were not rerun. The host's group channel is not
-  yet in the design, so no top-level test sends a group packet.
+* Broadcast to identical domains was added after the figures of release 1.1. On the merged design
+  of this release, the seven group tests and the eighteen group session error tests of the
+  top-level list were run alone, and all passed except ``top_group_error_reset_trst``. Before the
+  merge, group delivery at the node, endpoint link, registers and session control was run with the
+  ring and cluster test lists, the top-level tests except ``top_faults300``, the node, ring
+  delivery, group delivery and endpoint buffer proofs, the equivalence proof of M24, ``make elab``,
+  lint of ``jlb_ep``, ``jlb_snet_host``, ``jlb_domain`` and ``jlb_top``, and synthesis of
+  ``jlb_ep`` and ``jlb_snet_node`` alone, all of which passed. The ring host with the group channel
+  was synthesized alone. The full ``make test``, ``make coverage``, ``make mutants``,
+  ``make formal``, ``make synth`` of ``jlb_top`` and ``make pnr`` have not been run on the merged
+  design.
 * Group delivery is proved with a stand-in for the host's group sender, not the host, by bounded
   runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean ring), and a
   resend by timeout lies beyond the depth with corruption.
@@ -4972,8 +4990,10 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   repair inputs included, and the models answer the first device only.
 * The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
   files of each area.
-* The Murphi models leave out power loss, more than one destination and a corrupted destination
-  field, which the ring testbench covers in simulation.
+* The Murphi models leave out power loss, more than one destination, a corrupted destination
+  field and the group window. The first three are tested in the ring testbench. The group window
+  and its acknowledgement rule after GSYNC (BR-1) were not model-checked before their RTL was
+  written, and are tested in simulation only.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
@@ -4981,12 +5001,10 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* Group sessions are built in the scheduler and the register block only. Until the ring host
-  serves the group channel, ``jlb_top`` ties that channel to constants (ready high, no completion,
-  idle), so no top-level test runs a group session, and the group tests run against the
-  scheduler bench's own ring and endpoint models.
 * When one member is left in a group, the group requests keep the previous mask, because the host
   refuses a mask of one member. A power loss of a member that has left then fails the group
   requests, and the remaining member ends with ERROR (a specified decision, no test).
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
+* The start skew of the members of a group is measured (3 cycles in ``top_group_load_s0`` and
+  ``top_group_load_s2``) and not checked, because the specification gives no bound for it.
