@@ -7,17 +7,19 @@ golden signatures over a 32-bit packet ring to one endpoint per domain. Each end
 domain, shifts pseudo-random patterns in through clock enables, compacts and compresses the
 responses, compares signatures per window and returns the domain to function through reset.
 Each domain also has a March engine for its embedded SRAMs and a controller that loads their
-repair registers from a fuse image. External scan-network access is locked behind a PRESENT-80
-challenge-response unlock over JTAG.
+repair registers from a fuse image. Domains built from one netlist, such as the two cores of a
+lockstep pair, can be tested as a group. The scheduler then reads the tables once and sends them
+once over the ring, and every member applies them and runs its own session. External
+scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
 
-This is release 1.1, which adds memory BIST with repair-fuse loading to release 1.0. Measured
-results and Known issues say which targets have run on it.
+This is release 1.2, which adds broadcast of packets to identical domains to release 1.1.
+Measured results and Known issues say which targets have run on it.
 
 ```
             APB4 --> jlb_regs <--------------+             OTP key, TRNG
                         | config, status     |                  |
  AXI4 (read) <--> jlb_sched --- verdicts ----+    JTAG --> jlb_auth (TAP, unlock engine)
- fuse shadow valid -->  | four request channels                 | external channel
+ fuse shadow valid -->  | four request channels, group channel  | external channel
                         v                                       v
                   jlb_snet_host --> node 0 --> node 1 --> node 2 --> node 3 --+
                         ^             |          |          |          |      |
@@ -43,6 +45,19 @@ results and Known issues say which targets have run on it.
   triggers; abort from the safety manager, software or key-on.
 - 32-bit packet ring with CRC-16, per-destination go-back-N replay (window 4), retries on CRC
   error and timeout, SYNC after a link error, bypass of a powered-down domain.
+- Group sessions of two to four identical domains, named by a member mask in the LOGIC or MEMORY
+  descriptor. One group context reads the seed, golden and mask tables or the setup block once
+  and sends them as group writes (GWRITE, with GSYNC to open the group sequence space), which
+  every member applies. The member with the highest node number takes a group packet off the
+  ring. Each member keeps its own isolation, verdict, fail log entries and weight.
+- Members wait after isolation for a GO write and start within a few cycles of each other. Seed
+  and golden refills follow the credits of the slowest member still in the group. A member that
+  ends early (an isolation timeout, for example) leaves the group and the others run on. A group
+  link error, a table read error or a member's power loss ends every member with ERROR, and an
+  abort stops the group and every member.
+- A group whose weight times members exceeds the budget is skipped with ERROR, and one with a
+  powered-down member is skipped as not run, so neither blocks the program. `GROUP_STATUS` and
+  `GROUP_LINK_ERRORS` show the group context and the group channel to software.
 - Per domain: 64-bit ring-generator PRPG with a 512-chain phase shifter, reseeding at pattern
   boundaries with no lost cycle; shift divider 1 to 8; two at-speed capture pulses; static chain
   mask and per-pattern X-mask from a 32-bit mask PRPG; weight-3 space compactor; 64-bit MISR;
@@ -108,22 +123,26 @@ each step.
 
 ## Measured results
 
-The figures of release 1.1 are listed below, each with the make target that measured it.
-`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
-through `bash .ci/run` on a clean clone of the release with an empty `HOME`. `make synth` and
-`make resets` ran on the release's RTL. Only the minimum delays of the unit constraints changed
-after `make synth`, and synthesis does not time hold. `make pnr` ran on the release's RTL with
-the top constraints as they are now, and its gate-level step was rerun after a probe point was
-added to the testbench (Known issues). After the release, the March engine and the repair chain
-controller stopped keeping copies of the endpoint's setup block and repair image and of the
-expected words of their reads. For that change `make lint`, `make elab`, the March engine and
-repair chain unit tests, every cluster, memory model and top-level test, the three memory BIST
-proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and `jlb_bisr`, and
-`make resets-query` on that `jlb_top` netlist were run again, and all passed. The two synthesis
-rows and the reset structure row below come from those runs, and the other figures were not
-measured again. Apart from that change, later commits changed only documents. The synthesis
-document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
-document those of the other targets.
+The figures are listed below, each with the make target that measured it. `make lint`,
+`make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran through
+`bash .ci/run` on a clean clone of release 1.1 with an empty `HOME`. `make synth` and
+`make resets` ran on the RTL of release 1.1. Only the minimum delays of the unit constraints
+changed after `make synth`, and synthesis does not time hold. `make pnr` ran on the RTL of
+release 1.1 with the top constraints as they are now, and its gate-level step was rerun after a
+probe point was added to the testbench (Known issues). After release 1.1, the March engine and
+the repair chain controller stopped keeping copies of the endpoint's setup block and repair image
+and of the expected words of their reads. For that change `make lint`, `make elab`, the March
+engine and repair chain unit tests, every cluster, memory model and top-level test, the three
+memory BIST proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and
+`jlb_bisr`, and `make resets-query` on that `jlb_top` netlist were run again, and all passed. The
+two synthesis rows and the reset structure row below come from those runs, and the other rows
+were not measured again for that change.
+
+The three group rows were measured on the merged design of release 1.2 by `top_group_load_s0`
+and `top_group_load_s2`, run alone with the test runner of `make test`. No other row was
+measured again on release 1.2 (Known issues). The synthesis document gives the details of
+`make synth`, `make resets` and `make pnr`, and the verification document those of the other
+targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -132,6 +151,9 @@ document those of the other targets.
 | Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
 | Host link load with back-to-back 3-word WRITEs | 0.952 words per cycle, no idle cycle between words | 20 words per 38 cycles needed | `make test` (`ring_throughput_1`) |
 | Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
+| Reseed stalls of each member, group of four, L = 32, D = 1, R = 1, windows of 1, settle 0 and 2 | 0 | 0 | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
+| Host-to-node 0 link load of the group of four against the same four sessions run one per domain, settle 0 and 2 | 20.8% against 82.5% (ratio 0.252) and 18.5% against 73.6% (ratio 0.251) | at most one third | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
+| Node 3 to host link load with the group of four, settle 0 and 2 | 70.7% and 63.1% | below 85% and 75% | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
 | Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,467 cycles | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
 | Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 273 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
@@ -157,9 +179,11 @@ document those of the other targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- The ring host of this revision does not yet serve the group channel, so the group session
-  error tests that admit a group session fail and are listed in `dv/known_failing.txt`. None of
-  them has run against a design with group sessions on the ring.
+- `top_group_error_reset_trst` fails on this revision at its last check, which needs an endpoint
+  armed for the SYNC-first check to have seen a packet since the reset. The testbench arms none
+  after `trst_n`, which clears no controller state, so the test fails whatever the design does.
+  Every earlier check of the test passed. It is not in `dv/known_failing.txt`, so `make test`
+  fails on it.
 - `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   `make coverage` built the top-level testbenches without optimization and its run of
@@ -216,14 +240,16 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   the clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (`top_short_preload`). No target is set for such sessions.
-- Group delivery at the node, endpoint link, registers and session control was added after the
-  figures of this release. On it the ring and cluster test lists, the top-level tests except
-  `top_faults300`, the node, ring delivery, group delivery and endpoint buffer proofs, the
-  equivalence proof of M24, `make elab`, lint of `jlb_ep`, `jlb_snet_host`, `jlb_domain` and
-  `jlb_top`, and synthesis of `jlb_ep` and `jlb_snet_node` alone were run, and all passed. The
-  full `make test`, `make coverage`, `make mutants`, `make formal`, `make synth` of `jlb_top`
-  and `make pnr` were not rerun. The host's group channel is not yet in the design, so no
-  top-level test sends a group packet.
+- Broadcast to identical domains was added after the figures of release 1.1. On the merged design
+  of this release, the seven group tests and the eighteen group session error tests of the
+  top-level list were run alone, and all passed except `top_group_error_reset_trst`. Before the
+  merge, group delivery at the node, endpoint link, registers and session control was run with the
+  ring and cluster test lists, the top-level tests except `top_faults300`, the node, ring
+  delivery, group delivery and endpoint buffer proofs, the equivalence proof of M24, `make elab`,
+  lint of `jlb_ep`, `jlb_snet_host`, `jlb_domain` and `jlb_top`, and synthesis of `jlb_ep` and
+  `jlb_snet_node` alone, all of which passed. The ring host with the group channel was synthesized
+  alone. The full `make test`, `make coverage`, `make mutants`, `make formal`, `make synth` of
+  `jlb_top` and `make pnr` have not been run on the merged design.
 - Group delivery is proved with a stand-in for the host's group sender, not the host, by
   bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
   ring), and a resend by timeout lies beyond the depth with corruption.
@@ -279,8 +305,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   repair inputs included, and the models answer the first device only.
 - The digest of the shared test inputs covers only `dv/model`, `dv/plant` and the `gen*`
   files of each area.
-- The Murphi models leave out power loss, more than one destination and a corrupted destination
-  field, which the ring testbench covers in simulation.
+- The Murphi models leave out power loss, more than one destination, a corrupted destination field
+  and the group window. The first three are tested in the ring testbench. The group window and its
+  acknowledgement rule after GSYNC (BR-1) were not model-checked before their RTL was written, and
+  are tested in simulation only.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
@@ -288,12 +316,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   proved equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-- Group sessions are built in the scheduler and the register block only. Until the ring host
-  serves the group channel, `jlb_top` ties that channel to constants (ready high, no completion,
-  idle), so no top-level test runs a group session, and the group tests run against the
-  scheduler bench's own ring and endpoint models.
 - When one member is left in a group, the group requests keep the previous mask, because the host
   refuses a mask of one member. A power loss of a member that has left then fails the group
   requests, and the remaining member ends with ERROR (a specified decision, no test).
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
+- The start skew of the members of a group is measured (3 cycles in `top_group_load_s0` and
+  `top_group_load_s2`) and not checked, because the specification gives no bound for it.
