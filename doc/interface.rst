@@ -2262,8 +2262,7 @@ fields should be zero and are ignored.
    * - 7
      - 3:0
      - member mask
-     - Bit ``d`` names domain ``d`` as a group member. 0 for a session of one domain
-       (`Group Descriptor`_).
+     - Group members, bit ``d`` for domain ``d`` (`Group Descriptor`_).
    * - 7
      - 7:4
      - reserved
@@ -4195,10 +4194,9 @@ with the three exceptions below.
   session enters WAIT_GO instead of starting the sequencer or the March engine. A START of kind
   REPAIR from a GWRITE is refused with ``RESP_REFUSED``, because every domain has its own repair
   image.
-* ``EP_GO`` (0x036, write only, reads zero) with bit 0 set, applied from a GWRITE or a WRITE,
-  moves a session in WAIT_GO to RUN and starts the sequencer or engine in the next cycle, as the
-  isolation does in a session of one domain. In any other state, or with bit 0 clear, it is
-  ignored and answered with ``RESP_OK``.
+* ``EP_GO`` with bit 0 set, applied from a GWRITE or a WRITE, moves a session in WAIT_GO to RUN
+  and starts the sequencer or engine in the next cycle, as the isolation does in a session of one
+  domain. In any other state, or with bit 0 clear, it is ignored and answered with ``RESP_OK``.
 * The endpoint keeps a group member flag. It is set by an applied GWRITE to ``EP_CFG0`` to
   ``EP_CFG2``, to a mask word or to a setup block word, and cleared by an applied WRITE to any
   of them, by entry to ENDED and by the endpoint's reset. A GWRITE to ``EP_SEED_PUSH`` or
