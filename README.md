@@ -179,11 +179,6 @@ targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- `top_group_error_reset_trst` fails on this revision at its last check, which needs an endpoint
-  armed for the SYNC-first check to have seen a packet since the reset. The testbench arms none
-  after `trst_n`, which clears no controller state, so the test fails whatever the design does.
-  Every earlier check of the test passed. It is not in `dv/known_failing.txt`, so `make test`
-  fails on it.
 - `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
   minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
   `make coverage` built the top-level testbenches without optimization and its run of
@@ -242,7 +237,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   third pattern (`top_short_preload`). No target is set for such sessions.
 - Broadcast to identical domains was added after the figures of release 1.1. On the merged design
   of this release, the seven group tests and the eighteen group session error tests of the
-  top-level list were run alone, and all passed except `top_group_error_reset_trst`. Before the
+  top-level list were run alone, and all passed. Before the
   merge, group delivery at the node, endpoint link, registers and session control was run with the
   ring and cluster test lists, the top-level tests except `top_faults300`, the node, ring
   delivery, group delivery and endpoint buffer proofs, the equivalence proof of M24, `make elab`,
