@@ -64,15 +64,34 @@ SKIP_FILES = {"jlb_pkg.sv", "jlb_tables_pkg.sv", "jlb_snet_pkg.sv", "jlb_sched_p
               "jlb_auth_pkg.sv"}
 
 
-def candidate_lines(units, files=None):
+def changed_lines(revision):
+    # Line numbers added or changed since the revision, by file
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                            stdout=subprocess.PIPE, text=True, check=True)
+    changed = {}
+    file = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", text).groups()
+            count = 1 if count is None else int(count)
+            changed.setdefault(file, set()).update(range(int(start), int(start) + count))
+    return changed
+
+
+def candidate_lines(units, files=None, changed=None):
     lines = []
     for unit in units:
         for path in sorted((ROOT / UNIT_DIRS[unit]).glob("*.sv")):
             if path.name in SKIP_FILES:
                 continue
-            if files and str(path.relative_to(ROOT)) not in files:
+            name = str(path.relative_to(ROOT))
+            if files and name not in files:
                 continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if changed is not None and number not in changed.get(name, ()):
+                    continue
                 code = text.split("//", 1)[0]
                 if not code.strip() or re.match(r"\s*(module|input|output|import|localparam|parameter|typedef|`)", code):
                     continue
@@ -100,7 +119,8 @@ def shuf(lines, count):
 def draw(args):
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
-    candidates = [line for line in candidate_lines(args.units, args.files)
+    changed = changed_lines(args.since) if args.since else None
+    candidates = [line for line in candidate_lines(args.units, args.files, changed)
                   if tuple(line.split("\t")[1:3]) not in taken]
     control = [line for line in candidates if line.endswith("\tcontrol")]
     data = [line for line in candidates if line.endswith("\tdata")]
@@ -264,6 +284,7 @@ def main():
     draw_parser.add_argument("--units", nargs="+", default=list(UNIT_DIRS))
     draw_parser.add_argument("--test", nargs="*", default=[])
     draw_parser.add_argument("--files", nargs="*", default=[])
+    draw_parser.add_argument("--since", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", default=list(UNIT_DIRS))
     run_parser.add_argument("--build", default="build/mutants")
