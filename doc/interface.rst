@@ -678,7 +678,9 @@ Host Timing
 -----------
 
 The host latencies are listed below. Cycle 0 is the cycle named in the first column. Further
-completions caused by the same response follow one per cycle.
+completions caused by the same response follow one per cycle. A destination is free when it can
+take the request under `Host Arbitration`_, as a powered-down destination can, and the latencies
+hold from the first cycle after reset.
 
 .. list-table:: Host latencies
    :header-rows: 1

@@ -1028,6 +1028,12 @@ cycles unless stated otherwise.
    * - ``ring_host_group_reject_1``
      - A READ, a mask of one member and an empty mask on the group channel fail with
        ``link_error`` and nothing is sent for them.
+   * - ``ring_host_group_first_take_1``
+     - Domain 2 powered down through a controller reset, with a WRITE to it offered during the
+       reset. Beat 0 must be taken in the second cycle after the reset, and a second WRITE
+       offered to the idle builder one cycle after it is shown, as the host latency table
+       gives for a free destination. Both fail with ``link_error``, and four WRITEs after the
+       power returns complete without it.
 
 
 Group Ring Bench

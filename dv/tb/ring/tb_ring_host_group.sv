@@ -137,6 +137,7 @@ module tb_ring_host_group;
     int         len;
     int         addr;
     longint     t_present;
+    longint     t_take;
     longint     t_done;
     bit         done;
     bit         link_error;
@@ -174,6 +175,7 @@ module tb_ring_host_group;
     r.len = len;
     r.addr = addr;
     r.t_present = -1;
+    r.t_take = -1;
     r.t_done = 0;
     r.done = 0;
     r.link_error = 0;
@@ -309,7 +311,10 @@ module tb_ring_host_group;
       for (int c = 0; c < NumChannels; c++) begin
         if (chan_host_req_valid[c] && host_chan_req_ready[c]) begin
           id = pending[c][0];
-          if (beat[c] == 0) out[c].push_back(id);
+          if (beat[c] == 0) begin
+            out[c].push_back(id);
+            reqs[id].t_take = cycle;
+          end
           beat[c]++;
           shown[c] = -1;
           if (beat[c] == beats(id)) begin
@@ -537,6 +542,7 @@ module tb_ring_host_group;
     int masks[$];
     int first;
     int rate;
+    int delay;
     longint deadline;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     if (!$value$plusargs("move=%d", move)) move = 16;
@@ -782,6 +788,34 @@ module tb_ring_host_group;
             fail($sformatf("request %0d not offered in the first cycle after reset", ids[i]));
           if (reqs[ids[i]].link_error) fail("request after reset failed");
         end
+      end
+
+      // A request to a powered-down domain offered through reset is taken in the
+      // second cycle after it, and again when offered to an idle builder
+      "first_take": begin
+        reset_begin();
+        dom_pwr_on[2] = 1'b0;
+        offer_in_reset = 1;
+        first = add(2, 1 << 2, OP_WRITE, 2, 'h60);
+        reqs[first].must_fail = 1;
+        reset_end(2);
+        wait_cycles(2);
+        offer_in_reset = 0;
+        drain();
+        if (!first_valid[2]) fail("request not offered in the first cycle after reset");
+        delay = int'(reqs[first].t_take - first_cycle_after_reset);
+        expect_equal("cycle of beat 0 after reset", delay, 1);
+        first = add(2, 1 << 2, OP_WRITE, 2, 'h60);
+        reqs[first].must_fail = 1;
+        drain();
+        // Offered at a falling edge, so the count starts one edge early
+        delay = int'(reqs[first].t_take - reqs[first].t_present) - 1;
+        expect_equal("cycle of beat 0 at an idle builder", delay, 1);
+        dom_pwr_on[2] = 1'b1;
+        ids.delete();
+        for (int i = 0; i < 4; i++) ids.push_back(add(2, 1 << 2, OP_WRITE, 2, 'h70));
+        drain();
+        foreach (ids[i]) if (reqs[ids[i]].link_error) fail("request after power returned failed");
       end
 
       // The safety-test control corrupts one group request of the armed mask
