@@ -33,6 +33,7 @@ LINT_BUILDS := \
 
 # Units whose own tests pass; their share of the mutants runs in CI
 MUTANT_UNITS := snet ep dp iso common auth sched mbist
+MUTANT_JOBS  ?= $(shell nproc)
 
 # Generated test inputs, shared by the test, mutant and coverage runs
 CASES    ?= $(BUILD)/cases
@@ -68,7 +69,7 @@ synth: synth-run
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --summary $(BUILD)/mutants/summary \
-		--units $(MUTANT_UNITS) --lists $(TEST_LISTS) --cases $(CASES)
+		--units $(MUTANT_UNITS) --lists $(TEST_LISTS) --cases $(CASES) --jobs $(MUTANT_JOBS)
 
 coverage:
 	bash dv/coverage/run.sh $(BUILD)/coverage $(CASES)
