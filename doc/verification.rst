@@ -47,7 +47,7 @@ measured it.
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 38 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 46 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make resets``
@@ -4536,12 +4536,28 @@ four control and four data lines from those files only (``--files``), with the s
 operators as the first draw, and skipped the lines already in the table. The eight rows were
 committed with their tests before any of them was run.
 
+Rows M41 to M48 were added by a third draw over the RTL lines that group delivery and the
+removal of the copied state in the March engine and repair chain controller added or changed.
+The draw option ``--since`` takes the line numbers of those lines from ``git diff -U0`` against
+the revision before the two features, in the unit folders, which hold neither the bound
+checkers nor ``jlb_top``. Of
+the 332 lines that match an operator, 133 are control lines. Four control and four data lines
+were drawn with the same seed and operators as before, none of them in the March engine or the
+repair chain controller. The eight rows were committed with their tests before any of them was
+run.
+
+The same revision moved the lines of twelve earlier rows (M04, M13, M15, M19, M22, M23, M26,
+M33, M34, M36, M38 and M40). Each of them got the line number where its old text now stands,
+found by matching the file before and after the change. For M04 this matters, because its text
+occurs in several reset branches and the run mutates the one nearest the given number. Every row
+of the table held its old text at its line before the runs below.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 38
-rows) against
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 46
+rows), ``MUTANT_JOBS`` of them at a time (the number of cores by default), against
 the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
 the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
 start first, beside the generation. For each row the
@@ -4574,8 +4590,8 @@ The run fails if any row fails.
 Survivors
 ---------
 
-Six rows outside the scheduler survived their first run. Each was resolved from the
-specification, as listed below.
+Six rows outside the scheduler survived their first run, and so did M46 and M48 of the third
+draw. Each was resolved from the specification, as listed below.
 The new checks take their expected values from the specification, never from the RTL.
 
 .. list-table:: Resolution of the survivors
@@ -4626,6 +4642,23 @@ The new checks take their expected values from the specification, never from the
        done, refused and link_error clear, UNLOCK_STATUS must show no ring request pending, and
        the external channel must see no beat. The same checks were added after a
        Test-Logic-Reset in ``auth_tlr``.
+   * - M46
+     - The room flag of every host window resets to 0, so in the first cycle after reset no
+       destination can take a request. A request to a powered-down domain is then taken one
+       cycle late, and every other first request waits for its SYNC anyway.
+     - Killed by ``ring_host_group_first_take_1``
+     - New group host scenario ``first_take``. A WRITE to powered-down domain 2 offered through
+       a reset must have beat 0 taken in the second cycle after the reset, and one offered to
+       the idle builder one cycle after it is shown, as the host latency table of the interface
+       specification gives. The table was extended to say that a powered-down destination is
+       free and that the latencies hold from the first cycle after reset.
+   * - M48
+     - The group flag of the endpoint's write port resets to 1, so it is high without a write
+       word until the first edge after reset.
+     - Killed by ``ring_group_reset_1``
+     - The cluster benches bind no checkers, so ``cluster_group_reset_1`` cannot see the flag.
+       The group ring bench binds the endpoint link checker, whose rule that the group flag is
+       high only with a write word fails at the first edge after reset.
 
 Equivalence Proofs
 ------------------
@@ -4800,6 +4833,17 @@ The runs recorded for the table are listed below.
    * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
        scheduler lists, after the memory BIST feature was merged
      - 8 killed, none survived, no waiver or proof added. The other rows were not run.
+   * - M41 to M48 alone (``scripts/mutants.py run --ids``, three jobs) on the revision with
+       group delivery in the host and without the copied state in the March engine, before any
+       test was added
+     - 6 killed. M46 survived ``ring_host_group_reset_1`` and M48 survived
+       ``cluster_group_reset_1`` (`Survivors`_).
+   * - ``make mutants MUTANT_JOBS=3`` over all 46 rows of the same revision with
+       ``ring_host_group_first_take_1``, on three cores of an eight-core machine shared with
+       other jobs
+     - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived. 520 s of
+       wall-clock time, most of it in the two proofs. No row failed to build or reached the
+       wall-clock limit.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.
@@ -4846,6 +4890,57 @@ passed on the unmodified design in the same run.
      - Every applied endpoint write counts as a refused buffer push (``jlb_ep_regs.sv``)
      - ``cluster_reseed``
      - Session error and scan timing errors
+
+The rows of the third draw and the tests that killed them in the run of all 46 rows are listed
+below. Each named test passed on the unmodified design.
+
+.. list-table:: Group delivery draw
+   :header-rows: 1
+   :widths: 8 44 24 24
+
+   * - Id
+     - Fault
+     - Test
+     - Failure seen
+   * - M41
+     - The group context counts CFG and MASK as outside the session, so an abort or error in
+       setup is not taken there (``jlb_sched_group.sv``, control)
+     - ``sched_group_abort_setup``
+     - Cycle watchdog of the testbench
+   * - M42
+     - The member flag of a session context is cleared in every cycle out of reset, so a member
+       fetches and sends its own setup (``jlb_sched_ctx.sv``, control)
+     - ``sched_group_stream2``
+     - A WRITE on a member's own channel during the group session, and no program end
+   * - M43
+     - A retiring group window entry clears the live flag of every other slot and keeps its
+       own (``jlb_snet_host_window.sv``, control)
+     - ``ring_host_group_power_1``
+     - The smaller group fails, and the idle flags rise with a request outstanding
+   * - M44
+     - The group context drops its request valid after the first beat of a packet
+       (``jlb_sched_group.sv``, control)
+     - ``sched_group_stream2``
+     - No program end
+   * - M45
+     - A request is sent silently only when its destination discards it and it is also a
+       rejected group request, so rejected and discarded requests reach the ring
+       (``jlb_snet_host_tx.sv``, data)
+     - ``ring_host_group_reject_1``
+     - Host checker assertion, a rejected group request sent
+   * - M46
+     - The room flag of every host window resets to 0 (``jlb_snet_host_window.sv``, data)
+     - ``ring_host_group_first_take_1``
+     - Beat 0 taken in the third cycle after reset, not the second
+   * - M47
+     - A MEMORY group is refused for a member whose repair is loaded, not for one that is
+       unrepaired (``jlb_sched_admit.sv``, data)
+     - ``sched_group_memory_unrepaired``
+     - Scheduler checker assertion and wrong verdicts
+   * - M48
+     - The endpoint's write group flag resets to 1 (``jlb_ep_link.sv``, data)
+     - ``ring_group_reset_1``
+     - Endpoint link checker assertion, group flag without a write word
 
 Known Issues
 ============
@@ -4920,9 +5015,10 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   ``top_faults300``, the node, ring delivery, group delivery and endpoint buffer proofs, the
   equivalence proof of M24, ``make elab``, lint of ``jlb_ep``, ``jlb_snet_host``, ``jlb_domain``
   and ``jlb_top``, and synthesis of ``jlb_ep`` and ``jlb_snet_node`` alone were run, and all
-  passed. The full ``make test``, ``make coverage``, ``make mutants``, ``make formal``,
-  ``make synth`` of ``jlb_top`` and ``make pnr`` were not rerun. The host's group channel is not
-  yet in the design, so no top-level test sends a group packet.
+  passed. The full ``make test``, ``make coverage``, ``make formal``, ``make synth`` of
+  ``jlb_top`` and ``make pnr`` were not rerun. ``make mutants`` over all 46 rows was run on the
+  merged design (`Mutant Results`_). The host's group channel is not yet in the design, so no
+  top-level test sends a group packet.
 * Group delivery is proved with a stand-in for the host's group sender, not the host, by bounded
   runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean ring), and a
   resend by timeout lies beyond the depth with corruption.

@@ -98,7 +98,7 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (38 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (46 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
@@ -121,9 +121,11 @@ repair chain unit tests, every cluster, memory model and top-level test, the thr
 proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and `jlb_bisr`, and
 `make resets-query` on that `jlb_top` netlist were run again, and all passed. The two synthesis
 rows and the reset structure row below come from those runs, and the other figures were not
-measured again. Apart from that change, later commits changed only documents. The synthesis
-document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
-document those of the other targets.
+measured again. Apart from that change, later commits changed only documents. The mutants row
+comes from `make mutants MUTANT_JOBS=3` over all 46 rows on the merged design with group
+delivery, run outside `bash .ci/run` on three cores of an eight-core machine shared with other
+jobs. The synthesis document gives the details of `make synth`, `make resets` and `make pnr`,
+and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -137,7 +139,8 @@ document those of the other targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, mutants, proofs | 20 of 20, 292 of 292 (no known failures), 38 of 38 (35 killed, 2 proved equivalent, 1 waived), 26 of 26 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
+| Lint runs, tests, proofs | 20 of 20, 292 of 292 (no known failures), 26 of 26 | all pass | `make lint`, `make test`, `make formal` |
+| Mutants, all rows, on the merged design with group delivery | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) in 520 s on three cores | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches, over 265 of the 267 runs (Known issues) | 90% per unit | `make coverage` |
 | Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
@@ -221,9 +224,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   `top_faults300`, the node, ring delivery, group delivery and endpoint buffer proofs, the
   equivalence proof of M24, `make elab`, lint of `jlb_ep`, `jlb_snet_host`, `jlb_domain` and
   `jlb_top`, and synthesis of `jlb_ep` and `jlb_snet_node` alone were run, and all passed. The
-  full `make test`, `make coverage`, `make mutants`, `make formal`, `make synth` of `jlb_top`
-  and `make pnr` were not rerun. The host's group channel is not yet in the design, so no
-  top-level test sends a group packet.
+  full `make test`, `make coverage`, `make formal`, `make synth` of `jlb_top` and `make pnr`
+  were not rerun. `make mutants` over all 46 rows was run on the merged design (Measured
+  results). The host's group channel is not yet in the design, so no top-level test sends a
+  group packet.
 - Group delivery is proved with a stand-in for the host's group sender, not the host, by
   bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
   ring), and a resend by timeout lies beyond the depth with corruption.
