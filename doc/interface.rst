@@ -4209,11 +4209,13 @@ Host Group Rules
 
 The host serves a sixth request channel, the group channel (channel 5, ``NumChannels`` 6). Its
 beats are as in `Request Channels`_, and its command's ``dst`` field is the member mask. A
-WRITE is sent as a GWRITE. A READ, or a mask with fewer than two members, is taken with all its
-beats, not sent, and completed with ``link_error``. The group channel has a group window of at
-most 4 requests and a 32-word replay buffer, beside the four destination windows. Group sequence
-numbers start at 0 after reset. The host keeps, for each domain, the newest group acknowledgement
-that it has counted. The rules below decide everything else.
+WRITE to a mask of one to four members is sent as a GWRITE. A mask of one member is a valid
+group packet, and that member removes it from the ring as the highest member. A READ, or an
+empty mask, is taken with all its beats, not sent, and completed with ``link_error``. The group
+channel has a group window of at most 4 requests and a 32-word replay buffer, beside the four
+destination windows. Group sequence numbers start at 0 after reset. The host keeps, for each
+domain, the newest group acknowledgement that it has counted. The rules below decide everything
+else.
 
 * A GSYNC with the request's member mask is sent before the first group request after reset,
   after a group failure, and before a request whose mask names a domain that is not in the
@@ -4266,9 +4268,9 @@ The rules above leave the cases below open. The host decides them as follows.
   outstanding group entry.
 * A group request whose mask names a domain with ``dom_pwr_on`` low is taken with all its beats,
   not sent, and completed with ``link_error``, as a request to a powered-down destination is.
-  This request, a READ and a mask with fewer than two members are failed only once the group
-  window is empty, so group completions stay in request order. Each of them takes a group
-  ``seq``, so the next group request is preceded by GSYNC.
+  This request, a READ and an empty mask are failed only once the group window is empty, so
+  group completions stay in request order. Each of them takes a group ``seq``, so the next group
+  request is preceded by GSYNC.
 * A power loss that fails the group window also clears the synchronized mask, as a group failure
   does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
 * A member that reports ``g + 1`` is counted even when the value is left over from an earlier

@@ -1026,8 +1026,20 @@ cycles unless stated otherwise.
      - Safety-test injection armed for GWRITE to another mask (no corruption), for GWRITE to the
        request's mask and for GSYNC: one corrupted packet and one done pulse per arming.
    * - ``ring_host_group_reject_1``
-     - A READ, a mask of one member and an empty mask on the group channel fail with
-       ``link_error`` and nothing is sent for them.
+     - A READ and an empty mask on the group channel fail with ``link_error`` and nothing is
+       sent for them. A write to a mask of one member between them is preceded by its GSYNC,
+       sent and applied by that member alone (3 GWRITE and 3 GSYNC in all).
+   * - ``ring_host_group_single_1``
+     - Each member in turn gets 25 group writes to a mask of that member alone, with unicast
+       writes beside them, while GWRITE, GSYNC, STATUS and NACK are corrupted on 15% of the
+       packets on the link into the member and on the return link. Then 40 writes mix masks of
+       one, two and four members with the same rate on every link. Each member gets no GSYNC
+       beyond the first of its own turn, no group packet comes back to the host, and every
+       write is applied once.
+
+``ring_host_group_reject_1`` expected a mask of one member to fail with ``link_error`` until the
+specification made such a mask a valid group packet (`Host Group Rules`_). Its expectation was
+changed for that reason, not to follow the design.
 
 
 Group Ring Bench

@@ -229,9 +229,7 @@ module jlb_snet_host_chk
       ring_header.src == HostNode &&
       (is_group_op(
       ring_header.op
-  ) ? ($countones(
-      ring_header.dst
-  ) >= 2) :
+  ) ? (ring_header.dst != '0) :
       (ring_header.dst < NodeW'(NumDomains) && ring_header.op inside {OP_WRITE, OP_READ, OP_SYNC})))
   else $error("host sent a malformed request header");
 
@@ -517,10 +515,9 @@ module jlb_snet_host_chk
   else $error("group request to %b sent without GSYNC (synchronized %b)", grp_alloc_mask, synced_q);
 
   a_group_members :
-  assert property (@(posedge clk) disable iff (!rst_n) grp_alloc_sent |-> $countones(
-      grp_alloc_mask
-  ) >= 2 && win_alloc_op != OP_READ)
-  else $error("group request with fewer than two members or a READ was sent");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_alloc_sent |-> grp_alloc_mask != '0 && win_alloc_op != OP_READ)
+  else $error("group request with an empty mask or a READ was sent");
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_group_idle
     a_idle_group_entry :
@@ -571,6 +568,10 @@ module jlb_snet_host_chk
   cover property (@(posedge clk) disable iff (!rst_n) grp_alloc_sync && (grp_alloc_mask & ~$past(
       dom_pwr_on, 50
   )) != '0);
+  c_retire_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) grp_retire && !grp_flushing && $countones(
+      entry_mask_q[grp_head]
+  ) == 1);
   c_retire_2 :
   cover property (@(posedge clk) disable iff (!rst_n) grp_retire && !grp_flushing && $countones(
       entry_mask_q[grp_head]

@@ -188,22 +188,14 @@ module jlb_snet_host
   // verilator lint_on UNUSEDSIGNAL
   logic      [NumDomains-1:0] group_mask;
   logic      [NumDomains-1:0] sync_mask_q;
-  logic      [           2:0] group_members;
   logic                       group_alloc_sent;
 
-  assign group_cmd  = chan_cmd_t'(chan_host_req_data[GroupChannel]);
+  assign group_cmd = chan_cmd_t'(chan_host_req_data[GroupChannel]);
   assign group_mask = group_cmd.dst[NumDomains-1:0];
 
-  always_comb begin
-    group_members = '0;
-    for (int d = 0; d < NumDomains; d++) begin
-      group_members = group_members + 3'(group_mask[d]);
-    end
-  end
-
-  // A READ, a mask of fewer than two members or a powered-down member is
-  // failed without being sent
-  assign grp_tx_reject = (group_cmd.op != OP_WRITE) || (group_members < 3'd2) ||
+  // A READ, an empty mask or a powered-down member is failed without being
+  // sent
+  assign grp_tx_reject = (group_cmd.op != OP_WRITE) || (group_mask == '0) ||
       ((group_mask & ~dom_pwr_on) != '0);
 
   // A GSYNC goes first when the mask names a domain outside the mask of the

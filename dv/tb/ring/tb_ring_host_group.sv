@@ -812,18 +812,46 @@ module tb_ring_host_group;
         expect_equal("done pulses", inject_done, 2);
       end
 
-      // READ and single-member masks are failed without a send
+      // A READ and an empty mask are failed without a send, and a mask of
+      // one member is sent and applied by that member alone
       "reject": begin
         void'(group_write(4'b0011, 1, 'h10));
         first = add(GroupChannel, 4'b0011, OP_READ, 1, 'h10);
         reqs[first].must_fail = 1;
-        first = group_write(4'b0100, 2, 'h10);
-        reqs[first].must_fail = 1;
+        ids.delete();
+        ids.push_back(group_write(4'b0100, 2, 'h10));
         first = group_write(4'b0000, 2, 'h10);
         reqs[first].must_fail = 1;
         void'(group_write(4'b0011, 1, 'h10));
         drain();
-        expect_equal("GWRITEs sent", gwrite_new, 2);
+        expect_equal("GWRITEs sent", gwrite_new, 3);
+        expect_equal("GSYNC sent", gsync_new, 3);
+        if (reqs[ids[0]].link_error) fail("one-member write failed");
+      end
+
+      // Masks of one member under CRC errors on the link into that member
+      // and on the return link, with unicast traffic beside them
+      "single": begin
+        fault_ops[OP_GWRITE] = 1'b1;
+        fault_ops[OP_GSYNC]  = 1'b1;
+        fault_ops[OP_STATUS] = 1'b1;
+        fault_ops[OP_NACK]   = 1'b1;
+        for (int d = 0; d < NumDomains; d++) begin
+          for (int k = 0; k < NumLinks; k++) fault_rate[k] = 0;
+          void'(group_write(1 << d, 2, 'h10));
+          drain();
+          fault_rate[d] = rate;
+          fault_rate[ReturnLink] = rate;
+          first = gsync_new;
+          random_traffic(25, '{1 << d}, 1'b1);
+          drain();
+          expect_equal($sformatf("GSYNC for member %0d alone", d), gsync_new, first);
+        end
+        for (int k = 0; k < NumLinks; k++) fault_rate[k] = rate;
+        random_traffic(40, '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0110, 4'b1111}, 1'b1);
+        drain();
+        if (flips == 0) fail("no fault was injected");
+        expect_equal("group packets back at the host", returned, 0);
       end
 
       default: fail($sformatf("unknown test %s", test));
