@@ -4382,8 +4382,9 @@ its data is present.
 
 The credits of `Credits`_ are counted against the slowest member still in the group: an entry is
 free when it is free at every such member, as seen in each member's tagged status words. The
-group context sends every request to the mask of the members still in the group. The START
-completion starts the use of tagged status words for every member, as in `Status`_.
+group context sends every request to the mask of the members still in the group, also when only
+one member is left. The START completion starts the use of tagged status words for every member,
+as in `Status`_.
 
 The members' own contexts run in member mode from admission. They fetch and send nothing for the
 setup, watch their member's tagged status, poll it after ``STATUS_TIMEOUT``, drain its fail FIFO
@@ -4411,11 +4412,11 @@ that member has left earlier. Its weight is released as for any member.
 
 The decisions below complete the rules above. Verification relies on each of them.
 
-* The host refuses a group request with fewer than two members. When one member is left in the
-  group, the group context keeps the mask of its previous request, so the remaining member still
-  receives GO and its refills. The members that left discard the pushes by the group member flag
-  rule and ignore GO. A power loss of such a member fails the group requests that name it, and the
-  remaining member then ends with ERROR.
+* A request formed after a member has left never names it. When one member is left, GO and the
+  refills go to a mask of that member alone.
+* The abort line of a member that left through its own abort path is released once the group
+  entries sent before it left have completed. A power loss or a broken link of that member fails
+  the group only while such an entry is outstanding.
 * When every member has left, the group context sends nothing more and becomes idle once the
   group channel is idle.
 * A member shows WAIT_GO or later when its tagged status word is in any state other than IDLE

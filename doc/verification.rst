@@ -527,9 +527,17 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - A member's isolation fails before WAIT_GO. GO goes to the other two, which pass, and the
        failed member reports ERROR.
    * - ``sched_group_leave3``, ``sched_group_leave2``
-     - A member ends with ERROR after three patterns. In a group of three the later refills
-       leave it out of the mask, in a group of two they keep the previous mask, and the other
+     - A member ends with ERROR after three patterns. The later refills leave it out of the
+       mask, which in a group of two is the mask of the remaining member alone, and the other
        members pass without an overflow at the member that left.
+   * - ``sched_group_leave_broken``
+     - In a group of two with 150-cycle patterns and ``STATUS_TIMEOUT`` 30, the link of one
+       member breaks in a gap after a refill. Its own channel and every group request naming it
+       fail with ``link_error`` from then on, and its STATUS is lost. Its status poll fails,
+       so it leaves through its own abort path with ERROR and no group request is sent in
+       between. Every later refill goes to the remaining member alone, which applies all 10
+       seeds and goldens and passes, no group request fails, and the abort line of the member
+       that left is low at the end.
    * - ``sched_group_leave_lead``
      - The lowest member, whose queues serve the group, ends after two patterns. The other
        members still apply every entry, the tables are read once, and the lowest member's
@@ -564,9 +572,11 @@ The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 ``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
 group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
 ``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
-member leaving, each group error, GO with and without a member that left, and each group skip.
-Every one of them was hit by the group session tests in a Verilator build with
-``--coverage-user``, because the simulator reports no cover results.
+request to one remaining member, a member leaving, each group error, GO with and without a
+member that left, and each group skip. Every one of them except ``c_group_one_member`` was hit by
+the group session tests in a Verilator build with ``--coverage-user``, because the simulator
+reports no cover results. ``c_group_one_member`` was added with ``sched_group_leave2`` and
+``sched_group_leave_broken``, which send such requests, and has not been checked in that build.
 
 Fail Log
 --------
@@ -4997,8 +5007,5 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   serves the group channel, ``jlb_top`` ties that channel to constants (ready high, no completion,
   idle), so no top-level test runs a group session, and the group tests run against the
   scheduler bench's own ring and endpoint models.
-* When one member is left in a group, the group requests keep the previous mask, because the host
-  refuses a mask of one member. A power loss of a member that has left then fails the group
-  requests, and the remaining member ends with ERROR (a specified decision, no test).
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.

@@ -807,16 +807,17 @@ module jlb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ((admit_ctx_start_p != '0) && admit_ctx_group) |-> !group_active);
 
-  // Group writes only, of a served length, to two or more members, and
-  // nothing to a member that has left while two or more remain
+  // Group writes only, of a served length, to members of the group
   a_group_request :
   assert property (@(posedge clk) disable iff (!rst_n) group_cmd_fire |->
     ((group_cmd.op == OP_WRITE) && (group_cmd.len != '0) && (group_cmd.len <= LenW'(MaxPayload)) &&
-     ($countones(group_cmd.dst) >= 2) && ((group_cmd.dst & ~group_members) == '0)));
+     (group_cmd.dst != '0) && ((group_cmd.dst & ~group_members) == '0)));
 
+  // Exactly the members still in the group, one member included, and no
+  // new request once every member has left
   a_group_no_left_member :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (group_cmd_new && ($countones(group_in_prev_q) >= 2)) |-> (group_cmd.dst == group_in_prev_q));
+    group_cmd_new |-> (group_in_prev_q != '0) && (group_cmd.dst == group_in_prev_q));
 
   // GO goes out only when every member still in the group is ready for it
   a_group_go_ready :
@@ -881,6 +882,9 @@ module jlb_sched_chk
   c_group_four :
   cover property (@(posedge clk) disable iff (!rst_n)
       admit_ctx_group && ($countones(admit_ctx_start_p) == 4));
+  c_group_one_member :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_cmd_fire && ($countones(group_cmd.dst) == 1) && ($countones(group_members) >= 2));
   c_group_mask_change :
   cover property (@(posedge clk) disable iff (!rst_n)
       group_cmd_fire && (group_cmd.dst != group_members));

@@ -239,8 +239,6 @@ module jlb_sched_group
   logic                        golden_wait;
   logic                        seed_pop;
   logic                        golden_pop;
-  logic       [NumDomains-1:0] last_mask_q;
-  logic       [NumDomains-1:0] request_mask;
   logic                        preload_done;
 
   assign req_load = !group_host_req_valid || host_group_req_ready;
@@ -280,14 +278,6 @@ module jlb_sched_group
       .ctx_pair_golden_pop      (golden_pop),
       .pair_ctx_golden_wait     (golden_wait)
   );
-
-  // The host refuses a group request for fewer than two members. With one
-  // member left in the group, the previous mask is kept, and the member that
-  // left discards what reaches it.
-  logic [2:0] in_group_count;
-
-  assign in_group_count = 3'(in_group[0]) + 3'(in_group[1]) + 3'(in_group[2]) + 3'(in_group[3]);
-  assign request_mask   = (in_group_count >= 3'd2) ? in_group : last_mask_q;
 
   // Next packet
   always_comb begin
@@ -330,7 +320,7 @@ module jlb_sched_group
   // First beat
   always_comb begin
     pkt_start_cmd     = '0;
-    pkt_start_cmd.dst = NodeW'(request_mask);
+    pkt_start_cmd.dst = NodeW'(in_group);
     pkt_start_cmd.op  = OP_WRITE;
     pkt_start_payload = '0;
     unique case (pkt_start_kind)
@@ -481,15 +471,12 @@ module jlb_sched_group
     if (!rst_n) begin
       seeds_sent_q   <= '0;
       goldens_sent_q <= '0;
-      last_mask_q    <= '0;
     end else if (admit_group_start_p) begin
       seeds_sent_q   <= '0;
       goldens_sent_q <= '0;
-      last_mask_q    <= admit_group_desc.word0.members;
     end else begin
       if (seed_pop) seeds_sent_q <= seeds_sent_q + 1'b1;
       if (golden_pop) goldens_sent_q <= goldens_sent_q + 1'b1;
-      if (pkt_start) last_mask_q <= request_mask;
     end
   end
 

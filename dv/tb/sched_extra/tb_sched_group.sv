@@ -283,6 +283,7 @@ module tb_sched_group;
   int                  overflows         [NumDomains];
   int                  early_go          [NumDomains];
   int                  cfg_in_group      [NumDomains];
+  bit                  link_broken       [NumDomains];
   int                  ep_fails          [NumDomains] [ $];
   int                  ep_fail_index     [NumDomains] [ $];
   int                  ep_next_index     [NumDomains];
@@ -317,6 +318,7 @@ module tb_sched_group;
   endfunction
 
   task automatic send_status(input int d);
+    if (link_broken[d]) return;
     status_queue[d].push_back(ep_word(d));
     status_due[d].push_back(cycle + StatusLatency);
   endtask
@@ -495,14 +497,15 @@ module tb_sched_group;
   // Ring host
   // ==========================================================================
 
-  request_t          requests        [NumDomains+1] [$];
-  chan_cpl_t         cpl_queue       [NumDomains+1] [$];
-  int unsigned       cpl_due         [NumDomains+1] [$];
-  logic        [3:0] cpl_mask        [NumDomains+1] [$];
-  request_t          open_request    [NumDomains+1];
-  bit                open_valid      [NumDomains+1];
+  request_t          requests          [NumDomains+1] [$];
+  chan_cpl_t         cpl_queue         [NumDomains+1] [$];
+  int unsigned       cpl_due           [NumDomains+1] [$];
+  logic        [3:0] cpl_mask          [NumDomains+1] [$];
+  request_t          open_request      [NumDomains+1];
+  bit                open_valid        [NumDomains+1];
   int                group_fail_at;
   resp_code_e        group_fail_code;
+  int                group_link_errors;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
@@ -514,6 +517,12 @@ module tb_sched_group;
     host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
   end
 
+  function automatic logic [3:0] link_mask();
+    logic [3:0] mask;
+    for (int d = 0; d < NumDomains; d++) mask[d] = link_broken[d];
+    return mask;
+  endfunction
+
   task automatic take_request(input int channel, input request_t request);
     chan_cpl_t cpl;
     logic [3:0] mask;
@@ -524,7 +533,7 @@ module tb_sched_group;
     requests[channel].push_back(request);
     if (channel == GroupChannel) begin
       mask = request.cmd.dst;
-      if ($countones(mask) < 2) fail($sformatf("group request to mask 0x%0h", mask));
+      if (mask == '0) fail("group request to an empty mask");
       if (request.cmd.op != OP_WRITE) fail("group request other than a WRITE");
       // the failing request ends with a link error, or is applied and refused
       if (group_fail_at >= 0 && requests[channel].size() == group_fail_at + 1) begin
@@ -532,7 +541,16 @@ module tb_sched_group;
         else cpl.code = group_fail_code;
       end
       for (int d = 0; d < NumDomains; d++)
-      if (mask[d] && dom_pwr_on[d] && !cpl.link_error) ep_apply(d, request, 1'b1);
+      if (mask[d] && dom_pwr_on[d] && !link_broken[d] && !cpl.link_error)
+        ep_apply(d, request, 1'b1);
+      // A member behind a broken link never acknowledges, so the host runs
+      // out of attempts on the request while the others apply it
+      if ((mask & link_mask()) != '0) begin
+        cpl.link_error = 1'b1;
+        group_link_errors++;
+      end
+    end else if (link_broken[channel]) begin
+      cpl.link_error = 1'b1;
     end else if (request.cmd.op == OP_WRITE) begin
       if (request.cmd.addr == EpCfg0 && group_status.active) cfg_in_group[channel]++;
       ep_apply(channel, request, 1'b0);
@@ -1008,7 +1026,7 @@ module tb_sched_group;
   endtask
 
   // A member that ends mid-session leaves the group and later refills skip
-  // it. With two members, the remaining one keeps the previous mask.
+  // it, down to a mask of the one remaining member
   task automatic test_leave(input logic [3:0] members, input int leaver);
     verdict_e expected[NumDomains];
     end_error_after[leaver] = 3;
@@ -1026,17 +1044,65 @@ module tb_sched_group;
     end
     expect_tables(0, 0, 10, 10, "member 0", 1'b1);
     if (overflows[leaver] != 0) fail("overflow at the member that left");
-    // refills after the member left name it only when one member remains
-    if ($countones(members) > 2) begin
+    begin
       logic [3:0] last_dst;
       last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
-      if (last_dst[leaver])
-        fail($sformatf("last refill to 0x%0h names the member that left", last_dst));
-    end else begin
-      logic [3:0] last_dst;
-      last_dst = requests[GroupChannel][requests[GroupChannel].size()-1].cmd.dst;
-      if (last_dst != members) fail($sformatf("last refill to 0x%0h", last_dst));
+      if (last_dst != (members & ~(4'b0001 << leaver)))
+        fail($sformatf("last refill to 0x%0h", last_dst));
     end
+  endtask
+
+  // A member of a group of two loses its link and leaves through its own
+  // abort path. The remaining member gets its refills alone and passes, and
+  // the abort line of the member that left is released.
+  task automatic test_leave_broken();
+    logic [3:0] members;
+    int         leaver;
+    int         taken;
+    int         after_leave;
+    int         quiet;
+    members = 4'b0110;
+    leaver = 2;
+    cfg.status_timeout = 16'd30;
+    pattern_cycles[1] = 150;
+    pattern_cycles[2] = 150;
+    put_logic_desc(0, 0, members, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    // break the link in a quiet gap after a refill, so the poll fails
+    // before the next refill
+    while (ep_seeds_used[leaver] < 3) @(posedge clk);
+    taken = requests[GroupChannel].size();
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      quiet++;
+      if (requests[GroupChannel].size() != taken) quiet = 0;
+      taken = requests[GroupChannel].size();
+    end
+    @(negedge clk);
+    link_broken[leaver] = 1'b1;
+    taken = requests[GroupChannel].size();
+    while (group_status.in_group[leaver] && results.size() == 0) @(posedge clk);
+    after_leave = requests[GroupChannel].size();
+    if (after_leave != taken) fail("group request sent after the link broke");
+    wait_program(1);
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[leaver] = VERDICT_ERROR;
+      expect_members(members, expected, "member behind a broken link");
+    end
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    expect_tables(1, 0, 10, 10, "remaining member");
+    if (group_link_errors != 0) fail($sformatf("%0d group link errors", group_link_errors));
+    if (requests[GroupChannel].size() == after_leave) fail("no refill after the member left");
+    for (int k = after_leave; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.dst != 4'b0010)
+        fail($sformatf("refill %0d to 0x%0h", k, requests[GroupChannel][k].cmd.dst));
+    end
+    if (sched_ep_abort[leaver]) fail("abort line of the member that left still high");
   endtask
 
   // Group skips: weight times members over the budget, a member powered
@@ -1289,6 +1355,7 @@ module tb_sched_group;
     dom_repair_done = '1;
     group_fail_at = -1;
     group_fail_code = RESP_OK;
+    group_link_errors = 0;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1308,6 +1375,7 @@ module tb_sched_group;
       overflows[d] = 0;
       early_go[d] = 0;
       cfg_in_group[d] = 0;
+      link_broken[d] = 1'b0;
       ep_next_index[d] = 0;
       ep_failed[d] = 1'b0;
       for (int w = 0; w < 64; w++) fail_window[d][w] = 1'b0;
@@ -1341,6 +1409,7 @@ module tb_sched_group;
       "left_go":           test_left_go();
       "leave3":            test_leave(4'b0111, 2);
       "leave2":            test_leave(4'b0011, 1);
+      "leave_broken":      test_leave_broken();
       "skips":             test_skips();
       "link_error":        test_group_error("link");
       "code_error":        test_group_error("code");

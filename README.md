@@ -292,8 +292,5 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   serves the group channel, `jlb_top` ties that channel to constants (ready high, no completion,
   idle), so no top-level test runs a group session, and the group tests run against the
   scheduler bench's own ring and endpoint models.
-- When one member is left in a group, the group requests keep the previous mask, because the host
-  refuses a mask of one member. A power loss of a member that has left then fails the group
-  requests, and the remaining member ends with ERROR (a specified decision, no test).
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
