@@ -1051,6 +1051,12 @@ cycles unless stated otherwise.
 specification made such a mask a valid group packet (`Host Group Rules`_). Its expectation was
 changed for that reason, not to follow the design.
 
+With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_group_*`` tests,
+lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_sched``, and the proofs ``req_len_*``,
+``snet_ring_*`` and ``sched_admit`` were run. Everything passed except
+``top_group_error_reset_trst`` (`Known Issues`_), which fails in the same way without the
+change. Synthesis, coverage, the mutants and the rest of ``make test`` were not run.
+
 
 Group Ring Bench
 ----------------
@@ -5009,3 +5015,6 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   scheduler bench's own ring and endpoint models.
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
+* ``top_group_error_reset_trst`` fails its last check (no packet to any endpoint after
+  ``trst_n``). The check needs an endpoint armed for the SYNC-first rule, and ``trst_n`` arms
+  none, so the check itself is wrong for this reset.

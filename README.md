@@ -294,3 +294,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   scheduler bench's own ring and endpoint models.
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
+- `top_group_error_reset_trst` fails its last check (no packet to any endpoint after `trst_n`).
+  The check needs an endpoint armed for the SYNC-first rule, and `trst_n` arms none, so the check
+  itself is wrong for this reset.
