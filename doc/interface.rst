@@ -4235,11 +4235,13 @@ Host Group Rules
 
 The host serves a sixth request channel, the group channel (channel 5, ``NumChannels`` 6). Its
 beats are as in `Request Channels`_, and its command's ``dst`` field is the member mask. A
-WRITE is sent as a GWRITE. A READ, or a mask with fewer than two members, is taken with all its
-beats, not sent, and completed with ``link_error``. The group channel has a group window of at
-most 4 requests and a 32-word replay buffer, beside the four destination windows. Group sequence
-numbers start at 0 after reset. The host keeps, for each domain, the newest group acknowledgement
-that it has counted. The rules below decide everything else.
+WRITE to a mask of one to four members is sent as a GWRITE. A mask of one member is a valid
+group packet, and that member removes it from the ring as the highest member. A READ, or an
+empty mask, is taken with all its beats, not sent, and completed with ``link_error``. The group
+channel has a group window of at most 4 requests and a 32-word replay buffer, beside the four
+destination windows. Group sequence numbers start at 0 after reset. The host keeps, for each
+domain, the newest group acknowledgement that it has counted. The rules below decide everything
+else.
 
 * A GSYNC with the request's member mask is sent before the first group request after reset,
   after a group failure, and before a request whose mask names a domain that is not in the
@@ -4292,9 +4294,9 @@ The rules above leave the cases below open. The host decides them as follows.
   outstanding group entry.
 * A group request whose mask names a domain with ``dom_pwr_on`` low is taken with all its beats,
   not sent, and completed with ``link_error``, as a request to a powered-down destination is.
-  This request, a READ and a mask with fewer than two members are failed only once the group
-  window is empty, so group completions stay in request order. Each of them takes a group
-  ``seq``, so the next group request is preceded by GSYNC.
+  This request, a READ and an empty mask are failed only once the group window is empty, so
+  group completions stay in request order. Each of them takes a group ``seq``, so the next group
+  request is preceded by GSYNC.
 * A power loss that fails the group window also clears the synchronized mask, as a group failure
   does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
 * A member that reports ``g + 1`` is counted even when the value is left over from an earlier
@@ -4403,8 +4405,9 @@ its data is present.
 
 The credits of `Credits`_ are counted against the slowest member still in the group: an entry is
 free when it is free at every such member, as seen in each member's tagged status words. The
-group context sends every request to the mask of the members still in the group. The START
-completion starts the use of tagged status words for every member, as in `Status`_.
+group context sends every request to the mask of the members still in the group, also when only
+one member is left. The START completion starts the use of tagged status words for every member,
+as in `Status`_.
 
 The members' own contexts run in member mode from admission. They fetch and send nothing for the
 setup, watch their member's tagged status, poll it after ``STATUS_TIMEOUT``, drain its fail FIFO
@@ -4432,11 +4435,11 @@ that member has left earlier. Its weight is released as for any member.
 
 The decisions below complete the rules above. Verification relies on each of them.
 
-* The host refuses a group request with fewer than two members. When one member is left in the
-  group, the group context keeps the mask of its previous request, so the remaining member still
-  receives GO and its refills. The members that left discard the pushes by the group member flag
-  rule and ignore GO. A power loss of such a member fails the group requests that name it, and the
-  remaining member then ends with ERROR.
+* A request formed after a member has left never names it. When one member is left, GO and the
+  refills go to a mask of that member alone.
+* The abort line of a member that left through its own abort path is released once the group
+  entries sent before it left have completed. A power loss or a broken link of that member fails
+  the group only while such an entry is outstanding.
 * When every member has left, the group context sends nothing more and becomes idle once the
   group channel is idle.
 * A member shows WAIT_GO or later when its tagged status word is in any state other than IDLE

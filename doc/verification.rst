@@ -527,9 +527,17 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
      - A member's isolation fails before WAIT_GO. GO goes to the other two, which pass, and the
        failed member reports ERROR.
    * - ``sched_group_leave3``, ``sched_group_leave2``
-     - A member ends with ERROR after three patterns. In a group of three the later refills
-       leave it out of the mask, in a group of two they keep the previous mask, and the other
+     - A member ends with ERROR after three patterns. The later refills leave it out of the
+       mask, which in a group of two is the mask of the remaining member alone, and the other
        members pass without an overflow at the member that left.
+   * - ``sched_group_leave_broken``
+     - In a group of two with 150-cycle patterns and ``STATUS_TIMEOUT`` 30, the link of one
+       member breaks in a gap after a refill. Its own channel and every group request naming it
+       fail with ``link_error`` from then on, and its STATUS is lost. Its status poll fails,
+       so it leaves through its own abort path with ERROR and no group request is sent in
+       between. Every later refill goes to the remaining member alone, which applies all 10
+       seeds and goldens and passes, no group request fails, and the abort line of the member
+       that left is low at the end.
    * - ``sched_group_leave_lead``
      - The lowest member, whose queues serve the group, ends after two patterns. The other
        members still apply every entry, the tables are read once, and the lowest member's
@@ -564,9 +572,11 @@ The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 ``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
 group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
 ``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
-member leaving, each group error, GO with and without a member that left, and each group skip.
-Every one of them was hit by the group session tests in a Verilator build with
-``--coverage-user``, because the simulator reports no cover results.
+request to one remaining member, a member leaving, each group error, GO with and without a
+member that left, and each group skip. Every one of them except ``c_group_one_member`` was hit by
+the group session tests in a Verilator build with ``--coverage-user``, because the simulator
+reports no cover results. ``c_group_one_member`` was added with ``sched_group_leave2`` and
+``sched_group_leave_broken``, which send such requests, and has not been checked in that build.
 
 Fail Log
 --------
@@ -1098,14 +1108,31 @@ cycles unless stated otherwise.
      - Safety-test injection armed for GWRITE to another mask (no corruption), for GWRITE to the
        request's mask and for GSYNC: one corrupted packet and one done pulse per arming.
    * - ``ring_host_group_reject_1``
-     - A READ, a mask of one member and an empty mask on the group channel fail with
-       ``link_error`` and nothing is sent for them.
+     - A READ and an empty mask on the group channel fail with ``link_error`` and nothing is
+       sent for them. A write to a mask of one member between them is preceded by its GSYNC,
+       sent and applied by that member alone (3 GWRITE and 3 GSYNC in all).
    * - ``ring_host_group_first_take_1``
      - Domain 2 powered down through a controller reset, with a WRITE to it offered during the
        reset. Beat 0 must be taken in the second cycle after the reset, and a second WRITE
        offered to the idle builder one cycle after it is shown, as the host latency table
        gives for a free destination. Both fail with ``link_error``, and four WRITEs after the
        power returns complete without it.
+   * - ``ring_host_group_single_1``
+     - Each member in turn gets 25 group writes to a mask of that member alone, with unicast
+       writes beside them, while GWRITE, GSYNC, STATUS and NACK are corrupted on 15% of the
+       packets on the link into the member and on the return link. Then 40 writes mix masks of
+       one, two and four members with the same rate on every link. Each member gets no GSYNC
+       beyond the first of its own turn, no group packet comes back to the host, and every
+       write is applied once.
+
+``ring_host_group_reject_1`` expected a mask of one member to fail with ``link_error`` until the
+specification made such a mask a valid group packet (`Host Group Rules`_). Its expectation was
+changed for that reason, not to follow the design.
+
+With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_group_*`` tests,
+lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_sched``, and the proofs ``req_len_*``,
+``snet_ring_*`` and ``sched_admit`` were run. Everything passed. Synthesis, coverage, the mutants and the rest of ``make test`` were not run.
+
 
 Domain Cluster Testbench
 ========================
@@ -5092,9 +5119,6 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* When one member is left in a group, the group requests keep the previous mask, because the host
-  refuses a mask of one member. A power loss of a member that has left then fails the group
-  requests, and the remaining member ends with ERROR (a specified decision, no test).
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
 * The start skew of the members of a group is measured (3 cycles in ``top_group_load_s0`` and
