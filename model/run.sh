@@ -9,14 +9,35 @@ out="${1:?usage: run.sh <output folder>}"
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 mkdir -p "${out}"
 
-# Protocol with windows of two and three, then the host pipeline
-cp "${here}/snet_replay.m" "${out}/snet_replay_w2.m"
-sed -e 's/^\(  WinDepth *: \)2;/\13;/' "${here}/snet_replay.m" >"${out}/snet_replay_w3.m"
-cp "${here}/snet_host_pipe.m" "${out}/snet_host_pipe.m"
+# Copy of a model with constants replaced, as NAME=VALUE pairs
+variant() {
+  local source="$1" target="$2"
+  shift 2
+  local edits=()
+  for pair in "$@"; do
+    edits+=(-e "s/^\(  ${pair%%=*} *: *\)[^;]*;/\1${pair#*=};/")
+  done
+  sed -e "" "${edits[@]}" "${here}/${source}" >"${out}/${target}.m"
+}
 
+# Destination protocol with windows of two and three, then the host pipeline
+variant snet_replay.m snet_replay_w2
+variant snet_replay.m snet_replay_w3 WinDepth=3
+variant snet_host_pipe.m snet_host_pipe
+
+# Group protocol: two groups over the shared space, a member's power loss,
+# member 0's own stream beside the group stream, and both with a power loss
+variant snet_group.m snet_group_two
+variant snet_group.m snet_group_power NumGrp=1 PowerLosses=1 GrpFirst=14 CheckProgress=true
+variant snet_group.m snet_group_dest NumGrp=1 DestStream=true OtherRuns=0 CheckProgress=true
+variant snet_group.m snet_group_dest_power NumGrp=1 NumDst=1 DestStream=true OtherRuns=0 \
+  PowerLosses=1
+
+# Two threads, as the machine is shared
 status=0
-for model in snet_replay_w2 snet_replay_w3 snet_host_pipe; do
-  rumur --deadlock-detection stuck --output "${out}/${model}.c" "${out}/${model}.m"
+for model in snet_replay_w2 snet_replay_w3 snet_host_pipe \
+  snet_group_two snet_group_power snet_group_dest snet_group_dest_power; do
+  rumur --threads 2 --deadlock-detection stuck --output "${out}/${model}.c" "${out}/${model}.m"
   cc -O2 -mcx16 -o "${out}/${model}" "${out}/${model}.c" -lpthread
   if "${out}/${model}" >"${out}/${model}.log" 2>&1 &&
     grep -q "No error found" "${out}/${model}.log"; then
