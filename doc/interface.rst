@@ -506,6 +506,8 @@ is ``(seq - expected) mod 16``. The action for every case is given in the table 
        session state changes.
    * - Good CRC, not well formed
      - Dropped, no response.
+   * - WRITE or READ between the endpoint's reset and its first SYNC
+     - Dropped, no response.
    * - SYNC
      - Expected becomes ``seq + 1``. STATUS pending.
    * - WRITE, ``d = 0``
@@ -586,7 +588,8 @@ below decide everything else.
 * A request that is due for resending and has used ``attempt_limit`` attempts fails the
   destination. A limit of 0 acts as 1.
 * SYNC is sent before the first request after reset, after a failure and after the domain's
-  power returns. It uses the next ``seq``.
+  power returns. It uses the next ``seq``. The SYNC that follows a power loss of domain ``d`` is
+  sent no earlier than ``response_timeout`` cycles after ``dom_pwr_on[d]`` fell.
 * Responses with a bad CRC, a wrong length or a ``src`` above 3 are dropped.
 
 When a destination fails, every outstanding entry completes with ``link_error``, one per cycle,
@@ -4058,7 +4061,7 @@ STATUS and NACK carry the group acknowledgement in bits 3:0 of the header ``addr
 (``resp_addr_t``), and bits 10:4 are zero. The group acknowledgement is the endpoint's group
 expected sequence number, taken at the header as for the per-destination acknowledgement in
 ``seq``. RDATA keeps ``addr`` 0. The per-destination rules of `Endpoint Link Rules`_ and
-`Host Rules`_ are unchanged.
+`Host Rules`_ apply unchanged beside the group rules.
 
 Group Delivery at the Node
 --------------------------
@@ -4095,6 +4098,8 @@ request, and the group expected value is not changed by a per-destination reques
    * - Bad CRC (any packet)
      - NACK queued as in `Endpoint Link Rules`_. It carries both acknowledgements.
    * - Group packet not well formed
+     - Dropped, no response.
+   * - GWRITE between the endpoint's reset and its first GSYNC
      - Dropped, no response.
    * - GSYNC
      - Group expected becomes ``seq + 1``. STATUS pending.
@@ -4155,11 +4160,12 @@ Host Group Rules
 
 The host serves a sixth request channel, the group channel (channel 5, ``NumChannels`` 6). Its
 beats are as in `Request Channels`_, and its command's ``dst`` field is the member mask. A
-WRITE is sent as a GWRITE. A READ, or a mask with fewer than two members, is taken with all its
-beats, not sent, and completed with ``link_error``. The group channel has a group window of at
-most 4 requests and a 32-word replay buffer, beside the four destination windows. Group sequence
-numbers start at 0 after reset. The host keeps, for each domain, the newest group acknowledgement
-that it has counted. The rules below decide everything else.
+WRITE is sent as a GWRITE. A READ, or a mask of no members, is taken with all its beats, not
+sent, and completed with ``link_error``. A mask of one member is sent as a GWRITE like any
+other. The group channel has a group window of at most 4 requests and a 32-word replay buffer,
+beside the four destination windows. Group sequence numbers start at 0 after reset. The host
+keeps, for each domain, the newest group acknowledgement that it has counted. The rules below
+decide everything else.
 
 * A GSYNC with the request's member mask is sent before the first group request after reset,
   after a group failure, and before a request whose mask names a domain that is not in the
@@ -4167,6 +4173,10 @@ that it has counted. The rules below decide everything else.
   ``d`` when ``dom_pwr_on[d]`` is low, and it is reduced to the request's mask at every request
   sent without a GSYNC, so a member that was dropped and named again gets a GSYNC first. A mask
   that only drops members needs no GSYNC.
+* The first GSYNC after a group failure, and the first GSYNC after ``dom_pwr_on`` of any domain
+  has fallen, is sent no earlier than ``response_timeout`` cycles after that event. Every packet
+  sent before the event has then left the ring, so no member can still take an old GSYNC and no
+  old acknowledgement can be counted for the new one.
 * A GSYNC is a barrier. It is sent only into an empty group window, and nothing more is sent on
   the group channel until it retires. It uses the next group ``seq``.
 * After GSYNC(``g``) is sent, a member's group acknowledgement is counted only once the member
@@ -4310,8 +4320,9 @@ into the fail log on the member's own channel, and report its verdict.
 
 A member leaves the group when a tagged status word of it shows ENDED, or when its own context
 takes the abort path (a link error or an error code on its own channel). It then drops out of the
-credit count, the GO condition and the mask of later group requests. Its own report is made as
-for a session of one domain.
+credit count, the GO condition and the mask of later group requests, which can leave a mask of
+one member. Once no member is left, the group context sends nothing more. A member's own report
+is made as for a session of one domain.
 
 The group session ends through the abort path of every member that has no verdict yet, with
 ERROR, on any of the following: a group completion with ``link_error`` or a code other than OK, a
@@ -4348,6 +4359,62 @@ Two registers show the group stream to software. They are listed below.
      - RO
      - 0
      - [7:0] group link errors, saturating.
+
+Group Protocol Findings
+-----------------------
+
+The group rules were model-checked in Murphi before the RTL of the host, node and endpoint link
+was changed, with two members, one destination stream and a second group that moves the shared
+space. The models and what they leave out are described in the verification document, section
+Protocol Model Check. The rules as first written failed in the cases below, and `Endpoint Link
+Rules`_, `Host Rules`_, `Endpoint Group Rules`_, `Host Group Rules`_ and `Group Context`_ hold
+the fixes.
+
+.. list-table:: Group model findings
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Case
+     - Trace
+     - Fix
+   * - G-1 old GWRITE applied twice after a power loss
+     - GSYNC 15 and GWRITE 0 to member 0 are applied and the STATUS is lost, so the timeout
+       resends GWRITE 0. ``dom_pwr_on`` of member 0 falls for one cycle while the resent copy is
+       still on the ring, and the endpoint leaves reset expecting group seq 0. The copy arrives
+       and is applied a second time. A WRITE with ``seq`` 0 meets a reset endpoint the same way.
+     - After its reset the endpoint drops every GWRITE until its first GSYNC, and every WRITE
+       and READ until its first SYNC.
+   * - G-2 old acknowledgement counted after a power loss
+     - GSYNC 14 to member 0 is applied, and its STATUS, reporting 15, is still on the ring when
+       member 0 loses power, so the group window fails. Another group moves the shared space by
+       15, and the new GSYNC 14 is sent at once and lost. The old STATUS reports exactly 14 + 1,
+       so member 0 is counted and GSYNC 14 retires. Member 0 expects 0 from its reset, and its
+       next STATUS retires GWRITE 15 unapplied. An old GSYNC that reaches a member after it was
+       counted fails in the same way.
+     - The first GSYNC after a group failure or a power loss, and the first SYNC to a domain
+       after its power loss, wait ``response_timeout`` cycles from the event, so the ring holds
+       no older packet.
+   * - G-3 group of two that loses a member
+     - Found while writing the model. In group {0,1} the isolation of domain 1 times out and
+       its endpoint reaches ENDED, so it leaves the group. The next refill has a mask of one
+       member, which the host completed with ``link_error``, and the group session ended member
+       0 with ERROR although it was healthy.
+     - The group channel sends masks of one member and fails only an empty mask. The group
+       context stops sending when no member is left.
+
+The decisions below were taken while writing the models, and the RTL follows each of them.
+
+* The group channel holds its command, and so its mask, until it is taken. A GSYNC carries the
+  mask of the request that waits behind it.
+* A NACK whose group acknowledgement is exactly ``g + 1`` starts the count of a member after
+  GSYNC(``g``) and acknowledges the GSYNC. NACK never acknowledges a GWRITE, so a GWRITE always
+  completes with the codes of STATUS packets.
+* A counted member acknowledges only entries whose mask holds it. A member that was dropped from
+  the mask stays counted, and its NACK still resends the group window from its group
+  acknowledgement, or from the oldest entry when that is outside the window. This costs attempts
+  but never applies a request twice.
+* A power loss of a domain that is in no outstanding group entry only removes it from the
+  synchronized mask.
 
 Group Requests that Meet
 ------------------------

@@ -2145,11 +2145,13 @@ Protocol Model Check
 Models
 ------
 
-The replay protocol of the scan network was model-checked in Murphi before its RTL was written.
-The two models are kept in ``model/``. ``make model`` runs both through ``model/run.sh``, which
-generates the checkers with rumur, compiles them with ``-O2 -mcx16`` and fails on any error. The
-target runs outside CI. What the models found and the decisions taken are part of the interface
-specification, section Protocol Findings and Decisions.
+The replay protocol of the scan network was model-checked in Murphi before its RTL was written,
+and the group protocol before the RTL of the host, node and endpoint link was changed for it. The
+three models are kept in ``model/``. ``make model`` runs them through ``model/run.sh``, which
+makes each variant by replacing constants of a model, generates the checkers with rumur, compiles
+them with ``-O2 -mcx16``, runs each on two threads and fails on any error. The target runs
+outside CI. What the models found and the decisions taken are part of the interface
+specification, sections Protocol Findings and Decisions and Group Protocol Findings.
 
 ``snet_replay.m`` models the messages. It holds one host window to one destination, the endpoint
 with the receive rules of the interface specification, and an in-order link in each direction.
@@ -2166,7 +2168,42 @@ retirement, give-up, flush and SYNC state. Responses, timeouts, channel requests
 input are free inputs in every cycle, so the model covers any behaviour of the ring and the
 endpoint.
 
-The sizes and run times on 8 cores, measured by ``make model``, are listed below.
+``snet_group.m`` models the group messages. It holds the group window with the mask and
+acknowledgement bits of each entry, the count of each member after a GSYNC, the synchronized mask
+and the GSYNC barrier, the window of destination 0, and two member endpoints with both expected
+values. The links run from the host to node 0, from node 0 to node 1 and from each member to the
+host. Node 0 delivers a group packet to its endpoint and passes it on when member 1 is in the
+mask. Each member's copy of a request can arrive with a bad CRC, and any request or response can
+be lost. The group channel offers requests with a free mask of one or two members, so members
+are dropped and named again. Another group can move the shared space once, between group
+requests, by 1, 2, 7, 8, 14 or 15. A power loss resets one member's endpoint in one step while
+packets stay on the ring, and the host fails the group window and, for member 0, its destination
+window. Timeouts fire only when nothing is in flight, and the wait of G-2 ends once every packet
+sent before its event has arrived and every response sent before then has returned. The
+switches ``SyncedOnly`` and ``RingDrain`` hold the fixes of G-1 and G-2, and
+``snet_group_power`` with either set to false gives that finding's counterexample. The four
+variants are listed below.
+
+.. list-table:: Group model variants
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Variant
+     - Contents
+   * - ``snet_group_two``
+     - Two group requests, two groups over the shared space, no power loss
+   * - ``snet_group_power``
+     - One group request with the host's group ``seq`` starting at 14, two groups, one power
+       loss of either member
+   * - ``snet_group_dest``
+     - One group request beside two WRITEs on member 0's own channel, starting at ``seq`` 0 or
+       15, with NACK and STATUS carrying both acknowledgements
+   * - ``snet_group_dest_power``
+     - As ``snet_group_dest`` with one WRITE and one power loss of either member
+
+The sizes and run times on two threads, measured by ``make model``, are listed below. The
+times are those that each checker reports, and the whole target took 9 min 16 s with the
+generation and compilation of the checkers.
 
 .. list-table:: Model sizes (make model)
    :header-rows: 1
@@ -2179,15 +2216,32 @@ The sizes and run times on 8 cores, measured by ``make model``, are listed below
    * - ``snet_replay.m``, window 2
      - 4 requests, seq modulo 16, attempt limit 3, 4 packets per link, queue 2
      - 744,321
-     - 7 s
+     - 12 s
    * - ``snet_replay.m``, window 3
      - As above with a window of 3
      - 1,488,897
-     - 15 s
+     - 32 s
    * - ``snet_host_pipe.m``
      - Window 4, seq modulo 8, attempt limit 2
      - 87,808
-     - 32 s
+     - 68 s
+   * - ``snet_group_two``
+     - 2 members, group window 2, 2 group requests, seq modulo 16, attempt limit 2, 1 packet
+       per link, queue 2
+     - 11,023,234
+     - 129 s
+   * - ``snet_group_power``
+     - As above with 1 group request and 1 power loss
+     - 1,486,030
+     - 25 s
+   * - ``snet_group_dest``
+     - 1 group request, destination window 1 with 2 WRITEs
+     - 4,086,818
+     - 102 s
+   * - ``snet_group_dest_power``
+     - 1 group request, 1 WRITE, 1 power loss
+     - 9,117,026
+     - 104 s
 
 Model Properties
 ----------------
@@ -2214,6 +2268,20 @@ Model Properties
 * A request taken without being sent never completes without ``link_error``.
 * A window that needs a SYNC is failing all its entries, and nothing is resent from it.
 
+``snet_group.m`` checks the properties below.
+
+* Every group write is applied at most once by each member, only by the members of its mask, and
+  in order. A member applies it only when every older write whose mask holds the member was
+  applied by it or failed.
+* A group write that completes without ``link_error`` was applied by every member of its mask.
+  Group completions come in request order, once each.
+* The writes of the destination stream keep the properties of ``snet_replay.m``.
+* A GSYNC is alone in the group window, and the mask of the youngest entry is within the
+  synchronized mask.
+* Any state that is not finished has an enabled rule. In ``snet_group_power`` and
+  ``snet_group_dest``, a state with every request completed can also be reached from every state.
+  The other two variants would run past five minutes with that check, so it is left out of them.
+
 Model Limits
 ------------
 
@@ -2232,11 +2300,24 @@ The models leave the items below out.
   with seq modulo 8.
 * Timeouts shorter than the round trip in the message model (M-4).
 * Ring timing, insertion delay and the replay buffer's word accounting.
+* In ``snet_group.m``: more than two members, group windows of 3 and 4, more than two group
+  requests, more than one packet on a link, and more than one move of the shared space, which
+  takes one of six sizes. READ on member 0's own channel.
+* Status changes and polls of a member's own stream, which would add STATUS and NACK packets at
+  any time. The model has a switch for them (``OwnTraffic``), and every variant runs with it at 0.
+* Completion codes, the group member flag, GO, credits and the scheduler's group context.
+* The host's group window cycle by cycle. ``snet_host_pipe.m`` still models the destination
+  window only, and the group window's slot table, pointers and six-channel selection were not
+  model-checked.
+* The destination halves of G-1 and G-2. The destination variants pass with both fixes, but the
+  counterexamples were found in the group space only.
 
 Model Cases
 -----------
 
-Each finding is a case of the ring testbench, run in ``make test``. The cases are listed below.
+Each finding is a case of the ring testbench, run in ``make test``, or of the top-level
+testbench. The group cases G-1 to G-3 are to be tested, and their test names are added when the
+group RTL is integrated. The cases are listed below.
 
 .. list-table:: Ring tests from the model
    :header-rows: 1
@@ -2273,6 +2354,31 @@ Each finding is a case of the ring testbench, run in ``make test``. The cases ar
        (``+down=1``)
      - Every outstanding request to that domain fails with ``link_error`` within 100 cycles,
        and the next packet to it is a SYNC
+   * - G-1, ring
+     - Group requests to {0,1} until the group ``seq`` wraps. The STATUS of member 0 after the
+       GWRITE with group ``seq`` 0 is corrupted, so the timeout resends it, and ``dom_pwr_on[0]``
+       is low for one cycle while the resent copy is between the host and node 0. The same
+       with a WRITE of ``seq`` 0 to domain 0 on its own channel.
+     - The reset endpoint drops the copy, so member 0 applies that GWRITE (and the WRITE) once.
+       The outstanding entries fail with ``link_error``, and the next packet that names member
+       0 is a GSYNC (a SYNC).
+   * - G-2, ring
+     - GSYNC to {0,1} corrupted at both members by the safety-test control, so it is resent,
+       and ``dom_pwr_on[0]`` low for one cycle while the resent copy is on the ring. Group
+       requests to {0,1} and requests on channel 0 are offered as soon as power returns.
+     - No GSYNC and no SYNC to domain 0 leaves the host earlier than ``response_timeout``
+       cycles after ``dom_pwr_on[0]`` fell. Every group write that completes without
+       ``link_error`` was applied once by each member of its mask.
+   * - G-2, top level
+     - Group {0,1} with a one-cycle power loss of domain 0 just after START, then group {2,3},
+       then group {0,1} again
+     - Domain 0 ERROR and domain 1 ERROR in the first session, and every later verdict equal to
+       the model's
+   * - G-3, top level
+     - Group {0,1} with the isolation acknowledgement of domain 1 held low until its isolation
+       timeout
+     - Domain 1 ERROR. Domain 0 PASS with the verdict of its session run alone, its refills sent
+       as GWRITE with a mask of one member, and no group ``link_error``.
 
 Formal Proofs
 =============
