@@ -338,7 +338,8 @@ was changed. The findings are listed below.
        corrupted at member 3. Every member's verdict equals the model's, the NACK carries the
        held acknowledgement and the GSYNC is resent. ``ring_host_group_br1_*`` move the group
        space by 12, 14, 15, 16 or 17 and corrupt the GSYNC into one or both members. The
-       Murphi models hold no group window, so this case was not model-checked.
+       Murphi model ``snet_group_two`` runs two groups over the shared space with a corrupted
+       GSYNC (``make model``).
    * - BR-2 abort lines fall with group writes outstanding
      - ``abort_req`` rises while the group START or its resend is still in the group window. The
        host's idle for each domain counts only unicast entries and the endpoints are idle, so

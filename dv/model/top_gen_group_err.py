@@ -342,6 +342,16 @@ def make_cases(seed):
     case.single(0, 12, 4, 1, same_as=timed_out)
     case.single(2, 12, 4, 1, same_as=timed_out)
 
+    # G-3: the same timeout in a group of two, so the refills after it go to
+    # a mask of one member
+    case = new("group_g3_two_members")
+    case.set("group_error", RUN)
+    case.set("hs_timeout", 4)
+    case.set("iso_delay", 1, 400)
+    timed_out = case.group([0, 1], 12, 4, 1)
+    timed_out.verdicts[1] = "ERROR"
+    case.single(0, 12, 4, 1, same_as=timed_out)
+
     # BR-4: weight times members over BUDGET, skipped with ERROR for every
     # member, then an ordinary descriptor and a group that fits
     case = new("group_br4_over_budget")
