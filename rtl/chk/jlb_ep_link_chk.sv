@@ -102,6 +102,7 @@ module jlb_ep_link_chk
   logic            ref_gwrite_dup;
   logic            ref_group_out_of_seq;
   logic            ref_group_applied;
+  logic            ref_group_synced_q;
 
   // Reference decision from the descriptor fields alone
   assign ref_group = (head_hdr.op == OP_GWRITE) || (head_hdr.op == OP_GSYNC);
@@ -110,13 +111,72 @@ module jlb_ep_link_chk
       (head_words == ((head_hdr.op == OP_GWRITE) ? head_hdr.len : LenW'(0)));
   assign ref_group_distance = head_hdr.seq - group_expected_q;
   assign ref_gsync = ref_group_good && (head_hdr.op == OP_GSYNC);
-  assign ref_gwrite_due = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+  assign ref_gwrite_due = ref_group_good && ref_group_synced_q && (head_hdr.op == OP_GWRITE) &&
       (ref_group_distance == '0);
-  assign ref_gwrite_dup = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+  assign ref_gwrite_dup = ref_group_good && ref_group_synced_q && (head_hdr.op == OP_GWRITE) &&
       ref_group_distance[SeqW-1];
-  assign ref_group_out_of_seq = ref_group_good && (head_hdr.op == OP_GWRITE) &&
+  assign ref_group_out_of_seq = ref_group_good && ref_group_synced_q &&
+      (head_hdr.op == OP_GWRITE) &&
       (ref_group_distance != '0) && !ref_group_distance[SeqW-1];
   assign ref_group_applied = ref_gsync || ref_gwrite_due;
+
+  // ==========================================================================
+  // Nothing applied before the first SYNC or GSYNC
+  // ==========================================================================
+
+  logic ref_sync;
+  logic ref_unicast_synced_q;
+  logic ref_unsynced_request;
+  logic ref_unsynced_gwrite;
+
+  assign ref_sync = decide && crc_ok && (head_hdr.op == OP_SYNC) && (head_hdr.dst == ep_id) &&
+      (head_words == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_unicast_synced_q <= 1'b0;
+    end else if (ref_sync) begin
+      ref_unicast_synced_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_group_synced_q <= 1'b0;
+    end else if (ref_gsync) begin
+      ref_group_synced_q <= 1'b1;
+    end
+  end
+
+  assign ref_unsynced_request = decide && crc_ok && !ref_unicast_synced_q &&
+      (head_hdr.op inside {OP_WRITE, OP_READ});
+  assign ref_unsynced_gwrite = decide && crc_ok && !ref_group_synced_q &&
+      (head_hdr.op == OP_GWRITE);
+
+  a_unsynced_request_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_unsynced_request |-> !slot_alloc ##1 !link_ep_wr_valid && !event_o_valid &&
+      $stable(
+      expected_q
+  ) && $stable(
+      group_expected_q
+  ))
+  else $error("WRITE or READ taken before the first SYNC");
+
+  a_unsynced_gwrite_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_unsynced_gwrite |-> !slot_alloc ##1 !link_ep_wr_valid && !event_o_valid &&
+      $stable(
+      expected_q
+  ) && $stable(
+      group_expected_q
+  ))
+  else $error("GWRITE taken before the first GSYNC");
+
+  a_unsynced_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_ep_wr_valid |-> (link_ep_wr_group ? ref_group_synced_q : ref_unicast_synced_q))
+  else $error("register write before the stream was synchronized");
 
   a_group_sync :
   assert property (@(posedge clk) disable iff (!rst_n) ref_gsync |=> group_expected_q == $past(
@@ -260,6 +320,17 @@ module jlb_ep_link_chk
   cover property (@(posedge clk) disable iff (!rst_n) rx_bad && ref_group);
   c_rx_gwrite_multi_word :
   cover property (@(posedge clk) disable iff (!rst_n) ref_gwrite_due && (head_hdr.len > 5'd1));
+  c_rx_write_unsynced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_unsynced_request && (head_hdr.op == OP_WRITE));
+  c_rx_read_unsynced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_unsynced_request && (head_hdr.op == OP_READ));
+  c_rx_gwrite_unsynced :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_unsynced_gwrite);
+  c_rx_gwrite_unsynced_seq0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_unsynced_gwrite && (head_hdr.seq == group_expected_q));
   c_tx_nack_group_ack :
   cover property (@(posedge clk) disable iff (!rst_n)
       tx_start && (tx_op == OP_NACK) && (group_ack_q != '0));

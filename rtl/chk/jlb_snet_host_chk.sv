@@ -37,7 +37,8 @@ module jlb_snet_host_chk
     input logic       [    NumDest-1:0][SeqW-1:0] win_tail_seq,
     input pkt_op_e    [    NumDest-1:0]           win_resend_op,
     input logic       [    NumDest-1:0][SeqW-1:0] win_resend_seq,
-    input logic       [    NumDest-1:0][LenW-1:0] win_resend_len
+    input logic       [    NumDest-1:0][LenW-1:0] win_resend_len,
+    input logic       [   TimeoutW-1:0]           cfg_response_timeout
 );
 
   // ==========================================================================
@@ -602,6 +603,75 @@ module jlb_snet_host_chk
   c_group_stale_ack :
   cover property (@(posedge clk) disable iff (!rst_n) grp_stale);
 
+  // ==========================================================================
+  // Quiet time before SYNC and GSYNC
+  // ==========================================================================
+
+  localparam int unsigned SinceW = TimeoutW + 1;
+
+  logic     [NumDest-1:0]             since_event;
+  logic     [NumDest-1:0][SinceW-1:0] since_q;
+  logic     [NumDest-1:0]             sync_out;
+  pkt_hdr_t                           out_header;
+
+  assign out_header = pkt_hdr_t'(host_ring_flit.data);
+  logic [NumDomains-1:0] since_pwr_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pwr_on_q <= '0;
+    end else begin
+      since_pwr_on_q <= dom_pwr_on;
+    end
+  end
+
+  assign since_event = {
+    ((since_pwr_on_q & ~dom_pwr_on) != '0) || host_regs_group_link_error_p, ~dom_pwr_on
+  };
+
+  // Cycles since the last power loss or group failure, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q <= '1;
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        if (since_event[d]) begin
+          since_q[d] <= '0;
+        end else if (since_q[d] != '1) begin
+          since_q[d] <= since_q[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      sync_out[d] = host_ring_flit.valid && host_ring_flit.sop && (out_header.op == OP_SYNC) &&
+          (out_header.dst == NodeW'(d));
+    end
+    sync_out[G] = host_ring_flit.valid && host_ring_flit.sop && (out_header.op == OP_GSYNC);
+  end
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_quiet
+    a_sync_after_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sync_out[d] |-> since_q[d] >= SinceW'(cfg_response_timeout))
+    else
+      $error(
+          "SYNC or GSYNC %0d sent %0d cycles after a power loss or group failure", d, since_q[d]
+      );
+
+    c_sync_held_by_quiet :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        !jlb_snet_host.quiet_tx_sync_ok[d] && jlb_snet_host.win_tx_sync_need[d] &&
+        jlb_snet_host.win_tx_empty[d] && !jlb_snet_host.win_tx_discard[d] &&
+        (chan_host_req_valid != '0));
+
+    c_sync_at_quiet_end :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sync_out[d] && (since_q[d] <= SinceW'(cfg_response_timeout) + SinceW'(8)));
+  end
+
 endmodule
 
 bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
@@ -663,5 +733,6 @@ bind jlb_snet_host jlb_snet_host_chk u_jlb_snet_host_chk (
       win_tx_resend[2].len,
       win_tx_resend[1].len,
       win_tx_resend[0].len
-    })
+    }),
+    .cfg_response_timeout(response_timeout_q)
 );

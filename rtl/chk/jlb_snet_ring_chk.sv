@@ -108,17 +108,36 @@ module jlb_snet_ring_chk
   logic            due_gsync;
   logic [SeqW-1:0] ref_expected_q;
   logic [SeqW-1:0] ref_group_expected_q;
+  logic            ref_synced_q;
+  logic            ref_group_synced_q;
 
   assign good = decide && head.crc_good && (head.hdr.dst == ep_id);
   assign group_good = decide && head.crc_good && ((head.hdr.dst & (NodeW'(1) << ep_id)) != '0);
   assign due_gsync = group_good && (head.hdr.op == OP_GSYNC) && (head.words == '0);
-  assign due_gwrite = group_good && (head.hdr.op == OP_GWRITE) &&
+  assign due_gwrite = group_good && ref_group_synced_q && (head.hdr.op == OP_GWRITE) &&
       (head.words == head.hdr.len) && (head.hdr.seq == ref_group_expected_q);
   assign due_sync = good && (head.hdr.op == OP_SYNC) && (head.words == '0);
-  assign due_write = good && (head.hdr.op == OP_WRITE) && (head.words == head.hdr.len) &&
+  assign due_write = good && ref_synced_q && (head.hdr.op == OP_WRITE) && (head.words == head.hdr.len) &&
       (head.hdr.seq == ref_expected_q);
-  assign due_read = good && (head.hdr.op == OP_READ) && (head.words == '0) &&
+  assign due_read = good && ref_synced_q && (head.hdr.op == OP_READ) && (head.words == '0) &&
       (head.hdr.seq == ref_expected_q) && slot_free;
+
+  // Requests of a stream are taken only after its first SYNC or GSYNC
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_synced_q <= 1'b0;
+    end else if (due_sync) begin
+      ref_synced_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_group_synced_q <= 1'b0;
+    end else if (due_gsync) begin
+      ref_group_synced_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +171,11 @@ module jlb_snet_ring_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       write_words |-> (good && (head.hdr.op == OP_WRITE)) || (group_good && (head.hdr.op == OP_GWRITE)))
   else $error("endpoint %0d applied a write not addressed to it or with a bad CRC", ep_id);
+
+  a_apply_after_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_words |-> ((head.hdr.op == OP_GWRITE) ? ref_group_synced_q : ref_synced_q))
+  else $error("endpoint %0d applied a write before its stream was synchronized", ep_id);
 
   a_apply_once_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -276,6 +276,9 @@ module jlb_ep_link
   logic                       in_sequence;
   logic                       duplicate;
   logic                       well_formed;
+  logic                       accepted;
+  logic                       unicast_synced_q;
+  logic                       group_synced_q;
   logic                       read_len_ok;
   logic                       slot_free;
   logic                       decide;
@@ -315,14 +318,37 @@ module jlb_ep_link
     well_formed = well_formed && (head_group ? group_member : (head_hdr.dst == ep_id));
   end
 
+  // A request sent before this endpoint's reset can still be on the ring
+  // with the seq that a reset endpoint expects. WRITE and READ are
+  // therefore dropped until the first SYNC, and GWRITE until the first GSYNC.
+  assign accepted = desc_head.crc_ok && well_formed &&
+      (head_sync || (head_group ? group_synced_q : unicast_synced_q));
+
   assign decide = (cons_state_q == CONS_DECIDE) && !desc_empty;
   assign desc_pop = decide;
   assign do_nack = decide && !desc_head.crc_ok;
-  assign do_sync = decide && desc_head.crc_ok && well_formed && head_sync;
-  assign do_write = decide && desc_head.crc_ok && well_formed && head_write && in_sequence;
-  assign do_write_dup = decide && desc_head.crc_ok && well_formed && head_write && duplicate;
-  assign do_read = decide && desc_head.crc_ok && well_formed && (head_hdr.op == OP_READ) &&
-      (in_sequence || duplicate);
+  assign do_sync = decide && accepted && head_sync;
+  assign do_write = decide && accepted && head_write && in_sequence;
+  assign do_write_dup = decide && accepted && head_write && duplicate;
+  assign do_read = decide && accepted && (head_hdr.op == OP_READ) && (in_sequence || duplicate);
+
+  // Stream synchronization since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unicast_synced_q <= 1'b0;
+    end else if (do_sync && !head_group) begin
+      unicast_synced_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_synced_q <= 1'b0;
+    end else if (do_sync && head_group) begin
+      group_synced_q <= 1'b1;
+    end
+  end
+
   assign write_words = do_write && (head_hdr.len != '0);
 
   assign write_word_valid = write_words || (cons_state_q == CONS_WRITE);
@@ -503,7 +529,6 @@ module jlb_ep_link
   resp_code_e            code_acc_q;
   logic                  event_status;
   logic                  status_hdr_pop;
-  logic                  synced_q;
   logic                  status_req;
 
   assign event_status = event_c_q.valid && event_c_q.status;
@@ -536,15 +561,8 @@ module jlb_ep_link
 
   // Status changes are not reported before the first SYNC or GSYNC, because
   // until then neither acknowledgement carries a meaning for the host
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      synced_q <= 1'b0;
-    end else if (do_sync) begin
-      synced_q <= 1'b1;
-    end
-  end
-
-  assign status_req = event_status || (ep_link_status_req_p && synced_q);
+  assign status_req = event_status ||
+      (ep_link_status_req_p && (unicast_synced_q || group_synced_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -71,6 +71,8 @@ module jlb_snet_host
   logic        [NumDomains-1:0]                   tx_busy_members;
   logic                                           ext_cpl_done_p;
   logic                                           grp_tx_reject;
+  logic        [   NumDest-1:0]                   quiet_tx_sync_ok;
+  logic                                           pwr_tx_fall;
 
   // Retry settings reach the five windows through a flop, so a change takes
   // effect one cycle later and the register block's wires stay off the
@@ -119,6 +121,8 @@ module jlb_snet_host
       .win_tx_resend          (win_tx_resend),
       .win_tx_replay_rd_data  (win_tx_replay_rd_data),
       .grp_tx_reject          (grp_tx_reject),
+      .quiet_tx_sync_ok       (quiet_tx_sync_ok),
+      .pwr_tx_fall            (pwr_tx_fall),
       .tx_win_alloc_p         (tx_win_alloc_p),
       .tx_win_alloc           (tx_win_alloc),
       .tx_win_take_p          (tx_win_take_p),
@@ -218,6 +222,57 @@ module jlb_snet_host
       sync_mask_q <= sync_mask_q & dom_pwr_on;
     end
   end
+
+  // ==========================================================================
+  // Quiet time before a SYNC
+  // ==========================================================================
+
+  // A packet sent before a power loss or a group failure can still be on the
+  // ring and meet the reset endpoint. The first SYNC to a domain after its
+  // power loss, and the first GSYNC after a group failure or any power loss,
+  // therefore wait response_timeout cycles, so that no older packet or
+  // response is left on the ring. The timers restart in every cycle of the
+  // event and end in a registered flag that the arbiter takes as is.
+  logic [NumDomains-1:0]               pwr_on_q;
+  logic [   NumDest-1:0]               quiet_event;
+  logic [   NumDest-1:0][TimeoutW-1:0] quiet_timer_q;
+  logic [   NumDest-1:0]               quiet_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_on_q <= '0;
+    end else begin
+      pwr_on_q <= dom_pwr_on;
+    end
+  end
+
+  // A domain's own timer runs from the end of its power loss. The group
+  // timer runs from any fall, because a domain that stays down must not
+  // hold back the groups that leave it out.
+  assign pwr_tx_fall = (pwr_on_q & ~dom_pwr_on) != '0;
+  assign quiet_event = {pwr_tx_fall || win_link_error_p[GroupDest], ~dom_pwr_on};
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_quiet
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet_timer_q[d] <= '0;
+      end else if (quiet_event[d]) begin
+        quiet_timer_q[d] <= '0;
+      end else if (!quiet_done_q[d]) begin
+        quiet_timer_q[d] <= quiet_timer_q[d] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet_done_q[d] <= 1'b1;
+      end else if (quiet_event[d] || !quiet_done_q[d]) begin
+        quiet_done_q[d] <= !quiet_event[d] && (quiet_timer_q[d] >= response_timeout_q);
+      end
+    end
+  end
+
+  assign quiet_tx_sync_ok = quiet_done_q;
 
   // ==========================================================================
   // Response parser

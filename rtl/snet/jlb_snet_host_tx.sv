@@ -29,6 +29,8 @@ module jlb_snet_host_tx
     input  win_resend_t [    NumDest-1:0]                   win_tx_resend,
     input  logic        [    NumDest-1:0][       RingW-1:0] win_tx_replay_rd_data,
     input  logic                                            grp_tx_reject,
+    input  logic        [    NumDest-1:0]                   quiet_tx_sync_ok,
+    input  logic                                            pwr_tx_fall,
     // window commands
     output logic        [    NumDest-1:0]                   tx_win_alloc_p,
     output win_alloc_t                                      tx_win_alloc,
@@ -135,12 +137,14 @@ module jlb_snet_host_tx
       logic sync_need;
       logic empty;
       logic blocked;
+      logic quiet;
       open = chan_host_req_valid[c] && !(c == ExtChannel && ext_busy_q);
       room = 1'b0;
       discard = 1'b0;
       sync_need = 1'b0;
       empty = 1'b0;
       blocked = 1'b0;
+      quiet = 1'b0;
       for (int d = 0; d < NumDest; d++) begin
         if (chan_dom[c] == DomW'(d)) begin
           room      = win_tx_room[d] && (win_tx_free_words[d] >= chan_need[c]);
@@ -148,6 +152,7 @@ module jlb_snet_host_tx
           sync_need = win_tx_sync_need[d];
           empty     = win_tx_empty[d];
           blocked   = win_tx_barrier[d] || win_tx_resend_ready[d];
+          quiet     = quiet_tx_sync_ok[d];
         end
       end
       chan_kind[c] = KIND_NEW;
@@ -162,7 +167,7 @@ module jlb_snet_host_tx
         chan_eligible[c] = open && empty;
       end else if (sync_need) begin
         chan_kind[c]     = KIND_SYNC;
-        chan_eligible[c] = open && empty;
+        chan_eligible[c] = open && empty && quiet;
       end else begin
         chan_eligible[c] = open && room && !blocked;
       end
@@ -549,8 +554,14 @@ module jlb_snet_host_tx
   // leaves a SYNC to send ahead of a new request.
   logic [NumDest-1:0] header_go_dom;
   logic [NumDest-1:0] reject_dom;
+  logic [NumDest-1:0] sync_go_dom;
 
-  assign reject_dom = {grp_tx_reject, {NumDomains{1'b0}}};
+  assign reject_dom  = {grp_tx_reject, {NumDomains{1'b0}}};
+
+  // A power loss in the header cycle itself is not yet in the quiet flags.
+  // A domain's own loss already shows as a discard, and a fall of any
+  // domain holds back a GSYNC here.
+  assign sync_go_dom = quiet_tx_sync_ok & {!pwr_tx_fall, {NumDomains{1'b1}}};
 
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
@@ -561,7 +572,7 @@ module jlb_snet_host_tx
         KIND_RESEND: header_go_dom[d] = win_tx_resend_ready[d];
         KIND_SYNC:
         header_go_dom[d] = win_tx_sync_need[d] && win_tx_empty[d] && !win_tx_discard[d] &&
-            !reject_dom[d];
+            !reject_dom[d] && sync_go_dom[d];
         default: header_go_dom[d] = 1'b1;
       endcase
     end
