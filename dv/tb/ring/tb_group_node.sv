@@ -48,6 +48,18 @@ module tb_group_node
   bit                     deliver_cur;
   bit                     remove_cur;
   int                     status_timer;
+  bit                     synced;
+  bit                     group_synced;
+
+  // Test hook: the next GSYNC is held back as if it were still on the ring.
+  // It is taken after hold_limit cycles, or once the STATUS that answers a
+  // later GSYNC has left, whichever comes first.
+  bit                     hold_gsync;
+  int                     hold_limit;
+  int                     hold_age;
+  bit                     held;
+  bit                     release_armed;
+  logic       [RingW-1:0] held_words     [$];
 
   // Node state
   ring_flit_t             fifo           [$];
@@ -123,8 +135,10 @@ module tb_group_node
     if (is_group_op(hdr.op)) begin
       if (!hdr.dst[NodeId]) return;
       if (payload != ((hdr.op == OP_GWRITE) ? int'(hdr.len) : 0)) return;
+      if (hdr.op == OP_GWRITE && !group_synced) return;
       distance = hdr.seq - group_expected;
       if (hdr.op == OP_GSYNC) begin
+        group_synced   = 1;
         group_expected = hdr.seq + 1'b1;
         gsync_applied++;
         status_pending = 1;
@@ -140,8 +154,10 @@ module tb_group_node
     end
     if (hdr.dst != NodeW'(NodeId)) return;
     if (payload != ((hdr.op == OP_WRITE) ? int'(hdr.len) : 0)) return;
+    if (hdr.op != OP_SYNC && !synced) return;
     distance = hdr.seq - expected;
     if (hdr.op == OP_SYNC) begin
+      synced = 1;
       expected = hdr.seq + 1'b1;
       status_pending = 1;
     end else if (hdr.op == OP_WRITE && distance == '0) begin
@@ -197,6 +213,8 @@ module tb_group_node
   function automatic void endpoint_reset();
     expected = '0;
     group_expected = '0;
+    synced = 0;
+    group_synced = 0;
     status_pending = 0;
     status_code = RESP_OK;
     nack_count = 0;
@@ -209,6 +227,7 @@ module tb_group_node
     ring_flit_t in;
     ring_flit_t out;
     pkt_hdr_t   hdr;
+    pkt_hdr_t   out_hdr;
     bit         pass;
     if (!rst_n) begin
       endpoint_reset();
@@ -243,12 +262,27 @@ module tb_group_node
         if (rx_open) rx_words.push_back(in.data);
         if (rx_open && in.eop) begin
           rx_open = 0;
-          receive(rx_words);
+          hdr = pkt_hdr_t'(rx_words[0]);
+          if (hold_gsync && !held && hdr.op == OP_GSYNC) begin
+            held_words = rx_words;
+            held = 1;
+            hold_gsync = 0;
+            hold_age = 0;
+          end else begin
+            receive(rx_words);
+            if (held && hdr.op == OP_GSYNC) release_armed = 1;
+          end
         end
       end
       if (in.valid && in.eop) begin
         deliver_cur = 0;
         remove_cur  = 0;
+      end
+
+      if (held && ++hold_age >= hold_limit && dom_pwr_on) begin
+        receive(held_words);
+        held = 0;
+        release_armed = 0;
       end
 
       // Status changes of the domain, carrying whatever acks are held
@@ -276,6 +310,12 @@ module tb_group_node
         build_response();
         inserting = 1;
         out = insert_words.pop_front();
+        out_hdr = pkt_hdr_t'(out.data);
+        if (release_armed && out.valid && out_hdr.op == OP_STATUS) begin
+          receive(held_words);
+          held = 0;
+          release_armed = 0;
+        end
         if (pass) fifo.push_back(in);
       end else if (fifo.size() > 0) begin
         out = fifo.pop_front();

@@ -930,6 +930,113 @@ module tb_ring_group;
     check_all_applied();
   endtask
 
+  // Sends a copy of a request and drops the power of one endpoint for a
+  // cycle while the copy is on the ring ahead of it
+  task automatic send_across_blip(int node, logic [NodeW-1:0] dst, pkt_op_e op, int seq, int len,
+                                  int addr);
+    entry_t e;
+    e.id = RawId;
+    e.group = op inside {OP_GWRITE, OP_GSYNC};
+    e.dst = dst;
+    e.op = op;
+    e.seq = seq;
+    e.len = len;
+    e.addr = addr;
+    e.data = '0;
+    for (int n = 0; n < len; n++) e.data[n] = payload_word(RawId, n, 8'(n));
+    while (tx_words.size() > 0 || tx_left > 0) @(negedge clk);
+    push_packet(e, 1'b0);
+    @(negedge clk);
+    if (!link_raw[0].valid || !link_raw[0].sop) fail("copy not on the ring at the power loss");
+    dom_pwr_on[node] = 1'b0;
+    @(negedge clk);
+    dom_pwr_on[node] = 1'b1;
+    while (tx_words.size() > 0 || tx_left > 0) @(negedge clk);
+  endtask
+
+  // G-1: a GWRITE and a WRITE of seq 0 applied before a power loss of their
+  // endpoint, and their resent copies on the ring while the power drops for
+  // one cycle. Each is applied once.
+  task automatic test_g1();
+    response_t got[$];
+    int applied_before[NumDomains];
+
+    send_raw(4'b1000, OP_GSYNC, 15, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 3, OP_STATUS, 0, 0, RESP_OK, "GSYNC 15");
+    applied_before = raw_applied;
+    send_raw(4'b1000, OP_GWRITE, 0, 2, 11'h040, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 3, OP_STATUS, 0, 1, RESP_OK, "GWRITE 0");
+    if (raw_applied[3] - applied_before[3] != 1) fail("GWRITE 0 not applied");
+
+    // Resent GWRITE 0 meets the reset endpoint
+    applied_before = raw_applied;
+    send_across_blip(3, 4'b1000, OP_GWRITE, 0, 2, 11'h040);
+    collect(QuietCycles, got);
+    expect_none(got, "resent GWRITE 0 after the power loss");
+    if (raw_applied != applied_before) fail("resent GWRITE 0 applied a second time");
+
+    // The group stream starts again at the next GSYNC
+    send_raw(4'b1000, OP_GSYNC, 1, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 3, OP_STATUS, 0, 2, RESP_OK, "GSYNC 1 after the power loss");
+    send_raw(4'b1000, OP_GWRITE, 2, 1, 11'h044, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 3, OP_STATUS, 0, 3, RESP_OK, "GWRITE 2 after the power loss");
+    if (raw_applied[3] - applied_before[3] != 1) fail("GWRITE 2 not applied once");
+
+    // The same for a WRITE of seq 0 on node 2
+    send_raw(4'b0010, OP_SYNC, 15, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_STATUS, 0, 0, RESP_OK, "SYNC 15");
+    applied_before = raw_applied;
+    send_raw(4'b0010, OP_WRITE, 0, 3, 11'h050, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_STATUS, 1, 0, RESP_OK, "WRITE 0");
+    if (raw_applied[2] - applied_before[2] != 1) fail("WRITE 0 not applied");
+    applied_before = raw_applied;
+    send_across_blip(2, 4'b0010, OP_WRITE, 0, 3, 11'h050);
+    collect(QuietCycles, got);
+    expect_none(got, "resent WRITE 0 after the power loss");
+    if (raw_applied != applied_before) fail("resent WRITE 0 applied a second time");
+    send_raw(4'b0010, OP_SYNC, 1, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 2, OP_STATUS, 2, 0, RESP_OK, "SYNC 1 after the power loss");
+  endtask
+
+  // An endpoint out of reset takes no WRITE, READ or GWRITE before its
+  // first SYNC or GSYNC, and still answers a bad CRC with NACK
+  task automatic test_unsynced();
+    response_t got[$];
+    int applied_before[NumDomains];
+
+    applied_before = raw_applied;
+    send_raw(4'd0, OP_WRITE, 0, 2, 11'h040, 0);
+    send_raw(4'd0, OP_READ, 1, 2, 11'h040, 0);
+    send_raw(4'b0011, OP_GWRITE, 0, 2, 11'h048, 0);
+    collect(QuietCycles, got);
+    expect_none(got, "requests before the first SYNC");
+    if (raw_applied != applied_before) fail("request applied before the first SYNC");
+
+    send_raw(4'd0, OP_WRITE, 0, 1, 11'h040, 1);
+    collect(ResponseBound, got);
+    expect_resp(got, 0, OP_NACK, 0, 0, RESP_OK, "corrupted WRITE before the first SYNC");
+
+    // A SYNC opens the per-destination stream only
+    send_raw(4'd0, OP_SYNC, 7, 0, 0, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 0, OP_STATUS, 8, 0, RESP_OK, "SYNC 7");
+    send_raw(4'b0001, OP_GWRITE, 0, 1, 11'h048, 0);
+    collect(QuietCycles, got);
+    expect_none(got, "GWRITE after SYNC, before the first GSYNC");
+    send_raw(4'd0, OP_WRITE, 8, 1, 11'h040, 0);
+    collect(ResponseBound, got);
+    expect_resp(got, 0, OP_STATUS, 9, 0, RESP_OK, "WRITE 8 after SYNC 7");
+    if (raw_applied[0] - applied_before[0] != 1) fail("WRITE 8 not applied once");
+    if (raw_applied[1] != applied_before[1]) fail("GWRITE applied by node 1 before its GSYNC");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -974,18 +1081,20 @@ module tb_ring_group;
     wait_cycles(2);
 
     case (test)
-      "rules":  test_rules();
-      "random": test_random(count, group_pct, rate);
-      "power":  test_power();
-      "reset":  test_reset();
-      default:  fail($sformatf("unknown test %s", test));
+      "rules":    test_rules();
+      "random":   test_random(count, group_pct, rate);
+      "power":    test_power();
+      "reset":    test_reset();
+      "g1":       test_g1();
+      "unsynced": test_unsynced();
+      default:    fail($sformatf("unknown test %s", test));
     endcase
 
     $display("group packets sent %0d, returned %0d, resends %0d, bad responses %0d", group_sent,
              group_returned, resends, bad_responses);
     for (int d = 0; d < NumDomains; d++)
     $display("ep %0d: %0d requests applied", d, applied_count[d]);
-    if (test != "rules" && applied_count[0] + applied_count[1] + applied_count[2] +
+    if (!(test inside {"rules", "g1", "unsynced"}) && applied_count[0] + applied_count[1] + applied_count[2] +
         applied_count[3] == 0)
       fail("no request applied");
     if (errors == 0) $display("TEST PASSED");

@@ -742,6 +742,35 @@ module tb_ring_host_group;
         end
       end
 
+      // G-2: a GSYNC to member 0 is still on its way when member 0 loses
+      // power, and a second group moves the space to 15 before member 0 is
+      // named again. The held copy is taken within the response timeout.
+      "g2": begin
+        host_cfg.response_timeout = 16'd400;
+        g_node[0].u_node.hold_limit = 350;
+        g_node[0].u_node.hold_gsync = 1;
+        first = group_write(4'b0001, 1, 'h10);
+        reqs[first].may_fail = 1;
+        while (!g_node[0].u_node.held) @(posedge clk);
+        @(negedge clk);
+        dom_pwr_on[0] = 1'b0;
+        wait_cycles(20);
+        @(negedge clk);
+        dom_pwr_on[0] = 1'b1;
+        // seq 1 went to the failed request, {1,2} takes GSYNC 2 and 3 to 14
+        ids.delete();
+        for (int i = 0; i < 12; i++) ids.push_back(group_write(4'b0110, 1, 'h20 + i));
+        ids.push_back(group_write(4'b0001, 2, 'h40));
+        ids.push_back(group_write(4'b0001, 2, 'h44));
+        drain();
+        if (!reqs[first].link_error) fail("request under the power loss did not fail");
+        foreach (ids[i]) begin
+          if (reqs[ids[i]].link_error) fail($sformatf("request %0d failed", ids[i]));
+        end
+        expect_equal("held GSYNC taken", int'(g_node[0].u_node.held), 0);
+        expect_equal("last group seq", int'(next_group_seq), 2);
+      end
+
       // Member codes: the completion takes the most severe
       "codes": begin
         void'(group_write(4'b1111, 1, 'h10));
