@@ -502,8 +502,10 @@ GWRITE and GSYNC follow `Endpoint Group Rules`_.
 A packet with more than 16 payload words, or one that finds the receive buffer full, is treated
 as having a bad CRC. A ``sop`` inside a packet abandons the packet in progress.
 
-The expected sequence number is zero after reset. For a well formed request, the distance ``d``
-is ``(seq - expected) mod 16``. The action for every case is given in the table below.
+The expected sequence number is zero after reset. After its reset the endpoint drops every WRITE
+and READ until its first SYNC, because a copy sent before the reset can still be on the ring with
+the ``seq`` that the reset endpoint expects. For a well formed request, the distance ``d`` is
+``(seq - expected) mod 16``. The action for every case is given in the table below.
 
 .. list-table:: Endpoint receive rules
    :header-rows: 1
@@ -516,6 +518,8 @@ is ``(seq - expected) mod 16``. The action for every case is given in the table 
        session state changes.
    * - Good CRC, not well formed
      - Dropped, no response.
+   * - WRITE or READ before the first SYNC since reset
+     - Dropped, no response. No register, sequence or session state changes.
    * - SYNC
      - Expected becomes ``seq + 1``. STATUS pending.
    * - WRITE, ``d = 0``
@@ -600,6 +604,9 @@ Rules`_.
   destination. A limit of 0 acts as 1.
 * SYNC is sent before the first request after reset, after a failure and after the domain's
   power returns. It uses the next ``seq``.
+* The first SYNC after a power loss of the domain leaves the host no earlier than
+  ``response_timeout`` cycles after the last cycle in which ``dom_pwr_on[d]`` was low, so the
+  ring holds no request or response from before the loss.
 * Responses with a bad CRC, a wrong length or a ``src`` above 3 are dropped.
 
 When a destination fails, every outstanding entry completes with ``link_error``, one per cycle,
@@ -4152,8 +4159,10 @@ Receive
 ~~~~~~~
 
 The endpoint keeps a group expected sequence number beside the per-destination one. Both are
-zero after the endpoint's reset. A group request is well formed when its CRC is good, ``dst`` bit
-``DomainId`` is set, and its payload count equals ``len`` for GWRITE and zero for GSYNC. A
+zero after the endpoint's reset. After its reset the endpoint drops every GWRITE until its first
+GSYNC, for the reason given in `Endpoint Link Rules`_. A group request is well formed when its
+CRC is good, ``dst`` bit ``DomainId`` is set, and its payload count equals ``len`` for GWRITE and
+zero for GSYNC. A
 well-formed group request is handled by the rules of the table below, with ``d`` taken as
 ``(seq - group expected) mod 16``. The per-destination expected value is not changed by a group
 request, and the group expected value is not changed by a per-destination request.
@@ -4168,6 +4177,8 @@ request, and the group expected value is not changed by a per-destination reques
      - NACK queued as in `Endpoint Link Rules`_. It carries both acknowledgements.
    * - Group packet not well formed
      - Dropped, no response.
+   * - GWRITE before the first GSYNC since reset
+     - Dropped, no response. No register, sequence or session state changes.
    * - GSYNC
      - Group expected becomes ``seq + 1``. STATUS pending.
    * - GWRITE, ``d = 0``
@@ -4251,6 +4262,10 @@ else.
   that only drops members needs no GSYNC.
 * A GSYNC is a barrier. It is sent only into an empty group window, and nothing more is sent on
   the group channel until it retires. It uses the next group ``seq``.
+* The first GSYNC after a group failure, or after ``dom_pwr_on`` of any domain has fallen, leaves
+  the host no earlier than ``response_timeout`` cycles after that event. Until then the ring can
+  hold an older GSYNC or STATUS of a member, and a reset member's acknowledgement 0 equals
+  ``g + 1`` for a GSYNC(15).
 * After GSYNC(``g``) is sent, a member's group acknowledgement is counted only once the member
   has reported exactly ``g + 1``, in a STATUS or a NACK. An older acknowledgement held by the
   member from an earlier group is ignored, and a NACK from a member not yet counted resends from
@@ -4299,6 +4314,10 @@ The rules above leave the cases below open. The host decides them as follows.
   request is preceded by GSYNC.
 * A power loss that fails the group window also clears the synchronized mask, as a group failure
   does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
+* The quiet time before a GSYNC is counted from the fall of ``dom_pwr_on``, so a domain that
+  stays powered down does not hold back groups that leave it out. A fall in the cycle in which
+  a GSYNC header is due drops the header with one idle cycle, as for a selection that is no
+  longer due. The quiet time before a SYNC is counted from the last cycle of the loss.
 * A member that reports ``g + 1`` is counted even when the value is left over from an earlier
   group. This is safe because such an endpoint is in the state that GSYNC(``g``) would have left
   it in.

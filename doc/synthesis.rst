@@ -319,6 +319,43 @@ the scheduler driving the group channel, so the group logic of the whole block i
      - +34.1
      -
 
+The quiet timers before SYNC and GSYNC and the endpoint's first-SYNC flags were synthesized
+with ``make synth SYNTH_ONLY="jlb_snet_host jlb_ep"`` on two threads. Their figures are in the
+table below, and the other rows were not run again.
+
+.. list-table:: Ring host and endpoint with the quiet time (make synth SYNTH_ONLY="jlb_snet_host jlb_ep")
+   :header-rows: 1
+   :widths: 18 12 11 13 14 16 16
+
+   * - Top
+     - Cells
+     - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+     - WNS tck (ps)
+   * - ``jlb_snet_host``
+     - 32,203
+     - 8,371
+     - 4,929.3
+     - +7
+     - +26.6
+     -
+   * - ``jlb_ep``
+     - 19,047
+     - 4,171
+     - 2,918.3
+     - +77
+     - +121.2
+     -
+
+The timers and their compare sit behind one flag per destination, so the arbiter sees a flop.
+The worst estimated path of the host now runs from ``dom_pwr_on`` through the header check of a
+GSYNC to ``host_chan_req_ready``, and the worst ideal path is still the one from a channel's
+command beat through the header word into the builder's CRC. A version that took the power
+fall out of the header check moved that ideal path to -20.2 ps, although the path itself was
+not changed, so it was not kept.
+
 Reset Structure
 ===============
 

@@ -1016,6 +1016,17 @@ The tests are listed below.
      - Reset in mid-traffic, a GSYNC header in the first cycle after the reset answered by every
        member with group acknowledgement 4, then random traffic
      - Random traffic with bit errors, reset after 800 to 3,000 cycles
+   * - ``ring_group_g1_1``
+     - G-1. A GWRITE of seq 0 after GSYNC(15) to node 3, and a WRITE of seq 0 after SYNC(15) to
+       node 2, each applied once. A copy of each is then sent and the endpoint's power drops
+       for one cycle while the copy is on the link into node 0. The copy is not applied and
+       not answered, and the next GSYNC or SYNC opens the stream again.
+     - Hand-built packets, one power drop per endpoint
+   * - ``ring_group_unsynced_1``
+     - An endpoint out of reset drops WRITE, READ and GWRITE without a response, answers a
+       corrupted WRITE with NACK, and after SYNC(7) takes WRITE 8 but still drops a GWRITE
+       until its first GSYNC
+     - Hand-built packets to node 0 and mask ``0011`` after the first reset
    * - ``ring_group_proof_sim_1``, ``_2``
      - The harness of `Group Delivery`_ in the simulator with its concurrent assertions: seven
        group writes with a window of three, applied once and in order by both members, and the
@@ -1097,6 +1108,13 @@ cycles unless stated otherwise.
        {2,3} runs again with its GSYNC corrupted on the link into node 3 (member 3 alone) or
        node 2 (both members): one GSYNC, every write applied once, in order, without
        ``link_error``.
+   * - ``ring_host_group_g2_1``
+     - G-2. GSYNC(0) to member 0 is held back on its way, as if still on the ring, while member
+       0 loses power for 20 cycles. The request behind it fails, group {1,2} moves the space
+       to 15, and member 0 is named again with GSYNC(15) and two writes. The held GSYNC is
+       taken after 350 cycles of a 400-cycle timeout, or at once after member 0 has answered a
+       later GSYNC. Both writes must be applied once, and the host output must end at group
+       ``seq`` 2. Without the quiet time the second write retires unapplied.
    * - ``ring_host_group_codes_1``
      - Writes refused by one member at a time: the completion code is the most severe of the
        members' codes.
@@ -1133,6 +1151,55 @@ With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_gr
 lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_sched``, and the proofs ``req_len_*``,
 ``snet_ring_*`` and ``sched_admit`` were run. Everything passed. Synthesis, coverage, the mutants and the rest of ``make test`` were not run.
 
+
+Requests before the First SYNC and the Quiet Time
+-------------------------------------------------
+
+The endpoint now drops WRITE and READ until its first SYNC after reset, and GWRITE until its
+first GSYNC, and the host holds the first SYNC and GSYNC after a power loss or a group failure
+for the response timeout (interface specification, Endpoint Link Rules, Endpoint Group Rules,
+Host Rules and Host Group Rules). The behavioral endpoint of ``tb_group_node`` and the reference
+of ``jlb_snet_ring_chk`` follow the new rule, because the specification changed their
+expectation. No stand-in host or direct driver had to change. The stand-in host of
+``tb_ring_group``, the hand-built packets of ``ring_group_rules_1`` and ``ring_group_reset_*``,
+the harness of ``ring_group_proof_sim_*`` and the group proof all send SYNC or GSYNC first, and
+the cluster and top-level testbenches reach the endpoints through the host.
+
+``jlb_ep_link_chk`` asserts that no WRITE, READ or GWRITE is taken and no register write is
+made before the first SYNC or GSYNC of its stream, and covers each of them arriving before it.
+``jlb_snet_host_chk`` asserts that no SYNC or GSYNC header reaches ``host_ring_flit`` within
+``response_timeout`` cycles of its event, and covers a SYNC held back by
+the quiet time and one sent within 8 cycles of its end. Each of the three new tests fails when
+its fix is taken out of the RTL.
+
+The runs of this change are listed below.
+
+.. list-table:: Runs of the first-SYNC and quiet-time change
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Run
+     - Result
+   * - ``dv/tb/ring/tests.txt`` (87 tests)
+     - All passed
+   * - ``dv/tb/cluster/tests.txt`` (47 tests)
+     - All passed
+   * - The 25 ``top_group_*`` tests, ``top_keyoff_one``, ``top_crc_inject``, ``top_pwr_glitch``,
+       ``top_reset_*`` and ``top_rst_mid`` (34 tests)
+     - All passed
+   * - The ring and cluster rows of ``dv/tests_random_init.txt`` (6 tests)
+     - All passed
+   * - Lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_ep``
+     - Passed
+   * - Proofs ``snet_ring_clean``, ``snet_ring_near``, ``snet_ring_far``, ``snet_ring_group``,
+       ``snet_ring_group_clean``, ``snet_node``, ``ep_buf_push_full`` and ``req_len_*``
+     - All passed
+   * - Synthesis of ``jlb_snet_host`` and ``jlb_ep``
+     - +26.6 ps and +121.2 ps ideal slack (Synthesis Results in the synthesis document)
+
+The rest of ``make test``, coverage, the mutants, the proofs outside the ring and endpoint,
+synthesis of the other tops and ``make pnr`` were not run for this change. No ``top_power*``
+test exists in the top-level list.
 
 Domain Cluster Testbench
 ========================
