@@ -4260,10 +4260,6 @@ else.
   ``d`` when ``dom_pwr_on[d]`` is low, and it is reduced to the request's mask at every request
   sent without a GSYNC, so a member that was dropped and named again gets a GSYNC first. A mask
   that only drops members needs no GSYNC.
-* The first GSYNC after a group failure, and the first GSYNC after ``dom_pwr_on`` of any domain
-  has fallen, is sent no earlier than ``response_timeout`` cycles after that event. Every packet
-  sent before the event has then left the ring, so no member can still take an old GSYNC and no
-  old acknowledgement can be counted for the new one.
 * A GSYNC is a barrier. It is sent only into an empty group window, and nothing more is sent on
   the group channel until it retires. It uses the next group ``seq``.
 * The first GSYNC after a group failure, or after ``dom_pwr_on`` of any domain has fallen, leaves
