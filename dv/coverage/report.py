@@ -68,13 +68,34 @@ def read_points(path):
     return points, info, unparsed
 
 
-# Cover point labels written in the checkers, each expected in the data
+# Cover point labels written in the checkers and the testbenches, each
+# expected in the data
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\s+property\b.*)?$")
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.M)
 
 
-def declared_covers():
+def bench_files(lists):
+    # Testbench sources of the coverage builds and the files they include
+    sys.path.insert(0, str(ROOT / "dv/coverage"))
+    from run import bench_sources, read_list
+    names = set()
+    for path in lists:
+        for test in read_list(Path(path).resolve()):
+            if not test["cmd"]:
+                names.update(bench_sources(test["filelist"]))
+    files = {name for name in names if name.startswith("dv/") and name.endswith(".sv")}
+    for name in sorted(files):
+        for include in INCLUDE.findall((ROOT / name).read_text(errors="replace")):
+            if (ROOT / name).with_name(include).exists():
+                files.add(str(Path(name).with_name(include)))
+    return files
+
+
+def declared_covers(benches):
     covers = set()
-    for source in sorted((ROOT / "rtl/chk").glob("*.sv")):
+    sources = {str(path.relative_to(ROOT)) for path in (ROOT / "rtl/chk").glob("*.sv")}
+    for name in sorted(sources | benches):
+        source = ROOT / name
         text = source.read_text().splitlines()
         for number, line in enumerate(text):
             match = COVER_LABEL.match(line)
@@ -82,7 +103,7 @@ def declared_covers():
                 continue
             rest = match.group(2) or (text[number + 1] if number + 1 < len(text) else "")
             if re.match(r"\s*cover\s+property\b", rest):
-                covers.add((str(source.relative_to(ROOT)), match.group(1)))
+                covers.add((name, match.group(1)))
     return covers
 
 
@@ -153,6 +174,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--details", required=True)
     parser.add_argument("--summary", default="")
+    parser.add_argument("--lists", nargs="*", default=[])
     args = parser.parse_args()
 
     points, info, unparsed = read_points(args.merged)
@@ -269,7 +291,7 @@ def main():
     # instances added. Every label written in a checker must be in the data
     # and hit at least once.
     print("Cover points (hits):")
-    declared = declared_covers()
+    declared = declared_covers(bench_files(args.lists))
     missed = 0
     for name, label in sorted(declared | set(covers)):
         if (name, label) not in covers:

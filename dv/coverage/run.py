@@ -13,6 +13,7 @@ import sys
 import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -28,7 +29,7 @@ from run_tests import generate_area, read_known  # noqa: E402
 # samples $past 34 cycles back on purpose. -Wno-fatal keeps any other warning
 # in the log without stopping the build.
 VERILATOR_OPTS = [
-    "--binary", "--timing", "--assert",
+    "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-ZERODLY", "-Wno-TICKCOUNT",
@@ -67,6 +68,42 @@ REFERENCE = ("rtl/top/top.f", "jlb_top")
 
 # Checkers left out of every build, each with its reason; none at present
 DROPPED_CHECKERS = set()
+
+
+# ----------------------------------------------------------------------------
+# Core budget
+# ----------------------------------------------------------------------------
+
+class Cores:
+    # Builds, case generation and runs share the cores of --jobs. Requests
+    # are granted by priority and then in order of arrival, and a request at
+    # the head waits for enough free cores, so a large compile is not starved
+    # by short runs.
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.order = 0
+        self.cond = threading.Condition()
+
+    @contextmanager
+    def take(self, count, first=False):
+        count = min(count, self.count)
+        with self.cond:
+            self.order += 1
+            ticket = (0 if first else 1, self.order)
+            self.waiting.append(ticket)
+            self.cond.wait_for(lambda: min(self.waiting) == ticket and self.free >= count)
+            self.waiting.remove(ticket)
+            self.free -= count
+            self.cond.notify_all()
+        try:
+            yield
+        finally:
+            with self.cond:
+                self.free += count
+                self.cond.notify_all()
 
 
 # ----------------------------------------------------------------------------
@@ -157,21 +194,29 @@ def holds_reference(key):
                for name in sources if name not in shipped)
 
 
-def compile_bench(key, build, jobs, niceness=0):
+def compile_bench(key, build, cores, jobs, first):
     filelist, top = key
     folder = build / "obj" / Path(filelist).parent / top
     folder.mkdir(parents=True, exist_ok=True)
     sources = bench_sources(filelist)
-    command = ["nice", "-n", str(niceness)] if niceness else []
-    command += ["verilator"] + VERILATOR_OPTS + sources + [
-        "--top-module", top,
-        "-Mdir", str(folder),
-        "-o", "sim",
-        "-j", str(jobs),
-        "-MAKEFLAGS", BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS),
-    ]
-    code, _, seconds = run_logged(command, folder / "build.log")
-    return key, code == 0, seconds, folder / "sim"
+    start = time.time()
+
+    # Verilation runs on one core and the C++ compile on several, so each
+    # step takes its own share of the cores.
+    with cores.take(1, first):
+        code, output, _ = run_logged(["verilator"] + VERILATOR_OPTS + sources + [
+            "--top-module", top,
+            "-Mdir", str(folder),
+            "-o", "sim",
+        ], folder / "build.log")
+    if code == 0:
+        with cores.take(jobs, first):
+            code, compile_output, _ = run_logged(
+                ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)]
+                + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
+                folder / "compile.log")
+        (folder / "build.log").write_text(output + compile_output)
+    return key, code == 0, time.time() - start, folder / "sim"
 
 
 def run_test(test, binary, build, cases, timeout):
@@ -234,10 +279,10 @@ def main():
     if args.reference and not holders:
         benches.append(REFERENCE)
     # The testbenches of the whole top take longest to build and their runs
-    # end the target, so they build on every core. The smaller builds yield
-    # to them and fill the cores that the large builds leave idle.
+    # end the target, so their builds and runs go first and compile on every
+    # core. The smaller builds and runs fill the cores left idle.
     large = set(holders) | ({REFERENCE} if REFERENCE in benches else set())
-    slots = threading.Semaphore(args.jobs)
+    cores = Cores(args.jobs)
     lock = threading.Lock()
     counts = {"passed": 0, "failed": 0}
     holder_passes = []
@@ -248,16 +293,15 @@ def main():
             print(text, flush=True)
 
     def gen_step(area):
-        area, ok, seconds = generate(area, cases)
+        with cores.take(1):
+            area, ok, seconds = generate(area, cases)
         if not ok:
             report(False, f"FAIL   generation {area}, see its gen.log")
         return ok
 
     def build_step(key):
-        if key in large:
-            key, ok, seconds, binary = compile_bench(key, build, args.jobs)
-        else:
-            key, ok, seconds, binary = compile_bench(key, build, 2, niceness=10)
+        jobs = args.jobs if key in large else 2
+        key, ok, seconds, binary = compile_bench(key, build, cores, jobs, key in large)
         with lock:
             print(f"{'BUILD' if ok else 'FAIL '}  {key[0]} {key[1]} {seconds:.1f} s", flush=True)
             if not ok:
@@ -271,7 +315,7 @@ def main():
         folder = build / "runs" / "_reference"
         folder.mkdir(parents=True, exist_ok=True)
         data = folder / "coverage.dat"
-        with slots:
+        with cores.take(1, True):
             code, _, _ = run_logged([str(binary), f"+verilator+coverage+file+{data}"],
                                     folder / "run.log", 300)
         if code != 0 or not data.exists():
@@ -282,7 +326,7 @@ def main():
         if not gen_future.result() or binary is None:
             report(False, f"FAIL   {test['name']:34s} not run")
             return
-        with slots:
+        with cores.take(1, (test["filelist"], test["top"]) in large):
             name, ok, seconds, reason = run_test(test, binary, build, cases, args.timeout)
         if not ok and name in known:
             with lock:

@@ -30,7 +30,8 @@ done
 
 rm -rf "$build/runs"
 cd "$root"
-python3 "$here/run.py" --build "$build" --cases "$cases" --reference "${lists[@]}"
+python3 "$here/run.py" --build "$build" --cases "$cases" --jobs "${COVERAGE_JOBS:-$(nproc)}" \
+  --reference "${lists[@]}"
 run_status=$?
 
 # ----------------------------------------------------------------------------
@@ -56,7 +57,8 @@ verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged
 python3 "$here/report.py" "$build/merged.dat" \
   --exclusions "$here/exclusions.txt" \
   --details "$build/uncovered.txt" \
-  --summary "$build/summary"
+  --summary "$build/summary" \
+  --lists "${lists[@]}"
 report_status=$?
 
 echo "run time $(( $(date +%s) - start )) s"
