@@ -710,8 +710,10 @@ task automatic group_reset_case();
   end
   group_run_program(1);
   // A member with no fail entry to drain and no status poll gets no packet of
-  // its own, so only the endpoints that got one are checked for SYNC first
-  if ((sync_armed & sync_seen) == '0) fail($sformatf("no packet to any endpoint after %s", name));
+  // its own, so only the endpoints that got one are checked for SYNC first.
+  // trst_n leaves the ring running, so it arms no endpoint.
+  if (cleared && (sync_armed & sync_seen) == '0)
+    fail($sformatf("no packet to any endpoint after %s", name));
 endtask
 
 // BR-1: at least two {0,1} programs, and more until the acknowledgement held
