@@ -66,6 +66,13 @@ EXTRA_CHECKERS = {
 # built and run alone without stimulus only when no testbench does.
 REFERENCE = ("rtl/top/top.f", "jlb_top")
 
+# Runs of over three minutes in the coverage build, started ahead of the
+# others so that they do not end the target alone. The order is kept by hand.
+LONG_TESTS = ("top_mem_big", "top_secrecy", "top_faults300")
+
+# Source that marks a testbench of a whole domain cluster
+DOMAIN = "rtl/top/jlb_domain.sv"
+
 # Checkers left out of every build, each with its reason; none at present
 DROPPED_CHECKERS = set()
 
@@ -76,7 +83,7 @@ DROPPED_CHECKERS = set()
 
 class Cores:
     # Builds, case generation and runs share the cores of --jobs. Requests
-    # are granted by priority and then in order of arrival, and a request at
+    # are granted by rank and then in order of arrival, and a request at
     # the head waits for enough free cores, so a large compile is not starved
     # by short runs.
 
@@ -88,11 +95,11 @@ class Cores:
         self.cond = threading.Condition()
 
     @contextmanager
-    def take(self, count, first=False):
+    def take(self, count, rank=2):
         count = min(count, self.count)
         with self.cond:
             self.order += 1
-            ticket = (0 if first else 1, self.order)
+            ticket = (rank, self.order)
             self.waiting.append(ticket)
             self.cond.wait_for(lambda: min(self.waiting) == ticket and self.free >= count)
             self.waiting.remove(ticket)
@@ -194,7 +201,7 @@ def holds_reference(key):
                for name in sources if name not in shipped)
 
 
-def compile_bench(key, build, cores, jobs, first):
+def compile_bench(key, build, cores, jobs, rank):
     filelist, top = key
     folder = build / "obj" / Path(filelist).parent / top
     folder.mkdir(parents=True, exist_ok=True)
@@ -203,14 +210,14 @@ def compile_bench(key, build, cores, jobs, first):
 
     # Verilation runs on one core and the C++ compile on several, so each
     # step takes its own share of the cores.
-    with cores.take(1, first):
+    with cores.take(1, rank):
         code, output, _ = run_logged(["verilator"] + VERILATOR_OPTS + sources + [
             "--top-module", top,
             "-Mdir", str(folder),
             "-o", "sim",
         ], folder / "build.log")
     if code == 0:
-        with cores.take(jobs, first):
+        with cores.take(jobs, rank):
             code, compile_output, _ = run_logged(
                 ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)]
                 + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
@@ -278,10 +285,13 @@ def main():
     holders = [key for key in benches if holds_reference(key)] if args.reference else []
     if args.reference and not holders:
         benches.append(REFERENCE)
-    # The testbenches of the whole top take longest to build and their runs
-    # end the target, so their builds and runs go first and compile on every
-    # core. The smaller builds and runs fill the cores left idle.
+    # The testbenches that hold a whole domain (cluster and top) take longest
+    # to build and their runs end the target, so their builds and runs go
+    # first and compile on every core. The smaller builds and runs fill the
+    # cores left idle.
     large = set(holders) | ({REFERENCE} if REFERENCE in benches else set())
+    large |= {key for key in benches if DOMAIN in bench_sources(key[0])}
+    benches.sort(key=lambda key: key not in large)
     cores = Cores(args.jobs)
     lock = threading.Lock()
     counts = {"passed": 0, "failed": 0}
@@ -301,7 +311,8 @@ def main():
 
     def build_step(key):
         jobs = args.jobs if key in large else 2
-        key, ok, seconds, binary = compile_bench(key, build, cores, jobs, key in large)
+        key, ok, seconds, binary = compile_bench(key, build, cores, jobs,
+                                                 1 if key in large else 2)
         with lock:
             print(f"{'BUILD' if ok else 'FAIL '}  {key[0]} {key[1]} {seconds:.1f} s", flush=True)
             if not ok:
@@ -315,7 +326,7 @@ def main():
         folder = build / "runs" / "_reference"
         folder.mkdir(parents=True, exist_ok=True)
         data = folder / "coverage.dat"
-        with cores.take(1, True):
+        with cores.take(1, 1):
             code, _, _ = run_logged([str(binary), f"+verilator+coverage+file+{data}"],
                                     folder / "run.log", 300)
         if code != 0 or not data.exists():
@@ -326,7 +337,10 @@ def main():
         if not gen_future.result() or binary is None:
             report(False, f"FAIL   {test['name']:34s} not run")
             return
-        with cores.take(1, (test["filelist"], test["top"]) in large):
+        rank = 1 if (test["filelist"], test["top"]) in large else 2
+        if test["name"] in LONG_TESTS:
+            rank = 0
+        with cores.take(1, rank):
             name, ok, seconds, reason = run_test(test, binary, build, cases, args.timeout)
         if not ok and name in known:
             with lock:
