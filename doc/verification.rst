@@ -45,7 +45,7 @@ measured it.
        (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
-       point of the checkers (`RTL Coverage`_).
+       point of the checkers and testbenches (`RTL Coverage`_).
    * - ``make mutants``
      - The drawn RTL mutants of ``dv/mutants.tsv``, 38 rows (`Mutation Tests`_).
    * - ``make model``
@@ -2713,8 +2713,7 @@ MEMORY group (``c_top_group_memory``), and a group session in which exactly one 
 the others pass (``c_top_group_fault_one``). In a Verilator build of ``tb_top`` with
 ``--coverage-user``, ``top_group_two`` hit the first, ``top_group_three`` the second and the
 last, ``top_group_four`` the third and the last, and ``top_group_memory`` the first, the fourth
-and the last. All four passed in that build, which was run on these cases by hand, not through
-``make coverage``.
+and the last. All five were also hit in the ``make coverage`` run of `Coverage Results`_.
 
 Group Results
 -------------
@@ -3818,8 +3817,15 @@ that a file that no testbench reaches counts as uncovered instead of dropping ou
 figures. The top-level testbench compiles the whole shipped list and holds an instance of
 ``jlb_top``, so each of its runs lists every such point. The runner checks this from the file
 lists and the instance, and requires at least one passing run of such a testbench. Only when no
-testbench holds the shipped top is it built alone and run once without stimulus. The two top
-builds compile on every core, and the smaller builds run at a lower priority beside them.
+testbench holds the shipped top is it built alone and run once without stimulus.
+
+Builds, case generation and runs share a budget of cores, ``COVERAGE_JOBS`` (by default the
+number that ``nproc`` reports). Verilation takes one core. The C++ compile of a testbench that
+holds a whole domain (cluster and top level) takes the whole budget, and that of the others two
+cores. Those large testbenches and their runs are served first, because they end the target,
+and the three runs of over three minutes (``top_mem_big``, ``top_secrecy`` and
+``top_faults300``) start ahead of every other run. A request at the head of the queue waits for
+enough free cores, so a large compile is never starved by short runs.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -3840,7 +3846,8 @@ A point is counted once for its place in the source, with the hits of all instan
        procedural block. It is covered when taken at least once. Verilator counts the items of
        a ``case`` as lines, so an item that is never taken shows as an uncovered line.
    * - Cover point
-     - A labelled ``cover property`` in the Cover points section of a checker. The hits of all
+     - A labelled ``cover property`` in a checker, or in a testbench file of the coverage builds
+       (the in-run monitor and the cover include of the top-level testbench). The hits of all
        instances of one label are added. It is hit when its count is above zero.
 
 A unit is a folder of ``rtl/``. It passes when at least 90% of its lines and at least 90% of
@@ -3850,8 +3857,8 @@ every file and unit, a line ``N passed, N failed`` over the units, and writes
 ``<passed> <failed> 0`` to ``summary`` in the build folder. It exits non-zero when a unit is
 below target, when an exclusion matches nothing, or when a case generation, a build or a run
 fails. ``dv/coverage/report.py`` also fails the target when a cover point written in a checker
-is absent from the merged data or has no hit, or when a line of the merged data cannot be
-parsed.
+or in a testbench file of the test lists is absent from the merged data or has no hit, or when
+a line of the merged data cannot be parsed.
 
 Coverage Build
 --------------
@@ -3864,8 +3871,9 @@ The builds use the options in the table below. No warning is switched off beyond
 
    * - Option
      - Reason
-   * - ``--binary --timing --assert``
-     - Testbenches with delays and events, checkers enabled
+   * - ``--main --exe --timing --assert``
+     - Testbenches with delays and events, checkers enabled. The C++ is compiled by a separate
+       ``make`` step, so that verilation and compile each take their own share of the cores
    * - ``--coverage-line --coverage-user``
      - Line and branch points, cover properties and covergroups
    * - ``--timescale 1ns/1ps``
@@ -3879,11 +3887,13 @@ The builds use the options in the table below. No warning is switched off beyond
    * - ``--x-assign fast --x-initial unique``
      - Uninitialized variables start at zero at run time. The cluster and top-level testbenches
        fail when started from all ones, so no other initial state is used here
-   * - ``-j 4``, ``OPT_FAST=-O1 OPT_SLOW=-O0``
-     - Keeps the C++ compile of the larger testbenches short
-   * - ``OPT_FAST=-O0`` (unlock testbench)
-     - Its main ``initial`` block becomes one coroutine of about 100,000 lines, which the C++
-       compiler does not finish within ten minutes at ``-O1``
+   * - ``make -j``, ``OPT_FAST=-O1 OPT_SLOW=-O0``
+     - Keeps the C++ compile of the larger testbenches short. The cores given to ``-j`` are
+       those of `Coverage Measurement`_
+   * - ``OPT_FAST=-O0`` (unlock, boot and secrecy testbenches)
+     - The unlock testbench's main ``initial`` block becomes one coroutine of about 100,000
+       lines, which the C++ compiler does not finish within ten minutes at ``-O1``. The boot and
+       secrecy testbenches run few cases, so their compile time outweighs their run time
 
 Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
@@ -3939,9 +3949,86 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` over every test list named in
-`Coverage Measurement`_, with the exclusions applied, in the run of ``bash .ci/run`` on
-release 1.0, which had no memory BIST. In the ``make coverage`` of a ``bash .ci/run`` on a clean
+The figures below were measured by ``make coverage`` with ``COVERAGE_JOBS=4`` on revision
+``e2ecedc``, the merge that adds broadcast to identical domains, over every test list named in
+`Coverage Measurement`_ and with the exclusions applied. The run used the revision's coverage
+scripts with two changes, the jobs setting and the count of the testbench cover points. The core
+budget of `Coverage Measurement`_ came later. Of the 366 simulation runs, 365
+passed. ``top_group_error_reset_trst`` failed on a testbench defect: its final check asked for
+a packet to an endpoint armed by the reset, and ``trst_n`` arms none because it leaves the ring
+running. The check now applies only to the resets that clear the ring, and the test was rerun
+alone in the coverage build (`Known Issues`_). The figures come from the 365 passing runs. The
+target took 2,791 s (46.5 minutes, 111 minutes of processor time) on an eight-core machine that
+other jobs loaded to a load average of up to 80, so most of that time was spent waiting for
+cores. The builds that hold a whole domain ended between 599 s (``tb_secrecy``) and 2,727 s
+(``tb_cluster``) after the start, and no run took more than 315 s (``top_mem_big``).
+
+.. list-table:: Line and branch coverage per unit, revision ``e2ecedc`` (``make coverage``)
+   :header-rows: 1
+   :widths: 12 30 18 18 22
+
+   * - Unit
+     - Contents
+     - Lines
+     - Branches
+     - Result
+   * - ``auth``
+     - Unlock
+     - 99.5% (371/373)
+     - 93.2% (136/146)
+     - pass
+   * - ``common``
+     - Common blocks
+     - 100% (67/67)
+     - 100% (64/64)
+     - pass
+   * - ``dp``
+     - Datapath
+     - 100% (150/150)
+     - 100% (100/100)
+     - pass
+   * - ``ep``
+     - Domain endpoint
+     - 97.1% (540/556)
+     - 98.3% (234/238)
+     - pass
+   * - ``iso``
+     - Isolation control
+     - 100% (103/103)
+     - 100% (30/30)
+     - pass
+   * - ``mbist``
+     - Memory BIST and repair chain
+     - 100% (260/260)
+     - 100% (78/78)
+     - pass
+   * - ``sched``
+     - Scheduler and registers
+     - 98.8% (831/841)
+     - 98.7% (472/478)
+     - pass
+   * - ``snet``
+     - Ring host and node
+     - 100% (391/391)
+     - 99.6% (231/232)
+     - pass
+   * - Total
+     -
+     - 99.0% (2713/2741)
+     - 98.5% (1345/1366)
+     -
+
+Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
+counted with their units: ``jlb_sched_group`` 100% of lines and 98.3% of branches,
+``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. The 15 exclusions of
+`Coverage Exclusions`_ left out 57 lines. All 226 cover points were hit: the 220 of the
+checkers, ``c_release_after_reset`` of the in-run monitor and the five of the testbench cover
+include. The broadcast points of the node, endpoint link, endpoint register, host and scheduler
+checkers are among them (`Broadcast Cover Points`_).
+
+The earlier runs are given below for comparison. The first figures were measured by
+``make coverage`` over every test list named in `Coverage Measurement`_, with the exclusions
+applied, in the run of ``bash .ci/run`` on release 1.0, which had no memory BIST. In the ``make coverage`` of a ``bash .ci/run`` on a clean
 clone of this release, 265 of 267 runs had ended when the figures were read: 264 passed,
 ``top_mem_mr1_power`` failed on the checker defect fixed afterwards (its standing budget check
 took a lowered budget one cycle before suspending itself), and ``top_faults300`` was still
@@ -4088,13 +4175,13 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 163, one for each feature, mode and corner case of the
+section of each checker. There are 220, one for each feature, mode and corner case of the
 requirements and the interface specification that a checker can observe. The 100 of release 1.0
-and ``c_budget_drop_at_start`` are listed first, and the 62 of memory BIST and repair loading
-follow in `Memory BIST Cover Points`_. The testbenches hold no
-covergroup, and ``make coverage`` also lists one cover property of the top-level testbench's in-run
-monitor (``c_release_after_reset``) and the five group cover points of its cover include
-(`Group Tests`_). The points are listed below with tests that hit them, taken
+and ``c_budget_drop_at_start`` are listed first, the 62 of memory BIST and repair loading follow
+in `Memory BIST Cover Points`_ and the 57 of group sessions in `Broadcast Cover Points`_. The
+testbenches hold no covergroup. ``make coverage`` also counts one cover property of the
+top-level testbench's in-run monitor (``c_release_after_reset``) and the five group cover points
+of its cover include (`Group Tests`_), 226 points in all. The points are listed below with tests that hit them, taken
 from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
 the end of this section). The hit counts of a run are printed by ``make coverage``.
 
@@ -4304,9 +4391,8 @@ Three points were missed in an earlier run and are dealt with as follows.
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
-`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run. It was hit once in a
-coverage build of ``sched_budget_drop_idle`` alone, and ``make coverage`` has not been run
-again since.
+`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run and was hit in the
+``make coverage`` run on revision ``e2ecedc``.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4379,9 +4465,8 @@ All of them were hit in the partial ``make coverage`` run of `Coverage Results`_
 Broadcast Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The cover points added with group sessions are listed below by checker. Each was seen hit in
-the group ring tests or in the group cluster tests run with every checker bound. No
-``make coverage`` run has counted them yet.
+The cover points added with group sessions are listed below by checker. All of them were hit
+in the ``make coverage`` run of `Coverage Results`_.
 
 .. list-table:: Broadcast cover points
    :header-rows: 1
@@ -4409,6 +4494,29 @@ the group ring tests or in the group cluster tests run with every checker bound.
    * - ``jlb_ep_chk``
      - ``c_group_start``, ``c_go_in_wait_go``, ``c_go_ignored``, ``c_abort_in_wait_go``
      - A group START, GO in WAIT_GO, GO in another state, and an abort in WAIT_GO
+   * - ``jlb_snet_host_chk``
+     - ``c_gwrite_sent``, ``c_gsync_after_reset``, ``c_gsync_after_failure``,
+       ``c_gsync_new_member``, ``c_gsync_power_return``, ``c_retire_2``, ``c_retire_3``,
+       ``c_retire_4``, ``c_mask_change``, ``c_group_nack_resend``, ``c_group_timeout_resend``,
+       ``c_group_failure``, ``c_group_power_flush``, ``c_group_returned``, ``c_group_stale_ack``
+     - A GWRITE sent, a GSYNC after a reset, after a group failure, for a new member and after
+       a member's power returns, retirement with two, three and four members, a new mask, a
+       resend by NACK and by timeout, a group failure, a retirement flushed by a power loss, a
+       group packet returning to the host and a stale acknowledgement
+   * - ``jlb_sched_chk``
+     - ``c_group_config``, ``c_group_mask``, ``c_group_setup_block``, ``c_group_preload``,
+       ``c_group_start``, ``c_group_go``, ``c_group_go_left``, ``c_group_refill``,
+       ``c_group_two``, ``c_group_three``, ``c_group_four``, ``c_group_mask_change``,
+       ``c_group_member_leaves``, ``c_group_link_error``, ``c_group_axi_error``,
+       ``c_group_power_loss``, ``c_group_skip_heavy``, ``c_group_skip_unpowered``,
+       ``c_group_skip_lone``
+     - Each group command (configuration, mask, setup block, preload, START, GO with every
+       member and after a member left, refill), admission of two, three and four members, a
+       command to a changed mask, a member leaving, the three group errors, and the three
+       reasons a group descriptor is skipped
+   * - ``jlb_regs_chk``
+     - ``c_group_link_saturated``
+     - A group link failure with ``GROUP_LINK_ERRORS`` saturated
 
 Mutation Tests
 ==============
@@ -4845,22 +4953,24 @@ Known Issues
 ============
 
 Each line below is a feature not built, a missed target, a failing test that stays in the
-suite, or a weakness found by a probe or by reasoning. The README carries the same list. The
-group session error tests other than ``top_group_br4_powered_down`` are in
-``dv/known_failing.txt`` on this revision.
+suite, or a weakness found by a probe or by reasoning. The README carries the same list.
 
-* The ring host of this revision does not yet serve the group channel, so the group context
-  never gets a group request onto the ring. Every group session error test that admits a group
-  session fails on it (`Group Session Error Tests`_), and none of them has run against a design
-  with group sessions on the ring.
-* ``bash .ci/run`` on a clean clone of this release did not end within the aim of about 30
-  minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
-  ``make coverage`` built the top-level testbenches without optimization and its run of
-  ``top_faults300`` had taken over 25 minutes when the run was read. The main top-level testbench
-  was returned to an optimized build afterwards, and ``bash .ci/run`` was not timed again. The
-  same run's ``top_mem_mr1_power`` failed in the coverage build on a checker that fired on a
-  correct design, fixed afterwards and rerun alone in that build, and its coverage figures come
-  from the 265 runs that had ended.
+* The group session error tests ran on the complete design for the first time in the
+  ``make coverage`` run on revision ``e2ecedc``, in its Verilator build. All of them passed
+  except ``top_group_error_reset_trst``, whose final check asked for a packet to an endpoint
+  armed by the reset although ``trst_n`` arms none. The check was fixed in the testbench, and
+  the test then passed in the simulator of ``make test`` and alone in the coverage build. The
+  other group session error tests have not run in ``make test`` on this revision.
+* ``bash .ci/run`` was not run on this revision, so it is not known whether it ends within the
+  aim of about 30 minutes. On release 1.1 it did not: lint, test, elab, formal and mutants had
+  passed after 16.5 minutes, and ``make coverage`` had not ended after 35 minutes. On this
+  revision ``make coverage`` alone took 2,791 s (111 minutes of processor time) with
+  ``COVERAGE_JOBS=4`` on an eight-core machine that other jobs loaded to a load average of up
+  to 80. Its builds and runs now share one budget of cores, with the domain and top-level
+  testbenches and the three longest runs served first, and that arrangement has not been timed.
+  On an idle machine the coverage build of ``tb_top`` took 1,014 s, most of it in the C++
+  compile of one 11 MB file that holds the testbench's main process (about 15 minutes at
+  ``-O1``, 46 s at ``-O0``). Compiling that file without optimization was not tried in ``make coverage``.
 * The minimum port delays take one clock latency for both corners, the smallest at the fast
   corner of the first layout of this release less a margin (180 ps on ``clk``, 50 ps on ``tck``),
   so hold repair at the slow corner, where the latency of ``clk`` is about 400 ps, still pads input
@@ -4914,9 +5024,9 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   ``top_faults300``, the node, ring delivery, group delivery and endpoint buffer proofs, the
   equivalence proof of M24, ``make elab``, lint of ``jlb_ep``, ``jlb_snet_host``, ``jlb_domain``
   and ``jlb_top``, and synthesis of ``jlb_ep`` and ``jlb_snet_node`` alone were run, and all
-  passed. The full ``make test``, ``make coverage``, ``make mutants``, ``make formal``,
-  ``make synth`` of ``jlb_top`` and ``make pnr`` were not rerun. The host's group channel is not
-  yet in the design, so no top-level test sends a group packet.
+  passed. ``make coverage`` was run on revision ``e2ecedc`` (`Coverage Results`_). The full
+  ``make test``, ``make mutants``, ``make formal``, ``make synth`` of ``jlb_top`` and
+  ``make pnr`` were not rerun.
 * Group delivery is proved with a stand-in for the host's group sender, not the host, by bounded
   runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean ring), and a
   resend by timeout lies beyond the depth with corruption.
@@ -4981,10 +5091,6 @@ group session error tests other than ``top_group_br4_powered_down`` are in
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-* Group sessions are built in the scheduler and the register block only. Until the ring host
-  serves the group channel, ``jlb_top`` ties that channel to constants (ready high, no completion,
-  idle), so no top-level test runs a group session, and the group tests run against the
-  scheduler bench's own ring and endpoint models.
 * When one member is left in a group, the group requests keep the previous mask, because the host
   refuses a mask of one member. A power loss of a member that has left then fails the group
   requests, and the remaining member ends with ERROR (a specified decision, no test).

@@ -100,7 +100,7 @@ each step.
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (38 rows), each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
-| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
+| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
@@ -121,7 +121,8 @@ repair chain unit tests, every cluster, memory model and top-level test, the thr
 proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and `jlb_bisr`, and
 `make resets-query` on that `jlb_top` netlist were run again, and all passed. The two synthesis
 rows and the reset structure row below come from those runs, and the other figures were not
-measured again. Apart from that change, later commits changed only documents. The synthesis
+measured again. `make coverage` was run again on revision `e2ecedc`, which adds broadcast to
+identical domains, and the two coverage rows come from that run. The synthesis
 document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
 document those of the other targets.
 
@@ -138,8 +139,8 @@ document those of the other targets.
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, mutants, proofs | 20 of 20, 292 of 292 (no known failures), 38 of 38 (35 killed, 2 proved equivalent, 1 waived), 26 of 26 | all pass | `make lint`, `make test`, `make mutants`, `make formal` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches, over 265 of the 267 runs (Known issues) | 90% per unit | `make coverage` |
-| Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
+| RTL line and branch coverage, all units, revision `e2ecedc` | every unit at least 93.2% of lines and branches (lowest: `auth` branches), over 365 of the 366 runs (Known issues) | 90% per unit | `make coverage` |
+| Cover points hit, of 220 in the checkers, 1 in the in-run monitor and 5 in the testbench cover include, revision `e2ecedc` | 226 of 226, over the same 365 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 252,290 cells, 58,972 flops (release: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,182 reset and set pins (release: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -157,17 +158,22 @@ document those of the other targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- The ring host of this revision does not yet serve the group channel, so the group session
-  error tests that admit a group session fail and are listed in `dv/known_failing.txt`. None of
-  them has run against a design with group sessions on the ring.
-- `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
-  minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
-  `make coverage` built the top-level testbenches without optimization and its run of
-  `top_faults300` had taken over 25 minutes when the run was read. The main top-level testbench
-  was returned to an optimized build afterwards, and `bash .ci/run` was not timed again. The
-  same run's `top_mem_mr1_power` failed in the coverage build on a checker that fired on a
-  correct design, fixed afterwards and rerun alone in that build, and its coverage figures come
-  from the 265 runs that had ended.
+- The group session error tests ran on the complete design for the first time in the
+  `make coverage` run on revision `e2ecedc`, in its Verilator build. All of them passed
+  except `top_group_error_reset_trst`, whose final check asked for a packet to an endpoint
+  armed by the reset although `trst_n` arms none. The check was fixed in the testbench, and
+  the test then passed in the simulator of `make test` and alone in the coverage build. The
+  other group session error tests have not run in `make test` on this revision.
+- `bash .ci/run` was not run on this revision, so it is not known whether it ends within the
+  aim of about 30 minutes. On release 1.1 it did not: lint, test, elab, formal and mutants had
+  passed after 16.5 minutes, and `make coverage` had not ended after 35 minutes. On this
+  revision `make coverage` alone took 2,791 s (111 minutes of processor time) with
+  `COVERAGE_JOBS=4` on an eight-core machine that other jobs loaded to a load average of up
+  to 80. Its builds and runs now share one budget of cores, with the domain and top-level
+  testbenches and the three longest runs served first, and that arrangement has not been timed.
+  On an idle machine the coverage build of `tb_top` took 1,014 s, most of it in the C++
+  compile of one 11 MB file that holds the testbench's main process (about 15 minutes at
+  `-O1`, 46 s at `-O0`). Compiling that file without optimization was not tried in `make coverage`.
 - The minimum port delays take one clock latency for both corners, the smallest at the fast
   corner of the first layout of this release less a margin (180 ps on `clk`, 50 ps on `tck`),
   so hold repair at the slow corner, where the latency of `clk` is about 400 ps, still pads input
@@ -220,10 +226,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   figures of this release. On it the ring and cluster test lists, the top-level tests except
   `top_faults300`, the node, ring delivery, group delivery and endpoint buffer proofs, the
   equivalence proof of M24, `make elab`, lint of `jlb_ep`, `jlb_snet_host`, `jlb_domain` and
-  `jlb_top`, and synthesis of `jlb_ep` and `jlb_snet_node` alone were run, and all passed. The
-  full `make test`, `make coverage`, `make mutants`, `make formal`, `make synth` of `jlb_top`
-  and `make pnr` were not rerun. The host's group channel is not yet in the design, so no
-  top-level test sends a group packet.
+  `jlb_top`, and synthesis of `jlb_ep` and `jlb_snet_node` alone were run, and all passed.
+  `make coverage` was run on revision `e2ecedc`. The full `make test`, `make mutants`,
+  `make formal`, `make synth` of `jlb_top` and `make pnr` were not rerun.
 - Group delivery is proved with a stand-in for the host's group sender, not the host, by
   bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
   ring), and a resend by timeout lies beyond the depth with corruption.
@@ -288,10 +293,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   proved equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
-- Group sessions are built in the scheduler and the register block only. Until the ring host
-  serves the group channel, `jlb_top` ties that channel to constants (ready high, no completion,
-  idle), so no top-level test runs a group session, and the group tests run against the
-  scheduler bench's own ring and endpoint models.
 - When one member is left in a group, the group requests keep the previous mask, because the host
   refuses a mask of one member. A power loss of a member that has left then fails the group
   requests, and the remaining member ends with ERROR (a specified decision, no test).
