@@ -4962,7 +4962,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   the test then passed in the simulator of ``make test`` and alone in the coverage build. The
   other group session error tests have not run in ``make test`` on this revision.
 * ``bash .ci/run`` was not run on this revision, so it is not known whether it ends within the
-  aim of about 30 minutes. On release 1.1 it did not: lint, test, elab, formal and mutants had
+  aim of about 30 minutes. On release 1.1 it did not. Lint, test, elab, formal and mutants had
   passed after 16.5 minutes, and ``make coverage`` had not ended after 35 minutes. On this
   revision ``make coverage`` alone took 2,791 s (111 minutes of processor time) with
   ``COVERAGE_JOBS=4`` on an eight-core machine that other jobs loaded to a load average of up
