@@ -115,7 +115,7 @@ each step.
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (46 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
-| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers hit |
+| `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
 | `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
@@ -161,8 +161,8 @@ targets.
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, proofs | 20 of 20, 292 of 292 (no known failures), 26 of 26 | all pass | `make lint`, `make test`, `make formal` |
 | Mutants, all rows, on the merged design with group delivery | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) in 520 s on three cores | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches, over 265 of the 267 runs (Known issues) | 90% per unit | `make coverage` |
-| Cover points of the checkers hit, of 162 in the checkers and 1 in the in-run monitor | 163 of 163, over the same 265 runs | all | `make coverage` |
+| RTL line and branch coverage, all units, revision `e2ecedc` | every unit at least 93.2% of lines and branches (lowest: `auth` branches), over 365 of the 366 runs (Known issues) | 90% per unit | `make coverage` |
+| Cover points hit, of 220 in the checkers, 1 in the in-run monitor and 5 in the testbench cover include, revision `e2ecedc` | 226 of 226, over the same 365 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 252,290 cells, 58,972 flops (release: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,182 reset and set pins (release: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -180,14 +180,6 @@ targets.
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- `bash .ci/run` on a clean clone of this release did not end within the aim of about 30
-  minutes. Lint, test, elab, formal and mutants had passed after 16.5 minutes, but
-  `make coverage` built the top-level testbenches without optimization and its run of
-  `top_faults300` had taken over 25 minutes when the run was read. The main top-level testbench
-  was returned to an optimized build afterwards, and `bash .ci/run` was not timed again. The
-  same run's `top_mem_mr1_power` failed in the coverage build on a checker that fired on a
-  correct design, fixed afterwards and rerun alone in that build, and its coverage figures come
-  from the 265 runs that had ended.
 - The minimum port delays take one clock latency for both corners, the smallest at the fast
   corner of the first layout of this release less a margin (180 ps on `clk`, 50 ps on `tck`),
   so hold repair at the slow corner, where the latency of `clk` is about 400 ps, still pads input
@@ -236,16 +228,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   the clock enables.
 - Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (`top_short_preload`). No target is set for such sessions.
-- Broadcast to identical domains was added after the figures of release 1.1. On the merged design
-  of this release, the seven group tests and the eighteen group session error tests of the
-  top-level list were run alone, and all passed. Before the
-  merge, group delivery at the node, endpoint link, registers and session control was run with the
-  ring and cluster test lists, the top-level tests except `top_faults300`, the node, ring
-  delivery, group delivery and endpoint buffer proofs, the equivalence proof of M24, `make elab`,
-  lint of `jlb_ep`, `jlb_snet_host`, `jlb_domain` and `jlb_top`, and synthesis of `jlb_ep` and
-  `jlb_snet_node` alone, all of which passed. The ring host with the group channel was synthesized
-  alone. The full `make test`, `make coverage`, `make formal`, `make synth` of
-  `jlb_top` and `make pnr` have not been run on the merged design.
 - Group delivery is proved with a stand-in for the host's group sender, not the host, by
   bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
   ring), and a resend by timeout lies beyond the depth with corruption.
