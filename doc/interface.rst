@@ -606,7 +606,8 @@ Rules`_.
   power returns. It uses the next ``seq``.
 * The first SYNC after a power loss of the domain leaves the host no earlier than
   ``response_timeout`` cycles after the last cycle in which ``dom_pwr_on[d]`` was low, so the
-  ring holds no request or response from before the loss.
+  ring holds no request or response from before the loss. Power that has stayed low since the
+  host's reset is no loss, because the ring and the endpoints leave reset empty.
 * Responses with a bad CRC, a wrong length or a ``src`` above 3 are dropped.
 
 When a destination fails, every outstanding entry completes with ``link_error``, one per cycle,

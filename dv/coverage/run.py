@@ -51,6 +51,9 @@ BENCH_MAKE_FLAGS = {
     "dv/tb/top/tb_secrecy.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
 }
 
+# Generated files above this size are compiled without optimization
+LARGE_SOURCE_BYTES = 4_000_000
+
 # Checkers bound into testbenches whose own lists leave them out, so that
 # their assertions run and their cover properties are counted
 EXTRA_CHECKERS = {
@@ -217,11 +220,23 @@ def compile_bench(key, build, cores, jobs, rank):
             "-o", "sim",
         ], folder / "build.log")
     if code == 0:
+        make = ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)]
+        compile_output = ""
         with cores.take(jobs, rank):
-            code, compile_output, _ = run_logged(
-                ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)]
-                + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
-                folder / "compile.log")
+            # The largest generated file holds the testbench's main process,
+            # which the optimizer takes over ten minutes on for the top-level
+            # bench and which runs little of the simulation, so it is built
+            # first without optimization. make then finds it up to date.
+            largest = max(folder.glob(f"V{top}*.cpp"), key=lambda path: path.stat().st_size)
+            if largest.stat().st_size > LARGE_SOURCE_BYTES:
+                code, compile_output, _ = run_logged(
+                    make + [largest.with_suffix(".o").name, "OPT_FAST=-O0", "OPT_SLOW=-O0"],
+                    folder / "compile_large.log")
+            if code == 0:
+                code, more_output, _ = run_logged(
+                    make + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
+                    folder / "compile.log")
+                compile_output += more_output
         (folder / "build.log").write_text(output + compile_output)
     return key, code == 0, time.time() - start, folder / "sim"
 

@@ -616,17 +616,22 @@ module jlb_snet_host_chk
 
   assign out_header = pkt_hdr_t'(host_ring_flit.data);
   logic [NumDomains-1:0] since_pwr_on_q;
+  logic [NumDomains-1:0] since_pwr_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_pwr_on_q <= '0;
+      since_pwr_on_q   <= '0;
+      since_pwr_seen_q <= '0;
     end else begin
-      since_pwr_on_q <= dom_pwr_on;
+      since_pwr_on_q   <= dom_pwr_on;
+      since_pwr_seen_q <= since_pwr_seen_q | dom_pwr_on;
     end
   end
 
+  // Power still low from reset is no loss
   assign since_event = {
-    ((since_pwr_on_q & ~dom_pwr_on) != '0) || host_regs_group_link_error_p, ~dom_pwr_on
+    ((since_pwr_on_q & ~dom_pwr_on) != '0) || host_regs_group_link_error_p,
+    ~dom_pwr_on & since_pwr_seen_q
   };
 
   // Cycles since the last power loss or group failure, saturating

@@ -234,15 +234,18 @@ module jlb_snet_host
   // response is left on the ring. The timers restart in every cycle of the
   // event and end in a registered flag that the arbiter takes as is.
   logic [NumDomains-1:0]               pwr_on_q;
+  logic [NumDomains-1:0]               pwr_seen_q;
   logic [   NumDest-1:0]               quiet_event;
   logic [   NumDest-1:0][TimeoutW-1:0] quiet_timer_q;
   logic [   NumDest-1:0]               quiet_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_on_q <= '0;
+      pwr_on_q   <= '0;
+      pwr_seen_q <= '0;
     end else begin
-      pwr_on_q <= dom_pwr_on;
+      pwr_on_q   <= dom_pwr_on;
+      pwr_seen_q <= pwr_seen_q | dom_pwr_on;
     end
   end
 
@@ -250,7 +253,9 @@ module jlb_snet_host
   // timer runs from any fall, because a domain that stays down must not
   // hold back the groups that leave it out.
   assign pwr_tx_fall = (pwr_on_q & ~dom_pwr_on) != '0;
-  assign quiet_event = {pwr_tx_fall || win_link_error_p[GroupDest], ~dom_pwr_on};
+  // The ring and the endpoints leave reset together and empty, so the power
+  // that is still low from reset is no loss and starts no quiet time.
+  assign quiet_event = {pwr_tx_fall || win_link_error_p[GroupDest], ~dom_pwr_on & pwr_seen_q};
 
   for (genvar d = 0; d < NumDest; d++) begin : g_quiet
     always_ff @(posedge clk or negedge rst_n) begin
