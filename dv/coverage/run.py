@@ -228,13 +228,19 @@ def compile_bench(key, build, cores, jobs, rank):
             # bench and which runs little of the simulation, so it is built
             # first without optimization. make then finds it up to date.
             largest = max(folder.glob(f"V{top}*.cpp"), key=lambda path: path.stat().st_size)
+            kept = []
             if largest.stat().st_size > LARGE_SOURCE_BYTES:
                 code, compile_output, _ = run_logged(
                     make + [largest.with_suffix(".o").name, "OPT_FAST=-O0", "OPT_SLOW=-O0"],
                     folder / "compile_large.log")
+                # The precompiled headers of that build carry its flags, so
+                # they are made again, and the object is kept as it is
+                for header in folder.glob("*.gch"):
+                    header.unlink()
+                kept = ["-o", largest.with_suffix(".o").name]
             if code == 0:
                 code, more_output, _ = run_logged(
-                    make + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
+                    make + kept + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
                     folder / "compile.log")
                 compile_output += more_output
         (folder / "build.log").write_text(output + compile_output)
