@@ -3066,8 +3066,10 @@ Model Cases
 -----------
 
 Each finding is a case of the ring testbench, run in ``make test``, or of the top-level
-testbench. The group cases G-1 to G-3 are to be tested, and their test names are added when the
-group RTL is integrated. The cases are listed below.
+testbench. The cases are listed below. The G-2 case at the top level is not a test of its own.
+``top_group_error_power_loss`` cuts a group with a power loss and runs the next group on the
+returned member, and ``ring_host_group_g2_1`` holds the old GSYNC back, which the ring of
+``jlb_top`` cannot do.
 
 .. list-table:: Ring tests from the model
    :header-rows: 1
@@ -3104,7 +3106,7 @@ group RTL is integrated. The cases are listed below.
        (``+down=1``)
      - Every outstanding request to that domain fails with ``link_error`` within 100 cycles,
        and the next packet to it is a SYNC
-   * - G-1, ring
+   * - G-1, ``ring_group_g1_1``, ``ring_group_unsynced_1``
      - Group requests to {0,1} until the group ``seq`` wraps. The STATUS of member 0 after the
        GWRITE with group ``seq`` 0 is corrupted, so the timeout resends it, and ``dom_pwr_on[0]``
        is low for one cycle while the resent copy is between the host and node 0. The same
@@ -3112,19 +3114,20 @@ group RTL is integrated. The cases are listed below.
      - The reset endpoint drops the copy, so member 0 applies that GWRITE (and the WRITE) once.
        The outstanding entries fail with ``link_error``, and the next packet that names member
        0 is a GSYNC (a SYNC).
-   * - G-2, ring
+   * - G-2, ``ring_host_group_g2_1``
      - GSYNC to {0,1} corrupted at both members by the safety-test control, so it is resent,
        and ``dom_pwr_on[0]`` low for one cycle while the resent copy is on the ring. Group
        requests to {0,1} and requests on channel 0 are offered as soon as power returns.
      - No GSYNC and no SYNC to domain 0 leaves the host earlier than ``response_timeout``
        cycles after ``dom_pwr_on[0]`` fell. Every group write that completes without
        ``link_error`` was applied once by each member of its mask.
-   * - G-2, top level
+   * - G-2, top level, ``top_group_error_power_loss``
      - Group {0,1} with a one-cycle power loss of domain 0 just after START, then group {2,3},
        then group {0,1} again
      - Domain 0 ERROR and domain 1 ERROR in the first session, and every later verdict equal to
        the model's
-   * - G-3, top level
+   * - G-3, ``top_group_g3_two_members``, ``ring_host_group_single_1``,
+       ``sched_group_leave_broken``
      - Group {0,1} with the isolation acknowledgement of domain 1 held low until its isolation
        timeout
      - Domain 1 ERROR. Domain 0 PASS with the verdict of its session run alone, its refills sent
