@@ -111,7 +111,8 @@ wires, the clock tree and port buffers. The ideal figure is timed with ideal clo
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
 clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
-synthesis. The run used two threads and took 276 s of synthesis time for the 12 tops.
+synthesis. The run used two threads and took 136 s of synthesis time for the 12 tops, on the
+RTL of release 1.2.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -125,53 +126,53 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 252,290
-     - 58,972
-     - 38,514.4
-     - +7
-     - +164.2
-     - +1,936.4
+     - 260,762
+     - 60,823
+     - 39,859.0
+     - +25
+     - +24.0
+     - +1,936.2
    * - ``jlb_domain``
-     - 37,782
-     - 8,953
-     - 5,889.6
-     - +30
-     - +240.5
+     - 38,144
+     - 8,969
+     - 5,911.5
+     - +71
+     - +138.3
      -
    * - ``jlb_sched``
-     - 54,021
-     - 12,436
-     - 8,021.4
-     - +74
-     - +111.8
+     - 58,388
+     - 12,757
+     - 8,577.1
+     - +51
+     - +153.4
      -
    * - ``jlb_regs``
-     - 9,042
-     - 2,234
-     - 1,364.8
-     - +208
-     - +125.1
+     - 9,051
+     - 2,242
+     - 1,369.6
+     - +287
+     - +202.7
      -
    * - ``jlb_snet_host``
-     - 26,364
-     - 6,912
-     - 4,059.7
-     - +45
-     - +69.3
+     - 32,206
+     - 8,375
+     - 4,937.0
+     - +11
+     - -23.9
      -
    * - ``jlb_snet_node``
-     - 1,321
-     - 363
-     - 197.0
-     - +651
-     - +723.4
+     - 1,293
+     - 364
+     - 196.2
+     - +605
+     - +643.7
      -
    * - ``jlb_ep``
-     - 18,919
-     - 4,156
-     - 2,907.5
-     - +9
-     - +96.4
+     - 19,047
+     - 4,171
+     - 2,918.3
+     - +77
+     - +121.2
      -
    * - ``jlb_dp``
      - 12,933
@@ -208,6 +209,13 @@ synthesis. The run used two threads and took 276 s of synthesis time for the 12 
      - +544
      - +404.0
      - +1,971.5
+
+The ring host built alone misses the ideal-clock figure by 23.9 ps on one path, from a command
+beat of a request channel port, delayed by 30% of the period, through the channel select into
+the trailer CRC. Its layout estimate is +11 ps, and in ``jlb_top`` the same path starts at a
+flop of the scheduler and the block meets both figures (+24.0 ps ideal). The ring host's slack
+on this path moved between -24 ps and +34 ps over the last edits of the group window, none of
+which touched the path, and the path is listed among the known issues of the README.
 
 March Engine and Repair Chain State
 -----------------------------------
@@ -448,6 +456,12 @@ scheduler's sampled reset. ``make resets`` was run again on that RTL and passed 
 counts in both tables, because both resets are driven by the last flop of a synchronizer. Its
 netlist had the same 265,435 cells and 63,984 flops.
 
+On the RTL of release 1.2, which adds the group stream and drops the copied state of the March
+engines and repair chain controllers, ``make resets`` passed with 21,831 reset and set pins
+(232 from reset ports, 21,514 from the last flop of a synchronizer, 6 behind logic ahead of a
+synchronizer's own flops and 79 waived at the TAP) and 6,859 ``por_n`` register input sources,
+none refused. The pin count fell because the removed copies were reset flops.
+
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
 
@@ -547,8 +561,11 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on the RTL, constraints and layout settings of this release. It took 1,447 s: 929 s for the layout with its GDS merge (54 s), 133 s for the equivalence proof and the rest for synthesis and the checks. Its gate-level step failed to compile, because a probe point of a new top-level test was missing from the netlist wrapper. The probe was added, and ``make pnr-gl`` then passed on the same netlist in 182 s. The timing of both corners in the sign-off report is listed below (measured
-by ``make pnr``).
+The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on
+the RTL, constraints and layout settings of release 1.2. It passed from start to end in
+1,201 s: 579 s for the layout with its GDS merge (49 s), 132 s for the equivalence proof and the
+rest for synthesis and the checks. The timing of both corners in the sign-off report is listed
+below (measured by ``make pnr``). The report gives a total negative slack of 0.
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
    :header-rows: 1
@@ -560,20 +577,10 @@ by ``make pnr``).
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +635.9
-     - +32.4
-     - +1,111.4
-     - +21.4
-   * - Total negative slack (ps)
-     - 0.0
-     - 0.0
-     - 0.0
-     - 0.0
-   * - Failing ends
-     - 0
-     - 0
-     - 0
-     - 0
+     - +631.7
+     - +41.8
+     - +1,128.7
+     - +18.7
 
 The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
 buffers inserted by hold repair are listed below, by the router's log. The first row is the last
@@ -592,16 +599,20 @@ run of release 1.0, which had a minimum delay of 0 on every port.
      - 6,390
      - 36,667
    * - Minimum port delays from estimated insertion delays (50 ps on ``clk``, 25 ps on
-       ``tck``), first run of this release
+       ``tck``), first run of release 1.1
      - 26,535
      - 13,633
      - 40,168
-   * - Minimum port delays of `Synthesis Flow`_, from the clock latencies of that run
+   * - Minimum port delays of `Synthesis Flow`_, release 1.1
      - 18,302
      - 2,365
      - 20,667
+   * - Minimum port delays of `Synthesis Flow`_, release 1.2
+     - 17,393
+     - 3,153
+     - 20,546
 
-The first run of this release, with the estimated insertion delays, passed every check as well, with worst setup and hold slack of +127.8 ps and +34.0 ps at WC and +914.3 ps and +18.4 ps at BC, and proved equivalent. The size, routing and checks of the second run are listed below (measured by ``make pnr``).
+The size and checks of the run are listed below (measured by ``make pnr``).
 
 .. list-table:: Size, routing and checks of jlb_top (make pnr)
    :header-rows: 1
@@ -610,21 +621,29 @@ The first run of this release, with the estimated insertion delays, passed every
    * - Figure
      - Value
    * - Die
-     - 290.5 um square
+     - 286.3 um square
    * - Instances, fill included
-     - 630,438
-   * - Signal nets routed, unrouted
-     - 312,964 routed, 0 unrouted
+     - 619,375
+   * - Unrouted nets
+     - 0
    * - Router DRC violations
      - 0
    * - ``6_final.gds``
-     - 364,173,470 bytes, 110 structures, 6,493,408 elements in the top structure
+     - 364,138,768 bytes, 113 structures, 6,496,416 elements in the top structure
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
    * - Reset check of the synthesized netlist
      - every control output known for 200 cycles after the release
    * - ``top_keyoff_one`` on the synthesized netlist
      - passed, 1 verdict and 5 measures equal to the RTL run
+
+An earlier run of this release, on the RTL before the last change of the ring host (power still
+low from reset starts no quiet time), also passed the layout, the report check and the
+equivalence proof. Its gate-level step failed: ``top_keyoff_one`` gave its verdict one cycle
+later on the netlist than on the RTL, because the synchronized power flags still low after the
+reset started the quiet time of every domain, and the netlist, started from unknown values,
+left it one cycle apart from the RTL. That quiet time also delayed the first SYNC after every
+reset by the response timeout. The change removed both, and the run above passed.
 
 Sign-off Limits
 ---------------

@@ -4111,6 +4111,10 @@ The builds use the options in the table below. No warning is switched off beyond
      - The unlock testbench's main ``initial`` block becomes one coroutine of about 100,000
        lines, which the C++ compiler does not finish within ten minutes at ``-O1``. The boot and
        secrecy testbenches run few cases, so their compile time outweighs their run time
+   * - ``OPT_FAST=-O0`` for the largest generated file of a build, when it exceeds 4 MB
+     - The file holds the testbench's main process, which runs little of the simulation. In
+       the top-level testbench it took the C++ compiler about 15 minutes at ``-O1`` and takes
+       under a minute without optimization
 
 Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
@@ -4166,21 +4170,16 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` with ``COVERAGE_JOBS=4`` on revision
-``e2ecedc``, the merge that adds broadcast to identical domains, over every test list named in
-`Coverage Measurement`_ and with the exclusions applied. The run used the revision's coverage
-scripts with two changes, the jobs setting and the count of the testbench cover points. The core
-budget of `Coverage Measurement`_ came later. Of the 366 simulation runs, 365
-passed. ``top_group_error_reset_trst`` failed on a testbench defect: its final check asked for
-a packet to an endpoint armed by the reset, and ``trst_n`` arms none because it leaves the ring
-running. The check now applies only to the resets that clear the ring, and the test was rerun
-alone in the coverage build (`Known Issues`_). The figures come from the 365 passing runs. The
-target took 2,791 s (46.5 minutes, 111 minutes of processor time) on an eight-core machine that
-other jobs loaded to a load average of up to 80, so most of that time was spent waiting for
-cores. The builds that hold a whole domain ended between 599 s (``tb_secrecy``) and 2,727 s
-(``tb_cluster``) after the start, and no run took more than 315 s (``top_mem_big``).
+The figures below were measured by ``make coverage`` in ``bash .ci/run`` on a clean clone of
+release 1.2 with an empty ``HOME``, on eight cores beside the other targets, over every test
+list named in `Coverage Measurement`_ and with the exclusions applied. All 373 simulation runs
+passed, and the target took 1,673 s. The largest generated file of a coverage build, which
+holds the main process of the top-level testbench, is compiled without optimization and the
+other files at ``-O1`` (`Coverage Measurement`_). An earlier run on revision ``e2ecedc``, before
+that change and on a machine loaded by other jobs, took 2,791 s and gave the same per-unit
+figures within 0.2 points.
 
-.. list-table:: Line and branch coverage per unit, revision ``e2ecedc`` (``make coverage``)
+.. list-table:: Line and branch coverage per unit, release 1.2 (``make coverage``)
    :header-rows: 1
    :widths: 12 30 18 18 22
 
@@ -4206,8 +4205,8 @@ cores. The builds that hold a whole domain ended between 599 s (``tb_secrecy``) 
      - pass
    * - ``ep``
      - Domain endpoint
-     - 97.1% (540/556)
-     - 98.3% (234/238)
+     - 97.1% (543/559)
+     - 98.3% (236/240)
      - pass
    * - ``iso``
      - Isolation control
@@ -4221,18 +4220,18 @@ cores. The builds that hold a whole domain ended between 599 s (``tb_secrecy``) 
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 98.8% (831/841)
-     - 98.7% (472/478)
+     - 98.8% (829/839)
+     - 98.7% (468/474)
      - pass
    * - ``snet``
      - Ring host and node
-     - 100% (391/391)
-     - 99.6% (231/232)
+     - 100% (400/400)
+     - 99.6% (237/238)
      - pass
    * - Total
      -
-     - 99.0% (2713/2741)
-     - 98.5% (1345/1366)
+     - 99.0% (2723/2751)
+     - 98.5% (1349/1370)
      -
 
 Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
@@ -4609,7 +4608,7 @@ Three points were missed in an earlier run and are dealt with as follows.
 ``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
 R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
 `Coverage Results`_. ``c_budget_drop_at_start`` was added after that run and was hit in the
-``make coverage`` run on revision ``e2ecedc``.
+``make coverage`` runs on revision ``e2ecedc`` and on release 1.2.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -5163,6 +5162,8 @@ The runs recorded for the table are listed below.
      - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived. 520 s of
        wall-clock time, most of it in the two proofs. No row failed to build or reached the
        wall-clock limit.
+   * - ``make mutants`` over all 46 rows of release 1.2, in a ``bash .ci/run`` on a clean clone
+     - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived, in 278 s.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.
@@ -5271,16 +5272,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   corner of the first layout of this release less a margin (180 ps on ``clk``, 50 ps on ``tck``),
   so hold repair at the slow corner, where the latency of ``clk`` is about 400 ps, still pads input
   paths.
-* In the ``make pnr`` run of this release the gate-level step first failed to compile on a probe
-  point of a new top-level test that the netlist wrapper lacked. The probe was added and
-  ``make pnr-gl`` passed on the same netlist, but ``make pnr`` was not run again from start to end.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 * Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (58,972 in
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -5370,10 +5368,21 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   repair inputs included, and the models answer the first device only.
 * The digest of the shared test inputs covers only ``dv/model``, ``dv/plant`` and the ``gen*``
   files of each area.
-* The Murphi models leave out power loss, more than one destination, a corrupted destination
-  field and the group window. The first three are tested in the ring testbench. The group window
-  and its acknowledgement rule after GSYNC (BR-1) were not model-checked before their RTL was
-  written, and are tested in simulation only.
+* The Murphi models are small: the destination models leave out more than one destination and a
+  corrupted destination field, which the ring testbench covers, and the group model has two
+  members, a group window of 2, at most 2 group requests, one packet per link and one move of
+  the shared space. The host pipeline model does not hold the group window, so its slot table,
+  pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
+  were found in the group space only, and the destination halves of their fixes rest on the same
+  argument.
+* ``ring_host_group_g2_1`` holds the old GSYNC back in its behavioral endpoint, because the
+  ring of ``jlb_top`` cannot keep a packet for the response timeout, so G-2 is shown against
+  the ring host with behavioral nodes only.
+* The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps on a path
+  from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
+  layout estimate is +11 ps, and in ``jlb_top``, where the path starts at a scheduler flop,
+  the block meets 450 MHz in synthesis (+24.0 ps) and after routing. Its slack on this path
+  moved between -24 ps and +34 ps over edits that did not touch it.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.

@@ -91,7 +91,7 @@ Measured results and Known issues say which targets have run on it.
 | `doc/` | Interface specification, verification plan and results, synthesis and layout results, design review |
 | `sw/` | C register header |
 | `syn/` | Timing constraints, layout settings and the sign-off report hook |
-| `model/` | Murphi models of the ring replay protocol |
+| `model/` | Murphi models of the ring replay protocol and the group stream |
 | `scripts/` | Test runner, lint, mutants, the sign-off report check and the constant-table generator |
 | `tools/` | Everything specific to the team's EDA tools (see `tools/README.rst`) |
 
@@ -118,31 +118,18 @@ each step.
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
-| `make model` | Murphi check of the ring replay protocol (outside CI, needs the Debian package `rumur`) |
+| `make model` | Murphi checks of the ring replay protocol and of the group stream (outside CI, needs the Debian package `rumur`) |
 | `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
 ## Measured results
 
-The figures are listed below, each with the make target that measured it. `make lint`,
-`make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran through
-`bash .ci/run` on a clean clone of release 1.1 with an empty `HOME`. `make synth` and
-`make resets` ran on the RTL of release 1.1. Only the minimum delays of the unit constraints
-changed after `make synth`, and synthesis does not time hold. `make pnr` ran on the RTL of
-release 1.1 with the top constraints as they are now, and its gate-level step was rerun after a
-probe point was added to the testbench (Known issues). After release 1.1, the March engine and
-the repair chain controller stopped keeping copies of the endpoint's setup block and repair image
-and of the expected words of their reads. For that change `make lint`, `make elab`, the March
-engine and repair chain unit tests, every cluster, memory model and top-level test, the three
-memory BIST proofs and mutants, `make synth` of `jlb_top`, `jlb_domain`, `jlb_mbist` and
-`jlb_bisr`, and `make resets-query` on that `jlb_top` netlist were run again, and all passed. The
-two synthesis rows and the reset structure row below come from those runs, and the other rows
-were not measured again for that change.
-
-The three group rows were measured on the merged design of release 1.2 by `top_group_load_s0`
-and `top_group_load_s2`, run alone with the test runner of `make test`. The mutants row comes from `make mutants MUTANT_JOBS=3` over all 46 rows on the merged
-design, run outside `bash .ci/run`. No other row was measured again on release 1.2 (Known issues). The synthesis document gives the details of
-`make synth`, `make resets` and `make pnr`, and the verification document those of the other
-targets.
+The figures of release 1.2 are listed below, each with the make target that measured it.
+`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
+through `bash .ci/run` on a clean clone of the release with an empty `HOME`, on eight cores.
+`make synth`, `make resets` and `make pnr` ran on the release's RTL, `make pnr` from start to
+end on four cores. `make model` ran on the release's models. Later commits changed only
+documents. The synthesis document gives the details of `make synth`, `make resets` and
+`make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -159,21 +146,22 @@ targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 292 of 292 (no known failures), 26 of 26 | all pass | `make lint`, `make test`, `make formal` |
-| Mutants, all rows, on the merged design with group delivery | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) in 520 s on three cores | all pass | `make mutants` |
-| RTL line and branch coverage, all units, revision `e2ecedc` | every unit at least 93.2% of lines and branches (lowest: `auth` branches), over 365 of the 366 runs (Known issues) | 90% per unit | `make coverage` |
-| Cover points hit, of 220 in the checkers, 1 in the in-run monitor and 5 in the testbench cover include, revision `e2ecedc` | 226 of 226, over the same 365 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +164.2 ps on `clk` (+7 ps by the layout estimate) and +1,936.4 ps on `tck`, every unit alone at least +69.3 ps | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 252,290 cells, 58,972 flops (release: 265,435 and 63,984) | none | `make synth` |
-| Reset structure query of `jlb_top` | 21,182 reset and set pins (release: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +635.9 ps and +32.4 ps, BC +1,111.4 ps and +21.4 ps | no negative slack | `make pnr` |
+| Lint runs, tests, proofs | 20 of 20, 399 of 399 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
+| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, and four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both) | 7 of 7 without error, 9 min 16 s on two threads | each within 5 minutes | `make model` |
+| Mutants, all rows | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) | all pass | `make mutants` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 99.0% of lines and 98.5% of branches in all, over 373 of 373 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 373 runs | all | `make coverage` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +24.0 ps on `clk` (+25 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +121.2 ps ideal and +51 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 260,762 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
+| Reset structure query of `jlb_top` | 21,831 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +631.7 ps and +41.8 ps, BC +1,128.7 ps and +18.7 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 20,667 | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 290.5 um square, 630,438 instances, GDS of 364,173,470 bytes | GDS written, not empty | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 20,546 | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 286.3 um square, 619,375 instances, GDS of 364,138,768 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | all known, verdict and measures equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores | 1,447 s, and 182 s for the rerun of `make pnr-gl` | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side | lint, test, elab, formal and mutants done after 16.5 minutes; coverage not done after 35 minutes (Known issues) | about 30 minutes | `.ci/run` |
+| Run time of `make pnr`, four cores | 1,201 s, from start to end | none | `make pnr` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,673 s (27.9 minutes): lint 167 s, test 744 s, elab 4 s, formal 719 s, mutants 278 s after the tests, coverage 1,673 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -184,16 +172,13 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   corner of the first layout of this release less a margin (180 ps on `clk`, 50 ps on `tck`),
   so hold repair at the slow corner, where the latency of `clk` is about 400 ps, still pads input
   paths.
-- In the `make pnr` run of this release the gate-level step first failed to compile on a probe
-  point of a new top-level test that the netlist wrapper lacked. The probe was added and
-  `make pnr-gl` passed on the same netlist, but `make pnr` was not run again from start to end.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Only `top_keyoff_one` runs on the synthesized netlist, without timing. Cases that use the
   link, channel or status-flip probes of the top-level testbench cannot run at gate level.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (58,972 in
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -283,10 +268,21 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   repair inputs included, and the models answer the first device only.
 - The digest of the shared test inputs covers only `dv/model`, `dv/plant` and the `gen*`
   files of each area.
-- The Murphi models leave out power loss, more than one destination, a corrupted destination field
-  and the group window. The first three are tested in the ring testbench. The group window and its
-  acknowledgement rule after GSYNC (BR-1) were not model-checked before their RTL was written, and
-  are tested in simulation only.
+- The Murphi models are small: the destination models leave out more than one destination and a
+  corrupted destination field, which the ring testbench covers, and the group model has two
+  members, a group window of 2, at most 2 group requests, one packet per link and one move of
+  the shared space. The host pipeline model does not hold the group window, so its slot table,
+  pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
+  were found in the group space only, and the destination halves of their fixes rest on the same
+  argument.
+- `ring_host_group_g2_1` holds the old GSYNC back in its behavioral endpoint, because the
+  ring of `jlb_top` cannot keep a packet for the response timeout, so G-2 is shown against
+  the ring host with behavioral nodes only.
+- The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps on a path
+  from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
+  layout estimate is +11 ps, and in `jlb_top`, where the path starts at a scheduler flop,
+  the block meets 450 MHz in synthesis (+24.0 ps) and after routing. Its slack on this path
+  moved between -24 ps and +34 ps over edits that did not touch it.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
