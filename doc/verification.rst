@@ -3178,9 +3178,9 @@ all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proo
 the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
 length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
 of the three crossing proofs come from runs of each proof alone after the destination's settle
-marks were added. The proofs now number 26. All 26 passed in the ``make formal`` of a ``bash .ci/run`` on a clean
-clone of this revision, four at a time beside the other targets and a layout run, in about 14
-minutes. The longest were ``cdc_hs`` (590 s) and ``cdc_hs_loss`` (543 s).
+marks were added. The proofs now number 28. All 28 passed in the ``make formal`` of a
+``bash .ci/run`` on a clean clone of release 1.2, four at a time beside the other targets, in
+719 s. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -4237,15 +4237,16 @@ figures within 0.2 points.
 Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
 counted with their units: ``jlb_sched_group`` 100% of lines and 98.3% of branches,
 ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. The 15 exclusions of
-`Coverage Exclusions`_ left out 57 lines. All 226 cover points were hit: the 220 of the
-checkers, ``c_release_after_reset`` of the in-run monitor and the five of the testbench cover
-include. The broadcast points of the node, endpoint link, endpoint register, host and scheduler
+`Coverage Exclusions`_ left out 57 lines. All 234 cover points were hit, those of the checkers,
+``c_release_after_reset`` of the in-run monitor and the five of the testbench cover include.
+The earlier run on revision ``e2ecedc`` hit all 226 points that existed then, before the cover
+points of the one-member group writes and of the group model findings were added. The broadcast points of the node, endpoint link, endpoint register, host and scheduler
 checkers are among them (`Broadcast Cover Points`_).
 
 The earlier runs are given below for comparison. The first figures were measured by
 ``make coverage`` over every test list named in `Coverage Measurement`_, with the exclusions
-applied, in the run of ``bash .ci/run`` on release 1.0, which had no memory BIST. In the ``make coverage`` of a ``bash .ci/run`` on a clean
-clone of this release, 265 of 267 runs had ended when the figures were read: 264 passed,
+applied, in the run of ``bash .ci/run`` on release 1.0, which had no memory BIST. In the
+``make coverage`` of a ``bash .ci/run`` on a clean clone of release 1.1, 265 of 267 runs had ended when the figures were read: 264 passed,
 ``top_mem_mr1_power`` failed on the checker defect fixed afterwards (its standing budget check
 took a lowered budget one cycle before suspending itself), and ``top_faults300`` was still
 running in the unoptimized top-level build. Merged over the 265 runs, every unit reached at
