@@ -44,7 +44,10 @@ Measured results and Known issues say which targets have run on it.
 - Admission in program order under a power budget register; key-on, key-off, timer and software
   triggers; abort from the safety manager, software or key-on.
 - 32-bit packet ring with CRC-16, per-destination go-back-N replay (window 4), retries on CRC
-  error and timeout, SYNC after a link error, bypass of a powered-down domain.
+  error and timeout, SYNC after a link error, bypass of a powered-down domain. An endpoint takes
+  no request before its first SYNC (or GSYNC for group writes), and the first SYNC or GSYNC
+  after a power loss waits for the response timeout, so no packet from before the loss is
+  applied or counted.
 - Group sessions of two to four identical domains, named by a member mask in the LOGIC or MEMORY
   descriptor. One group context reads the seed, golden and mask tables or the setup block once
   and sends them as group writes (GWRITE, with GSYNC to open the group sequence space), which
