@@ -1,6 +1,6 @@
 // ============================================================================
 // jlb_sched_ctx_pkt.sv
-// Request beats of the session context
+// Request beats of the session and group contexts
 // ============================================================================
 
 module jlb_sched_ctx_pkt
@@ -88,6 +88,10 @@ module jlb_sched_ctx_pkt
         pkt_ctx_start_cmd.addr = EpFailRemove;
         pkt_ctx_start_payload  = BeatIndexW'(1);
       end
+      PKT_GO: begin
+        pkt_ctx_start_cmd.addr = EpGo;
+        pkt_ctx_start_payload  = BeatIndexW'(1);
+      end
       default: begin
         pkt_ctx_start_cmd.op   = OP_READ;
         pkt_ctx_start_cmd.addr = EpStatus;
@@ -150,6 +154,7 @@ module jlb_sched_ctx_pkt
       end
       PKT_START: pkt_ctx_beat_data = ctrl_word;
       PKT_FAIL_REMOVE: pkt_ctx_beat_data = RingW'(ctx_pkt_fail_index);
+      PKT_GO: pkt_ctx_beat_data = RingW'(1);
       default: pkt_ctx_beat_data = '0;
     endcase
   end

@@ -74,18 +74,6 @@ module jlb_sched_group
     GRP_ABORT   = 4'd8
   } grp_state_e;
 
-  typedef enum logic [3:0] {
-    GPKT_CFG         = 4'd0,
-    GPKT_CFG2        = 4'd1,
-    GPKT_MASK        = 4'd2,
-    GPKT_SETUP       = 4'd3,
-    GPKT_SEED        = 4'd4,
-    GPKT_SEED_GOLDEN = 4'd5,
-    GPKT_GOLDEN      = 4'd6,
-    GPKT_START       = 4'd7,
-    GPKT_GO          = 4'd8
-  } gpkt_kind_e;
-
   // ==========================================================================
   // Session registers
   // ==========================================================================
@@ -101,9 +89,7 @@ module jlb_sched_group
   logic            [NumDomains-1:0] in_group;
   logic            [   DomIdxW-1:0] lead_q;
   logic                             session_active;
-  desc_mem_word0_t                  mem_word0;
 
-  assign mem_word0 = desc_mem_word0_t'(desc_q.word0);
   assign in_group = members_q & ~left_q;
   assign session_active = (state_q == GRP_CFG) || (state_q == GRP_MASK) ||
                           (state_q == GRP_PRELOAD) || (state_q == GRP_START) ||
@@ -184,7 +170,7 @@ module jlb_sched_group
   // ==========================================================================
 
   logic                       cpl_push;
-  gpkt_kind_e                 cpl_push_kind;
+  pkt_kind_e                 cpl_push_kind;
   logic                       cpl_not_full;
   logic                       unused_cpl_pop_valid;
   logic       [          3:0] cpl_kind_bits;
@@ -217,19 +203,19 @@ module jlb_sched_group
 
   assign group_ctx_error = group_error;
   assign group_ctx_start_cpl_p = host_group_cpl_valid && !cpl_bad &&
-                                 (gpkt_kind_e'(cpl_kind_bits) == GPKT_START);
+                                 (pkt_kind_e'(cpl_kind_bits) == PKT_START);
 
   // ==========================================================================
   // Request sender
   // ==========================================================================
 
   logic                        pkt_active_q;
-  gpkt_kind_e                  pkt_kind_q;
+  pkt_kind_e                  pkt_kind_q;
   logic       [BeatIndexW-1:0] pkt_beat_q;
   logic       [BeatIndexW-1:0] pkt_payload_q;
   logic                        req_load;
   logic                        pkt_start;
-  gpkt_kind_e                  pkt_start_kind;
+  pkt_kind_e                  pkt_start_kind;
   chan_cmd_t                   pkt_start_cmd;
   logic       [BeatIndexW-1:0] pkt_start_payload;
   logic       [     RingW-1:0] beat_data;
@@ -282,32 +268,32 @@ module jlb_sched_group
   // Next packet
   always_comb begin
     pkt_start      = 1'b0;
-    pkt_start_kind = GPKT_CFG;
+    pkt_start_kind = PKT_CFG;
     // An abort or a group error in the cycle of the GO condition wins
     if (req_load && !pkt_active_q && cpl_not_full && (in_group != '0) && !prog_group_abort &&
         !group_error) begin
       unique case (state_q)
         GRP_CFG: begin
           pkt_start      = 1'b1;
-          pkt_start_kind = memory_q ? GPKT_CFG2 : GPKT_CFG;
+          pkt_start_kind = memory_q ? PKT_CFG2 : PKT_CFG;
         end
         GRP_MASK: begin
           pkt_start      = lead_group_mask_ready;
-          pkt_start_kind = memory_q ? GPKT_SETUP : GPKT_MASK;
+          pkt_start_kind = memory_q ? PKT_SETUP : PKT_MASK;
         end
         GRP_PRELOAD, GRP_RUN: begin
           pkt_start = (push_seed_ok || push_golden_ok) && !golden_wait;
-          if (push_seed_ok && push_golden_ok) pkt_start_kind = GPKT_SEED_GOLDEN;
-          else if (push_seed_ok) pkt_start_kind = GPKT_SEED;
-          else pkt_start_kind = GPKT_GOLDEN;
+          if (push_seed_ok && push_golden_ok) pkt_start_kind = PKT_SEED_GOLDEN;
+          else if (push_seed_ok) pkt_start_kind = PKT_SEED;
+          else pkt_start_kind = PKT_GOLDEN;
         end
         GRP_START: begin
           pkt_start      = !sched_group_start_hold;
-          pkt_start_kind = GPKT_START;
+          pkt_start_kind = PKT_START;
         end
         GRP_GO: begin
           pkt_start      = go_ready;
-          pkt_start_kind = GPKT_GO;
+          pkt_start_kind = PKT_GO;
         end
         default: pkt_start = 1'b0;
       endcase
@@ -317,106 +303,30 @@ module jlb_sched_group
   assign cpl_push      = pkt_start;
   assign cpl_push_kind = pkt_start_kind;
 
-  // First beat
+  // Request beats, addressed to the members still in the group
+  chan_cmd_t pkt_unit_cmd;
+
+  jlb_sched_ctx_pkt u_pkt (
+      .ctx_pkt_start_kind   (pkt_start_kind),
+      .ctx_pkt_kind         (pkt_kind_q),
+      .ctx_pkt_beat         (pkt_beat_q),
+      .ctx_pkt_desc         (desc_q),
+      .ctx_pkt_tag          (tag_q),
+      .ctx_pkt_kind_session (memory_q ? KIND_MEMORY : KIND_LOGIC),
+      .ctx_pkt_hs_timeout   (handshake_timeout_q),
+      .ctx_pkt_seed_head    (lead_group_seed_head),
+      .ctx_pkt_golden_head  (lead_group_golden_head),
+      .ctx_pkt_mask_words   (lead_group_mask_words),
+      .ctx_pkt_entry_len_m1 ('0),
+      .ctx_pkt_fail_index   ('0),
+      .pkt_ctx_start_cmd    (pkt_unit_cmd),
+      .pkt_ctx_start_payload(pkt_start_payload),
+      .pkt_ctx_beat_data    (beat_data)
+  );
+
   always_comb begin
-    pkt_start_cmd     = '0;
+    pkt_start_cmd     = pkt_unit_cmd;
     pkt_start_cmd.dst = NodeW'(in_group);
-    pkt_start_cmd.op  = OP_WRITE;
-    pkt_start_payload = '0;
-    unique case (pkt_start_kind)
-      GPKT_CFG: begin
-        pkt_start_cmd.addr = EpCfg0;
-        pkt_start_payload  = BeatIndexW'(3);
-      end
-      GPKT_CFG2: begin
-        pkt_start_cmd.addr = EpCfg2;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      GPKT_MASK: begin
-        pkt_start_cmd.addr = EpMaskBase;
-        pkt_start_payload  = BeatIndexW'(StaticMaskWords);
-      end
-      GPKT_SETUP: begin
-        pkt_start_cmd.addr = EpMemSetupBase;
-        pkt_start_payload  = BeatIndexW'(SetupWords);
-      end
-      GPKT_SEED: begin
-        pkt_start_cmd.addr = EpSeedLo;
-        pkt_start_payload  = BeatIndexW'(3);
-      end
-      GPKT_SEED_GOLDEN: begin
-        pkt_start_cmd.addr = EpSeedLo;
-        pkt_start_payload  = BeatIndexW'(5);
-      end
-      GPKT_GOLDEN: begin
-        pkt_start_cmd.addr = EpGoldenLo;
-        pkt_start_payload  = BeatIndexW'(2);
-      end
-      GPKT_START: begin
-        pkt_start_cmd.addr = EpCtrl;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-      default: begin
-        pkt_start_cmd.addr = EpGo;
-        pkt_start_payload  = BeatIndexW'(1);
-      end
-    endcase
-    pkt_start_cmd.len = LenW'(pkt_start_payload);
-  end
-
-  // Payload beats
-  ep_cfg0_t cfg0_word;
-  ep_cfg1_t cfg1_word;
-  ep_cfg2_t cfg2_word;
-  ep_ctrl_t ctrl_word;
-
-  always_comb begin
-    cfg0_word                   = '0;
-    cfg0_word.reseed_interval   = desc_q.word0.reseed_interval;
-    cfg0_word.window_reset      = desc_q.word0.window_reset;
-    cfg0_word.settle            = desc_q.word0.settle;
-    cfg0_word.divider_m1        = desc_q.word0.divider_m1;
-    cfg0_word.chain_len_m1      = desc_q.word0.chain_len_m1;
-    cfg1_word.window_len        = desc_q.window_len;
-    cfg1_word.pattern_count     = desc_q.word0.pattern_count;
-    cfg2_word                   = '0;
-    cfg2_word.handshake_timeout = handshake_timeout_q;
-    ctrl_word                   = '0;
-    ctrl_word.tag               = tag_q;
-    ctrl_word.kind              = memory_q ? KIND_MEMORY : KIND_LOGIC;
-    ctrl_word.start             = 1'b1;
-    if (memory_q) begin
-      ctrl_word.mem_enable = mem_word0.mem_enable;
-      ctrl_word.bg_enable  = mem_word0.bg_enable;
-    end
-  end
-
-  always_comb begin
-    beat_data = '0;
-    unique case (pkt_kind_q)
-      GPKT_CFG: begin
-        if (pkt_beat_q == BeatIndexW'(1)) beat_data = cfg0_word;
-        else if (pkt_beat_q == BeatIndexW'(2)) beat_data = cfg1_word;
-        else beat_data = cfg2_word;
-      end
-      GPKT_CFG2:             beat_data = cfg2_word;
-      GPKT_MASK, GPKT_SETUP: beat_data = lead_group_mask_words[4'(pkt_beat_q-1'b1)];
-      GPKT_SEED, GPKT_SEED_GOLDEN: begin
-        unique case (pkt_beat_q)
-          BeatIndexW'(1): beat_data = lead_group_seed_head.prpg_seed[31:0];
-          BeatIndexW'(2): beat_data = lead_group_seed_head.prpg_seed[63:32];
-          BeatIndexW'(3): beat_data = lead_group_seed_head.mask_seed;
-          BeatIndexW'(4): beat_data = lead_group_golden_head[31:0];
-          default:        beat_data = lead_group_golden_head[63:32];
-        endcase
-      end
-      GPKT_GOLDEN: begin
-        if (pkt_beat_q == BeatIndexW'(1)) beat_data = lead_group_golden_head[31:0];
-        else beat_data = lead_group_golden_head[63:32];
-      end
-      GPKT_START:            beat_data = ctrl_word;
-      default:               beat_data = RingW'(1);
-    endcase
   end
 
   assign beat_last = (pkt_beat_q == pkt_payload_q);
@@ -425,9 +335,9 @@ module jlb_sched_group
   assign beat_send = req_load && pkt_active_q;
 
   assign seed_pop = beat_send && (pkt_beat_q == BeatIndexW'(3)) &&
-                    ((pkt_kind_q == GPKT_SEED) || (pkt_kind_q == GPKT_SEED_GOLDEN));
+                    ((pkt_kind_q == PKT_SEED) || (pkt_kind_q == PKT_SEED_GOLDEN));
   assign golden_pop = beat_send && beat_last &&
-                      ((pkt_kind_q == GPKT_GOLDEN) || (pkt_kind_q == GPKT_SEED_GOLDEN));
+                      ((pkt_kind_q == PKT_GOLDEN) || (pkt_kind_q == PKT_SEED_GOLDEN));
 
   assign group_lead_seed_pop = seed_pop;
   assign group_lead_golden_pop = golden_pop;
@@ -437,7 +347,7 @@ module jlb_sched_group
       group_host_req_valid <= 1'b0;
       group_host_req_last  <= 1'b0;
       pkt_active_q         <= 1'b0;
-      pkt_kind_q           <= GPKT_CFG;
+      pkt_kind_q           <= PKT_CFG;
       pkt_beat_q           <= '0;
       pkt_payload_q        <= '0;
     end else if (req_load) begin
@@ -540,9 +450,6 @@ module jlb_sched_group
                            desc_q.word0.domain, desc_q.word0.last, desc_q.word0.weight,
                            desc_q.word0.kind, desc_q.word0.members, desc_q.word0.reserved0,
                            desc_q.word0.reserved1, desc_q.word0.reserved2,
-                           mem_word0.reserved3, mem_word0.members, mem_word0.reserved1,
-                           mem_word0.reserved0, mem_word0.weight, mem_word0.last,
-                           mem_word0.reserved2, mem_word0.kind, mem_word0.domain,
                            host_group_cpl.op, host_group_cpl.rdata, unused_cpl_pop_valid,
                            admit_group_desc};
 

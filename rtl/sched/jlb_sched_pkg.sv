@@ -84,7 +84,8 @@ package jlb_sched_pkg;
     PKT_CFG2        = 4'd9,
     PKT_SETUP       = 4'd10,
     PKT_IMAGE       = 4'd11,
-    PKT_LEN         = 4'd12
+    PKT_LEN         = 4'd12,
+    PKT_GO          = 4'd13
   } pkt_kind_e;
 
   // ==========================================================================
