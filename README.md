@@ -130,8 +130,13 @@ The figures of release 1.2 are listed below, each with the make target that meas
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
 through `bash .ci/run` on a clean clone of the release with an empty `HOME`, on eight cores.
 `make synth`, `make resets` and `make pnr` ran on the release's RTL, `make pnr` from start to
-end on four cores. `make model` ran on the release's models. Later commits changed only
-documents. The synthesis document gives the details of `make synth`, `make resets` and
+end on four cores. `make model` ran on the release's models. After those runs the group
+context's request beats moved into the session context's beat module, with no change of
+behaviour. On that RTL `make lint`, `make elab`, `make mutants` (46 of 46), the scheduler,
+top-level and random-start test lists, the request length proof of the context and
+`make synth` of `jlb_top` and `jlb_sched` (+145.1 ps and +137.6 ps ideal, +36 ps and +34 ps
+by the estimate) were run again and passed. `make coverage`, `make formal` as a whole and
+`make pnr` were not run again. Later commits changed only documents. The synthesis document gives the details of `make synth`, `make resets` and
 `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
