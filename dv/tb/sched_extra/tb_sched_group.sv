@@ -284,6 +284,7 @@ module tb_sched_group;
   int                  early_go          [NumDomains];
   int                  cfg_in_group      [NumDomains];
   bit                  link_broken       [NumDomains];
+  bit                  hold_cpl          [NumDomains];
   int                  ep_fails          [NumDomains] [ $];
   int                  ep_fail_index     [NumDomains] [ $];
   int                  ep_next_index     [NumDomains];
@@ -600,7 +601,8 @@ module tb_sched_group;
         end else if (!dom_pwr_on[c]) begin
           for (int n = 0; n < cpl_queue[c].size(); n++) cpl_queue[c][n].link_error = 1'b1;
         end
-        if (cpl_queue[c].size() != 0 && cpl_due[c][0] <= cycle) begin
+        if (cpl_queue[c].size() != 0 && cpl_due[c][0] <= cycle &&
+            !(c != GroupChannel && hold_cpl[c])) begin
           if (c == GroupChannel) begin
             host_group_cpl_valid <= 1'b1;
             host_group_cpl <= cpl_queue[c].pop_front();
@@ -1337,6 +1339,78 @@ module tb_sched_group;
     if (requests[GroupChannel].size() != 0) fail("group request for a skipped group");
   endtask
 
+
+  // A member leaves through its own abort path (a link error on its own
+  // channel) in the cycle before the group START is formed. The START is
+  // formed after the member left, so it must not name it.
+  int unsigned leave_cycle;
+  bit          leave_armed;
+  int          leave_domain;
+
+  // The START leaves the group context in the first cycle of state START
+  // (code 4) in which no session context is in its configuration or mask
+  // step (codes 1 and 2), so the error is given one cycle before that.
+  logic start_hold_next;
+
+  assign start_hold_next = (int'(u_dut.g_ctx[0].u_ctx.state_d) inside {1, 2}) ||
+                           (int'(u_dut.g_ctx[1].u_ctx.state_d) inside {1, 2}) ||
+                           (int'(u_dut.g_ctx[2].u_ctx.state_d) inside {1, 2}) ||
+                           (int'(u_dut.g_ctx[3].u_ctx.state_d) inside {1, 2});
+
+  always @(negedge clk) begin
+    if (leave_armed && int'(u_dut.u_group.state_d) == 4 && !start_hold_next &&
+        cpl_queue[leave_domain].size() != 0) begin
+      chan_cpl_t cpl;
+      cpl = cpl_queue[leave_domain].pop_front();
+      void'(cpl_due[leave_domain].pop_front());
+      void'(cpl_mask[leave_domain].pop_front());
+      cpl.link_error = 1'b1;
+      host_chan_cpl_valid[leave_domain] = 1'b1;
+      host_chan_cpl[leave_domain] = cpl;
+      leave_armed = 1'b0;
+      leave_cycle = cycle;
+    end
+  end
+
+  task automatic test_leave_at_start();
+    logic [3:0] members;
+    int         start_index;
+    members = 4'b0110;
+    leave_domain = 2;
+    cfg.status_timeout = 16'd20;
+    hold_cpl[leave_domain] = 1'b1;
+    leave_armed = 1'b1;
+    put_logic_desc(0, 0, members, 8'd20, 6, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    if (leave_armed) begin
+      fail("the own-channel error was not injected before the group START");
+      return;
+    end
+    start_index = -1;
+    for (int k = 0; k < requests[GroupChannel].size(); k++)
+    if (requests[GroupChannel][k].cmd.addr == EpCtrl && start_index < 0) start_index = k;
+    if (start_index < 0) fail("no group START");
+    else if (requests[GroupChannel][start_index].cmd.dst[leave_domain])
+      fail($sformatf(
+           "group START formed after member %0d left (cycle %0d) names it: dst 0x%0h",
+           leave_domain,
+           leave_cycle,
+           requests[GroupChannel][start_index].cmd.dst
+           ));
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[leave_domain] = VERDICT_ERROR;
+      expect_members(members, expected, "member leaving before START");
+    end
+    // the domain of the member that left returns to function
+    wait_cycles(200);
+    if (ep_state[leave_domain] != SESS_ENDED && ep_state[leave_domain] != SESS_IDLE)
+      fail($sformatf("member %0d left in state %0d", leave_domain, ep_state[leave_domain]));
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1356,6 +1430,9 @@ module tb_sched_group;
     group_fail_at = -1;
     group_fail_code = RESP_OK;
     group_link_errors = 0;
+    leave_armed = 1'b0;
+    leave_cycle = 0;
+    leave_domain = 0;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1376,6 +1453,7 @@ module tb_sched_group;
       early_go[d] = 0;
       cfg_in_group[d] = 0;
       link_broken[d] = 1'b0;
+      hold_cpl[d] = 1'b0;
       ep_next_index[d] = 0;
       ep_failed[d] = 1'b0;
       for (int w = 0; w < 64; w++) fail_window[d][w] = 1'b0;
@@ -1422,6 +1500,7 @@ module tb_sched_group;
       "budget_wait":       test_budget_wait();
       "leave_lead":        test_leave_lead();
       "fail_drain":        test_fail_drain();
+      "leave_at_start":    test_leave_at_start();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
