@@ -4429,6 +4429,10 @@ group context sends every request to the mask of the members still in the group,
 one member is left. The START completion starts the use of tagged status words for every member,
 as in `Status`_.
 
+In a LOGIC group session whose GO reaches every member without a resend, the first shift cycle of
+each member that has not left the group lies within three ``clk`` cycles of that of every other
+such member.
+
 The members' own contexts run in member mode from admission. They fetch and send nothing for the
 setup, watch their member's tagged status, poll it after ``STATUS_TIMEOUT``, drain its fail FIFO
 into the fail log on the member's own channel, and report its verdict.

@@ -14,6 +14,9 @@ localparam int unsigned GroupBlockWords = 16;
 localparam int unsigned GroupKindMemory = 1;
 localparam int unsigned GroupNumPhases = 2;
 
+// Largest spread of the members' first shift cycles after one GO
+localparam int unsigned GroupSkewBound = 3;
+
 // Cycles from the program end pulse to the checks, well before the bench
 // reads its registers
 localparam int unsigned GroupCheckDelay = 20;
@@ -368,6 +371,122 @@ always @(posedge clk) begin
 end
 
 // ==========================================================================
+// Start skew after GO
+// ==========================================================================
+
+// A GO is followed from its first send on the host link. Members isolated at
+// that send are watched until their first shift cycle or their release. A GO
+// sent again reaches some members late, so its skew is reported and not
+// checked.
+bit                    skew_open;
+bit                    skew_resent;
+bit                    skew_logic;
+bit                    skew_ctrl_next;
+bit                    skew_start_logic;
+logic [ 3:0]           skew_seq;
+logic [ 3:0]           skew_mask;
+longint                skew_go_cycle;
+logic [NumDomains-1:0] skew_watched;
+logic [NumDomains-1:0] skew_armed;
+logic [NumDomains-1:0] skew_shifted;
+longint                skew_shift_cycle[NumDomains];
+int unsigned           skew_checks;
+int unsigned           skew_exempt;
+longint                skew_max;
+
+task automatic skew_close();
+  longint      first;
+  longint      last;
+  int unsigned count;
+  string       offsets;
+
+  skew_open = 1'b0;
+  count = 0;
+
+  // No member leaves the group in the cases of the member probe
+  if (group_mode && skew_logic && !skew_resent && skew_shifted != skew_watched)
+    fail($sformatf("group %04b: members %04b isolated at GO, %04b shifted", skew_mask,
+                   skew_watched, skew_shifted));
+
+  offsets = "";
+  for (int d = 0; d < NumDomains; d++) begin
+    if (d != 0) offsets = {offsets, "/"};
+    if (!skew_shifted[d]) begin
+      offsets = {offsets, "-"};
+      continue;
+    end
+    offsets = {offsets, $sformatf("%0d", skew_shift_cycle[d] - skew_go_cycle)};
+    if (count == 0 || skew_shift_cycle[d] < first) first = skew_shift_cycle[d];
+    if (count == 0 || skew_shift_cycle[d] > last) last = skew_shift_cycle[d];
+    count++;
+  end
+  if (count < 2) return;
+  $display("MEASURE group_start_skew=%0d cycles mask=%04b go_seq=%0d resent=%0b %s",
+           last - first, skew_mask, skew_seq, skew_resent,
+           $sformatf("first_shift_after_go=%s", offsets));
+  if (skew_resent) begin
+    skew_exempt++;
+    return;
+  end
+  skew_checks++;
+  if (last - first > skew_max) skew_max = last - first;
+  if (last - first > GroupSkewBound)
+    fail($sformatf("group %04b: first shift cycles of members %04b lie %0d cycles apart, bound %0d",
+                   skew_mask, skew_shifted, last - first, GroupSkewBound));
+endtask
+
+always @(posedge clk) begin
+  pkt_hdr_t header;
+
+  if (!(por_n && rst_n)) begin
+    skew_open      = 1'b0;
+    skew_ctrl_next = 1'b0;
+  end else begin
+    header = pkt_hdr_t'(link_flit[0].data);
+
+    // Kind of the last group START on the host link
+    if (link_flit[0].valid && !link_flit[0].sop && skew_ctrl_next) begin
+      skew_start_logic = link_flit[0].data[2:1] == KIND_LOGIC;
+      skew_ctrl_next   = 1'b0;
+    end
+    if (link_flit[0].valid && link_flit[0].sop) begin
+      skew_ctrl_next = header.op == OP_GWRITE && header.addr == EpCtrl;
+      if (header.op == OP_GWRITE && header.addr == EpGo) begin
+        if (skew_open && header.seq == skew_seq && header.dst == skew_mask) begin
+          skew_resent = 1'b1;
+        end else begin
+          if (skew_open) skew_close();
+          skew_open     = 1'b1;
+          skew_resent   = 1'b0;
+          skew_logic    = skew_start_logic;
+          skew_seq      = header.seq;
+          skew_mask     = header.dst;
+          skew_go_cycle = cycle;
+          skew_armed    = header.dst & u_device.dom_iso_req & u_device.dom_pwr_on;
+          skew_watched  = skew_armed;
+          skew_shifted  = '0;
+        end
+      end
+    end
+
+    // First shift cycle of each watched member
+    if (skew_open) begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (!skew_armed[d]) continue;
+        if (!u_device.dom_iso_req[d] || !u_device.dom_pwr_on[d]) begin
+          skew_armed[d] = 1'b0;
+        end else if (u_device.dom_clk_en[d] && u_device.dom_scan_en[d]) begin
+          skew_shifted[d]     = 1'b1;
+          skew_shift_cycle[d] = cycle;
+          skew_armed[d]       = 1'b0;
+        end
+      end
+      if (skew_armed == '0) skew_close();
+    end
+  end
+end
+
+// ==========================================================================
 // Checks
 // ==========================================================================
 
@@ -609,20 +728,13 @@ task automatic group_check_load();
 endtask
 
 task automatic group_check_stalls();
-  longint first;
-  longint last;
-
   if (!group_stall_enable) return;
-  first = 0;
-  last  = 0;
   for (int d = 0; d < NumDomains; d++) begin
     if (!group_stall_done[d] || !group_shift_seen[d]) begin
       fail($sformatf("domain %0d: session %0d never ran to its release", d,
                      group_stall_phase + 1));
       continue;
     end
-    if (d == 0 || group_shift_cycle[d] < first) first = group_shift_cycle[d];
-    if (d == 0 || group_shift_cycle[d] > last) last = group_shift_cycle[d];
     $display("MEASURE group_member=%0d iso_delay=%0d patterns=%0d reseed_stall_cycles=%0d %s", d,
              u_device.iso_delay[d], group_patterns[d], group_stalls[d],
              $sformatf("first_shift=%0d", group_shift_cycle[d]));
@@ -633,7 +745,21 @@ task automatic group_check_stalls();
       fail($sformatf("domain %0d: %0d reseed stall cycles in the group session, target 0", d,
                      group_stalls[d]));
   end
-  $display("MEASURE group_start_skew=%0d cycles", last - first);
+endtask
+
+// Every LOGIC group of two or more members must have had its skew checked
+task automatic group_check_skew();
+  int unsigned expected;
+
+  expected = 0;
+  for (int e = 0; e < GroupMaxEntries; e++)
+    if (gexp_valid[e] && gexp_kind[e] != GroupKindMemory && group_popcount(gexp_members[e]) >= 2)
+      expected++;
+  $display("MEASURE group_start_skew_checks=%0d exempt=%0d max=%0d bound=%0d logic_groups=%0d",
+           skew_checks, skew_exempt, skew_max, GroupSkewBound, expected);
+  if (skew_checks < expected)
+    fail($sformatf("start skew checked for %0d groups, the program has %0d LOGIC groups",
+                   skew_checks, expected));
 endtask
 
 task automatic group_finish();
@@ -649,6 +775,7 @@ task automatic group_finish();
   group_check_pairs();
   group_check_load();
   group_check_stalls();
+  group_check_skew();
 endtask
 
 // Checks run at the end of the first program. Every session of it has been
