@@ -1201,6 +1201,83 @@ The rest of ``make test``, coverage, the mutants, the proofs outside the ring an
 synthesis of the other tops and ``make pnr`` were not run for this change. No ``top_power*``
 test exists in the top-level list.
 
+Old Group Packet on the Ring
+----------------------------
+
+``tb_ring_g2`` builds the ring of ``tb_ring`` (the ring host, four nodes, four endpoint links and
+the register models) and puts a link stage, ``tb_ring_hold``, on each of the five links. The stage
+registers every word once and passes it through a queue. When armed, it takes the next packet
+that matches an opcode and a node off the link, by the destination of a request or the source of
+a response and, for a response, optionally by its group acknowledgement. The packet is either
+kept or discarded. A kept packet is sent on at a packet boundary when the test releases it, and
+the words behind it wait in the queue, as on a longer link. The old packet of finding G-2
+(interface specification, Group Protocol Findings) is thereby held between RTL instances without
+a hook in the RTL.
+
+The case follows the trace of G-2 with a response timeout of 400 cycles. Member 1 alone takes
+GSYNC 0 and GWRITE 1 to 13, so that the next group write to member 0 is preceded by GSYNC 14.
+With ``+hold=status`` the STATUS of member 0 that reports 15 is kept on the return link, and with
+``+hold=gsync`` GSYNC 14 is kept on the link into node 0. ``dom_pwr_on[0]`` then falls for at
+least 80 cycles. The request behind the GSYNC and 14 more group writes to member 0 are offered
+while it is off, so they fail without a send and take group ``seq`` 15 and 0 to 13. After power
+returns, two writes to member 0 are offered. With ``+hold=status`` the first GSYNC to member 0 after
+that is discarded on the link into node 0, so only its resend can count the member. The kept
+packet is released ``+release`` cycles after the fall (360 by default), and one more write to
+member 0 follows once every request has completed. The checks are listed below.
+
+.. list-table:: Old group packet checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Pass condition
+   * - Quiet time
+     - The first GSYNC after the fall carries ``seq`` 14 and mask {0} and leaves the host no
+       earlier than ``response_timeout`` cycles after the fall.
+   * - Old acknowledgement
+     - A STATUS of member 0 reporting 15 reaches the host after the release and before that
+       GSYNC leaves.
+   * - Delivery
+     - The 15 writes offered while member 0 is off complete with ``link_error`` and are applied
+       nowhere. Every other write completes with ``RESP_OK`` and is applied word by word exactly
+       once, in request order, by each member of its mask and by no other endpoint.
+   * - Resend
+     - With ``+hold=status`` exactly one GSYNC is discarded and GSYNC 14 is sent again.
+   * - Pulses and idle
+     - No undeliverable, group link error, power failure or destination link error pulse, and
+       ``host_sched_group_idle`` high at the end.
+
+The tests are listed below. Each run took under a second.
+
+.. list-table:: Old group packet tests
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Held packet and release
+     - Measured
+   * - ``ring_g2_status_1``
+     - STATUS reporting 15, 361 cycles after the fall
+     - GSYNC 14 404 cycles after the fall, sent twice
+   * - ``ring_g2_status_2``
+     - STATUS reporting 15, 121 cycles after the fall
+     - GSYNC 14 404 cycles after the fall, sent twice
+   * - ``ring_g2_gsync_1``
+     - GSYNC 14, 361 cycles after the fall
+     - GSYNC 14 404 cycles after the fall, sent once
+   * - ``ring_g2_gsync_2``
+     - GSYNC 14, 121 cycles after the fall
+     - GSYNC 14 404 cycles after the fall, sent once
+
+A hold longer than the response timeout is outside what the specification assumes of the ring,
+and the case then fails as G-2 describes. This was run by hand, not listed, to show that the
+checks see the fault. Released 501 cycles after the fall, after the first new GSYNC was
+discarded, the old STATUS counted member 0, GSYNC 14 retired without a resend, and the two writes
+behind it were dropped by the endpoint, which had no GSYNC since its reset, and failed with
+``link_error`` after the attempt limit. Released 601 cycles after the fall, after the two writes
+were applied, the old GSYNC set member 0 back to expecting 15, and the last write failed the same
+way.
+
 Domain Cluster Testbench
 ========================
 
@@ -2622,6 +2699,12 @@ adds the checks listed below to those of every top-level test (`Top-Level Tests`
        from its end), the host-to-node 0 load of the group is at most a third of that of the same
        four sessions run one per domain, and the node 3 to host load with the group stays under
        the bound of the architecture.
+   * - Start skew
+     - For every GO, taken from its first send on the host link, the first shift cycles
+       (``dom_clk_en`` with ``dom_scan_en``) of the members isolated at that send lie within
+       three cycles of each other (interface specification, Group Context). Every such member of
+       a LOGIC group must shift, and every LOGIC group of two or more members must be checked. A
+       GO that is sent again reaches some members late, so its skew is reported and not checked.
 
 The collar models take the session kind from the START seen on the host link. In group sessions
 the kind is taken from the START that the probe sees applied at each member.
@@ -2698,6 +2781,13 @@ host's first sends on the host link by opcode, address and occurrence in its pro
 response by opcode and source node on the return link. A STATUS is lost by forcing every word of
 it to zero in front of the host. The driving register must not see the force. A group header
 whose ``seq`` lies behind the one after the newest sent is counted as a resend.
+
+The start skew check of `Group Checks`_ also runs in these tests, among the members that shift
+after a GO that was sent once. A member that leaves the group or loses power before its first
+shift is not counted. On this revision every such GO gave a skew of 1 to 3 cycles except in
+``top_group_error_status_lost``, where the GO waited in the insertion FIFOs of nodes 1 and 2 and
+the skew was 8 cycles (Known Issues). The GOs that ``top_group_error_crc_go`` corrupts were
+sent again and gave 3 to 22 cycles, reported only.
 
 .. list-table:: Group session error tests
    :header-rows: 1
@@ -2844,9 +2934,12 @@ eight-core machine shared with other jobs.
        isolation acknowledged after 3, 41, 12 and 77 cycles (target 0)
      - 0 over 48 patterns per member at S = 0 and at S = 2
      - ``top_group_load_s0``, ``top_group_load_s2``
-   * - Cycles between the first shift of the first and the last member
-     - 3 at S = 0 and at S = 2
-     - ``top_group_load_s0``, ``top_group_load_s2``
+   * - Cycles between the first shift of the first and the last member after one GO (bound
+       3), measured again with the start skew check
+     - 1 for members 1 and 2 and for members 0 and 1, 3 for members 0 to 3 and for members 0,
+       1 and 3
+     - ``top_group_two``, ``top_group_beside``, ``top_group_three``, ``top_group_four``,
+       ``top_group_load_s0``, ``top_group_load_s2``
    * - Host-to-node 0 load, group against the same four sessions one per domain (target at most
        a third), S = 0
      - 20.8% against 82.5%, ratio 0.252
@@ -2886,8 +2979,9 @@ Group Limits
 * The separate sessions of the load comparison run after the group in the same program, and their
   START writes are spread by the setup of each domain, so the comparison uses the steady state of
   each phase only.
-* The start skew of the members is reported and not checked, because the specification gives no
-  figure for it.
+* The start skew is checked for a GO sent once. A GO sent again reaches some members after a
+  NACK and a resend, so its skew is only reported. A MEMORY group session has no shift cycle, so
+  its start is not checked.
 
 Protocol Model Check
 ====================
@@ -3068,8 +3162,9 @@ Model Cases
 Each finding is a case of the ring testbench, run in ``make test``, or of the top-level
 testbench. The cases are listed below. The G-2 case at the top level is not a test of its own.
 ``top_group_error_power_loss`` cuts a group with a power loss and runs the next group on the
-returned member, and ``ring_host_group_g2_1`` holds the old GSYNC back, which the ring of
-``jlb_top`` cannot do.
+returned member. ``ring_host_group_g2_1`` holds the old GSYNC back in a behavioral node, and the
+``ring_g2_*`` tests hold the old STATUS or GSYNC on a link of the ring of RTL nodes and endpoint
+links, which the ring of ``jlb_top`` cannot do.
 
 .. list-table:: Ring tests from the model
    :header-rows: 1
@@ -3121,6 +3216,16 @@ returned member, and ``ring_host_group_g2_1`` holds the old GSYNC back, which th
      - No GSYNC and no SYNC to domain 0 leaves the host earlier than ``response_timeout``
        cycles after ``dom_pwr_on[0]`` fell. Every group write that completes without
        ``link_error`` was applied once by each member of its mask.
+   * - G-2, ``ring_g2_status_1``, ``ring_g2_status_2``, ``ring_g2_gsync_1``,
+       ``ring_g2_gsync_2``
+     - GSYNC 14 to member 0 after member 1 alone moved the space. Its STATUS reporting 15, or
+       the GSYNC itself, is held on a link while ``dom_pwr_on[0]`` is low. Fifteen writes to
+       member 0 fail without a send, so the next GSYNC is 14 again, and it is lost once in the
+       STATUS case. The held packet is released 361 or 121 cycles after the fall, within the
+       400-cycle timeout (`Old Group Packet on the Ring`_).
+     - GSYNC 14 leaves no earlier than ``response_timeout`` cycles after the fall, the old
+       acknowledgement reaches the host before it and is not counted, and the three later
+       writes are applied once by member 0 and complete with ``RESP_OK``.
    * - G-2, top level, ``top_group_error_power_loss``
      - Group {0,1} with a one-cycle power loss of domain 0 just after START, then group {2,3},
        then group {0,1} again
@@ -5376,9 +5481,10 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
   were found in the group space only, and the destination halves of their fixes rest on the same
   argument.
-* ``ring_host_group_g2_1`` holds the old GSYNC back in its behavioral endpoint, because the
-  ring of ``jlb_top`` cannot keep a packet for the response timeout, so G-2 is shown against
-  the ring host with behavioral nodes only.
+* G-2 is shown on the ring of RTL nodes and endpoint links by ``ring_g2_*``, whose link stage
+  holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
+  behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top
+  level shows only the power loss that starts the case (``top_group_error_power_loss``).
 * The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps on a path
   from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
   layout estimate is +11 ps, and in ``jlb_top``, where the path starts at a scheduler flop,
@@ -5393,5 +5499,10 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   covers the capture cycles only.
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
-* The start skew of the members of a group is measured (3 cycles in ``top_group_load_s0`` and
-  ``top_group_load_s2``) and not checked, because the specification gives no bound for it.
+* ``top_group_error_status_lost`` fails its start skew check. Its GO reaches members 2 and 3 two
+  and five cycles late, because it waits in the insertion FIFOs of nodes 1 and 2 behind STATUS
+  packets of members 0 and 1, so the members' first shift cycles lie 8 cycles apart against the
+  bound of three. The node rules let an insertion delay a passing packet, so the bound
+  cannot hold when a node between the members inserts as GO passes.
+* The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
+  again is only reported, and MEMORY group sessions have no shift cycle to check.

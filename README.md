@@ -283,9 +283,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
   were found in the group space only, and the destination halves of their fixes rest on the same
   argument.
-- `ring_host_group_g2_1` holds the old GSYNC back in its behavioral endpoint, because the
-  ring of `jlb_top` cannot keep a packet for the response timeout, so G-2 is shown against
-  the ring host with behavioral nodes only.
+- G-2 is shown on the ring of RTL nodes and endpoint links by `ring_g2_*`, whose link stage
+  holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
+  behavioral nodes by `ring_host_group_g2_1`. The ring of `jlb_top` has no such stage, so the top
+  level shows only the power loss that starts the case (`top_group_error_power_loss`).
 - The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps on a path
   from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
   layout estimate is +11 ps, and in `jlb_top`, where the path starts at a scheduler flop,
@@ -300,5 +301,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   covers the capture cycles only.
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
-- The start skew of the members of a group is measured (3 cycles in `top_group_load_s0` and
-  `top_group_load_s2`) and not checked, because the specification gives no bound for it.
+- `top_group_error_status_lost` fails its start skew check. Its GO reaches members 2 and 3 two
+  and five cycles late, because it waits in the insertion FIFOs of nodes 1 and 2 behind STATUS
+  packets of members 0 and 1, so the members' first shift cycles lie 8 cycles apart against the
+  bound of three. The node rules let an insertion delay a passing packet, so the bound
+  cannot hold when a node between the members inserts as GO passes.
+- The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
+  again is only reported, and MEMORY group sessions have no shift cycle to check.
