@@ -1247,7 +1247,7 @@ member 0 follows once every request has completed. The checks are listed below.
      - No undeliverable, group link error, power failure or destination link error pulse, and
        ``host_sched_group_idle`` high at the end.
 
-The tests are listed below. Each run took under a second.
+The tests are listed below. Each run took under two seconds in the simulator.
 
 .. list-table:: Old group packet tests
    :header-rows: 1
