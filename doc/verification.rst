@@ -1278,6 +1278,12 @@ behind it were dropped by the endpoint, which had no GSYNC since its reset, and 
 were applied, the old GSYNC set member 0 back to expecting 15, and the last write failed the same
 way.
 
+With these tests and the start skew check of `Group Checks`_, the ring list (91 tests) and the 26
+``top_group_*`` tests were run, two at a time. Every test passed except
+``top_group_error_status_lost``, which fails the new skew check (Known Issues). ``tb_ring_g2``
+was also built and run in Verilator. The rest of ``make test``, lint, coverage, the mutants and
+the proofs were not run for this change.
+
 Domain Cluster Testbench
 ========================
 
