@@ -4587,6 +4587,10 @@ The cases below meet in the group stream.
    * - A member's ENDED and a group refill in the same cycle
      - The member leaves at once, and the refill is sent to the mask without it. A refill
        already sent to it is discarded by the member flag rule.
+   * - A completion with ``link_error`` or an error code on a member's own channel and a group
+       request in the same cycle
+     - The member leaves at once through its own abort path, and the request is sent to the
+       mask without it. This holds for START and GO as for a refill.
    * - A member's power loss and a group completion in the same cycle
      - The group session takes the abort path with ERROR for every member without a verdict.
    * - An abort and the GO condition in the same cycle

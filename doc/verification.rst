@@ -76,7 +76,7 @@ the digest unchanged reuses the cases instead of generating them again. A lock k
 from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
-not counted. That list holds one test on this revision, named under `Known Issues`_.
+not counted. That list is empty on this revision.
 
 Reference Model
 ===============
@@ -543,7 +543,7 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
        before the group START leaves the group context. The START and every later group request
        name the remaining member alone, the member that left reports ERROR, the other passes,
        and the domain of the member that left is back in IDLE or ENDED 200 cycles after the
-       program. Known to fail.
+       program.
    * - ``sched_group_leave_lead``
      - The lowest member, whose queues serve the group, ends after two patterns. The other
        members still apply every entry, the tables are read once, and the lowest member's
@@ -5401,7 +5401,3 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   queues serve the group, even when that member has left the group early.
 * The start skew of the members of a group is measured (3 cycles in ``top_group_load_s0`` and
   ``top_group_load_s2``) and not checked, because the specification gives no bound for it.
-* ``sched_group_leave_at_start`` fails. The group context drops a member from its mask two
-  cycles after the member's own context takes the abort path, so a START formed in the cycle
-  after the member left still names it. In the test the member's abort line has already fallen
-  when the START arrives, and its endpoint waits in WAIT_GO with the domain isolated.

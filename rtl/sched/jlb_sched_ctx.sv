@@ -261,7 +261,6 @@ module jlb_sched_ctx
   assign golden_credit     = (goldens_in_buffer < UsedW'(GoldenBufDepth));
   assign poll_due          = (status_timer_q >= regs_ctx_status_timeout) && !poll_outstanding_q;
   assign status_trusted    = started_q || start_cpl;
-  assign ctx_group_member       = member_q && session_active;
   assign ctx_group_go_ready     = go_ready_q;
   assign ctx_group_seeds_used   = seeds_used_q;
   assign ctx_group_goldens_used = goldens_used_q;
@@ -649,6 +648,11 @@ module jlb_sched_ctx
                          ((goldens_sent_q >= UsedW'(GoldenBufDepth)) || goldens_all_sent);
   assign settle_done = !pkt_active_q && !ctx_host_req_valid && (cpl_count_q == '0) && bursts_idle;
   assign finish_done = (fd_state_q == FD_IDLE) && (!fail_pending || prog_ctx_abort);
+
+  // A member drops out of the group in the cycle its ENDED or own channel
+  // error arrives, so the group context forms no request naming it from then
+  // on. A power loss is left out because the group context fails on it.
+  assign ctx_group_member = member_q && session_active && !ended_seen && !cpl_bad;
 
   // A repair entry that fails its check, or a session stopped before the entry
   // was checked, ends with nothing sent, so it needs no abort line

@@ -87,10 +87,12 @@ module jlb_sched_group
   logic            [NumDomains-1:0] members_q;
   logic            [NumDomains-1:0] left_q;
   logic            [NumDomains-1:0] in_group;
+  logic            [NumDomains-1:0] members_leaving;
   logic            [   DomIdxW-1:0] lead_q;
   logic                             session_active;
 
   assign in_group = members_q & ~left_q;
+  assign members_leaving = in_group & ~ctx_group_member;
   assign session_active = (state_q == GRP_CFG) || (state_q == GRP_MASK) ||
                           (state_q == GRP_PRELOAD) || (state_q == GRP_START) ||
                           (state_q == GRP_GO) || (state_q == GRP_RUN);
@@ -269,9 +271,11 @@ module jlb_sched_group
   always_comb begin
     pkt_start      = 1'b0;
     pkt_start_kind = PKT_CFG;
-    // An abort or a group error in the cycle of the GO condition wins
-    if (req_load && !pkt_active_q && cpl_not_full && (in_group != '0) && !prog_group_abort &&
-        !group_error) begin
+    // An abort or a group error in the cycle of the GO condition wins. No
+    // request is formed in the cycle a member leaves, because in_group still
+    // names it then, so the request follows a cycle later without it.
+    if (req_load && !pkt_active_q && cpl_not_full && (in_group != '0) &&
+        (members_leaving == '0) && !prog_group_abort && !group_error) begin
       unique case (state_q)
         GRP_CFG: begin
           pkt_start      = 1'b1;

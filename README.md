@@ -107,8 +107,8 @@ targets run side by side on the cores that `nproc` reports: coverage, the proofs
 cores), the tests, lint and the design read start at once, and the mutants start when the tests
 have ended. Each target's log is shown when it has ended. The generated test inputs are shared
 by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
-listed in `dv/known_failing.txt` run and are reported but not counted (one test on this
-revision, named under Known issues).
+listed in `dv/known_failing.txt` run and are reported but not counted (none on this
+revision).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
 each step.
 
@@ -303,7 +303,3 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   queues serve the group, even when that member has left the group early.
 - The start skew of the members of a group is measured (3 cycles in `top_group_load_s0` and
   `top_group_load_s2`) and not checked, because the specification gives no bound for it.
-- `sched_group_leave_at_start` fails. The group context drops a member from its mask two
-  cycles after the member's own context takes the abort path, so a START formed in the cycle
-  after the member left still names it. In the test the member's abort line has already fallen
-  when the START arrives, and its endpoint waits in WAIT_GO with the domain isolated.
