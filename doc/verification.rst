@@ -538,12 +538,17 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
        between. Every later refill goes to the remaining member alone, which applies all 10
        seeds and goldens and passes, no group request fails, and the abort line of the member
        that left is low at the end.
-   * - ``sched_group_leave_at_start``
+   * - ``sched_group_leave_at_start``, ``sched_group_leave_with_start``
      - In a group of two, the status poll of one member fails with ``link_error`` in the cycle
-       before the group START leaves the group context. The START and every later group request
-       name the remaining member alone, the member that left reports ERROR, the other passes,
-       and the domain of the member that left is back in IDLE or ENDED 200 cycles after the
-       program.
+       before the group START leaves the group context, or in the cycle it would leave. The
+       START and every later group request name the remaining member alone, the member that
+       left reports ERROR, the other passes, and the domain of the member that left is back in
+       IDLE or ENDED 200 cycles after the program.
+   * - ``sched_group_ended_refill``
+     - In a group of two, one member's tagged ENDED with ERROR arrives in the cycle a refill
+       would be formed. That refill and every later group request go to the remaining member
+       alone, which applies all 10 seeds and goldens and passes, and the member that ended
+       reports ERROR.
    * - ``sched_group_leave_lead``
      - The lowest member, whose queues serve the group, ends after two patterns. The other
        members still apply every entry, the tables are read once, and the lowest member's
@@ -2800,6 +2805,15 @@ whose ``seq`` lies behind the one after the newest sent is counted as a resend.
      - ``HS_TIMEOUT`` 4 (64 cycles), the isolation acknowledge of domain 1 delayed 400 cycles.
        Group {0,1,2}, P = 12, R = 1, then the same descriptor alone on domains 0 and 2
      - Members 0 and 2 PASS as the model and as their sessions alone, member 1 ERROR and back
+       in function
+   * - ``top_group_leave_before_start``
+     - A member that leaves through its own abort path in the cycle before the group START is
+       formed gets no START, and the program ends.
+     - The case of ``top_group_g3_two_members`` with ``STATUS_TIMEOUT`` 8. The group START is
+       held until the first status poll completion of member 1 has arrived and been held back.
+       That completion is given to member 1's context with ``link_error`` one cycle before the
+       hold is released.
+     - Member 0 PASS as the model and as its session alone, member 1 ERROR, both domains back
        in function
    * - ``top_group_br4_over_budget``
      - BR-4, weight times members over ``BUDGET``

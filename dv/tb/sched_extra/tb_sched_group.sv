@@ -1341,10 +1341,12 @@ module tb_sched_group;
 
 
   // A member leaves through its own abort path (a link error on its own
-  // channel) in the cycle before the group START is formed. The START is
-  // formed after the member left, so it must not name it.
+  // channel) in the cycle before the group START is formed, or in the cycle
+  // the START would be formed. The START is formed after the member left, so
+  // it must not name it.
   int unsigned leave_cycle;
   bit          leave_armed;
+  bit          leave_with_start;
   int          leave_domain;
 
   // The START leaves the group context in the first cycle of state START
@@ -1357,9 +1359,14 @@ module tb_sched_group;
                            (int'(u_dut.g_ctx[2].u_ctx.state_d) inside {1, 2}) ||
                            (int'(u_dut.g_ctx[3].u_ctx.state_d) inside {1, 2});
 
+  logic leave_now;
+
+  assign leave_now = leave_with_start ?
+                     (int'(u_dut.u_group.state_q) == 4 && u_dut.u_group.pkt_start) :
+                     (int'(u_dut.u_group.state_d) == 4 && !start_hold_next);
+
   always @(negedge clk) begin
-    if (leave_armed && int'(u_dut.u_group.state_d) == 4 && !start_hold_next &&
-        cpl_queue[leave_domain].size() != 0) begin
+    if (leave_armed && leave_now && cpl_queue[leave_domain].size() != 0) begin
       chan_cpl_t cpl;
       cpl = cpl_queue[leave_domain].pop_front();
       void'(cpl_due[leave_domain].pop_front());
@@ -1372,11 +1379,12 @@ module tb_sched_group;
     end
   end
 
-  task automatic test_leave_at_start();
+  task automatic test_leave_at_start(input bit same_cycle);
     logic [3:0] members;
     int         start_index;
     members = 4'b0110;
     leave_domain = 2;
+    leave_with_start = same_cycle;
     cfg.status_timeout = 16'd20;
     hold_cpl[leave_domain] = 1'b1;
     leave_armed = 1'b1;
@@ -1385,7 +1393,7 @@ module tb_sched_group;
     start_program();
     wait_program(1);
     if (leave_armed) begin
-      fail("the own-channel error was not injected before the group START");
+      fail("the own-channel error was not injected at the group START");
       return;
     end
     start_index = -1;
@@ -1411,6 +1419,62 @@ module tb_sched_group;
       fail($sformatf("member %0d left in state %0d", leave_domain, ep_state[leave_domain]));
   endtask
 
+  // A member's tagged ENDED arrives in the cycle a refill would be formed
+  // (group state RUN, code 6). That refill and every later request leave the
+  // member out, and the remaining member gets every entry and passes.
+  bit          ended_armed;
+  int unsigned ended_cycle;
+  int          ended_next;
+
+  always @(negedge clk) begin
+    if (ended_armed && int'(u_dut.u_group.state_q) == 6 && u_dut.u_group.pkt_start) begin
+      // a beat shown now is the last one of an earlier request
+      ended_next = requests[GroupChannel].size() + int'(group_host_req_valid);
+      ep_verdict[leave_domain] = VERDICT_ERROR;
+      enter(leave_domain, SESS_ENDED);
+      host_sched_status_valid[leave_domain] = 1'b1;
+      host_sched_status[leave_domain] = ep_word(leave_domain);
+      ended_armed = 1'b0;
+      ended_cycle = cycle;
+    end
+  end
+
+  task automatic test_ended_refill();
+    logic [3:0] members;
+    members = 4'b0110;
+    leave_domain = 2;
+    put_logic_desc(0, 0, members, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    while (ep_seeds_used[leave_domain] < 3 && results.size() == 0) @(posedge clk);
+    ended_armed = 1'b1;
+    wait_program(1);
+    if (ended_armed) begin
+      fail("ENDED was not given in the cycle of a refill");
+      return;
+    end
+    if (requests[GroupChannel].size() <= ended_next) fail("no refill after the member left");
+    for (int k = ended_next; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.dst != 4'b0010)
+        fail($sformatf(
+             "request %0d formed from the ENDED of member %0d (cycle %0d) on: dst 0x%0h",
+             k,
+             leave_domain,
+             ended_cycle,
+             requests[GroupChannel][k].cmd.dst
+             ));
+    end
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[leave_domain] = VERDICT_ERROR;
+      expect_members(members, expected, "member ending at a refill");
+    end
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    expect_tables(1, 0, 10, 10, "remaining member");
+    if (overflows[1] != 0) fail("overflow at the remaining member");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1431,8 +1495,12 @@ module tb_sched_group;
     group_fail_code = RESP_OK;
     group_link_errors = 0;
     leave_armed = 1'b0;
+    leave_with_start = 1'b0;
     leave_cycle = 0;
     leave_domain = 0;
+    ended_armed = 1'b0;
+    ended_cycle = 0;
+    ended_next = 0;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1500,7 +1568,9 @@ module tb_sched_group;
       "budget_wait":       test_budget_wait();
       "leave_lead":        test_leave_lead();
       "fail_drain":        test_fail_drain();
-      "leave_at_start":    test_leave_at_start();
+      "leave_at_start":    test_leave_at_start(1'b0);
+      "leave_with_start":  test_leave_at_start(1'b1);
+      "ended_refill":      test_ended_refill();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 

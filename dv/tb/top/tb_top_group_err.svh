@@ -577,12 +577,137 @@ task automatic group_abort_at_start();
 endtask
 
 // ==========================================================================
+// Own channel error before the group START
+// ==========================================================================
+
+// +group_leave_start=D holds the group START, as a session context in its
+// setup step would, until the first completion on member D's own channel has
+// come and been held back. The completion is then given with link_error one
+// cycle before the hold is released, so the member leaves through its own
+// abort path in the cycle before the START is formed. STATUS_TIMEOUT is
+// shortened so that a status poll is out during the group setup. The group
+// context's state START is code 4.
+localparam int unsigned GroupLeaveStatusTimeout = 8;
+
+bit          group_leave_armed;
+bit          group_leave_held;
+bit          group_leave_given;
+bit          group_leave_forced;
+bit          group_leave_hold_forced;
+int unsigned group_leave_domain;
+logic        group_leave_valid;
+chan_cpl_t   group_leave_cpl;
+
+task automatic group_leave_setup();
+  if ($value$plusargs("group_leave_start=%d", group_leave_domain)) begin
+    group_leave_armed = 1'b1;
+    u_device.u_apb.write(RegStatusTimeout, GroupLeaveStatusTimeout);
+  end
+endtask
+
+// Netlist runs have no scheduler internals, and the check at the end then fails
+`ifndef JLB_GATE_LEVEL
+task automatic group_leave_force();
+  case (group_leave_domain)
+    0: begin
+      force u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl_valid = group_leave_valid;
+      force u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl = group_leave_cpl;
+    end
+    1: begin
+      force u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl_valid = group_leave_valid;
+      force u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl = group_leave_cpl;
+    end
+    2: begin
+      force u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl_valid = group_leave_valid;
+      force u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl = group_leave_cpl;
+    end
+    default: begin
+      force u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl_valid = group_leave_valid;
+      force u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl = group_leave_cpl;
+    end
+  endcase
+  group_leave_forced = 1'b1;
+endtask
+
+task automatic group_leave_release();
+  case (group_leave_domain)
+    0: begin
+      release u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl_valid;
+      release u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl;
+    end
+    1: begin
+      release u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl_valid;
+      release u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl;
+    end
+    2: begin
+      release u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl_valid;
+      release u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl;
+    end
+    default: begin
+      release u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl_valid;
+      release u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl;
+    end
+  endcase
+  group_leave_forced = 1'b0;
+endtask
+
+function automatic bit group_leave_cpl_valid();
+  case (group_leave_domain)
+    0: return u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl_valid;
+    1: return u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl_valid;
+    2: return u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl_valid;
+    default: return u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl_valid;
+  endcase
+endfunction
+
+function automatic chan_cpl_t group_leave_cpl_now();
+  case (group_leave_domain)
+    0: return u_device.u_dut.u_sched.g_ctx[0].u_ctx.host_ctx_cpl;
+    1: return u_device.u_dut.u_sched.g_ctx[1].u_ctx.host_ctx_cpl;
+    2: return u_device.u_dut.u_sched.g_ctx[2].u_ctx.host_ctx_cpl;
+    default: return u_device.u_dut.u_sched.g_ctx[3].u_ctx.host_ctx_cpl;
+  endcase
+endfunction
+
+always @(negedge clk) begin
+  if (group_leave_forced) group_leave_release();
+  if (group_leave_given && group_leave_hold_forced) begin
+    release u_device.u_dut.u_sched.u_group.sched_group_start_hold;
+    group_leave_hold_forced = 1'b0;
+    $display("group: START hold released at cycle %0d", cycle);
+  end
+  if (group_leave_armed && por_n && rst_n) begin
+    if (!group_leave_hold_forced && !group_leave_given) begin
+      force u_device.u_dut.u_sched.u_group.sched_group_start_hold = 1'b1;
+      group_leave_hold_forced = 1'b1;
+    end
+    if (!group_leave_held && group_leave_cpl_valid()) begin
+      group_leave_cpl   = group_leave_cpl_now();
+      group_leave_valid = 1'b0;
+      group_leave_held  = 1'b1;
+      group_leave_force();
+      $display("group: completion of member %0d held at cycle %0d", group_leave_domain, cycle);
+    end else if (group_leave_held && int'(u_device.u_dut.u_sched.u_group.state_q) == 4) begin
+      group_leave_cpl.link_error = 1'b1;
+      group_leave_valid = 1'b1;
+      group_leave_armed = 1'b0;
+      group_leave_given = 1'b1;
+      group_leave_force();
+      $display("group: completion of member %0d given with link_error at cycle %0d",
+               group_leave_domain, cycle);
+    end
+  end
+end
+`endif
+
+// ==========================================================================
 // Flows
 // ==========================================================================
 
 task automatic group_setup();
   program_registers();
   if (group_resp_timeout != 0) u_device.u_apb.write(RegRespTimeout, group_resp_timeout);
+  group_leave_setup();
   group_drop_until = 0;
 endtask
 
@@ -793,6 +918,7 @@ task automatic group_err_finish();
   if (group_err_kind == GroupErrAbortStart && group_option[0] != GroupStartSent &&
       group_start_resends == 0)
     fail("the group START was never resent");
+  if (group_leave_armed) fail("the own channel error was not given before the group START");
   u_device.u_apb.read(RegGroupStatus, data);
   if (data[0]) fail($sformatf("GROUP_STATUS 0x%08h at the end, group context active", data));
   $display("MEASURE group_first_sends=%0d resends=%0d gsyncs=%0d flips=%0d dropped=%0d %s",
