@@ -107,8 +107,8 @@ targets run side by side on the cores that `nproc` reports: coverage, the proofs
 cores), the tests, lint and the design read start at once, and the mutants start when the tests
 have ended. Each target's log is shown when it has ended. The generated test inputs are shared
 by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
-listed in `dv/known_failing.txt` run and are reported but not counted (one test on this
-revision, named under Known issues).
+listed in `dv/known_failing.txt` run and are reported but not counted (none on this
+revision).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
 each step.
 
@@ -302,10 +302,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   covers the capture cycles only.
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
-- `sched_group_leave_at_start` fails. The group context drops a member from its mask two
-  cycles after the member's own context takes the abort path, so a START formed in the cycle
-  after the member left still names it. In the test the member's abort line has already fallen
-  when the START arrives, and its endpoint waits in WAIT_GO with the domain isolated.
 - `top_group_error_status_lost` fails its start skew check. Its GO reaches members 2 and 3 two
   and five cycles late, because it waits in the insertion FIFOs of nodes 1 and 2 behind STATUS
   packets of members 0 and 1, so the members' first shift cycles lie 8 cycles apart against the
