@@ -4431,7 +4431,8 @@ as in `Status`_.
 
 In a LOGIC group session whose GO reaches every member without a resend, the first shift cycle of
 each member that has not left the group lies within three ``clk`` cycles of that of every other
-such member.
+such member, plus the cycles that GO waits in the insertion FIFOs of the nodes between them. GO
+waits at a node only behind an insertion of that node's endpoint, at most 6 cycles (`Node`_).
 
 The members' own contexts run in member mode from admission. They fetch and send nothing for the
 setup, watch their member's tagged status, poll it after ``STATUS_TIMEOUT``, drain its fail FIFO

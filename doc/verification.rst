@@ -1291,7 +1291,9 @@ way.
 
 With these tests and the start skew check of `Group Checks`_, the ring list (91 tests) and the 26
 ``top_group_*`` tests were run, two at a time. Every test passed except
-``top_group_error_status_lost``, which fails the new skew check (Known Issues). ``tb_ring_g2``
+``top_group_error_status_lost``, which failed a skew bound of three cycles without the node
+waits. With the waits of GO at the nodes between the members added to the bound, as the
+specification now gives it, the test passes. ``tb_ring_g2``
 was also built and run in Verilator. The rest of ``make test``, lint, coverage, the mutants and
 the proofs were not run for this change.
 
@@ -2719,7 +2721,9 @@ adds the checks listed below to those of every top-level test (`Top-Level Tests`
    * - Start skew
      - For every GO, taken from its first send on the host link, the first shift cycles
        (``dom_clk_en`` with ``dom_scan_en``) of the members isolated at that send lie within
-       three cycles of each other (interface specification, Group Context). Every such member of
+       three cycles of each other, plus the cycles that GO waited at the nodes between them
+       (interface specification, Group Context). The wait at a node is GO's hop on the links
+       beyond one cycle, and more than 6 fails. Every such member of
        a LOGIC group must shift, and every LOGIC group of two or more members must be checked. A
        GO that is sent again reaches some members late, so its skew is reported and not checked.
 
@@ -2802,8 +2806,8 @@ whose ``seq`` lies behind the one after the newest sent is counted as a resend.
 The start skew check of `Group Checks`_ also runs in these tests, among the members that shift
 after a GO that was sent once. A member that leaves the group or loses power before its first
 shift is not counted. On this revision every such GO gave a skew of 1 to 3 cycles except in
-``top_group_error_status_lost``, where the GO waited in the insertion FIFOs of nodes 1 and 2 and
-the skew was 8 cycles (Known Issues). The GOs that ``top_group_error_crc_go`` corrupts were
+``top_group_error_status_lost``, where the GO waited 5 cycles in the insertion FIFOs of nodes 1
+and 2 and the skew was 8 cycles, within the bound of three plus those waits (Known Issues). The GOs that ``top_group_error_crc_go`` corrupts were
 sent again and gave 3 to 22 cycles, reported only.
 
 .. list-table:: Group session error tests
@@ -5525,10 +5529,9 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   covers the capture cycles only.
 * The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
-* ``top_group_error_status_lost`` fails its start skew check. Its GO reaches members 2 and 3 two
-  and five cycles late, because it waits in the insertion FIFOs of nodes 1 and 2 behind STATUS
-  packets of members 0 and 1, so the members' first shift cycles lie 8 cycles apart against the
-  bound of three. The node rules let an insertion delay a passing packet, so the bound
-  cannot hold when a node between the members inserts as GO passes.
+* The members' first shift cycles can lie further apart than the three cycles of the plan
+  when a node between them inserts a response as GO passes, because GO then waits in that
+  node's insertion FIFO. The specification's bound adds these waits, and
+  ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.

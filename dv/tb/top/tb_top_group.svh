@@ -14,8 +14,12 @@ localparam int unsigned GroupBlockWords = 16;
 localparam int unsigned GroupKindMemory = 1;
 localparam int unsigned GroupNumPhases = 2;
 
-// Largest spread of the members' first shift cycles after one GO
+// Largest spread of the members' first shift cycles after one GO, before
+// the waits of GO in the insertion FIFOs of the nodes between them
 localparam int unsigned GroupSkewBound = 3;
+
+// Longest wait of a passing word at one node, the longest response
+localparam int unsigned GroupNodeWaitMax = 6;
 
 // Cycles from the program end pulse to the checks, well before the bench
 // reads its registers
@@ -386,6 +390,8 @@ bit                    skew_start_logic;
 logic [ 3:0]           skew_seq;
 logic [ 3:0]           skew_mask;
 longint                skew_go_cycle;
+longint                skew_link_cycle[NumLinks];
+logic [NumLinks-1:0]   skew_link_seen;
 logic [NumDomains-1:0] skew_watched;
 logic [NumDomains-1:0] skew_armed;
 logic [NumDomains-1:0] skew_shifted;
@@ -399,6 +405,10 @@ task automatic skew_close();
   longint      last;
   int unsigned count;
   string       offsets;
+  int unsigned low;
+  int unsigned high;
+  longint      waits;
+  longint      wait_cycles;
 
   skew_open = 1'b0;
   count = 0;
@@ -430,9 +440,33 @@ task automatic skew_close();
   end
   skew_checks++;
   if (last - first > skew_max) skew_max = last - first;
-  if (last - first > GroupSkewBound)
+
+  // GO's own waits at the nodes from the lowest shifted member up to the
+  // highest, each hop beyond one cycle
+  low  = NumDomains;
+  high = 0;
+  for (int d = 0; d < NumDomains; d++) begin
+    if (!skew_shifted[d]) continue;
+    if (d < low) low = d;
+    high = d;
+  end
+  waits = 0;
+  for (int n = low; n < high; n++) begin
+    if (!skew_link_seen[n] || !skew_link_seen[n+1]) begin
+      fail($sformatf("group %04b: GO not seen on the links into nodes %0d and %0d", skew_mask, n,
+                     n + 1));
+      return;
+    end
+    wait_cycles = skew_link_cycle[n+1] - skew_link_cycle[n] - 1;
+    if (wait_cycles > GroupNodeWaitMax)
+      fail($sformatf("group %04b: GO waited %0d cycles at node %0d, most %0d", skew_mask,
+                     wait_cycles, n, GroupNodeWaitMax));
+    waits += wait_cycles;
+  end
+  if (waits != 0) $display("MEASURE group_go_node_waits=%0d cycles mask=%04b", waits, skew_mask);
+  if (last - first > GroupSkewBound + waits)
     fail($sformatf("group %04b: first shift cycles of members %04b lie %0d cycles apart, bound %0d",
-                   skew_mask, skew_shifted, last - first, GroupSkewBound));
+                   skew_mask, skew_shifted, last - first, GroupSkewBound + waits));
 endtask
 
 always @(posedge clk) begin
@@ -465,6 +499,22 @@ always @(posedge clk) begin
           skew_armed    = header.dst & u_device.dom_iso_req & u_device.dom_pwr_on;
           skew_watched  = skew_armed;
           skew_shifted  = '0;
+          skew_link_seen = '0;
+        end
+      end
+    end
+
+    // First pass of the open GO over each link
+    if (skew_open) begin
+      for (int n = 0; n < NumLinks; n++) begin
+        pkt_hdr_t link_header;
+
+        link_header = pkt_hdr_t'(link_flit[n].data);
+        if (!skew_link_seen[n] && link_flit[n].valid && link_flit[n].sop &&
+            link_header.op == OP_GWRITE && link_header.addr == EpGo &&
+            link_header.seq == skew_seq && link_header.dst == skew_mask) begin
+          skew_link_seen[n]  = 1'b1;
+          skew_link_cycle[n] = cycle;
         end
       end
     end

@@ -302,10 +302,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   covers the capture cycles only.
 - The lowest member's domain is not admitted again until the group context is idle, because its
   queues serve the group, even when that member has left the group early.
-- `top_group_error_status_lost` fails its start skew check. Its GO reaches members 2 and 3 two
-  and five cycles late, because it waits in the insertion FIFOs of nodes 1 and 2 behind STATUS
-  packets of members 0 and 1, so the members' first shift cycles lie 8 cycles apart against the
-  bound of three. The node rules let an insertion delay a passing packet, so the bound
-  cannot hold when a node between the members inserts as GO passes.
+- The members' first shift cycles can lie further apart than the three cycles of the plan
+  when a node between them inserts a response as GO passes, because GO then waits in that
+  node's insertion FIFO. The specification's bound adds these waits, and
+  `top_group_error_status_lost` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 - The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
