@@ -1,3 +1,4 @@
++incdir+dv/tb/sched_extra
 -f rtl/sched/sched.f
 -f rtl/chk/sched_chk.f
 dv/tb/sched_extra/tb_regs.sv

@@ -13,233 +13,22 @@ module tb_sched_group;
   // Settings
   // ==========================================================================
 
-  localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned CplLatency = 6;
   localparam int unsigned StatusLatency = 3;
   localparam int unsigned AbortCycles = 5;
+  localparam int unsigned ReadGap = 0;
   localparam logic [31:0] ProgramBase = 32'h0002_0000;
   localparam logic [31:0] SeedBase = 32'h0004_0000;
   localparam logic [31:0] GoldenBase = 32'h0006_0000;
   localparam logic [31:0] MaskBase = 32'h0008_0000;
   localparam int unsigned GroupChannel = NumDomains;
 
-  // ==========================================================================
-  // Clock, reset and DUT
-  // ==========================================================================
+  `include "tb_sched_harness.svh"
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        axi_arvalid;
-  logic                                        axi_arready;
-  logic            [    AxiIdW-1:0]            axi_arid;
-  logic            [  AxiAddrW-1:0]            axi_araddr;
-  logic            [           7:0]            axi_arlen;
-  logic            [           2:0]            axi_arsize;
-  logic            [           1:0]            axi_arburst;
-  logic                                        axi_arlock;
-  logic            [           3:0]            axi_arcache;
-  logic            [           2:0]            axi_arprot;
-  logic            [           3:0]            axi_arqos;
-  logic                                        axi_rvalid;
-  logic                                        axi_rready;
-  logic            [  AxiDataW-1:0]            axi_rdata;
-  logic            [           1:0]            axi_rresp;
-  logic                                        axi_rlast;
-  logic            [NumDomains-1:0]            chan_host_req_valid;
-  logic            [NumDomains-1:0]            chan_host_req_last;
-  logic            [NumDomains-1:0][RingW-1:0] chan_host_req_data;
-  logic            [NumDomains-1:0]            host_chan_cpl_valid;
-  chan_cpl_t       [NumDomains-1:0]            host_chan_cpl;
-  logic            [NumDomains-1:0]            host_sched_status_valid;
-  status_word_t    [NumDomains-1:0]            host_sched_status;
-  logic            [NumDomains-1:0]            host_sched_idle;
-  logic                                        group_host_req_valid;
-  logic                                        group_host_req_last;
-  logic            [     RingW-1:0]            group_host_req_data;
-  logic                                        host_group_cpl_valid;
-  chan_cpl_t                                   host_group_cpl;
-  logic                                        host_sched_group_idle;
-  logic            [NumDomains-1:0]            sched_ep_abort;
-  logic            [NumDomains-1:0]            ep_sched_idle;
-  logic            [NumDomains-1:0]            dom_pwr_on;
-  logic            [NumDomains-1:0]            dom_repair_done;
-  logic                                        abort_req;
-  sched_cfg_t                                  cfg;
-  logic                                        sw_start_p;
-  logic                                        sw_abort_p;
-  logic                                        prog_end_p;
-  prog_result_e                                prog_result;
-  logic                                        verdict_p;
-  logic            [   DomIdxW-1:0]            verdict_domain;
-  verdict_e                                    verdict;
-  group_status_t                               group_status;
-  logic                                        fail_valid_p;
-  fail_log_entry_t                             fail_entry;
-  logic                                        fc_event_valid;
-  logic            [   DomIdxW-1:0]            fc_event_domain;
-  logic            [           2:0]            fc_event_verdict;
-
-  initial clk = 1'b0;
-  always #1.111ns clk = !clk;
-
-  jlb_sched u_dut (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .por_n                       (rst_n),
-      .axi_arvalid                 (axi_arvalid),
-      .axi_arready                 (axi_arready),
-      .axi_arid                    (axi_arid),
-      .axi_araddr                  (axi_araddr),
-      .axi_arlen                   (axi_arlen),
-      .axi_arsize                  (axi_arsize),
-      .axi_arburst                 (axi_arburst),
-      .axi_arlock                  (axi_arlock),
-      .axi_arcache                 (axi_arcache),
-      .axi_arprot                  (axi_arprot),
-      .axi_arqos                   (axi_arqos),
-      .axi_rvalid                  (axi_rvalid),
-      .axi_rready                  (axi_rready),
-      .axi_rid                     ('0),
-      .axi_rdata                   (axi_rdata),
-      .axi_rresp                   (axi_rresp),
-      .axi_rlast                   (axi_rlast),
-      .chan_host_req_valid         (chan_host_req_valid),
-      .chan_host_req_last          (chan_host_req_last),
-      .chan_host_req_data          (chan_host_req_data),
-      .host_chan_req_ready         ('1),
-      .host_chan_cpl_valid         (host_chan_cpl_valid),
-      .host_chan_cpl               (host_chan_cpl),
-      .host_sched_status_valid     (host_sched_status_valid),
-      .host_sched_status           (host_sched_status),
-      .host_sched_idle             (host_sched_idle),
-      .group_host_req_valid        (group_host_req_valid),
-      .group_host_req_last         (group_host_req_last),
-      .group_host_req_data         (group_host_req_data),
-      .host_group_req_ready        (1'b1),
-      .host_group_cpl_valid        (host_group_cpl_valid),
-      .host_group_cpl              (host_group_cpl),
-      .host_sched_group_idle       (host_sched_group_idle),
-      .sched_ep_abort              (sched_ep_abort),
-      .ep_sched_idle               (ep_sched_idle),
-      .dom_pwr_on                  (dom_pwr_on),
-      .dom_repair_done             (dom_repair_done),
-      .fuse_shadow_valid           (1'b1),
-      .key_on                      (1'b0),
-      .key_off                     (1'b0),
-      .abort_req                   (abort_req),
-      .auth_sched_relock_p         (1'b0),
-      .regs_sched_cfg              (cfg),
-      .regs_sched_sw_start_p       (sw_start_p),
-      .regs_sched_sw_abort_p       (sw_abort_p),
-      .sched_regs_state            (),
-      .sched_regs_start_refused_p  (),
-      .sched_regs_overrun_p        (),
-      .sched_regs_prog_end_p       (prog_end_p),
-      .sched_regs_prog_result      (prog_result),
-      .sched_regs_prog_alarm_p     (),
-      .sched_regs_verdict_p        (verdict_p),
-      .sched_regs_verdict_domain   (verdict_domain),
-      .sched_regs_verdict          (verdict),
-      .sched_regs_fail_valid_p     (fail_valid_p),
-      .sched_regs_fail             (fail_entry),
-      .sched_regs_axi_error_p      (),
-      .sched_regs_axi_stray_p      (),
-      .regs_sched_repair_req_p     ('0),
-      .sched_regs_repair_pending   (),
-      .sched_regs_repair_p         (),
-      .sched_regs_repair_domain    (),
-      .sched_regs_repair_verdict   (),
-      .sched_regs_mem_flags_p      (),
-      .sched_regs_mem_flags_domain (),
-      .sched_regs_mem_flags        (),
-      .sched_regs_mem_flags_clear_p(),
-      .sched_regs_power_return_p   (),
-      .sched_regs_group_status     (group_status),
-      .fc_event_valid              (fc_event_valid),
-      .fc_event_domain             (fc_event_domain),
-      .fc_event_verdict            (fc_event_verdict)
-  );
-
-  // ==========================================================================
-  // Errors and watchdog
-  // ==========================================================================
-
-  int unsigned cycle;
-  int unsigned errors;
-  string       first_error;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog");
-      $fatal(1, "watchdog expired");
-    end
-  end
-
-  task automatic fail(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, reason);
-  endtask
-
-  // ==========================================================================
-  // Memory
-  // ==========================================================================
-
-  logic        [63:0] mem_words[logic [31:0]];
-  bit                 mem_error[logic [31:0]];
-  int unsigned        mem_reads[logic [31:0]];
-
-  typedef struct {
-    logic [31:0] addr;
-    int          beats;
-  } burst_t;
-
-  burst_t bursts[$];
-
-  function automatic logic [63:0] mem_read(input logic [31:0] addr);
-    return mem_words.exists(addr) ? mem_words[addr] : 64'h0;
-  endfunction
-
-  assign axi_arready = 1'b1;
-
-  always @(posedge clk) begin
-    if (rst_n && axi_arvalid && axi_arready) begin
-      burst_t burst;
-      burst.addr  = axi_araddr;
-      burst.beats = int'(axi_arlen) + 1;
-      bursts.push_back(burst);
-      for (int b = 0; b < burst.beats; b++) begin
-        logic [31:0] addr;
-        addr = axi_araddr + 32'(8 * b);
-        mem_reads[addr] = mem_reads.exists(addr) ? mem_reads[addr] + 1 : 1;
-      end
-    end
-  end
-
-  int unsigned beat_index;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      axi_rvalid <= 1'b0;
-      beat_index <= 0;
-    end else if (axi_rvalid && axi_rready) begin
-      axi_rvalid <= 1'b0;
-      if (axi_rlast) begin
-        void'(bursts.pop_front());
-        beat_index <= 0;
-      end else begin
-        beat_index <= beat_index + 1;
-      end
-    end else if (bursts.size() != 0 && !axi_rvalid) begin
-      logic [31:0] addr;
-      addr = bursts[0].addr + 32'(8 * beat_index);
-      axi_rvalid <= 1'b1;
-      axi_rdata  <= mem_read(addr);
-      axi_rresp  <= mem_error.exists(addr) ? 2'b10 : 2'b00;
-      axi_rlast  <= (beat_index == bursts[0].beats - 1);
-    end
-  end
+  // Fuse shadow valid, no key-on trigger or repair request
+  assign fuse_shadow_valid = 1'b1;
+  assign key_on = 1'b0;
+  assign repair_req_p = '0;
 
   // ==========================================================================
   // Endpoint models
@@ -642,28 +431,8 @@ module tb_sched_group;
   // Reports
   // ==========================================================================
 
-  typedef struct {
-    int       domain;
-    verdict_e verdict;
-  } report_t;
-
-  report_t         events  [$];
-  prog_result_e    results [$];
-  fail_log_entry_t fail_log[$];
-
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (fc_event_valid) begin
-        report_t report;
-        report.domain  = int'(fc_event_domain);
-        report.verdict = verdict_e'(fc_event_verdict);
-        events.push_back(report);
-        if (!verdict_p || verdict_domain != fc_event_domain || verdict != fc_event_verdict)
-          fail("register verdict report differs from the fault collector event");
-      end
-      if (prog_end_p) results.push_back(prog_result);
-      if (fail_valid_p) fail_log.push_back(fail_entry);
-    end
+    if (rst_n) take_reports();
   end
 
   // ==========================================================================
@@ -735,23 +504,6 @@ module tb_sched_group;
   // ==========================================================================
   // Checks
   // ==========================================================================
-
-  task automatic expect_event(input int index, input int d, input verdict_e expected,
-                              input string what);
-    if (events.size() <= index) begin
-      fail($sformatf("%s: %0d events", what, events.size()));
-    end else if (events[index].domain != d || events[index].verdict != expected) begin
-      fail($sformatf(
-           "%s: event %0d domain %0d verdict %0d, expected domain %0d verdict %0d",
-           what,
-           index,
-           events[index].domain,
-           events[index].verdict,
-           d,
-           expected
-           ));
-    end
-  endtask
 
   function automatic int count_events(input int d, input verdict_e expected);
     int count;
@@ -892,13 +644,8 @@ module tb_sched_group;
     end
   endtask
 
-  task automatic wait_cycles(input int n);
-    repeat (n) @(posedge clk);
-  endtask
-
   task automatic start_program();
-    @(negedge clk);
-    while (cycle < release_cycle + 2) @(negedge clk);
+    wait_register_ready();
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
@@ -1341,8 +1088,7 @@ module tb_sched_group;
   // Sequence
   // ==========================================================================
 
-  string       test_name;
-  int unsigned release_cycle;
+  string test_name;
 
   initial begin
     cycle = 0;
@@ -1394,11 +1140,7 @@ module tb_sched_group;
       dom_repair_done = 4'b0111;
     end
 
-    #1ps;
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    release_cycle = cycle;
+    apply_reset();
     reset_records();
 
     case (test_name)
@@ -1425,10 +1167,7 @@ module tb_sched_group;
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
-    wait_cycles(20);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    finish_test();
   end
 
 endmodule
