@@ -1,3 +1,4 @@
++incdir+dv/tb/ring
 -f rtl/snet/snet.f
 rtl/ep/jlb_ep_link.sv
 rtl/chk/jlb_snet_host_chk.sv

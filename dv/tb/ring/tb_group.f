@@ -1,3 +1,4 @@
++incdir+dv/tb/ring
 rtl/common/jlb_pkg.sv
 rtl/snet/jlb_snet_node.sv
 rtl/ep/jlb_ep_link.sv

@@ -1,3 +1,4 @@
++incdir+dv/tb/ring
 -f rtl/snet/snet.f
 rtl/chk/jlb_snet_host_chk.sv
 dv/tb/ring/tb_ring_pkg.sv

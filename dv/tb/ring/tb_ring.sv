@@ -22,150 +22,37 @@ module tb_ring;
   localparam int DecideSlack = 8;  // cycles from a request trailer to its decision, at most
   localparam int ClaimLimit = 40;  // cycles from a request trailer to its register read, at most
 
+  `include "tb_ring_clock.svh"
+
   // ===========================================================================
-  // Clock and reset
+  // Reset
   // ===========================================================================
 
-  logic   clk;
   logic   rst_async_n;
   logic   rst_hold_n;
-  logic   rst_n;
   bit     release_req;
   bit     in_reset;
   int     reset_count;
-  longint cycle;
   longint max_cycles;
 
   assign rst_n = rst_async_n & rst_hold_n;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
   // ===========================================================================
-  // Design signals
+  // Host, nodes, endpoint links and register models
   // ===========================================================================
 
-  host_cfg_t                                 host_cfg;
-  host_cfg_t                                 regs_host_cfg;
-  logic                                      inject_armed;
-  logic                                      host_regs_inject_done_p;
-  logic                                      host_regs_undeliverable_p;
-  logic         [ NumDomains-1:0]            host_regs_link_error_p;
-  logic         [ NumDomains-1:0]            host_regs_power_fail_p;
-  logic         [ NumDomains-1:0]            dom_pwr_on;
-  logic         [ NumDomains-1:0]            dom_pwr_on_q;
-  logic         [NumChannels-1:0]            chan_host_req_valid;
-  logic         [NumChannels-1:0]            chan_host_req_last;
-  logic         [NumChannels-1:0][RingW-1:0] chan_host_req_data;
-  logic         [NumChannels-1:0]            host_chan_req_ready;
-  logic         [NumChannels-1:0]            host_chan_cpl_valid;
-  chan_cpl_t    [NumChannels-1:0]            host_chan_cpl;
-  logic         [ NumDomains-1:0]            host_sched_status_valid;
-  status_word_t [ NumDomains-1:0]            host_sched_status;
-  logic         [ NumDomains-1:0]            host_sched_idle;
-  logic                                      host_sched_group_idle;
-  logic                                      host_regs_group_link_error_p;
+  logic [NumDomains-1:0] dom_pwr_on_q;
+  logic                  inject_armed;
 
-  ring_flit_t                                link_raw                  [  NumLinks];
-  ring_flit_t                                link_out                  [  NumLinks];
-  // Set by the tests and cleared by the cycle process after a one-shot fault
-  /* verilator lint_off MULTIDRIVEN */
-  fault_cfg_t                                fault_cfg                 [  NumLinks];
-  /* verilator lint_on MULTIDRIVEN */
-  logic         [   NumLinks-1:0]            fault_hit_p;
-
-  ring_flit_t                                node_ep_rx_flit           [NumDomains];
-  ring_flit_t                                ep_node_tx_flit           [NumDomains];
-  logic         [ NumDomains-1:0]            node_ep_tx_ready;
-  logic         [ NumDomains-1:0]            ep_rst_n;
-  logic         [ NumDomains-1:0]            link_ep_wr_valid;
-  logic         [ NumDomains-1:0]            link_ep_wr_last;
-  logic         [ NumDomains-1:0]            link_ep_wr_group;
-  logic         [   RegAddrW-1:0]            link_ep_wr_addr           [NumDomains];
-  logic         [      RingW-1:0]            link_ep_wr_data           [NumDomains];
-  resp_code_e                                ep_link_wr_code           [NumDomains];
-  logic         [ NumDomains-1:0]            link_ep_rd_valid;
-  logic         [   RegAddrW-1:0]            link_ep_rd_addr           [NumDomains];
-  logic         [            2:0]            link_ep_rd_len            [NumDomains];
-  logic         [ MaxReadLen-1:0][RingW-1:0] ep_link_rd_data           [NumDomains];
-  resp_code_e                                ep_link_rd_code           [NumDomains];
-  status_word_t                              ep_link_status            [NumDomains];
-  logic         [ NumDomains-1:0]            ep_link_status_req_p;
-  int                                        status_period;
+  `include "tb_ring_host.svh"
+  `include "tb_ring_nodes.svh"
 
   always_comb begin
     regs_host_cfg = host_cfg;
     regs_host_cfg.inject_arm = inject_armed;
   end
 
-  // ===========================================================================
-  // Host, nodes, endpoint links and register models
-  // ===========================================================================
-
-  jlb_snet_host u_host (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_host_cfg            (regs_host_cfg),
-      .host_regs_inject_done_p  (host_regs_inject_done_p),
-      .host_regs_undeliverable_p(host_regs_undeliverable_p),
-      .host_regs_link_error_p   (host_regs_link_error_p),
-      .host_regs_power_fail_p   (host_regs_power_fail_p),
-      .host_regs_group_link_error_p(host_regs_group_link_error_p),
-      .dom_pwr_on               (dom_pwr_on),
-      .chan_host_req_valid      (chan_host_req_valid),
-      .chan_host_req_last       (chan_host_req_last),
-      .chan_host_req_data       (chan_host_req_data),
-      .host_chan_req_ready      (host_chan_req_ready),
-      .host_chan_cpl_valid      (host_chan_cpl_valid),
-      .host_chan_cpl            (host_chan_cpl),
-      .host_sched_status_valid  (host_sched_status_valid),
-      .host_sched_status        (host_sched_status),
-      .host_sched_idle          (host_sched_idle),
-      .host_sched_group_idle    (host_sched_group_idle),
-      .host_ring_flit           (link_raw[0]),
-      .ring_host_flit           (link_out[ReturnLink])
-  );
-
-  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
-    assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
-
-    jlb_snet_node #(
-        .NodeId(NodeW'(d))
-    ) u_node (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .dom_pwr_on      (dom_pwr_on[d]),
-        .ring_in_flit    (link_out[d]),
-        .ring_out_flit   (link_raw[d+1]),
-        .node_ep_rx_flit (node_ep_rx_flit[d]),
-        .ep_node_tx_flit (ep_node_tx_flit[d]),
-        .node_ep_tx_ready(node_ep_tx_ready[d])
-    );
-
-    jlb_ep_link u_link (
-        .clk                 (clk),
-        .rst_n               (ep_rst_n[d]),
-        .ep_id               (NodeW'(d)),
-        .node_ep_rx_flit     (node_ep_rx_flit[d]),
-        .ep_node_tx_flit     (ep_node_tx_flit[d]),
-        .node_ep_tx_ready    (node_ep_tx_ready[d]),
-        .link_ep_wr_valid    (link_ep_wr_valid[d]),
-        .link_ep_wr_last     (link_ep_wr_last[d]),
-        .link_ep_wr_group    (link_ep_wr_group[d]),
-        .link_ep_wr_addr     (link_ep_wr_addr[d]),
-        .link_ep_wr_data     (link_ep_wr_data[d]),
-        .ep_link_wr_code     (ep_link_wr_code[d]),
-        .link_ep_rd_valid    (link_ep_rd_valid[d]),
-        .link_ep_rd_addr     (link_ep_rd_addr[d]),
-        .link_ep_rd_len      (link_ep_rd_len[d]),
-        .ep_link_rd_data     (ep_link_rd_data[d]),
-        .ep_link_rd_code     (ep_link_rd_code[d]),
-        .ep_link_status      (ep_link_status[d]),
-        .ep_link_status_req_p(ep_link_status_req_p[d])
-    );
-
+  for (genvar d = 0; d < NumDomains; d++) begin : g_regs
     tb_ring_regs #(
         .DomainId(d)
     ) u_regs (
@@ -183,17 +70,6 @@ module tb_ring;
         .ep_link_status      (ep_link_status[d]),
         .ep_link_status_req_p(ep_link_status_req_p[d]),
         .status_period       (status_period)
-    );
-  end
-
-  for (genvar k = 0; k < NumLinks; k++) begin : g_link
-    tb_ring_fault u_fault (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .fault_cfg  (fault_cfg[k]),
-        .in_flit    (link_raw[k]),
-        .out_flit   (link_out[k]),
-        .fault_hit_p(fault_hit_p[k])
     );
   end
 

@@ -18,88 +18,17 @@ module tb_ring_group;
   localparam int ResponseBound = 200;  // cycles from a request trailer to its response
   localparam int QuietCycles = 300;  // cycles without a response that show none was sent
 
-  // ===========================================================================
-  // Clock and reset
-  // ===========================================================================
-
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  longint max_cycles;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  `include "tb_ring_clock.svh"
 
   // ===========================================================================
   // Ring, nodes, endpoint links and register models
   // ===========================================================================
 
-  logic         [NumDomains-1:0]            dom_pwr_on;
-  ring_flit_t                               link_raw             [  NumLinks];
-  ring_flit_t                               link_out             [  NumLinks];
-  fault_cfg_t                               fault_cfg            [  NumLinks];
-  logic         [  NumLinks-1:0]            fault_hit_p;
+  logic [NumDomains-1:0] refused_q;
 
-  ring_flit_t                               node_ep_rx_flit      [NumDomains];
-  ring_flit_t                               ep_node_tx_flit      [NumDomains];
-  logic         [NumDomains-1:0]            node_ep_tx_ready;
-  logic         [NumDomains-1:0]            ep_rst_n;
-  logic         [NumDomains-1:0]            link_ep_wr_valid;
-  logic         [NumDomains-1:0]            link_ep_wr_last;
-  logic         [NumDomains-1:0]            link_ep_wr_group;
-  logic         [  RegAddrW-1:0]            link_ep_wr_addr      [NumDomains];
-  logic         [     RingW-1:0]            link_ep_wr_data      [NumDomains];
-  resp_code_e                               ep_link_wr_code      [NumDomains];
-  logic         [NumDomains-1:0]            link_ep_rd_valid;
-  logic         [  RegAddrW-1:0]            link_ep_rd_addr      [NumDomains];
-  logic         [           2:0]            link_ep_rd_len       [NumDomains];
-  logic         [MaxReadLen-1:0][RingW-1:0] ep_link_rd_data      [NumDomains];
-  resp_code_e                               ep_link_rd_code      [NumDomains];
-  status_word_t                             ep_link_status       [NumDomains];
-  logic         [NumDomains-1:0]            ep_link_status_req_p;
-  logic         [NumDomains-1:0]            refused_q;
-  int                                       status_period;
+  `include "tb_ring_nodes.svh"
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
-    assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
-
-    jlb_snet_node #(
-        .NodeId(NodeW'(d))
-    ) u_node (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .dom_pwr_on      (dom_pwr_on[d]),
-        .ring_in_flit    (link_out[d]),
-        .ring_out_flit   (link_raw[d+1]),
-        .node_ep_rx_flit (node_ep_rx_flit[d]),
-        .ep_node_tx_flit (ep_node_tx_flit[d]),
-        .node_ep_tx_ready(node_ep_tx_ready[d])
-    );
-
-    jlb_ep_link u_link (
-        .clk                 (clk),
-        .rst_n               (ep_rst_n[d]),
-        .ep_id               (NodeW'(d)),
-        .node_ep_rx_flit     (node_ep_rx_flit[d]),
-        .ep_node_tx_flit     (ep_node_tx_flit[d]),
-        .node_ep_tx_ready    (node_ep_tx_ready[d]),
-        .link_ep_wr_valid    (link_ep_wr_valid[d]),
-        .link_ep_wr_last     (link_ep_wr_last[d]),
-        .link_ep_wr_group    (link_ep_wr_group[d]),
-        .link_ep_wr_addr     (link_ep_wr_addr[d]),
-        .link_ep_wr_data     (link_ep_wr_data[d]),
-        .ep_link_wr_code     (ep_link_wr_code[d]),
-        .link_ep_rd_valid    (link_ep_rd_valid[d]),
-        .link_ep_rd_addr     (link_ep_rd_addr[d]),
-        .link_ep_rd_len      (link_ep_rd_len[d]),
-        .ep_link_rd_data     (ep_link_rd_data[d]),
-        .ep_link_rd_code     (ep_link_rd_code[d]),
-        .ep_link_status      (ep_link_status[d]),
-        .ep_link_status_req_p(ep_link_status_req_p[d])
-    );
-
+  for (genvar d = 0; d < NumDomains; d++) begin : g_model
     // Writes at or above RefusedBase are refused, everything else is taken
     always @(posedge clk) begin
       int wait_left;
@@ -134,17 +63,6 @@ module tb_ring_group;
       ep_link_status[d].tag = TagW'(d);
       ep_link_status[d].in_function = 1'b1;
     end
-  end
-
-  for (genvar k = 0; k < NumLinks; k++) begin : g_link
-    tb_ring_fault u_fault (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .fault_cfg  (fault_cfg[k]),
-        .in_flit    (link_raw[k]),
-        .out_flit   (link_out[k]),
-        .fault_hit_p(fault_hit_p[k])
-    );
   end
 
   // ===========================================================================
@@ -550,7 +468,8 @@ module tb_ring_group;
 
   assign link_raw[0] = host_flit;
 
-  int tx_left;
+  int     tx_left;
+  longint max_cycles;
 
   always @(negedge clk) begin
     cycle++;

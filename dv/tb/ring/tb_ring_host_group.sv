@@ -16,39 +16,11 @@ module tb_ring_host_group;
   localparam int RefuseBase = 'h700;
   localparam int Unicast = 0;
 
+  `include "tb_ring_clock.svh"
+
   // ===========================================================================
-  // Clock, reset and design signals
+  // Host, group nodes and link faults
   // ===========================================================================
-
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  host_cfg_t                                 host_cfg;
-  logic                                      host_regs_inject_done_p;
-  logic                                      host_regs_undeliverable_p;
-  logic         [ NumDomains-1:0]            host_regs_link_error_p;
-  logic         [ NumDomains-1:0]            host_regs_power_fail_p;
-  logic                                      host_regs_group_link_error_p;
-  logic         [ NumDomains-1:0]            dom_pwr_on;
-  logic         [NumChannels-1:0]            chan_host_req_valid;
-  logic         [NumChannels-1:0]            chan_host_req_last;
-  logic         [NumChannels-1:0][RingW-1:0] chan_host_req_data;
-  logic         [NumChannels-1:0]            host_chan_req_ready;
-  logic         [NumChannels-1:0]            host_chan_cpl_valid;
-  chan_cpl_t    [NumChannels-1:0]            host_chan_cpl;
-  logic         [ NumDomains-1:0]            host_sched_status_valid;
-  status_word_t [ NumDomains-1:0]            host_sched_status;
-  logic         [ NumDomains-1:0]            host_sched_idle;
-  logic                                      host_sched_group_idle;
-  ring_flit_t                                link_raw                     [NumLinks];
-  ring_flit_t                                link_out                     [NumLinks];
-  int                                        status_period;
 
   // Faults: one-shot flips by link and op, and a random rate per link
   int                                        shot_count                   [NumLinks] [16];
@@ -57,29 +29,9 @@ module tb_ring_host_group;
   logic         [           15:0]            fault_ops;
   int                                        flips;
 
-  jlb_snet_host u_host (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .regs_host_cfg               (host_cfg),
-      .host_regs_inject_done_p     (host_regs_inject_done_p),
-      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
-      .host_regs_link_error_p      (host_regs_link_error_p),
-      .host_regs_power_fail_p      (host_regs_power_fail_p),
-      .host_regs_group_link_error_p(host_regs_group_link_error_p),
-      .dom_pwr_on                  (dom_pwr_on),
-      .chan_host_req_valid         (chan_host_req_valid),
-      .chan_host_req_last          (chan_host_req_last),
-      .chan_host_req_data          (chan_host_req_data),
-      .host_chan_req_ready         (host_chan_req_ready),
-      .host_chan_cpl_valid         (host_chan_cpl_valid),
-      .host_chan_cpl               (host_chan_cpl),
-      .host_sched_status_valid     (host_sched_status_valid),
-      .host_sched_status           (host_sched_status),
-      .host_sched_idle             (host_sched_idle),
-      .host_sched_group_idle       (host_sched_group_idle),
-      .host_ring_flit              (link_raw[0]),
-      .ring_host_flit              (link_out[ReturnLink])
-  );
+  `include "tb_ring_host.svh"
+
+  assign regs_host_cfg = host_cfg;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_node
     tb_group_node #(
