@@ -126,6 +126,9 @@ module tb_sched_group;
   endtask
 
   // One write word at a register address
+  bit          ep_refused;
+  int unsigned refused_starts[NumDomains];
+
   task automatic ep_write(input int d, input logic [10:0] addr, input logic [31:0] data,
                           input bit group);
     if (group && !ep_member_flag[d] && (addr == EpSeedPush || addr == EpGoldenPush)) return;
@@ -170,7 +173,11 @@ module tb_sched_group;
       EpCtrl: begin
         ep_ctrl_t ctrl;
         ctrl = ep_ctrl_t'(data);
-        if (ctrl.start && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
+        // A START under the abort line is refused and never isolates
+        if (ctrl.start && sched_ep_abort[d]) begin
+          ep_refused = 1'b1;
+          refused_starts[d]++;
+        end else if (ctrl.start && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
           ep_tag[d] = ctrl.tag;
           ep_group[d] = group;
           ep_seeds_used[d] = 0;
@@ -299,12 +306,19 @@ module tb_sched_group;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
-      host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d];
+      host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d] &&
+                           !chan_host_req_valid[d];
       for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
       if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
+
+      // A group command offered and not yet taken counts for its members
+      if (group_host_req_valid && !open_valid[GroupChannel] &&
+          chan_cmd_t'(group_host_req_data).dst[d])
+        host_sched_idle[d] = 1'b0;
       ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
     end
-    host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
+    host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel] &&
+                            !group_host_req_valid;
   end
 
   function automatic logic [3:0] link_mask();
@@ -320,6 +334,7 @@ module tb_sched_group;
     cpl.op = request.cmd.op;
     cpl.code = RESP_OK;
     mask = '0;
+    ep_refused = 1'b0;
     requests[channel].push_back(request);
     if (channel == GroupChannel) begin
       mask = request.cmd.dst;
@@ -349,6 +364,7 @@ module tb_sched_group;
     end else if (request.cmd.addr == EpFailHead) begin
       cpl = fail_head(channel, cpl);
     end
+    if (ep_refused && cpl.code == RESP_OK && !cpl.link_error) cpl.code = RESP_REFUSED;
     cpl_queue[channel].push_back(cpl);
     cpl_due[channel].push_back(cycle + CplLatency);
     cpl_mask[channel].push_back(mask);
