@@ -392,3 +392,51 @@ was changed. The findings are listed below.
        R = 1, settle 0 and 2, windows of 1, with isolation acknowledgements delayed differently
        per member. Zero reseed stalls, a host-to-node 0 load of at most a third of the same
        four sessions run one per domain, and a node 3 to host load under its bound.
+
+RTL of Group Sessions
+=====================
+
+The RTL changes of group sessions and of the memory BIST follow-up were read against the
+interface specification by a reviewer who had not written them. The node, the ring host and
+its group window, the endpoint link, registers and session unit, the scheduler with its group
+context and member-mode contexts, the register block, and the live register reads of the March
+engine and the repair controller were read. The checkers, the testbenches and the parts of the
+host transmit path and the endpoint link outside the change were not. The findings are listed
+below.
+
+.. list-table:: Group RTL review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - GR-1 request names a member that left
+     - Group {1,2}. Member 2's status poll ends with ``link_error`` one cycle before the group
+       START is formed. The group context drops a member from its mask one edge after the
+       member's context leaves, so the START still names member 2. If its abort line has
+       already fallen, endpoint 2 applies the START and waits for a GO that never names it, and
+       the next descriptor on domain 2 waits for ever. Otherwise the START is refused and the
+       group ends every healthy member with ERROR.
+     - high
+     - A member leaves in the cycle its tagged ENDED or an error completion of its own channel
+       arrives, and no group request is formed in that cycle, so the next one goes to the mask
+       without it.
+     - ``sched_group_leave_at_start`` (failed before the fix), ``sched_group_leave_with_start``
+       and ``top_group_leave_before_start``: the healthy member passes with the model's verdict
+       and the program ends.
+   * - GR-2 refill names a member that ended
+     - A refill formed in the cycle the member's ENDED arrives, or the next, still names it. The
+       endpoint discards it, so the cost is ring load only.
+     - low
+     - As GR-1.
+     - ``sched_group_ended_refill``: every request after the ENDED goes to the other member
+       only.
+   * - GR-3 scheduler testbench models looser than the specification
+     - The endpoint model of ``tb_sched_group`` takes START while the abort line is high, and its
+       host idle ignores a group command that is offered and not yet taken.
+     - low
+     - The models follow the specification.
+     - The scheduler group list.
