@@ -359,21 +359,17 @@ module jlb_sched_ctx
   // Request sender
   // ==========================================================================
 
-  logic                       pkt_active_q;
-  pkt_kind_e                  pkt_kind_q;
-  logic      [BeatIndexW-1:0] pkt_beat_q;
-  logic      [BeatIndexW-1:0] pkt_payload_q;
-  logic                       req_load;
+  logic                       tx_ready;
+  logic                       pkt_active;
+  pkt_kind_e                  pkt_kind;
+  logic      [BeatIndexW-1:0] pkt_beat;
   logic                       pkt_start;
   pkt_kind_e                  pkt_start_kind;
   chan_cmd_t                  pkt_start_cmd;
   logic      [BeatIndexW-1:0] pkt_start_payload;
   logic      [     RingW-1:0] beat_data;
-  logic                       beat_last;
   logic                       push_seed_ok;
   logic                       push_golden_ok;
-
-  assign req_load = !ctx_host_req_valid || host_ctx_req_ready;
 
   // Pushes allowed in the preload and run states
   always_comb begin
@@ -418,7 +414,7 @@ module jlb_sched_ctx
   always_comb begin
     pkt_start      = 1'b0;
     pkt_start_kind = PKT_CFG;
-    if (req_load && !pkt_active_q && !cpl_full) begin
+    if (tx_ready && !cpl_full) begin
       unique case (state_q)
         CTX_CFG: begin
           pkt_start      = 1'b1;
@@ -475,8 +471,8 @@ module jlb_sched_ctx
       .DomainId(DomainId)
   ) u_pkt (
       .ctx_pkt_start_kind     (pkt_start_kind),
-      .ctx_pkt_kind           (pkt_kind_q),
-      .ctx_pkt_beat           (pkt_beat_q),
+      .ctx_pkt_kind           (pkt_kind),
+      .ctx_pkt_beat           (pkt_beat),
       .ctx_pkt_desc           (desc_q),
       .ctx_pkt_tag            (tag_q),
       .ctx_pkt_kind_session   (kind_q),
@@ -491,50 +487,25 @@ module jlb_sched_ctx
       .pkt_ctx_beat_data      (beat_data)
   );
 
-  assign beat_last = (pkt_beat_q == pkt_payload_q);
-
-  logic beat_send;
-  assign beat_send = req_load && pkt_active_q;
-
-  assign seed_pop = beat_send && (pkt_beat_q == BeatIndexW'(3)) &&
-                    ((pkt_kind_q == PKT_SEED) || (pkt_kind_q == PKT_SEED_GOLDEN));
-  assign golden_pop = beat_send && beat_last &&
-                      ((pkt_kind_q == PKT_GOLDEN) || (pkt_kind_q == PKT_SEED_GOLDEN));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_host_req_valid <= 1'b0;
-      ctx_host_req_last  <= 1'b0;
-      pkt_active_q       <= 1'b0;
-      pkt_kind_q         <= PKT_CFG;
-      pkt_beat_q         <= '0;
-      pkt_payload_q      <= '0;
-    end else if (req_load) begin
-      if (pkt_active_q) begin
-        ctx_host_req_valid <= 1'b1;
-        ctx_host_req_last  <= beat_last;
-        pkt_beat_q         <= pkt_beat_q + 1'b1;
-        if (beat_last) pkt_active_q <= 1'b0;
-      end else if (pkt_start) begin
-        ctx_host_req_valid <= 1'b1;
-        ctx_host_req_last  <= (pkt_start_payload == '0);
-        pkt_active_q       <= (pkt_start_payload != '0);
-        pkt_kind_q         <= pkt_start_kind;
-        pkt_beat_q         <= BeatIndexW'(1);
-        pkt_payload_q      <= pkt_start_payload;
-      end else begin
-        ctx_host_req_valid <= 1'b0;
-        ctx_host_req_last  <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      if (pkt_active_q) ctx_host_req_data <= beat_data;
-      else if (pkt_start) ctx_host_req_data <= pkt_start_cmd;
-    end
-  end
+  jlb_sched_beat_tx u_tx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_tx_start        (pkt_start),
+      .ctx_tx_start_kind   (pkt_start_kind),
+      .ctx_tx_start_cmd    (pkt_start_cmd),
+      .ctx_tx_start_payload(pkt_start_payload),
+      .ctx_tx_beat_data    (beat_data),
+      .tx_ctx_ready        (tx_ready),
+      .tx_ctx_active       (pkt_active),
+      .tx_ctx_kind         (pkt_kind),
+      .tx_ctx_beat         (pkt_beat),
+      .tx_ctx_seed_pop     (seed_pop),
+      .tx_ctx_golden_pop   (golden_pop),
+      .tx_host_req_valid   (ctx_host_req_valid),
+      .tx_host_req_last    (ctx_host_req_last),
+      .tx_host_req_data    (ctx_host_req_data),
+      .host_tx_req_ready   (host_ctx_req_ready)
+  );
 
   // ==========================================================================
   // Credit, status and fail drain registers
@@ -643,11 +614,11 @@ module jlb_sched_ctx
   assign session_error = cpl_bad ||
                          (fetch_ctx_beat_valid && fetch_ctx_beat.error && !member_q) ||
                          !dom_ctx_pwr_on || (member_q && group_ctx_error);
-  assign abort_done    = !pkt_active_q && !ctx_host_req_valid && (cpl_count_q == '0) &&
+  assign abort_done    = !pkt_active && !ctx_host_req_valid && (cpl_count_q == '0) &&
                          host_ctx_idle && ep_ctx_idle;
   assign preload_done  = ((seeds_sent_q >= UsedW'(SeedBufDepth)) || seeds_all_sent) &&
                          ((goldens_sent_q >= UsedW'(GoldenBufDepth)) || goldens_all_sent);
-  assign settle_done = !pkt_active_q && !ctx_host_req_valid && (cpl_count_q == '0) && bursts_idle;
+  assign settle_done = !pkt_active && !ctx_host_req_valid && (cpl_count_q == '0) && bursts_idle;
   assign finish_done = (fd_state_q == FD_IDLE) && (!fail_pending || prog_ctx_abort);
 
   // A repair entry that fails its check, or a session stopped before the entry
@@ -683,7 +654,7 @@ module jlb_sched_ctx
           end
         end
         CTX_LEN:     if (pkt_start) state_d = CTX_START;
-        CTX_PRELOAD: if (preload_done && !pkt_active_q) state_d = CTX_START;
+        CTX_PRELOAD: if (preload_done && !pkt_active) state_d = CTX_START;
         CTX_START:   if (pkt_start) state_d = CTX_RUN;
         CTX_RUN:     if (ended_seen) state_d = CTX_FINISH;
         CTX_FINISH:  if (finish_done) state_d = CTX_REPORT;

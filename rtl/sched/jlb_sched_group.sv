@@ -209,25 +209,21 @@ module jlb_sched_group
   // Request sender
   // ==========================================================================
 
-  logic                        pkt_active_q;
-  pkt_kind_e                  pkt_kind_q;
-  logic       [BeatIndexW-1:0] pkt_beat_q;
-  logic       [BeatIndexW-1:0] pkt_payload_q;
-  logic                        req_load;
-  logic                        pkt_start;
+  logic                       tx_ready;
+  logic                       pkt_active;
+  pkt_kind_e                  pkt_kind;
+  logic      [BeatIndexW-1:0] pkt_beat;
+  logic                       pkt_start;
   pkt_kind_e                  pkt_start_kind;
-  chan_cmd_t                   pkt_start_cmd;
-  logic       [BeatIndexW-1:0] pkt_start_payload;
-  logic       [     RingW-1:0] beat_data;
-  logic                        beat_last;
-  logic                        push_seed_ok;
-  logic                        push_golden_ok;
-  logic                        golden_wait;
-  logic                        seed_pop;
-  logic                        golden_pop;
-  logic                        preload_done;
-
-  assign req_load = !group_host_req_valid || host_group_req_ready;
+  chan_cmd_t                  pkt_start_cmd;
+  logic      [BeatIndexW-1:0] pkt_start_payload;
+  logic      [     RingW-1:0] beat_data;
+  logic                       push_seed_ok;
+  logic                       push_golden_ok;
+  logic                       golden_wait;
+  logic                       seed_pop;
+  logic                       golden_pop;
+  logic                       preload_done;
 
   always_comb begin
     push_seed_ok   = 1'b0;
@@ -270,8 +266,7 @@ module jlb_sched_group
     pkt_start      = 1'b0;
     pkt_start_kind = PKT_CFG;
     // An abort or a group error in the cycle of the GO condition wins
-    if (req_load && !pkt_active_q && cpl_not_full && (in_group != '0) && !prog_group_abort &&
-        !group_error) begin
+    if (tx_ready && cpl_not_full && (in_group != '0) && !prog_group_abort && !group_error) begin
       unique case (state_q)
         GRP_CFG: begin
           pkt_start      = 1'b1;
@@ -308,8 +303,8 @@ module jlb_sched_group
 
   jlb_sched_ctx_pkt u_pkt (
       .ctx_pkt_start_kind   (pkt_start_kind),
-      .ctx_pkt_kind         (pkt_kind_q),
-      .ctx_pkt_beat         (pkt_beat_q),
+      .ctx_pkt_kind         (pkt_kind),
+      .ctx_pkt_beat         (pkt_beat),
       .ctx_pkt_desc         (desc_q),
       .ctx_pkt_tag          (tag_q),
       .ctx_pkt_kind_session (memory_q ? KIND_MEMORY : KIND_LOGIC),
@@ -329,53 +324,28 @@ module jlb_sched_group
     pkt_start_cmd.dst = NodeW'(in_group);
   end
 
-  assign beat_last = (pkt_beat_q == pkt_payload_q);
+  jlb_sched_beat_tx u_tx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_tx_start        (pkt_start),
+      .ctx_tx_start_kind   (pkt_start_kind),
+      .ctx_tx_start_cmd    (pkt_start_cmd),
+      .ctx_tx_start_payload(pkt_start_payload),
+      .ctx_tx_beat_data    (beat_data),
+      .tx_ctx_ready        (tx_ready),
+      .tx_ctx_active       (pkt_active),
+      .tx_ctx_kind         (pkt_kind),
+      .tx_ctx_beat         (pkt_beat),
+      .tx_ctx_seed_pop     (seed_pop),
+      .tx_ctx_golden_pop   (golden_pop),
+      .tx_host_req_valid   (group_host_req_valid),
+      .tx_host_req_last    (group_host_req_last),
+      .tx_host_req_data    (group_host_req_data),
+      .host_tx_req_ready   (host_group_req_ready)
+  );
 
-  logic beat_send;
-  assign beat_send = req_load && pkt_active_q;
-
-  assign seed_pop = beat_send && (pkt_beat_q == BeatIndexW'(3)) &&
-                    ((pkt_kind_q == PKT_SEED) || (pkt_kind_q == PKT_SEED_GOLDEN));
-  assign golden_pop = beat_send && beat_last &&
-                      ((pkt_kind_q == PKT_GOLDEN) || (pkt_kind_q == PKT_SEED_GOLDEN));
-
-  assign group_lead_seed_pop = seed_pop;
+  assign group_lead_seed_pop   = seed_pop;
   assign group_lead_golden_pop = golden_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_host_req_valid <= 1'b0;
-      group_host_req_last  <= 1'b0;
-      pkt_active_q         <= 1'b0;
-      pkt_kind_q           <= PKT_CFG;
-      pkt_beat_q           <= '0;
-      pkt_payload_q        <= '0;
-    end else if (req_load) begin
-      if (pkt_active_q) begin
-        group_host_req_valid <= 1'b1;
-        group_host_req_last  <= beat_last;
-        pkt_beat_q           <= pkt_beat_q + 1'b1;
-        if (beat_last) pkt_active_q <= 1'b0;
-      end else if (pkt_start) begin
-        group_host_req_valid <= 1'b1;
-        group_host_req_last  <= (pkt_start_payload == '0);
-        pkt_active_q         <= (pkt_start_payload != '0);
-        pkt_kind_q           <= pkt_start_kind;
-        pkt_beat_q           <= BeatIndexW'(1);
-        pkt_payload_q        <= pkt_start_payload;
-      end else begin
-        group_host_req_valid <= 1'b0;
-        group_host_req_last  <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      if (pkt_active_q) group_host_req_data <= beat_data;
-      else if (pkt_start) group_host_req_data <= pkt_start_cmd;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,7 +366,7 @@ module jlb_sched_group
 
   logic channel_done;
 
-  assign channel_done = !pkt_active_q && !group_host_req_valid && (cpl_count_q == '0) &&
+  assign channel_done = !pkt_active && !group_host_req_valid && (cpl_count_q == '0) &&
                         host_sched_group_idle;
 
   always_comb begin
@@ -410,7 +380,7 @@ module jlb_sched_group
         GRP_IDLE:             if (admit_group_start_p) state_d = GRP_CFG;
         GRP_CFG:              if (pkt_start) state_d = GRP_MASK;
         GRP_MASK:             if (pkt_start) state_d = memory_q ? GRP_START : GRP_PRELOAD;
-        GRP_PRELOAD:          if (preload_done && !pkt_active_q) state_d = GRP_START;
+        GRP_PRELOAD:          if (preload_done && !pkt_active) state_d = GRP_START;
         GRP_START:            if (pkt_start) state_d = GRP_GO;
         GRP_GO:               if (pkt_start) state_d = GRP_RUN;
         GRP_RUN:              ;
