@@ -364,6 +364,44 @@ command beat through the header word into the builder's CRC. A version that took
 fall out of the header check moved that ideal path to -20.2 ps, although the path itself was
 not changed, so it was not kept.
 
+The session contexts and the group context of the scheduler send their request beats through
+one module, ``jlb_sched_beat_tx``, in place of a copy of the beat registers in each.
+``jlb_sched`` was synthesized with ``make synth SYNTH_ONLY=jlb_sched`` on two threads, on the
+RTL just before this change and on the RTL with it. Both runs are given in the table below, and
+the other rows were not run again.
+
+.. list-table:: Scheduler with one request beat sender (make synth SYNTH_ONLY=jlb_sched)
+   :header-rows: 1
+   :widths: 18 18 14 12 12 13 13
+
+   * - Top
+     - RTL
+     - Cells
+     - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+   * - ``jlb_sched``
+     - Sender in each context
+     - 58,564
+     - 12,757
+     - 8,587.4
+     - +34
+     - +137.6
+   * - ``jlb_sched``
+     - One sender module
+     - 58,507
+     - 12,757
+     - 8,586.5
+     - +67
+     - +161.8
+
+The flop count is unchanged, because the same registers were moved. In both runs the worst path
+by the estimate and the worst with ideal clocks lie in the repair image CRC of a context's table
+fetch, which the change did not touch, so the difference in slack is the spread of synthesis and
+not a gain of the sender. No register of the sender is among the 200 worst endpoints of either
+run.
+
 Reset Structure
 ===============
 
