@@ -2099,8 +2099,9 @@ the following blocks:
   its ``jlb_sched_ctx_pkt`` forms the request beats;
 * ``jlb_sched_group`` is the group context of `Broadcast to Identical Domains`_ and drives the
   group channel;
-* ``jlb_sched_pair`` holds a seed push back for its golden (`Credits`_), once in every session
-  context and once in the group context.
+* ``jlb_sched_pair`` holds a seed push back for its golden (`Credits`_), and
+  ``jlb_sched_beat_tx`` holds the beats of one request and hands them to the channel one per
+  cycle, each once in every session context and once in the group context.
 
 The read port flops (ARVALID, ARADDR, ARLEN and RREADY) and the count of outstanding read beats
 are reset by ``por_n`` alone. Every other register takes the controller reset through the

@@ -5006,11 +5006,20 @@ found by matching the file before and after the change. For M04 this matters, be
 occurs in several reset branches and the run mutates the one nearest the given number. Every row
 of the table held its old text at its line before the runs below.
 
+Row M44 left the table when the beat registers of the group context moved into the request
+beat sender (``jlb_sched_beat_tx``), which the session contexts share, because its line was gone.
+Rows M49 to M52 were then added by a fourth draw with ``--since`` over the scheduler lines
+changed by that move and by the rule that a member leaves the group in the cycle its ENDED or an
+error completion of its own channel arrives. Two control and two data lines were drawn, with
+the same seed and operators as before, and the four rows were committed before any of them was
+run. The same changes moved M29 to line 541 of ``jlb_sched_ctx.sv`` and M41 to line 96 of
+``jlb_sched_group.sv``, each found by its old text.
+
 Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 46
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 49
 rows), ``MUTANT_JOBS`` of them at a time (the number of cores by default), against
 the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
 the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
@@ -5045,7 +5054,7 @@ Survivors
 ---------
 
 Six rows outside the scheduler survived their first run, and so did M46 and M48 of the third
-draw. Each was resolved from the specification, as listed below.
+draw and M50 and M52 of the fourth. Each was resolved from the specification, as listed below.
 The new checks take their expected values from the specification, never from the RTL.
 
 .. list-table:: Resolution of the survivors
@@ -5113,6 +5122,19 @@ The new checks take their expected values from the specification, never from the
      - The cluster benches bind no checkers, so ``cluster_group_reset_1`` cannot see the flag.
        The group ring bench binds the endpoint link checker, whose rule that the group flag is
        high only with a write word fails at the first edge after reset.
+   * - M50
+     - A session context leaves PRELOAD only while a packet is being sent, so a context whose
+       preload ends between packets waits there for ever.
+     - Killed by ``top_keyoff_one``
+     - The row was first drawn with ``sched_memory_program``, whose MEMORY sessions skip
+       PRELOAD, and survived it. ``top_keyoff_one`` runs LOGIC sessions and ends at its cycle
+       limit with the program still busy.
+   * - M52
+     - The request last flag of the beat sender is set in the cycles with no request valid.
+     - Waived
+     - The flag is read only with request valid, and the ring host takes the length from the
+       command word and leaves the flag unread, so no port can change. Argued from the RTL,
+       not proved. With M08 this makes the two waivers that the table allows.
 
 Equivalence Proofs
 ------------------
@@ -5238,7 +5260,7 @@ the register block are killed by the register block tests of `Register Block`_. 
        starts a session before its golden entries arrive, so the same case runs on seed 35 as
        ``top_short_preload_2``, which does.
    * - M29
-     - ``jlb_sched_ctx.sv`` fail drain flag, admission branch (line 619)
+     - ``jlb_sched_ctx.sv`` fail drain flag, admission branch (line 541)
      - ``top_sw_start``
      - Killed, a fail drain READ to a domain whose sessions pass. The line was drawn on the
        ``rst_n`` branch, which holds the same text, and there the fault is equivalent at the
@@ -5300,6 +5322,10 @@ The runs recorded for the table are listed below.
        wall-clock limit.
    * - ``make mutants`` over all 46 rows of release 1.2, in a ``bash .ci/run`` on a clean clone
      - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived, in 278 s.
+   * - M12, M29, M41, M42 and M49 to M52 alone (``scripts/mutants.py run --ids``, four jobs),
+       after the beat sender was shared and the leave rule changed
+     - 6 killed, M50 survived ``sched_memory_program`` and M52 survived ``sched_group_stream2``.
+       M50 was then killed by ``top_keyoff_one`` and M52 waived (`Survivors`_).
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.
@@ -5375,7 +5401,8 @@ below. Each named test passed on the unmodified design.
      - The smaller group fails, and the idle flags rise with a request outstanding
    * - M44
      - The group context drops its request valid after the first beat of a packet
-       (``jlb_sched_group.sv``, control)
+       (``jlb_sched_group.sv``, control). The row left the table when that line moved into
+       the shared beat sender.
      - ``sched_group_stream2``
      - No program end
    * - M45
@@ -5397,6 +5424,39 @@ below. Each named test passed on the unmodified design.
      - The endpoint's write group flag resets to 1 (``jlb_ep_link.sv``, data)
      - ``ring_group_reset_1``
      - Endpoint link checker assertion, group flag without a write word
+
+The rows of the fourth draw and their outcome are listed below. Each named test passed on the
+unmodified design.
+
+.. list-table:: Beat sender draw
+   :header-rows: 1
+   :widths: 8 44 24 24
+
+   * - Id
+     - Fault
+     - Test
+     - Failure seen
+   * - M49
+     - The group context leaves PRELOAD only while a packet is being sent
+       (``jlb_sched_group.sv``, control)
+     - ``sched_group_stream2``
+     - No program end
+   * - M50
+     - A session context leaves PRELOAD only while a packet is being sent
+       (``jlb_sched_ctx.sv``, control)
+     - ``top_keyoff_one``
+     - Program still busy at the cycle limit
+   * - M51
+     - The group context forms a request only while the program's group abort is high
+       (``jlb_sched_group.sv``, data)
+     - ``sched_group_stream2``
+     - No program end
+   * - M52
+     - The beat sender sets its last flag with no request valid (``jlb_sched_beat_tx.sv``,
+       data)
+     - Waived
+     - None, see `Survivors`_
+
 
 Known Issues
 ============
@@ -5523,7 +5583,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-* Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
+* Mutants M08 and M52 are waived because no port can observe them (argued, not proved). M17 and M24 are
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.

@@ -296,7 +296,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-- Mutant M08 is waived because no port can observe it (argued, not proved). M17 and M24 are
+- Mutants M08 and M52 are waived because no port can observe them (argued, not proved). M17 and M24 are
   proved equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
