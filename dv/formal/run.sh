@@ -37,7 +37,7 @@ run_proof() {
   mode=$(awk '$1 == "mode" { print $2 }' "$sby_file")
   depth=$(awk '$1 == "depth" { print $2 }' "$sby_file")
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$sby_file")
-  if [ "$mode" = "prove" ] && [ "$engine" = "abc pdr" ]; then
+  if [ "$mode" = "prove" ] && [ "${engine%% -*}" = "abc pdr" ]; then
     kind="unbounded, $engine"
   elif [ "$mode" = "prove" ]; then
     kind="unbounded, $engine k-induction, depth ${depth:-20}"

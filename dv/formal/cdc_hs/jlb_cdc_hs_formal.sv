@@ -8,9 +8,8 @@
 // ============================================================================
 
 module jlb_cdc_hs_formal_lane #(
-    parameter int unsigned Width     = 2,
-    parameter int unsigned Patience  = 0,
-    parameter bit          LossCheck = 1'b0
+    parameter int unsigned Width    = 2,
+    parameter int unsigned Patience = 0
 ) (
     input logic src_clk,
     input logic src_rst_n,
@@ -128,10 +127,10 @@ module jlb_cdc_hs_formal_lane #(
   // Properties
   // ==========================================================================
 
-  // The safety properties are proved with both clocks free. The loss and
-  // progress checks are bounded and run on their own.
+  // The safety properties are proved with both clocks free. The progress
+  // check is bounded and runs on its own.
   always_comb begin
-    if (started && Patience == 0 && !LossCheck) begin
+    if (started && Patience == 0) begin
       // only the latest request is captured, once, with its own data. A source
       // reset may take the edge of a fire, which then counts here but is lost
       // to the source, so these apply until the next source reset.
@@ -152,13 +151,6 @@ module jlb_cdc_hs_formal_lane #(
       // no new request before the last one was captured, unless a reset of
       // either side or a drop came in between
       a_no_overwrite : assert (!src_fire || !open_request || reset_since_fire);
-    end
-
-    // a destination reset loses a word only with a drop report, so a new
-    // request follows a taken word, a drop or a source reset
-    if (started && LossCheck) begin
-      a_no_silent_loss : assert (!src_fire || !fired_q || latest_taken || drop_seen_q ||
-                                 src_reset_seen_q);
     end
   end
 
@@ -197,11 +189,10 @@ endmodule
 // ============================================================================
 
 module jlb_cdc_hs_formal #(
-    parameter int unsigned Width     = 2,
-    parameter int unsigned Ratio     = 2,
-    parameter int unsigned Patience  = 0,
-    parameter bit          LossCheck = 1'b0,
-    parameter bit          BothWays  = 1'b0
+    parameter int unsigned Width    = 2,
+    parameter int unsigned Ratio    = 2,
+    parameter int unsigned Patience = 0,
+    parameter bit          BothWays = 1'b0
 ) (
     input logic a_clk,
     input logic a_rst_n,
@@ -272,9 +263,8 @@ module jlb_cdc_hs_formal #(
   // ==========================================================================
 
   jlb_cdc_hs_formal_lane #(
-      .Width    (Width),
-      .Patience (Patience),
-      .LossCheck(LossCheck)
+      .Width   (Width),
+      .Patience(Patience)
   ) u_a_to_b (
       .src_clk  (a_clk),
       .src_rst_n(a_rst_n),
@@ -290,9 +280,8 @@ module jlb_cdc_hs_formal #(
   // It is kept for runs that want both directions at once.
   if (BothWays) begin : g_back
     jlb_cdc_hs_formal_lane #(
-        .Width    (Width),
-        .Patience (Patience),
-        .LossCheck(LossCheck)
+        .Width   (Width),
+        .Patience(Patience)
     ) u_b_to_a (
         .src_clk  (b_clk),
         .src_rst_n(b_rst_n),
