@@ -3318,7 +3318,7 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
      - ``cdc_hs_loss``
      - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
      - Pass
-     - 379 s
+     - 12 s
      - ``a_src_drop_at_peer_reset``, in the same tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs_progress``
@@ -3672,20 +3672,20 @@ only that a push to a full buffer changes nothing.
 Handshake Crossing
 ------------------
 
-``cdc_hs`` and ``cdc_hs_loss`` prove ``jlb_cdc_hs`` at ``Width`` 2 with both clocks and both
-resets free (multiclock, ``abc pdr``), so a reset of either side can fall at any phase of either
-clock while a word crosses. No control logic reads the data, and each data bit is one flop per
-side, so the width does not change the rule. Each request carries its own number, counted over
-every reset, and the destination notes the number of each word it captures. A source reset
-clears the note, and so does the first destination edge that sees a newer request, so that
-numbers wrapping over requests lost to resets never match it. A request may be lost to a reset
-of either side or end with ``src_drop_p``. The capture properties
-apply to a request fired after the last source reset, because a reset that coincides with the
-source edge of a fire loses the word although the offer saw ``src_ready``. The destination also
-notes the number of each word it hands over, and that note survives resets of either side.
-The harness holds two crossings, one in each direction between the two clock domains. They
-share only the clocks and resets, which are free or bounded alike both ways, so the proofs run
-with the first one alone (``BothWays`` selects both). The properties are listed below.
+``cdc_hs`` and ``cdc_hs_loss`` prove ``jlb_cdc_hs`` with both clocks and both resets free
+(multiclock, ``abc pdr``), so a reset of either side can fall at any phase of either clock while a
+word crosses. No control logic reads the data, and each data bit is one flop per side, so the width
+does not change the rule. ``cdc_hs`` runs at ``Width`` 2. Each request carries its own number,
+counted over every reset, and the destination notes the number of each word it captures. A source
+reset clears the note, and so does the first destination edge that sees a newer request, so that
+numbers wrapping over requests lost to resets never match it. A request may be lost to a reset of
+either side or end with ``src_drop_p``. The capture properties apply to a request fired after the
+last source reset, because a reset that coincides with the source edge of a fire loses the word
+although the offer saw ``src_ready``. The destination also notes the number of each word it hands
+over, and that note survives resets of either side. This harness holds two crossings, one in each
+direction between the two clock domains. They share only the clocks and resets, which are free or
+bounded alike both ways, so the proofs run with the first one alone (``BothWays`` selects both).
+The properties are listed below.
 
 .. list-table:: Crossing properties
    :header-rows: 1
@@ -3712,13 +3712,56 @@ with the first one alone (``BothWays`` selects both). The properties are listed 
      - With the destination always ready and both sides out of reset, the source is ready
        again within 32 of its edges after the last reset or word.
 
-The loss property is proved on its own, because ``abc pdr`` does not finish it within the time
-limit together with the others. The progress proof needs a bound on the clock ratio, and
-``cdc_hs_progress`` allows no clock to rise twice between two edges of the other. ``abc pdr`` did
-not finish it, so it is a bounded check to depth 68. The count of 32 source edges can only
-complete after step 64, so the check covers the opening after the start-up reset and resets in
-its first few steps. A wedge after later resets is checked in simulation by ``a_no_wedge`` of
-``jlb_cdc_hs_chk`` and by the recovery bound of ``common_cdc_*``.
+``cdc_hs_loss`` has a smaller harness of its own, with one crossing at ``Width`` 1 and no request
+numbers. A free input picks one fire as the watched request, and only that request carries a data
+bit of 1, so a word handed over with that bit is the watched word. Any fire can be the watched one,
+so the property covers every request. The two data registers, which have no reset, start at 0,
+which removes no behavior because no control logic reads them. Four flags note the watched fire,
+the handover of its word, and a ``src_drop_p`` or source reset after it. Three helper assertions
+are proved together with the property. While the watched word is neither handed over nor excused,
+the source's data register holds it, the destination's holds it whenever ``dst_valid`` is set, and
+the source is either busy in its run state or closed with its drop report pending. A fourth
+excludes the unused state codes and settle counts. The helpers cut the search by about a third. The
+proof runs ``abc pdr`` without its anytime schedule (``-l``), whose time limits made the search and
+its length depend on the machine's load. The search is then the same on every run (about 144,000
+SAT calls), and the proof took 12 s alone on one core here. A second fire after the watched word
+was handed over, and one after a drop alone, were both reached in runs with the property inverted
+(steps 72 and 103), so the property is not vacuous.
+
+The loss proof was run on copies of ``jlb_cdc_hs.sv`` with one line changed each, as listed
+below, with the wall-clock time of each run. These runs are not committed. On the first two faults
+a helper assertion fails first, and with the helpers taken out the property itself failed after
+670 s and 874 s.
+
+.. list-table:: Loss proof on planted faults
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Fault
+     - Time
+     - Result
+   * - ``src_drop_q`` always loaded with 0
+     - 5 s
+     - Fails ``h_source_waits`` at step 47
+   * - ``src_busy`` compares with ``src_ack_sync``, without the two extra stages
+     - 9 s
+     - Fails ``h_source_waits`` at step 80
+   * - ``dst_src_ack_q`` toggles on ``dst_capture`` instead of ``dst_fire``
+     - 15 s
+     - Fails ``a_no_silent_loss`` and ``h_source_waits`` at step 74
+   * - ``src_peer_up`` removed from the opening condition of ``SRC_CLOSE``
+     - 13 s
+     - Passes, no word is lost silently
+   * - ``!src_ack_delay_q[1]`` removed from the step from ``SRC_OPEN`` to ``SRC_RUN``
+     - 13 s
+     - Passes, no word is lost silently
+
+The progress proof needs a bound on the clock ratio, and ``cdc_hs_progress`` allows no clock to
+rise twice between two edges of the other. ``abc pdr`` did not finish it, so it is a bounded check
+to depth 68. The count of 32 source edges can only complete after step 64, so the check covers the
+opening after the start-up reset and resets in its first few steps. A wedge after later resets is
+checked in simulation by ``a_no_wedge`` of ``jlb_cdc_hs_chk`` and by the recovery bound of
+``common_cdc_*``.
 
 With a destination that opens at once after its own reset, with no settle marks and its
 synchronized view of the far reset starting released, ``cdc_hs`` fails ``a_capture_once`` at
@@ -5334,10 +5377,6 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   resets is checked in simulation only.
 * ``a_take_once`` of the crossing checker reads a counter across the clock domains, so it holds
   in simulation only.
-* The run time of ``cdc_hs_loss`` depends on the machine's load (200 s to 537 s alone), and a
-  heavily loaded machine can take it or another proof past the 900 s limit of ``make formal``.
-  The longest-first order of the proofs is kept by hand in ``dv/formal/run.sh`` and does not
-  name ``cdc_hs_loss``.
 * The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 * The repair update proof uses an 8-bit chain only.

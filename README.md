@@ -241,10 +241,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   resets is checked in simulation only.
 - `a_take_once` of the crossing checker reads a counter across the clock domains, so it holds
   in simulation only.
-- The run time of `cdc_hs_loss` depends on the machine's load (200 s to 537 s alone), and a
-  heavily loaded machine can take it or another proof past the 900 s limit of `make formal`.
-  The longest-first order of the proofs is kept by hand in `dv/formal/run.sh` and does not
-  name `cdc_hs_loss`.
 - The address order proof of the March engine is bounded at depth 40 and small: one memory, one
   background, up to 4 words and up to 3 elements of up to 2 operations.
 - The repair update proof uses an 8-bit chain only.
