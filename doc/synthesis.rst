@@ -111,8 +111,8 @@ wires, the clock tree and port buffers. The ideal figure is timed with ideal clo
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
 clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
-synthesis. The run used two threads and took 136 s of synthesis time for the 12 tops, on the
-RTL of release 1.2.
+synthesis. The run used four threads and took 110 s for the 12 tops, on the RTL of release 1.2
+with the shared beat sender of the scheduler and the group leave rule of the design review.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -126,11 +126,11 @@ RTL of release 1.2.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 260,762
+     - 261,134
      - 60,823
-     - 39,859.0
-     - +25
-     - +24.0
+     - 39,870.5
+     - +19
+     - +103.4
      - +1,936.2
    * - ``jlb_domain``
      - 38,144
@@ -140,11 +140,11 @@ RTL of release 1.2.
      - +138.3
      -
    * - ``jlb_sched``
-     - 58,388
+     - 58,384
      - 12,757
-     - 8,577.1
-     - +51
-     - +153.4
+     - 8,577.5
+     - +20
+     - +64.1
      -
    * - ``jlb_regs``
      - 9,051
@@ -213,7 +213,7 @@ RTL of release 1.2.
 The ring host built alone misses the ideal-clock figure by 23.9 ps on one path, from a command
 beat of a request channel port, delayed by 30% of the period, through the channel select into
 the trailer CRC. Its layout estimate is +11 ps, and in ``jlb_top`` the same path starts at a
-flop of the scheduler and the block meets both figures (+24.0 ps ideal). The ring host's slack
+flop of the scheduler and the block meets both figures (+103.4 ps ideal). The ring host's slack
 on this path moved between -24 ps and +34 ps over the last edits of the group window, none of
 which touched the path, and the path is listed among the known issues of the README.
 
@@ -400,7 +400,11 @@ The flop count is unchanged, because the same registers were moved. In both runs
 by the estimate and the worst with ideal clocks lie in the repair image CRC of a context's table
 fetch, which the change did not touch, so the difference in slack is the spread of synthesis and
 not a gain of the sender. No register of the sender is among the 200 worst endpoints of either
-run.
+run. With the group leave rule of the design review added on top, ``jlb_sched`` gave +64.1 ps
+ideal and +20 ps by the estimate (58,384 cells). Its worst path with ideal clocks then runs from
+the group completion port, delayed by 30% of the period, through the decision that a member
+leaves and the request condition of the group context into the sender's data register. In
+``jlb_top`` that path starts at a flop of the ring host.
 
 Reset Structure
 ===============
@@ -499,6 +503,11 @@ engines and repair chain controllers, ``make resets`` passed with 21,831 reset a
 (232 from reset ports, 21,514 from the last flop of a synchronizer, 6 behind logic ahead of a
 synchronizer's own flops and 79 waived at the TAP) and 6,859 ``por_n`` register input sources,
 none refused. The pin count fell because the removed copies were reset flops.
+After the request beat sender of the scheduler was shared and a group member was made to leave
+in the cycle its ENDED or an error completion of its own channel arrives, ``make resets``
+passed with 21,835 reset and set pins (232 from reset ports, 21,518 from the last flop of a
+synchronizer, 6 behind logic ahead of a synchronizer's own flops and 79 waived at the TAP) and
+the same 6,859 ``por_n`` register input sources, none refused.
 
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.
@@ -599,10 +608,12 @@ from the release of the resets for 200 ``clk`` cycles. The second run is the top
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run into an empty build folder, on four cores, on
-the RTL, constraints and layout settings of release 1.2. It passed from start to end in
-1,201 s: 579 s for the layout with its GDS merge (49 s), 132 s for the equivalence proof and the
-rest for synthesis and the checks. The timing of both corners in the sign-off report is listed
+The figures below come from one ``make pnr`` run on four cores, on the RTL, constraints and
+layout settings of release 1.2 with the shared beat sender of the scheduler and the rule that a
+member leaves the group in the cycle its ENDED or an error completion of its own channel arrives.
+It passed from start to end in 1,360 s: 681 s for the layout with its GDS merge (77 s), 172 s for
+the equivalence proof and the rest for synthesis and the checks, on a machine shared with other
+jobs. The timing of both corners in the sign-off report is listed
 below (measured by ``make pnr``). The report gives a total negative slack of 0.
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
@@ -615,10 +626,10 @@ below (measured by ``make pnr``). The report gives a total negative slack of 0.
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +631.7
-     - +41.8
-     - +1,128.7
-     - +18.7
+     - +628.4
+     - +49.6
+     - +1,120.8
+     - +17.4
 
 The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
 buffers inserted by hold repair are listed below, by the router's log. The first row is the last
@@ -645,10 +656,14 @@ run of release 1.0, which had a minimum delay of 0 on every port.
      - 18,302
      - 2,365
      - 20,667
-   * - Minimum port delays of `Synthesis Flow`_, release 1.2
+   * - Minimum port delays of `Synthesis Flow`_, release 1.2 before the beat sender was shared
      - 17,393
      - 3,153
      - 20,546
+   * - Minimum port delays of `Synthesis Flow`_, release 1.2
+     - 18,328
+     - 3,057
+     - 21,385
 
 The size and checks of the run are listed below (measured by ``make pnr``).
 
@@ -659,15 +674,15 @@ The size and checks of the run are listed below (measured by ``make pnr``).
    * - Figure
      - Value
    * - Die
-     - 286.3 um square
+     - 286.4 um square
    * - Instances, fill included
-     - 619,375
+     - 612,133
    * - Unrouted nets
      - 0
    * - Router DRC violations
      - 0
    * - ``6_final.gds``
-     - 364,138,768 bytes, 113 structures, 6,496,416 elements in the top structure
+     - 360,469,750 bytes, 116 structures, 6,430,122 elements in the top structure
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
    * - Reset check of the synthesized netlist

@@ -5617,7 +5617,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps on a path
   from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
   layout estimate is +11 ps, and in ``jlb_top``, where the path starts at a scheduler flop,
-  the block meets 450 MHz in synthesis (+24.0 ps) and after routing. Its slack on this path
+  the block meets 450 MHz in synthesis (+103.4 ps) and after routing. Its slack on this path
   moved between -24 ps and +34 ps over edits that did not touch it.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by

@@ -160,16 +160,16 @@ by the estimate) were run again and passed. `make coverage`, `make formal` as a 
 | Mutants, all rows | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 99.0% of lines and 98.5% of branches in all, over 373 of 373 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 373 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +24.0 ps on `clk` (+25 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +121.2 ps ideal and +51 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 260,762 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
-| Reset structure query of `jlb_top` | 21,831 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +631.7 ps and +41.8 ps, BC +1,128.7 ps and +18.7 ps | no negative slack | `make pnr` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +103.4 ps on `clk` (+19 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +64.1 ps ideal and +20 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 261,134 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
+| Reset structure query of `jlb_top` | 21,835 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +628.4 ps and +49.6 ps, BC +1,120.8 ps and +17.4 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 20,546 | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 286.3 um square, 619,375 instances, GDS of 364,138,768 bytes | GDS written, not empty | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 21,385 | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 286.4 um square, 612,133 instances, GDS of 360,469,750 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | all known, verdict and measures equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores | 1,201 s, from start to end | none | `make pnr` |
+| Run time of `make pnr`, four cores | 1,360 s, from start to end | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side, eight cores | 1,673 s (27.9 minutes): lint 167 s, test 744 s, elab 4 s, formal 719 s, mutants 278 s after the tests, coverage 1,673 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
@@ -287,7 +287,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps on a path
   from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
   layout estimate is +11 ps, and in `jlb_top`, where the path starts at a scheduler flop,
-  the block meets 450 MHz in synthesis (+24.0 ps) and after routing. Its slack on this path
+  the block meets 450 MHz in synthesis (+103.4 ps) and after routing. Its slack on this path
   moved between -24 ps and +34 ps over edits that did not touch it.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
