@@ -33,10 +33,26 @@ variant snet_group.m snet_group_dest NumGrp=1 DestStream=true OtherRuns=0 CheckP
 variant snet_group.m snet_group_dest_power NumGrp=1 NumDst=1 DestStream=true OtherRuns=0 \
   PowerLosses=1
 
+# Host pipeline with the group window: no faults with READs, longer
+# payloads and gaps, one fault, two faults over the seq wrap, power losses
+variant snet_host_group.m snet_host_group_clean GrpReads=true
+variant snet_host_group.m snet_host_group_fault Faults=1 MaxLen=1 PayloadGaps=false \
+  RunGaps=false CheckProgress=false
+variant snet_host_group.m snet_host_group_limit NumDst=0 Faults=2 MaxLen=1 PayloadGaps=false \
+  RunGaps=false GrpFirst=15 ReplayFirst=1
+variant snet_host_group.m snet_host_group_power NumGrp=1 PowerLosses=1 MaxLen=1 \
+  PayloadGaps=false RunGaps=false DstFirst=15
+variant snet_host_group.m snet_host_group_power_two NumDst=0 PowerLosses=1 MaxLen=1 \
+  PayloadGaps=false RunGaps=false
+variant snet_host_group.m snet_host_group_power_fault NumGrp=1 NumDst=0 Faults=1 \
+  PowerLosses=1 MaxLen=1 PayloadGaps=false RunGaps=false
+
 # Two threads, as the machine is shared
 status=0
 for model in snet_replay_w2 snet_replay_w3 snet_host_pipe \
-  snet_group_two snet_group_power snet_group_dest snet_group_dest_power; do
+  snet_group_two snet_group_power snet_group_dest snet_group_dest_power \
+  snet_host_group_clean snet_host_group_fault snet_host_group_limit \
+  snet_host_group_power snet_host_group_power_two snet_host_group_power_fault; do
   rumur --threads 2 --deadlock-detection stuck --output "${out}/${model}.c" "${out}/${model}.m"
   cc -O2 -mcx16 -o "${out}/${model}" "${out}/${model}.c" -lpthread
   if "${out}/${model}" >"${out}/${model}.log" 2>&1 &&
