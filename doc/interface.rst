@@ -890,10 +890,10 @@ Protocol Findings and Decisions
 -------------------------------
 
 The replay protocol was model-checked in Murphi before its RTL was written. The models and what they
-leave out are described in the verification document, section Protocol Model Check. They hold no
-group window, so the rules of `Host Group Rules`_ are not model-checked. The rules as first written
-failed in the four cases below, and the rules of `Host Rules`_ and `Endpoint Link Rules`_ hold the
-fixes.
+leave out are described in the verification document, section Protocol Model Check. The group
+window and the rules of `Host Group Rules`_ are covered in `Group Protocol Findings`_. The rules as
+first written failed in the four cases below, and the rules of `Host Rules`_ and `Endpoint Link
+Rules`_ hold the fixes.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -4311,8 +4311,9 @@ The rules above leave the cases below open. The host decides them as follows.
 * A group request whose mask names a domain with ``dom_pwr_on`` low is taken with all its beats,
   not sent, and completed with ``link_error``, as a request to a powered-down destination is.
   This request, a READ and an empty mask are failed only once the group window is empty, so
-  group completions stay in request order. Each of them takes a group ``seq``, so the next group
-  request is preceded by GSYNC.
+  group completions stay in request order. While the group window is failing its entries, such a
+  request is taken at once and fails behind them, which keeps the same order. Each of them takes
+  a group ``seq``, so the next group request is preceded by GSYNC.
 * A power loss that fails the group window also clears the synchronized mask, as a group failure
   does. No ``host_regs_power_fail_p`` pulse is given for a group entry.
 * The quiet time before a GSYNC is counted from the fall of ``dom_pwr_on``, so a domain that
@@ -4565,6 +4566,12 @@ The decisions below were taken while writing the models, and the RTL follows eac
   but never applies a request twice.
 * A power loss of a domain that is in no outstanding group entry only removes it from the
   synchronized mask.
+
+The host's group window was model-checked cycle by cycle after its RTL was written, with its slot
+table, pointers, member acknowledgements, replay buffer and the selection between the group
+channel and a destination, as the RTL holds them. That model found no case beyond those above.
+The order of a request that is failed unsent while the group window is failing its entries was
+left open, and `Host Group Rules`_ gives the host's behaviour.
 
 Group Requests that Meet
 ------------------------

@@ -2897,7 +2897,8 @@ Models
 
 The replay protocol of the scan network was model-checked in Murphi before its RTL was written,
 and the group protocol before the RTL of the host, node and endpoint link was changed for it. The
-three models are kept in ``model/``. ``make model`` runs them through ``model/run.sh``, which
+host's group window was checked cycle by cycle after its RTL was written. The four models are kept
+in ``model/``. ``make model`` runs them through ``model/run.sh``, which
 makes each variant by replacing constants of a model, generates the checkers with rumur, compiles
 them with ``-O2 -mcx16``, runs each on two threads and fails on any error. The target runs
 outside CI. What the models found and the decisions taken are part of the interface
@@ -2951,8 +2952,47 @@ variants are listed below.
    * - ``snet_group_dest_power``
      - As ``snet_group_dest`` with one WRITE and one power loss of either member
 
+``snet_host_group.m`` models the host's builder and two of its windows cycle by cycle, the window
+of destination 0 and the group window, with the two member endpoints and the links of
+``snet_group.m``. The host follows the RTL. The builder selects in the idle or trailer cycle,
+resends first, each round-robin over the two windows, and checks the selection again in the
+header cycle. Each window holds its slot table, head, tail and resend pointers, attempt counts,
+retirement, give-up, flush and SYNC state, and a replay buffer with its write pointer, free count
+and the pointer and length of each entry. The group window adds the mask and the acknowledging
+members of each entry, the live flags, the count of each member after a GSYNC and the ``seq`` of
+the last GSYNC. The host adds the synchronized mask, the rejection of a READ, an empty mask or a
+powered-down member, and the quiet times with the registered power inputs. Each payload word
+carries its request and beat number, so a resend that reads the wrong replay words is seen when a
+member applies it. The channels offer requests at any time with a free mask and length, and can
+hold ``valid`` low between payload beats, and the builder can leave the idle cycle after a trailer.
+One response reaches the host per cycle. A power loss resets the member's endpoint at once, and
+the host sees the low level for one cycle or more. Each run allows a set number of lost or
+corrupted packets (faults). The six variants are listed below.
+
+.. list-table:: Host group pipeline variants
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variant
+     - Contents
+   * - ``snet_host_group_clean``
+     - Two group requests of one or two words or a READ, beside one WRITE on member 0's channel,
+       no faults
+   * - ``snet_host_group_fault``
+     - Two group requests of one word beside one WRITE, one fault, no payload or trailer gaps
+   * - ``snet_host_group_limit``
+     - Two group requests of one word and no destination stream, two faults, group ``seq``
+       starting at 15 and the group replay write pointer at 1
+   * - ``snet_host_group_power``
+     - One group request beside one WRITE, destination ``seq`` starting at 15, one power loss of
+       either member
+   * - ``snet_host_group_power_two``
+     - Two group requests of one word and no destination stream, one power loss
+   * - ``snet_host_group_power_fault``
+     - One group request, one fault and one power loss
+
 The sizes and run times on two threads, measured by ``make model``, are listed below. The
-times are those that each checker reports, and the whole target took 9 min 16 s with the
+times are those that each checker reports, and the whole target took 17 min 34 s with the
 generation and compilation of the checkers.
 
 .. list-table:: Model sizes (make model)
@@ -2966,32 +3006,58 @@ generation and compilation of the checkers.
    * - ``snet_replay.m``, window 2
      - 4 requests, seq modulo 16, attempt limit 3, 4 packets per link, queue 2
      - 744,321
-     - 12 s
+     - 10 s
    * - ``snet_replay.m``, window 3
      - As above with a window of 3
      - 1,488,897
-     - 32 s
+     - 22 s
    * - ``snet_host_pipe.m``
      - Window 4, seq modulo 8, attempt limit 2
      - 87,808
-     - 68 s
+     - 46 s
    * - ``snet_group_two``
      - 2 members, group window 2, 2 group requests, seq modulo 16, attempt limit 2, 1 packet
        per link, queue 2
      - 11,023,234
-     - 129 s
+     - 113 s
    * - ``snet_group_power``
      - As above with 1 group request and 1 power loss
      - 1,486,030
-     - 25 s
+     - 22 s
    * - ``snet_group_dest``
      - 1 group request, destination window 1 with 2 WRITEs
      - 4,086,818
-     - 102 s
+     - 97 s
    * - ``snet_group_dest_power``
      - 1 group request, 1 WRITE, 1 power loss
      - 9,117,026
-     - 104 s
+     - 97 s
+   * - ``snet_host_group_clean``
+     - 2 members, group window 2, destination window 1, replay buffers of 2 words, 2 group
+       requests of up to 2 words, 1 WRITE, seq modulo 16, attempt limit 2, 1 packet per link,
+       queue 2, no faults
+     - 383,932
+     - 72 s
+   * - ``snet_host_group_fault``
+     - As above with requests of 1 word and 1 fault
+     - 1,738,666
+     - 121 s
+   * - ``snet_host_group_limit``
+     - 2 group requests of 1 word, no WRITE, 2 faults
+     - 417,897
+     - 65 s
+   * - ``snet_host_group_power``
+     - 1 group request, 1 WRITE, 1 power loss
+     - 522,958
+     - 70 s
+   * - ``snet_host_group_power_two``
+     - 2 group requests, no WRITE, 1 power loss
+     - 316,116
+     - 32 s
+   * - ``snet_host_group_power_fault``
+     - 1 group request, no WRITE, 1 fault and 1 power loss
+     - 117,212
+     - 10 s
 
 Model Properties
 ----------------
@@ -3018,6 +3084,33 @@ Model Properties
 * A request taken without being sent never completes without ``link_error``.
 * A window that needs a SYNC is failing all its entries, and nothing is resent from it.
 
+``snet_host_group.m`` checks the properties below in every cycle.
+
+* An entry is allocated only into a free slot, a SYNC or GSYNC only into an empty window, and no
+  request is sent behind an outstanding READ, SYNC or GSYNC, before its SYNC or GSYNC, into a
+  failing window, or with a member outside the synchronized mask.
+* A resend takes an entry inside the window, never one from before a failure.
+* Each window holds at most its depth, its resend pointer stays inside it, and the group window's
+  live flags equal its outstanding slots. The free replay words and the words of the outstanding
+  WRITEs add up to the buffer, and no word belongs to two entries.
+* A SYNC or GSYNC is alone in its window, and a window that needs one is failing its entries.
+* Each member applies a group write at most once, only when it is in the mask, in order and with
+  the request's own payload words. A request that completes without ``link_error`` was applied by
+  every member of its mask, and completions come in request order, once each. The WRITEs of
+  member 0's own channel keep the write properties of ``snet_replay.m``.
+* A request completes with ``link_error`` only after a fault or a power loss, or when it is a
+  READ on the group channel.
+* ``host_sched_idle[d]`` before its register is high only when no request naming ``d`` is offered,
+  outstanding or being sent, and ``host_sched_group_idle`` only when no group request is.
+* A state with every request completed can be reached from every state. The cycle rule is always
+  enabled, so this is the deadlock check. ``snet_host_group_fault`` would run past five minutes
+  with it, so it is left out of that variant.
+
+Faults planted in copies of ``snet_host_group.m`` were each found: retirement on the
+acknowledgement of one member, a replay pointer one word off, no check of the selection in the
+header cycle, no reduction of the synchronized mask, and a rejected request taken into a window
+that is not empty.
+
 ``snet_group.m`` checks the properties below.
 
 * Every group write is applied at most once by each member, only by the members of its mask, and
@@ -3040,8 +3133,8 @@ The models leave the items below out.
 * Power loss and the endpoint's reset. The message model starts with the endpoint at any
   expected ``seq``, which covers the state after a power return, but not a loss while requests
   are in flight.
-* More than one destination. Windows are independent, and the only shared resources, the
-  builder and the parser, are covered by simulation.
+* More than one destination window. ``snet_host_group.m`` shares the builder between the window
+  of destination 0 and the group window, and the other destinations are covered by simulation.
 * Corruption that changes ``dst``. It is modeled as a lost request, not as a NACK from another
   endpoint.
 * Payload, response codes and status word contents.
@@ -3049,16 +3142,23 @@ The models leave the items below out.
   model runs windows of 2 and 3 with seq modulo 16, and the pipeline model runs the window of 4
   with seq modulo 8.
 * Timeouts shorter than the round trip in the message model (M-4).
-* Ring timing, insertion delay and the replay buffer's word accounting.
+* Ring timing and insertion delay. The replay buffer's word accounting is modeled in
+  ``snet_host_group.m`` only, with buffers of 2 words.
 * In ``snet_group.m``: more than two members, group windows of 3 and 4, more than two group
   requests, more than one packet on a link, and more than one move of the shared space, which
   takes one of six sizes. READ on member 0's own channel.
 * Status changes and polls of a member's own stream, which would add STATUS and NACK packets at
   any time. The model has a switch for them (``OwnTraffic``), and every variant runs with it at 0.
 * Completion codes, the group member flag, GO, credits and the scheduler's group context.
-* The host's group window cycle by cycle. ``snet_host_pipe.m`` still models the destination
-  window only, and the group window's slot table, pointers and six-channel selection were not
-  model-checked.
+* In ``snet_host_group.m``: more than two members, more than two request channels (the model
+  has member 0's channel and the group channel), windows of 4, replay buffers of 32 words, group
+  requests of more than two words, more than two group requests, more than one WRITE and READ on
+  member 0's channel, and response codes. A run has at most two faults and one power loss.
+  Timeouts fire only when nothing is in flight, and the quiet times end as in ``snet_group.m``.
+* Other groups moving the shared space, in ``snet_host_group.m``. The exact count after GSYNC and
+  the quiet time before GSYNC are therefore shown necessary by ``snet_group.m`` only. Each was
+  removed in a copy of ``snet_host_group.m`` run with one fault and one power loss, and the copy
+  still passed.
 * The destination halves of G-1 and G-2. The destination variants pass with both fixes, but the
   counterexamples were found in the group space only.
 
@@ -5372,10 +5472,10 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * The Murphi models are small: the destination models leave out more than one destination and a
   corrupted destination field, which the ring testbench covers, and the group model has two
   members, a group window of 2, at most 2 group requests, one packet per link and one move of
-  the shared space. The host pipeline model does not hold the group window, so its slot table,
-  pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
-  were found in the group space only, and the destination halves of their fixes rest on the same
-  argument.
+  the shared space. The group pipeline model has the same members and group window beside one
+  destination window of 1, replay buffers of 2 words, at most two faults and one power loss per
+  run, and no other group moving the shared space. The counterexamples of G-1 and G-2 were found
+  in the group space only, and the destination halves of their fixes rest on the same argument.
 * ``ring_host_group_g2_1`` holds the old GSYNC back in its behavioral endpoint, because the
   ring of ``jlb_top`` cannot keep a packet for the response timeout, so G-2 is shown against
   the ring host with behavioral nodes only.

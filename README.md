@@ -155,7 +155,7 @@ by the estimate) were run again and passed. `make coverage`, `make formal` as a 
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, proofs | 20 of 20, 399 of 399 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
-| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, and four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both) | 7 of 7 without error, 9 min 16 s on two threads | each within 5 minutes | `make model` |
+| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and six of the host pipeline with the group window (no faults, one fault, two faults over the seq wrap, three with a power loss) | 13 of 13 without error, 17 min 34 s on two threads, at most 121 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 99.0% of lines and 98.5% of branches in all, over 373 of 373 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 373 runs | all | `make coverage` |
@@ -279,10 +279,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The Murphi models are small: the destination models leave out more than one destination and a
   corrupted destination field, which the ring testbench covers, and the group model has two
   members, a group window of 2, at most 2 group requests, one packet per link and one move of
-  the shared space. The host pipeline model does not hold the group window, so its slot table,
-  pointers and six-channel selection were not model-checked. The counterexamples of G-1 and G-2
-  were found in the group space only, and the destination halves of their fixes rest on the same
-  argument.
+  the shared space. The group pipeline model has the same members and group window beside one
+  destination window of 1, replay buffers of 2 words, at most two faults and one power loss per
+  run, and no other group moving the shared space. The counterexamples of G-1 and G-2 were found
+  in the group space only, and the destination halves of their fixes rest on the same argument.
 - `ring_host_group_g2_1` holds the old GSYNC back in its behavioral endpoint, because the
   ring of `jlb_top` cannot keep a packet for the response timeout, so G-2 is shown against
   the ring host with behavioral nodes only.
