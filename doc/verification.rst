@@ -5713,8 +5713,8 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   The fault variant of the group pipeline model runs without the progress check, because
   with it the run came close to the five-minute limit.
 * A group request that is failed unsent while the group window is failing its entries is
-  taken at once and fails behind them (Host Group Rules). That order is model-checked by
-  ``snet_host_group_power`` and has no directed ring test.
+  taken at once and fails behind them (Host Group Rules). The group pipeline model holds that
+  case, and no directed ring test does.
 * G-2 is shown on the ring of RTL nodes and endpoint links by ``ring_g2_*``, whose link stage
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top
