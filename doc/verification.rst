@@ -4040,9 +4040,9 @@ Builds, case generation and runs share a budget of cores, ``COVERAGE_JOBS`` (by 
 number that ``nproc`` reports). Verilation takes one core. The C++ compile of a testbench that
 holds a whole domain (cluster and top level) takes the whole budget, and that of the others two
 cores. Those large testbenches and their runs are served first, because they end the target,
-and the three runs of over three minutes (``top_mem_big``, ``top_secrecy`` and
-``top_faults300``) start ahead of every other run. A request at the head of the queue waits for
-enough free cores, so a large compile is never starved by short runs.
+and the two runs of over two minutes (``top_mem_big`` and ``top_faults300``) start ahead of
+every other run. A request at the head of the queue waits for enough free cores, so a large
+compile is never starved by short runs.
 
 Only files under ``rtl/`` are counted. Checkers (``rtl/chk``) and testbench files are left out.
 A point is counted once for its place in the source, with the hits of all instances added.
@@ -4101,20 +4101,30 @@ The builds use the options in the table below. No warning is switched off beyond
      - Testbench delays are computed from plusargs
    * - ``-Wno-TICKCOUNT``
      - The unlock checker samples ``$past`` 34 cycles back on purpose
+   * - ``-Wno-IMPURE``
+     - The testbench tasks carry ``/*verilator no_inline_task*/`` and write module variables,
+       which this warning reports. Verilator's timing analysis still finds those writes and
+       evaluates the logic that reads them after the calling process resumes
    * - ``--x-assign fast --x-initial unique``
      - Uninitialized variables start at zero at run time. The cluster and top-level testbenches
        fail when started from all ones, so no other initial state is used here
    * - ``make -j``, ``OPT_FAST=-O1 OPT_SLOW=-O0``
      - Keeps the C++ compile of the larger testbenches short. The cores given to ``-j`` are
        those of `Coverage Measurement`_
-   * - ``OPT_FAST=-O0`` (unlock, boot and secrecy testbenches)
-     - The unlock testbench's main ``initial`` block becomes one coroutine of about 100,000
-       lines, which the C++ compiler does not finish within ten minutes at ``-O1``. The boot and
-       secrecy testbenches run few cases, so their compile time outweighs their run time
-   * - ``OPT_FAST=-O0`` for the largest generated file of a build, when it exceeds 4 MB
-     - The file holds the testbench's main process, which runs little of the simulation. In
-       the top-level testbench it took the C++ compiler about 15 minutes at ``-O1`` and takes
-       under a minute without optimization
+   * - ``OPT_FAST=-O0`` (unlock and boot testbenches)
+     - These testbenches run short cases, so their compile time outweighs their run time. The
+       secrecy testbench keeps ``-O1``, because its one case runs about six times as long
+       unoptimized
+
+Verilator copies a task into every caller unless the task carries
+``/*verilator no_inline_task*/``. Without it, the main process of a large testbench becomes a
+single coroutine of up to 285,000 lines of C++, which takes the compiler minutes. The tasks of
+those testbenches carry it, as do the two reference functions of the memory BIST testbench, so
+that each is compiled once as a function of its own. Verilator refuses a blocking assignment in
+such a function to a variable that a clocked process assigns without blocking, so a task that
+makes one stays inline, and so do the tasks that call it from the main process. Every build
+takes the same options, so the objects of Verilator's run-time library are compiled by the
+first build and copied into the others.
 
 Every checker of ``rtl/chk`` is bound in every build that holds its unit, so its assertions
 run and its cover points are counted. Checkers that a testbench's own list leaves out are added
@@ -4124,9 +4134,7 @@ BIST checkers. The top-level list holds the memory BIST, repair chain and domain
 itself. A checker that a list already holds is not added a second time. The sequencer checker is
 part of the cluster and top-level builds.
 
-The cluster testbench spends about eight minutes in Verilator elaboration
-(``--binary --timing --assert``), so the coverage flow builds each testbench once for all its
-cases.
+The coverage flow builds each testbench once for all its cases.
 
 Coverage Exclusions
 -------------------

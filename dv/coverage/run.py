@@ -8,6 +8,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -28,11 +29,17 @@ from run_tests import generate_area, read_known  # noqa: E402
 # because testbench delays come from plusargs, and TICKCOUNT because a checker
 # samples $past 34 cycles back on purpose. -Wno-fatal keeps any other warning
 # in the log without stopping the build.
+#
+# The testbench tasks carry no_inline_task. Verilator would otherwise copy
+# each task into every caller and make the main process of a bench a single
+# coroutine of up to 285,000 lines, which the compiler takes minutes on. IMPURE
+# is off because those tasks write module variables. The timing analysis still
+# finds these writes and wakes the logic that reads them.
 VERILATOR_OPTS = [
     "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps",
-    "-Wno-fatal", "-Wno-ZERODLY", "-Wno-TICKCOUNT",
+    "-Wno-fatal", "-Wno-ZERODLY", "-Wno-TICKCOUNT", "-Wno-IMPURE",
     "--x-assign", "fast", "--x-initial", "unique",
 ]
 
@@ -40,19 +47,13 @@ VERILATOR_OPTS = [
 # cluster and top-level builds to a few minutes at a small cost in run time.
 MAKE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-# The unlock testbench's main initial block becomes a single coroutine of
-# about 100,000 lines, which takes the compiler over ten minutes at -O1. The
-# boot and secrecy testbenches run short cases, so their builds skip the
-# optimizer too. The main top-level testbench keeps -O1, because
-# top_faults300 ran for over 20 minutes in its unoptimized build.
+# The unlock and boot testbenches run short cases, so their builds skip the
+# optimizer. The other top-level testbenches keep -O1, because top_faults300
+# ran for over 20 minutes and top_secrecy six times as long unoptimized.
 BENCH_MAKE_FLAGS = {
     "dv/tb/auth/tb.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
     "dv/tb/top/tb_boot.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
-    "dv/tb/top/tb_secrecy.f": "OPT_FAST=-O0 OPT_SLOW=-O0",
 }
-
-# Generated files above this size are compiled without optimization
-LARGE_SOURCE_BYTES = 4_000_000
 
 # Checkers bound into testbenches whose own lists leave them out, so that
 # their assertions run and their cover properties are counted
@@ -69,9 +70,9 @@ EXTRA_CHECKERS = {
 # built and run alone without stimulus only when no testbench does.
 REFERENCE = ("rtl/top/top.f", "jlb_top")
 
-# Runs of over three minutes in the coverage build, started ahead of the
+# Runs of over two minutes in the coverage build, started ahead of the
 # others so that they do not end the target alone. The order is kept by hand.
-LONG_TESTS = ("top_mem_big", "top_secrecy", "top_faults300")
+LONG_TESTS = ("top_mem_big", "top_faults300")
 
 # Source that marks a testbench of a whole domain cluster
 DOMAIN = "rtl/top/jlb_domain.sv"
@@ -223,28 +224,45 @@ def compile_bench(key, build, cores, jobs, rank):
         make = ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)]
         compile_output = ""
         with cores.take(jobs, rank):
-            # The largest generated file holds the testbench's main process,
-            # which the optimizer takes over ten minutes on for the top-level
-            # bench and which runs little of the simulation, so it is built
-            # first without optimization. make then finds it up to date.
-            largest = max(folder.glob(f"V{top}*.cpp"), key=lambda path: path.stat().st_size)
-            kept = []
-            if largest.stat().st_size > LARGE_SOURCE_BYTES:
-                code, compile_output, _ = run_logged(
-                    make + [largest.with_suffix(".o").name, "OPT_FAST=-O0", "OPT_SLOW=-O0"],
-                    folder / "compile_large.log")
-                # The precompiled headers of that build carry its flags, so
-                # they are made again, and the object is kept as it is
-                for header in folder.glob("*.gch"):
-                    header.unlink()
-                kept = ["-o", largest.with_suffix(".o").name]
+            code, compile_output = share_runtime(build, folder, top, make)
             if code == 0:
                 code, more_output, _ = run_logged(
-                    make + kept + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
+                    make + BENCH_MAKE_FLAGS.get(filelist, MAKE_FLAGS).split(),
                     folder / "compile.log")
                 compile_output += more_output
         (folder / "build.log").write_text(output + compile_output)
     return key, code == 0, time.time() - start, folder / "sim"
+
+
+# Objects of Verilator's run-time library, compiled once per run
+runtime_lock = threading.Lock()
+runtime_built = set()
+
+
+def share_runtime(build, folder, top, make):
+    # Every build takes the same options, so the run-time objects of the
+    # first build are copied into the others, where make finds them newer
+    # than the generated makefile and keeps them.
+    classes = (folder / f"V{top}_classes.mk").read_text()
+    names = []
+    for block in re.findall(r"^VM_GLOBAL_\w+ \+= \\\n((?:[ \t]+\S+ \\\n)*)", classes, re.M):
+        names += [line.split()[0] + ".o" for line in block.splitlines()]
+    shared = build / "obj" / "runtime"
+    shared.mkdir(parents=True, exist_ok=True)
+    output = ""
+    with runtime_lock:
+        missing = [name for name in names if name not in runtime_built]
+        if missing:
+            code, output, _ = run_logged(make + missing, folder / "runtime.log")
+            if code != 0:
+                return code, output
+            for name in missing:
+                shutil.copy(folder / name, shared / name)
+                runtime_built.add(name)
+    for name in names:
+        if name not in missing:
+            shutil.copy(shared / name, folder / name)
+    return 0, output
 
 
 def run_test(test, binary, build, cases, timeout):

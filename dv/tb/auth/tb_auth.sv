@@ -74,6 +74,7 @@ module tb_auth;
   // The device key and a key one bit away from it come from the table, so
   // every response the tests need has its ciphertext there.
   task automatic load_table();
+    /*verilator no_inline_task*/
     int           fd;
     int           count;
     string        kind;
@@ -306,6 +307,7 @@ module tb_auth;
   logic        forbid_unlock;
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     $display("%t ERROR: %s", $time, reason);
@@ -330,6 +332,7 @@ module tb_auth;
   // ==========================================================================
 
   task automatic jtag_clock(input logic tms, input logic tdi, output logic tdo);
+    /*verilator no_inline_task*/
     @(negedge tck);
     jtag_tms = tms;
     jtag_tdi = tdi;
@@ -338,17 +341,20 @@ module tb_auth;
   endtask
 
   task automatic tap_idle(input int unsigned cycles);
+    /*verilator no_inline_task*/
     logic unused;
     repeat (cycles) jtag_clock(1'b0, 1'b0, unused);
   endtask
 
   task automatic tap_reset();
+    /*verilator no_inline_task*/
     logic unused;
     repeat (5) jtag_clock(1'b1, 1'b0, unused);
     jtag_clock(1'b0, 1'b0, unused);
   endtask
 
   task automatic tap_ir(input logic [3:0] code, output logic [3:0] captured);
+    /*verilator no_inline_task*/
     logic unused;
     jtag_clock(1'b1, 1'b0, unused);
     jtag_clock(1'b1, 1'b0, unused);
@@ -365,6 +371,7 @@ module tb_auth;
 
   // Instruction scan that stops in Exit1-IR
   task automatic tap_ir_to_exit(input logic [3:0] code);
+    /*verilator no_inline_task*/
     logic unused;
     jtag_clock(1'b1, 1'b0, unused);
     jtag_clock(1'b1, 1'b0, unused);
@@ -376,6 +383,7 @@ module tb_auth;
   endtask
 
   task automatic load_ir(input logic [3:0] code);
+    /*verilator no_inline_task*/
     logic [3:0] captured;
     tap_ir(code, captured);
     if (captured[1:0] !== 2'b01) fail($sformatf("IR capture %b", captured));
@@ -383,6 +391,7 @@ module tb_auth;
 
   task automatic tap_dr(input int unsigned length, input logic [ScanBits-1:0] data_in,
                         output logic [ScanBits-1:0] data_out);
+    /*verilator no_inline_task*/
     logic unused;
     data_out = '0;
     jtag_clock(1'b1, 1'b0, unused);
@@ -419,6 +428,7 @@ module tb_auth;
   } ring_status_t;
 
   task automatic read_status(output status_t status);
+    /*verilator no_inline_task*/
     logic [ScanBits-1:0] data;
     load_ir(IrStatus);
     tap_dr(8, '0, data);
@@ -426,6 +436,7 @@ module tb_auth;
   endtask
 
   task automatic wait_settled(output status_t status);
+    /*verilator no_inline_task*/
     int unsigned polls = 0;
     load_ir(IrStatus);
     do begin
@@ -439,6 +450,7 @@ module tb_auth;
   endtask
 
   task automatic get_challenge_loaded(output logic [63:0] challenge);
+    /*verilator no_inline_task*/
     logic        [ScanBits-1:0] data;
     int unsigned                polls = 0;
     do begin
@@ -454,11 +466,13 @@ module tb_auth;
   endtask
 
   task automatic get_challenge(output logic [63:0] challenge);
+    /*verilator no_inline_task*/
     load_ir(IrChallenge);
     get_challenge_loaded(challenge);
   endtask
 
   task automatic submit_response(input logic [63:0] response);
+    /*verilator no_inline_task*/
     logic [ScanBits-1:0] data;
     load_ir(IrResponse);
     tap_dr(64, ScanBits'(response), data);
@@ -466,11 +480,13 @@ module tb_auth;
   endtask
 
   task automatic attempt(input logic [63:0] response, output status_t status);
+    /*verilator no_inline_task*/
     submit_response(response);
     wait_settled(status);
   endtask
 
   task automatic unlock();
+    /*verilator no_inline_task*/
     logic    [63:0] challenge;
     status_t        status;
     get_challenge(challenge);
@@ -480,6 +496,7 @@ module tb_auth;
 
   task automatic ring_access(input logic [3:0] dst, input logic write, input logic [10:0] addr,
                              input logic [31:0] wdata, output ring_status_t result);
+    /*verilator no_inline_task*/
     logic        [ScanBits-1:0] data;
     int unsigned                polls = 0;
     load_ir(IrRing);
@@ -496,6 +513,7 @@ module tb_auth;
   // The status is valid only once the engine has sent it after a reset of
   // either side, so it is polled until valid
   task automatic expect_count(input int unsigned count, input logic lockout, input string where);
+    /*verilator no_inline_task*/
     status_t     status;
     int unsigned polls = 0;
     read_status(status);
@@ -525,6 +543,7 @@ module tb_auth;
   // ==========================================================================
 
   task automatic ctl_reset(input int unsigned cycles);
+    /*verilator no_inline_task*/
     #(0.3ns);
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
@@ -533,6 +552,7 @@ module tb_auth;
   endtask
 
   task automatic power_on();
+    /*verilator no_inline_task*/
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     if ($time == 0) begin
       por_n  = 1'b1;
@@ -556,6 +576,7 @@ module tb_auth;
   // ==========================================================================
 
   task automatic test_present_vectors();
+    /*verilator no_inline_task*/
     logic [63:0] plain;
     logic [79:0] key;
     logic [63:0] expected;
@@ -604,6 +625,7 @@ module tb_auth;
   endtask
 
   task automatic test_unlock();
+    /*verilator no_inline_task*/
     logic    [ScanBits-1:0] data;
     status_t                status;
     tap_dr(32, '0, data);
@@ -616,6 +638,7 @@ module tb_auth;
   endtask
 
   task automatic test_wrong_response();
+    /*verilator no_inline_task*/
     logic    [63:0] challenge;
     status_t        status;
     forbid_unlock = 1'b1;
@@ -632,6 +655,7 @@ module tb_auth;
   endtask
 
   task automatic test_lockout();
+    /*verilator no_inline_task*/
     logic    [63:0] challenge;
     status_t        status;
     for (int i = 0; i < 3; i++) begin
@@ -661,6 +685,7 @@ module tb_auth;
   endtask
 
   task automatic test_stale_challenge();
+    /*verilator no_inline_task*/
     logic    [63:0] challenge;
     logic    [63:0] first;
     status_t        status;
@@ -689,6 +714,7 @@ module tb_auth;
   endtask
 
   task automatic check_refused(input string where);
+    /*verilator no_inline_task*/
     ring_status_t result;
     int unsigned  beats;
     beats = u_host.beats_total;
@@ -699,6 +725,7 @@ module tb_auth;
   endtask
 
   task automatic check_ring(input int unsigned requests);
+    /*verilator no_inline_task*/
     ring_status_t result;
     for (int i = 0; i < requests; i++) begin
       logic        [ 3:0] dst;
@@ -737,17 +764,20 @@ module tb_auth;
   endtask
 
   task automatic test_ring_locked();
+    /*verilator no_inline_task*/
     forbid_unlock = 1'b1;
     check_refused("locked");
   endtask
 
   task automatic test_ring_access();
+    /*verilator no_inline_task*/
     u_host.error_pct = 30;
     unlock();
     check_ring(16);
   endtask
 
   task automatic test_unlock_busy();
+    /*verilator no_inline_task*/
     status_t status;
     sched_auth_busy = 1'b1;
     unlock();
@@ -761,6 +791,7 @@ module tb_auth;
   // sched_auth_busy rising around the moment a request is taken: either it is
   // refused with no traffic, or it reaches the channel once
   task automatic test_ring_busy_edge();
+    /*verilator no_inline_task*/
     int unsigned refused = 0;
     unlock();
     for (int i = 0; i < 16; i++) begin
@@ -790,6 +821,7 @@ module tb_auth;
 
   // rst_n while the cipher runs: the attempt is abandoned and counts nothing
   task automatic test_rst_engine();
+    /*verilator no_inline_task*/
     logic    [63:0] challenge;
     status_t        status;
     for (int i = 0; i < 6; i++) begin
@@ -823,6 +855,7 @@ module tb_auth;
   // rst_n around the failure count update: well before the result the attempt
   // is abandoned, well after it the count has grown, never anything else
   task automatic test_rst_fail_update();
+    /*verilator no_inline_task*/
     localparam time Cycle = 2222ps;
     logic        [63:0] challenge;
     int unsigned        count;
@@ -874,6 +907,7 @@ module tb_auth;
   endtask
 
   task automatic test_trst();
+    /*verilator no_inline_task*/
     logic        [ScanBits-1:0] data;
     int unsigned                pulses;
     int unsigned                requests;
@@ -946,6 +980,7 @@ module tb_auth;
 
   // Drive TMS low on the first edge after a reset, then scan DR
   task automatic tap_dr_from_reset(input int unsigned length, output logic [ScanBits-1:0] data);
+    /*verilator no_inline_task*/
     @(posedge tck);
     #(1ns);
     if (u_dut.u_tap.state_q.name() != "TAP_IDLE") fail("TAP ignored the first TCK edge");
@@ -953,6 +988,7 @@ module tb_auth;
   endtask
 
   task automatic test_tlr();
+    /*verilator no_inline_task*/
     ring_status_t        result;
     int unsigned         pulses;
     int unsigned         requests;
@@ -991,6 +1027,7 @@ module tb_auth;
   // Release a reset just before the TCK edge that updates a CHALLENGE
   // instruction, so the request meets the controller as it leaves reset
   task automatic release_into_update(input logic por);
+    /*verilator no_inline_task*/
     logic           unused;
     logic    [63:0] challenge;
     status_t        status;
@@ -1026,6 +1063,7 @@ module tb_auth;
   endtask
 
   task automatic test_reset_first_access();
+    /*verilator no_inline_task*/
     logic    [ScanBits-1:0] data;
     status_t                status;
     unlock();
@@ -1047,6 +1085,7 @@ module tb_auth;
   // enters Run-Test/Idle at the third. Each release is followed by the
   // tester's own sequence of five TCK with TMS high and an IDCODE scan.
   task automatic test_por_phases();
+    /*verilator no_inline_task*/
     localparam int unsigned Phases = 16;
     localparam realtime TckPeriod = 2 * TckHalf;
     localparam int unsigned SyncEdges = 2;
@@ -1108,6 +1147,7 @@ module tb_auth;
 
   // rst_n with a ring request out: it completes as a link error or normally
   task automatic test_rst_ring();
+    /*verilator no_inline_task*/
     ring_status_t result;
     logic [ScanBits-1:0] data;
     int unsigned lost = 0;
@@ -1137,6 +1177,7 @@ module tb_auth;
 
   // Every instruction code, scanned past its register: the key never appears
   task automatic scan_all(input string where);
+    /*verilator no_inline_task*/
     for (int code = 0; code < 16; code++) begin
       logic        [ScanBits-1:0] data_in;
       logic        [ScanBits-1:0] data_out;
@@ -1176,6 +1217,7 @@ module tb_auth;
   endtask
 
   task automatic test_key_scan();
+    /*verilator no_inline_task*/
     unlock();
     scan_all("after an unlock");
     power_on();

@@ -225,6 +225,7 @@ module tb_cluster;
   int unsigned session_index;
 
   task automatic report(input string message);
+    /*verilator no_inline_task*/
     errors++;
     if (first_error == "") first_error = $sformatf("session %0d: %s", session_index, message);
     if (errors <= MaxErrorsShown)
@@ -232,6 +233,7 @@ module tb_cluster;
   endtask
 
   task automatic abandon(input string message);
+    /*verilator no_inline_task*/
     report(message);
     $display("TEST FAILED: %s", first_error);
     $fatal(1, "%s", message);
@@ -266,6 +268,7 @@ module tb_cluster;
   task automatic send_request(input pkt_op_e op, input logic [RegAddrW-1:0] addr,
                               input int unsigned len, input logic [31:0] payload[$],
                               input resp_code_e expect_code, output int unsigned index);
+    /*verilator no_inline_task*/
     chan_cmd_t cmd;
     logic [31:0] beats[$];
     int unsigned wait_start;
@@ -300,17 +303,20 @@ module tb_cluster;
   endtask
 
   task automatic write_words(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$]);
+    /*verilator no_inline_task*/
     int unsigned index;
     send_request(OP_WRITE, addr, words.size(), words, RESP_OK, index);
   endtask
 
   // Setup, pushes and START of a session, on the group stream in group mode
   task automatic session_write(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$]);
+    /*verilator no_inline_task*/
     if (group_mode) group_write(addr, words);
     else write_words(addr, words);
   endtask
 
   task automatic wait_completion(input int unsigned index, output chan_cpl_t cpl);
+    /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while (cpl_received <= index) begin
@@ -322,6 +328,7 @@ module tb_cluster;
 
   task automatic read_words(input logic [RegAddrW-1:0] addr, input int unsigned len,
                             output logic [MaxReadLen-1:0][31:0] data);
+    /*verilator no_inline_task*/
     int unsigned index;
     chan_cpl_t cpl;
     logic [31:0] none[$];
@@ -487,6 +494,7 @@ module tb_cluster;
   endfunction
 
   task automatic group_response(input pkt_hdr_t hdr, input resp_code_e code);
+    /*verilator no_inline_task*/
     resp_addr_t field;
     int unsigned distance;
     field = resp_addr_t'(hdr.addr);
@@ -609,10 +617,12 @@ module tb_cluster;
 
   // Queues a group write and returns, as write_words returns once the beats are taken
   task automatic group_write(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$]);
+    /*verilator no_inline_task*/
     group_queue(OP_GWRITE, addr, words);
   endtask
 
   task automatic wait_group_idle();
+    /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while (!group_idle()) begin
@@ -628,6 +638,7 @@ module tb_cluster;
   int unsigned go_delay_max;
 
   task automatic group_go();
+    /*verilator no_inline_task*/
     int unsigned start;
     int unsigned delay;
     logic [31:0] words[$];
@@ -664,6 +675,7 @@ module tb_cluster;
   endtask
 
   task automatic wait_unicast_idle();
+    /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while (cpl_received != req_issued) begin
@@ -942,6 +954,7 @@ module tb_cluster;
 
   task automatic take_status(input status_word_t status, inout logic ended,
                              inout status_word_t final_status);
+    /*verilator no_inline_task*/
     if (status.state != SESS_ENDED && status.verdict != VERDICT_NONE)
       report($sformatf("verdict %s shown in state %s", status.verdict.name(), status.state.name()));
     seeds_used += (int'(status.seeds_used_low) - int'(seeds_used)) & 15;
@@ -956,6 +969,7 @@ module tb_cluster;
   // list of every failing window.
   task automatic drain_entry(input logic [31:0] exp_fail[$], input int unsigned exp_entries,
                              inout int unsigned drained, output logic head_valid);
+    /*verilator no_inline_task*/
     logic [MaxReadLen-1:0][31:0] data;
     logic [31:0] words[$];
     read_words(EpFailHead, 4, data);
@@ -983,6 +997,7 @@ module tb_cluster;
   endtask
 
   task automatic run_session();
+    /*verilator no_inline_task*/
     int unsigned patterns, length, divider, settle, window, reseed, flags;
     int unsigned stuck_chain, stuck_flop, late_index, late_delay, timeout;
     int unsigned seed_count, golden_count, seeds_sent, goldens_sent;
@@ -1475,6 +1490,7 @@ module tb_cluster;
   task automatic expected_mem_fails(input logic [NumMemories-1:0] mem_enable,
                                     input logic [NumBackgrounds-1:0] bg_enable,
                                     output mem_fail_t fails[$], output int unsigned cycles);
+    /*verilator no_inline_task*/
     logic [MemDataW-1:0] shadow[int unsigned];
     fails.delete();
     mem_ops_expected.delete();
@@ -1525,6 +1541,7 @@ module tb_cluster;
 
   // March C-: up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)
   task automatic set_march_c_minus();
+    /*verilator no_inline_task*/
     march_elem_t elements[6];
     for (int e = 0; e < 6; e++) elements[e] = '0;
     elements[0].ops[0] = '{write: 1'b1, invert: 1'b0};
@@ -1547,6 +1564,7 @@ module tb_cluster;
   task automatic set_memory(input int unsigned memory, input int unsigned words,
                             input int unsigned width, input int unsigned col_bits,
                             input int unsigned latency);
+    /*verilator no_inline_task*/
     mem_setup.mems[memory] = '0;
     mem_setup.mems[memory].words_m1 = MemAddrW'(words - 1);
     mem_setup.mems[memory].width_m1 = MemWidthW'(width - 1);
@@ -1556,6 +1574,7 @@ module tb_cluster;
   endtask
 
   task automatic write_setup(input resp_code_e expect_code);
+    /*verilator no_inline_task*/
     logic [31:0] words[$];
     int unsigned index;
     for (int n = 0; n < SetupWords; n++) words.push_back(mem_setup[32*n+:32]);
@@ -1570,6 +1589,7 @@ module tb_cluster;
   task automatic send_start(input sess_kind_e kind, input logic [NumMemories-1:0] mem_enable,
                             input logic [NumBackgrounds-1:0] bg_enable,
                             input resp_code_e expect_code);
+    /*verilator no_inline_task*/
     ep_ctrl_t ctrl;
     logic [31:0] words[$];
     int unsigned index;
@@ -1599,6 +1619,7 @@ module tb_cluster;
 
   // Waits for ENDED from STATUS or a poll and returns the final word
   task automatic wait_ended(output status_word_t final_status);
+    /*verilator no_inline_task*/
     logic [MaxReadLen-1:0][31:0] data;
     status_word_t polled;
     int unsigned start;
@@ -1634,6 +1655,7 @@ module tb_cluster;
   endtask
 
   task automatic finish_session();
+    /*verilator no_inline_task*/
     int unsigned index;
     chan_cpl_t cpl;
     index = req_issued;
@@ -1646,6 +1668,7 @@ module tb_cluster;
   // Runs one memory session and checks it against the expected fails
   task automatic mem_session(input logic [NumMemories-1:0] mem_enable,
                              input logic [NumBackgrounds-1:0] bg_enable);
+    /*verilator no_inline_task*/
     mem_fail_t fails[$];
     int unsigned exp_cycles, logged;
     logic [NumMemories-1:0] exp_flags;
@@ -1732,6 +1755,7 @@ module tb_cluster;
 
   task automatic write_words_code(input logic [RegAddrW-1:0] addr, input logic [31:0] words[$],
                                   input resp_code_e expect_code);
+    /*verilator no_inline_task*/
     int unsigned index;
     send_request(OP_WRITE, addr, words.size(), words, expect_code, index);
   endtask
@@ -1759,6 +1783,7 @@ module tb_cluster;
   endfunction
 
   task automatic repair_session(input logic [RepairLenMax-1:0] image, input int unsigned n);
+    /*verilator no_inline_task*/
     logic [31:0] words[$];
     logic [MaxReadLen-1:0][31:0] data;
     status_word_t final_status;
@@ -1816,6 +1841,7 @@ module tb_cluster;
   // ==========================================================================
 
   task automatic mem_case();
+    /*verilator no_inline_task*/
     logic [RepairLenMax-1:0] image;
     logic [31:0] words[$];
     status_word_t final_status;
@@ -1973,6 +1999,7 @@ module tb_cluster;
   // first cycle after the reset, while the endpoint may still be in its
   // cluster reset, so a lost GSYNC is resent after the timeout.
   task automatic cut_session();
+    /*verilator no_inline_task*/
     group_entry_t entry;
     int unsigned start;
     $display("[%0d] controller reset at shift pulse %0d", cycle, mon_pulses);
@@ -2009,6 +2036,7 @@ module tb_cluster;
   endtask
 
   task automatic read_status(output status_word_t status);
+    /*verilator no_inline_task*/
     logic [MaxReadLen-1:0][31:0] data;
     wait_unicast_idle();
     read_words(EpStatus, 1, data);
@@ -2017,6 +2045,7 @@ module tb_cluster;
 
   task automatic expect_buffers(input int unsigned seeds, input int unsigned goldens,
                                 input string step);
+    /*verilator no_inline_task*/
     logic [MaxReadLen-1:0][31:0] data;
     wait_group_idle();
     wait_unicast_idle();
@@ -2027,12 +2056,14 @@ module tb_cluster;
   endtask
 
   task automatic expect_group_code(input resp_code_e code, input string step);
+    /*verilator no_inline_task*/
     wait_group_idle();
     if (group_last_code != code)
       report($sformatf("%s: STATUS code %0h, expected %0h", step, group_last_code, code));
   endtask
 
   task automatic expect_state(input sess_state_e state, input string step);
+    /*verilator no_inline_task*/
     status_word_t status;
     read_status(status);
     if (status.state != state)
@@ -2043,6 +2074,7 @@ module tb_cluster;
   // expects next, and waits until it has left
   task automatic group_raw(input logic [NodeW-1:0] mask, input logic [RegAddrW-1:0] addr,
                            input logic [31:0] words[$]);
+    /*verilator no_inline_task*/
     group_entry_t entry;
     wait_group_idle();
     entry.op = OP_GWRITE;
@@ -2064,6 +2096,7 @@ module tb_cluster;
   end
 
   task automatic group_case();
+    /*verilator no_inline_task*/
     logic [31:0] words[$];
     logic [31:0] cfg_words[$];
     logic [MaxReadLen-1:0][31:0] data;
@@ -2307,6 +2340,7 @@ module tb_cluster;
   end
 
   task automatic sessions_loop(input int unsigned sessions);
+    /*verilator no_inline_task*/
     int unsigned first_word;
     for (session_index = 0; session_index < sessions; session_index++) begin
       first_word = case_ptr;

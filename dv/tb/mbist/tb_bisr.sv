@@ -136,6 +136,7 @@ module tb_bisr;
   // comes back at shift cycle k of the second pass. `abort_at` counts cycles from the start pulse,
   // and a negative value runs to the end.
   task automatic run_and_check(input int n, input int abort_at, input bit immediate = 1'b0);
+    /*verilator no_inline_task*/
     int unsigned shifts;
     int unsigned last_shift;
     int unsigned start_cycle;
@@ -230,6 +231,7 @@ module tb_bisr;
 
   // A good chain of length n holds the image after a matching run
   task automatic check_loaded(input int n);
+    /*verilator no_inline_task*/
     for (int i = 0; i < n; i++) begin
       if (held[i] != image[i]) begin
         fail($sformatf("update stage %0d not loaded", i));
@@ -239,6 +241,7 @@ module tb_bisr;
   endtask
 
   task automatic set_chain(input int length, input int stuck, input bit value, input bit broken);
+    /*verilator no_inline_task*/
     chain_len   = length;
     stuck_stage = stuck;
     stuck_value = value;
@@ -246,6 +249,7 @@ module tb_bisr;
   endtask
 
   task automatic random_image();
+    /*verilator no_inline_task*/
     for (int w = 0; w < RepairLenMax / 32; w++) image[32*w+:32] = $urandom();
   endtask
 

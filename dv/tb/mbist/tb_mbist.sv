@@ -221,6 +221,7 @@ module tb_mbist
   endfunction
 
   function automatic void run_reference();
+    /*verilator no_inline_task*/
     expect_bus.delete();
     expect_fails.delete();
     expect_fail_at.delete();
@@ -274,6 +275,7 @@ module tb_mbist
 
   // Cycle count of the specification for the enabled memories
   function automatic int unsigned formula_cycles();
+    /*verilator no_inline_task*/
     int unsigned total;
     int unsigned b;
     int unsigned k;
@@ -375,6 +377,7 @@ module tb_mbist
   // start pulse some cycles later. Checks the bus in every cycle against
   // the reference and returns with the run ended or aborted.
   task automatic run_and_check(input int abort_offset, input bit immediate = 1'b0);
+    /*verilator no_inline_task*/
     int unsigned first;
     int unsigned length;
     int unsigned high_cycles;
@@ -472,6 +475,7 @@ module tb_mbist
   // first with a stale index that must be ignored. Only failing reads whose
   // compare ended before offset `limit` count when `whole` is clear.
   task automatic check_results(input bit whole, input int limit);
+    /*verilator no_inline_task*/
     bit              [NumMemories-1:0] flags;
     int unsigned                       count;
     int unsigned                       logged;
@@ -529,6 +533,7 @@ module tb_mbist
   // cycles after its data, and a push sees the count before a remove of the
   // same cycle.
   task automatic check_with_removes();
+    /*verilator no_inline_task*/
     int unsigned count;
     int unsigned pushed;
     bit          overflow;
@@ -607,6 +612,7 @@ module tb_mbist
   endtask
 
   task automatic scenario_march_c_minus();
+    /*verilator no_inline_task*/
     load_march_c_minus();
     set_memory(0, 16, 8, 2, 1);
     set_memory(2, 37, 64, 0, 3);
@@ -622,6 +628,7 @@ module tb_mbist
   endtask
 
   task automatic scenario_march_ss();
+    /*verilator no_inline_task*/
     load_march_ss();
     set_memory(1, 20, 32, 1, 2);
     set_memory(3, 9, 5, 2, 4);
@@ -637,6 +644,7 @@ module tb_mbist
 
   // March C- on one memory of 1,024 words with read latency 3
   task automatic scenario_cycles();
+    /*verilator no_inline_task*/
     load_march_c_minus();
     set_memory(4, 1024, 32, 2, 3);
     mem_enable = 8'b0001_0000;
@@ -647,6 +655,7 @@ module tb_mbist
   endtask
 
   task automatic random_setup();
+    /*verilator no_inline_task*/
     setup = '0;
     for (int e = 0; e < MaxElements; e++) begin
       setup.elements[e] = '0;
@@ -668,6 +677,7 @@ module tb_mbist
   endtask
 
   task automatic scenario_random(input int runs);
+    /*verilator no_inline_task*/
     for (int r = 0; r < runs; r++) begin
       random_setup();
       // The first run uses all eight elements
@@ -690,6 +700,7 @@ module tb_mbist
   // A stuck bit at one address of one memory, and a stuck data bit at every
   // address of another, which overflows the log
   task automatic scenario_stuck();
+    /*verilator no_inline_task*/
     load_march_c_minus();
     set_memory(1, 16, 16, 2, 2);
     set_memory(4, 32, 40, 1, 3);
@@ -718,6 +729,7 @@ module tb_mbist
   // before test enable falls, and at the second memory's select. Each run is
   // followed by a full run that must pass.
   task automatic scenario_abort();
+    /*verilator no_inline_task*/
     int unsigned length;
     int          offsets[$];
     load_march_c_minus();
@@ -755,6 +767,7 @@ module tb_mbist
   // by a run cleared and started in the first cycle after the release. The
   // memory outputs must fall with the reset, before any clock edge.
   task automatic scenario_reset();
+    /*verilator no_inline_task*/
     int offsets[$];
     load_march_c_minus();
     set_memory(0, 12, 20, 2, 3);
@@ -796,6 +809,7 @@ module tb_mbist
   // A stuck data bit with the head removed during the run at three rates,
   // so pushes and removes meet, also on a full log
   task automatic scenario_remove();
+    /*verilator no_inline_task*/
     int rates[$];
     load_march_c_minus();
     set_memory(6, 20, 24, 1, 2);

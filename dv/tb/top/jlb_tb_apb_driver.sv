@@ -81,6 +81,7 @@ module jlb_tb_apb_driver (
   // right after an edge puts PSEL up in that same cycle.
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic slverr);
+    /*verilator no_inline_task*/
     // Stimulus threads of the testbench share the bus
     bus.get(1);
     request_write   = write;
@@ -94,6 +95,7 @@ module jlb_tb_apb_driver (
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     logic        slverr;
     transfer(1'b1, address, data, rdata, slverr);
@@ -101,6 +103,7 @@ module jlb_tb_apb_driver (
   endtask
 
   task automatic read(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     transfer(1'b0, address, 32'h0, data, slverr);
     if (slverr) $error("APB read 0x%03h answered PSLVERR", address);

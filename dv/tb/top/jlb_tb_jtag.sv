@@ -31,6 +31,7 @@ module jlb_tb_jtag (
   // TMS and TDI change on the falling edge and TDO is sampled on the rising
   // edge, half a period after the TAP has moved it.
   task automatic step(input logic tms, input logic tdi, output logic tdo);
+    /*verilator no_inline_task*/
     @(negedge tck);
     jtag_tms = tms;
     jtag_tdi = tdi;
@@ -39,12 +40,14 @@ module jlb_tb_jtag (
   endtask
 
   task automatic idle(input int unsigned cycles);
+    /*verilator no_inline_task*/
     logic unused;
 
     for (int k = 0; k < cycles; k++) step(1'b0, 1'b0, unused);
   endtask
 
   task automatic reset_tap();
+    /*verilator no_inline_task*/
     logic unused;
 
     for (int k = 0; k < 6; k++) step(1'b1, 1'b0, unused);
@@ -55,6 +58,7 @@ module jlb_tb_jtag (
   task automatic scan(input bit ir, input int unsigned length,
                       input logic [MaxDrLength-1:0] data_in,
                       output logic [MaxDrLength-1:0] data_out);
+    /*verilator no_inline_task*/
     logic tdo;
 
     data_out = '0;
@@ -76,6 +80,7 @@ module jlb_tb_jtag (
   endtask
 
   task automatic load_ir(input logic [IrLength-1:0] code);
+    /*verilator no_inline_task*/
     logic [MaxDrLength-1:0] unused;
 
     scan(1'b1, IrLength, MaxDrLength'(code), unused);
@@ -83,6 +88,7 @@ module jlb_tb_jtag (
 
   task automatic shift_dr(input int unsigned length, input logic [MaxDrLength-1:0] data_in,
                           output logic [MaxDrLength-1:0] data_out);
+    /*verilator no_inline_task*/
     scan(1'b0, length, data_in, data_out);
   endtask
 

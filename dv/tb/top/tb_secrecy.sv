@@ -173,12 +173,14 @@ module tb_secrecy;
   string              first_error;
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     if (errors <= 20) $error("%s", reason);
   endtask
 
   task automatic read_case(input string name);
+    /*verilator no_inline_task*/
     int           fd;
     int           count;
     string        key;
@@ -379,6 +381,7 @@ module tb_secrecy;
   end
 
   task automatic power_on();
+    /*verilator no_inline_task*/
     @(negedge clk);
     por_n  = 1'b0;
     rst_n  = 1'b0;
@@ -396,6 +399,7 @@ module tb_secrecy;
   endtask
 
   task automatic read_registers();
+    /*verilator no_inline_task*/
     logic [31:0] data;
 
     for (int k = 0; k < NumRegisters; k++) u_device.u_apb.read(Registers[k], data);
@@ -407,6 +411,7 @@ module tb_secrecy;
   task automatic scan(input logic [3:0] code, input int unsigned length,
                       input logic [ScanLength-1:0] data_in, output logic [ScanLength-1:0] seen_a,
                       output logic [ScanLength-1:0] seen_b);
+    /*verilator no_inline_task*/
     logic [ScanLength-1:0] unused;
 
     u_device.u_jtag.load_ir(code);
@@ -418,6 +423,7 @@ module tb_secrecy;
   // Every instruction code once, RESPONSE aside because its update is an
   // attempt. RING_ACCESS is scanned with submit low.
   task automatic scan_instructions();
+    /*verilator no_inline_task*/
     logic [ScanLength-1:0] seen_a;
     logic [ScanLength-1:0] seen_b;
 
@@ -429,6 +435,7 @@ module tb_secrecy;
   endtask
 
   task automatic unlock_status(output logic [7:0] status_a, output logic [7:0] status_b);
+    /*verilator no_inline_task*/
     logic [ScanLength-1:0] seen_a;
     logic [ScanLength-1:0] seen_b;
 
@@ -451,6 +458,7 @@ module tb_secrecy;
 
   task automatic attempt(input response_e kind, output logic [7:0] status_a,
                          output logic [7:0] status_b);
+    /*verilator no_inline_task*/
     logic [ScanLength-1:0] seen_a;
     logic [ScanLength-1:0] seen_b;
     logic [          63:0] challenge;
@@ -482,6 +490,7 @@ module tb_secrecy;
   endtask
 
   task automatic ring_read(output logic [50:0] result_a, output logic [50:0] result_b);
+    /*verilator no_inline_task*/
     logic [ScanLength-1:0] request;
     logic [ScanLength-1:0] seen_a;
     logic [ScanLength-1:0] seen_b;
@@ -503,6 +512,7 @@ module tb_secrecy;
 
   task automatic expect_status(input logic [7:0] status, input bit unlocked, input bit lockout,
                                input int unsigned failures, input string what);
+    /*verilator no_inline_task*/
     if (status[UnlockedBit] != unlocked || status[LockoutBit] != lockout || status[3:2] != failures)
       fail($sformatf(
            "%s: UNLOCK_STATUS %02h, expected unlocked %0b lockout %0b count %0d",
@@ -515,6 +525,7 @@ module tb_secrecy;
   endtask
 
   task automatic run_program();
+    /*verilator no_inline_task*/
     logic   [31:0] status;
     longint        start;
 
@@ -546,6 +557,7 @@ module tb_secrecy;
 
   // Program, TAP traffic and three wrong attempts, with every port equal
   task automatic phase_wrong();
+    /*verilator no_inline_task*/
     logic [ 7:0] status_a;
     logic [ 7:0] status_b;
     logic [50:0] result_a;
@@ -573,6 +585,7 @@ module tb_secrecy;
 
   // The response of key B alone: device B unlocks and device A counts a failure
   task automatic phase_unlock();
+    /*verilator no_inline_task*/
     logic [ 7:0] status_a;
     logic [ 7:0] status_b;
     logic [50:0] result_a;

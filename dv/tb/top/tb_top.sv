@@ -188,12 +188,14 @@ module tb_top #(
   string              first_error;
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     if (errors <= 20) $error("%s", reason);
   endtask
 
   task automatic read_settings();
+    /*verilator no_inline_task*/
     int           fd;
     int           count;
     string        key;
@@ -348,6 +350,7 @@ module tb_top #(
   endtask
 
   task automatic read_expected();
+    /*verilator no_inline_task*/
     int           fd;
     int           count;
     string        key;
@@ -429,6 +432,7 @@ module tb_top #(
   // ==========================================================================
 
   task automatic begin_session(input int unsigned d);
+    /*verilator no_inline_task*/
     int unsigned index;
     int unsigned key;
     int unsigned count;
@@ -603,6 +607,7 @@ module tb_top #(
 
   // Preload of one session at its START against the sizes of its tables
   task automatic check_preload(input int unsigned d);
+    /*verilator no_inline_task*/
     int unsigned index;
     int unsigned seeds;
     int unsigned goldens;
@@ -668,6 +673,7 @@ module tb_top #(
   end
 
   task automatic check_channels();
+    /*verilator no_inline_task*/
     bit fails;
 
     if (!channel_check) return;
@@ -690,6 +696,7 @@ module tb_top #(
   endtask
 
   task automatic report_links();
+    /*verilator no_inline_task*/
     if (link_limit == 0) return;
     for (int k = 0; k < NumLinks; k++) begin
       real load;
@@ -707,6 +714,7 @@ module tb_top #(
   endtask
 
   task automatic check_flip();
+    /*verilator no_inline_task*/
     if (!flip_enable) return;
     if (!flip_done) fail("status_flip: no ENDED status seen on the return link");
     if (polls_after_flip == 0) fail("status_flip: no status poll after the lost STATUS");
@@ -743,6 +751,7 @@ module tb_top #(
   end
 
   task automatic check_budget();
+    /*verilator no_inline_task*/
     if (!budget_check) return;
     $display("MEASURE budget=%0d peak_isolated_weight=%0d peak_isolated_domains=%0d", budget,
              budget_peak, budget_concurrency);
@@ -781,6 +790,7 @@ module tb_top #(
   end
 
   task automatic run_budget_race();
+    /*verilator no_inline_task*/
     do @(negedge clk); while (u_device.u_dut.u_sched.admit_ctx_start_p == '0);
     do @(negedge clk); while (!desc_last_beat());
     u_device.u_apb.write(RegBudget, race_budget);
@@ -789,6 +799,7 @@ module tb_top #(
   endtask
 
   task automatic check_budget_race();
+    /*verilator no_inline_task*/
     if (!race_enable) return;
     if (race_hit) $display("MEASURE budget_race_cycle=%0d budget=%0d", race_cycle, race_budget);
     else fail("BUDGET write did not land in an admission decision cycle");
@@ -801,6 +812,7 @@ module tb_top #(
   int unsigned resets_before[NumDomains];
 
   task automatic issue_abort();
+    /*verilator no_inline_task*/
     if (abort_kind == 1) begin
       u_device.u_apb.write(RegCtrl, CtrlSwAbort);
     end else begin
@@ -811,6 +823,7 @@ module tb_top #(
   endtask
 
   task automatic run_abort();
+    /*verilator no_inline_task*/
     int unsigned d;
 
     d = abort_domain;
@@ -830,6 +843,7 @@ module tb_top #(
   endtask
 
   task automatic run_glitch();
+    /*verilator no_inline_task*/
     int unsigned d;
 
     d = glitch_domain;
@@ -903,12 +917,14 @@ module tb_top #(
 
   task automatic scan_dr(input logic [3:0] code, input int unsigned length,
                          input logic [79:0] data_in, output logic [79:0] data_out);
+    /*verilator no_inline_task*/
     u_device.u_jtag.load_ir(code);
     u_device.u_jtag.shift_dr(length, data_in, data_out);
     if (holds_key_slice(data_out)) key_leaks++;
   endtask
 
   task automatic unlock_status(output logic [7:0] status);
+    /*verilator no_inline_task*/
     logic [79:0] captured;
 
     u_device.u_jtag.load_ir(IrUnlockStatus);
@@ -926,6 +942,7 @@ module tb_top #(
   // of it, inverted in bit 0 for a wrong response
   task automatic unlock_attempt(input bit correct, input bit expect_challenge,
                                 output logic [7:0] status);
+    /*verilator no_inline_task*/
     logic [79:0] captured;
     logic [63:0] challenge;
     logic [63:0] response;
@@ -955,6 +972,7 @@ module tb_top #(
 
   task automatic ring_access(input bit write, input int unsigned dst, input logic [10:0] address,
                              input logic [31:0] data, output logic [50:0] result);
+    /*verilator no_inline_task*/
     logic [79:0] request;
     logic [79:0] captured;
 
@@ -976,6 +994,7 @@ module tb_top #(
 
   task automatic check_auth_register(input bit unlocked, input bit lockout,
                                      input int unsigned failures, input string step);
+    /*verilator no_inline_task*/
     logic [31:0] data;
 
     u_device.u_apb.read(RegAuthStatus, data);
@@ -992,6 +1011,7 @@ module tb_top #(
 
   task automatic expect_status(input logic [7:0] status, input bit unlocked, input bit lockout,
                                input int unsigned failures, input string step);
+    /*verilator no_inline_task*/
     if (status[UnlockedBit] != unlocked || status[LockoutBit] != lockout || status[3:2] != failures)
       fail($sformatf(
            "auth %s: UNLOCK_STATUS 0x%02h, expected unlocked %0b lockout %0b count %0d",
@@ -1004,6 +1024,7 @@ module tb_top #(
   endtask
 
   task automatic auth_start();
+    /*verilator no_inline_task*/
     logic [79:0] captured;
     logic [ 7:0] status;
 
@@ -1017,6 +1038,7 @@ module tb_top #(
   // Unlock while the program runs: the attempt is processed and a ring
   // request is refused until the program has ended
   task automatic auth_during_program();
+    /*verilator no_inline_task*/
     logic   [ 7:0] status;
     logic   [50:0] result;
     logic   [31:0] data;
@@ -1036,6 +1058,7 @@ module tb_top #(
   // After the program: ring access, three failures, lockout through rst_n,
   // and release by por_n
   task automatic auth_after_program();
+    /*verilator no_inline_task*/
     logic [ 7:0] status;
     logic [50:0] result;
 
@@ -1092,6 +1115,7 @@ module tb_top #(
   localparam logic [7:0] TesterTag = 8'h5A;
 
   task automatic tester_session();
+    /*verilator no_inline_task*/
     logic [ 7:0] status;
     logic [50:0] result;
 
@@ -1129,6 +1153,7 @@ module tb_top #(
   // ==========================================================================
 
   task automatic program_registers();
+    /*verilator no_inline_task*/
     logic [31:0] data;
 
     u_device.u_apb.read(RegId, data);
@@ -1148,11 +1173,13 @@ module tb_top #(
   endtask
 
   task automatic start_program();
+    /*verilator no_inline_task*/
     if (sw_start) u_device.u_apb.write(RegCtrl, CtrlSwStart);
     else pulse_key_off();
   endtask
 
   task automatic pulse_key_off();
+    /*verilator no_inline_task*/
     @(posedge clk);
     u_device.key_off <= 1'b1;
     repeat (8) @(posedge clk);
@@ -1160,6 +1187,7 @@ module tb_top #(
   endtask
 
   task automatic wait_program_end(input longint limit);
+    /*verilator no_inline_task*/
     logic   [31:0] status;
     logic   [31:0] int_status;
     longint        start;
@@ -1195,6 +1223,7 @@ module tb_top #(
   int unsigned stale_beats;
 
   task automatic reset_mid_program();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned d;
 
@@ -1253,6 +1282,7 @@ module tb_top #(
   endfunction
 
   task automatic arm_injection();
+    /*verilator no_inline_task*/
     wait (u_device.dom_iso_req[inject_domain]);
     while (gen_domain_patterns(inject_domain) < inject_pattern) @(posedge clk);
     u_device.u_apb.write(RegInject, 32'h1 | (inject_op << 4) | (inject_domain << 8));
@@ -1263,6 +1293,7 @@ module tb_top #(
   // ==========================================================================
 
   task automatic check_verdicts();
+    /*verilator no_inline_task*/
     int unsigned agree;
     int unsigned total;
     int unsigned model_mismatch;
@@ -1331,6 +1362,7 @@ module tb_top #(
   endtask
 
   task automatic check_registers();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned result;
 
@@ -1391,6 +1423,7 @@ module tb_top #(
   localparam int unsigned FailLogDepth = 16;
 
   task automatic check_fail_log();
+    /*verilator no_inline_task*/
     logic        [31:0] word       [         4];
     int unsigned        next       [NumDomains];
     int unsigned        expected_of[NumDomains] [$];
@@ -1455,6 +1488,7 @@ module tb_top #(
   endtask
 
   task automatic check_models();
+    /*verilator no_inline_task*/
     int unsigned tested;
 
     if (u_device.u_mem.errors != 0)
@@ -1490,6 +1524,7 @@ module tb_top #(
   endtask
 
   task automatic report_measures();
+    /*verilator no_inline_task*/
     longint stalls;
     longint patterns;
 

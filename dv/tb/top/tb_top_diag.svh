@@ -78,6 +78,7 @@
   // Model ciphertext of a challenge under key 0 or 1 of the table
   task automatic model_response(input logic [63:0] challenge, input int unsigned key_index,
                                 output logic [63:0] response);
+    /*verilator no_inline_task*/
     response = '0;
     if (!auth_table_loaded) begin
       fail("auth: no unlock table for this case");
@@ -120,6 +121,7 @@
 
   // Every failing window of each session, from the model
   task automatic diag_read();
+    /*verilator no_inline_task*/
     int           fd;
     int           count;
     string        key;
@@ -173,6 +175,7 @@
   endtask
 
   task automatic diag_mismatch(input int unsigned session, input string what);
+    /*verilator no_inline_task*/
     diag_mismatches++;
     $display("diag mismatch: session %0d domain %0d fault %s: %s", session, diag_domain[session],
              diag_fault[session], what);
@@ -182,6 +185,7 @@
   // One entry read from FAIL_LOG0 to FAIL_LOG3 against the next failing
   // window of the session
   task automatic diag_entry(input int unsigned session, input logic [31:0] word[4]);
+    /*verilator no_inline_task*/
     int unsigned n;
     int unsigned e;
 
@@ -218,6 +222,7 @@
   // once the endpoint overflows nothing more is logged, so the log is a
   // prefix of the failing windows of at least eight entries.
   task automatic diag_close(input int unsigned session, input int unsigned position);
+    /*verilator no_inline_task*/
     int unsigned d;
     int unsigned logged;
     int unsigned failed;
@@ -244,6 +249,7 @@
   endtask
 
   task automatic diag_poll();
+    /*verilator no_inline_task*/
     int unsigned        sessions_of[NumDomains] [$];
     int unsigned        position   [NumDomains];
     int unsigned        reported   [NumDomains];
@@ -287,6 +293,7 @@
   endtask
 
   task automatic diag_finish();
+    /*verilator no_inline_task*/
     int unsigned one_window;
     int unsigned every_window;
     int unsigned overflowing;

@@ -69,6 +69,7 @@ int unsigned group_stall_phase;
 // ==========================================================================
 
 task automatic group_read_settings(input string path);
+  /*verilator no_inline_task*/
   int           fd;
   int           count;
   string        key;
@@ -192,6 +193,7 @@ function automatic int unsigned group_highest(input logic [3:0] mask);
 endfunction
 
 task automatic group_packet(input int unsigned d);
+  /*verilator no_inline_task*/
   pkt_hdr_t    header;
   int unsigned length;
   logic [3:0]  distance;
@@ -373,6 +375,7 @@ end
 
 // One member's applied group writes against the descriptors that name it
 task automatic group_check_member(input int unsigned d);
+  /*verilator no_inline_task*/
   int unsigned  entries     [$];
   int unsigned  index;
   int unsigned  e;
@@ -512,6 +515,7 @@ task automatic group_check_member(input int unsigned d);
 endtask
 
 task automatic group_check_tables();
+  /*verilator no_inline_task*/
   longint sums[GroupMaxEntries][8];
 
   foreach (group_word_reads[address]) begin
@@ -554,6 +558,7 @@ task automatic group_check_tables();
 endtask
 
 task automatic group_check_pairs();
+  /*verilator no_inline_task*/
   for (int k = 0; k < group_pair_count; k++) begin
     int unsigned d;
     int unsigned first;
@@ -578,6 +583,7 @@ task automatic group_check_pairs();
 endtask
 
 task automatic group_check_load();
+  /*verilator no_inline_task*/
   real load[GroupNumPhases][NumLinks];
   real ratio;
 
@@ -609,6 +615,7 @@ task automatic group_check_load();
 endtask
 
 task automatic group_check_stalls();
+  /*verilator no_inline_task*/
   longint first;
   longint last;
 
@@ -637,6 +644,7 @@ task automatic group_check_stalls();
 endtask
 
 task automatic group_finish();
+  /*verilator no_inline_task*/
   if (group_checked) return;
   group_checked = 1'b1;
   for (int d = 0; d < NumDomains; d++) begin

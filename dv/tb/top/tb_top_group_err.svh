@@ -143,6 +143,7 @@ bit [NumDomains-1:0] group_gsync_member_armed;
 int unsigned group_gsync_checks;
 
 task automatic group_watch_requests();
+  /*verilator no_inline_task*/
   pkt_hdr_t header;
   bit       first;
 
@@ -218,6 +219,7 @@ logic  [3:0] group_nack_gack[NumDomains];
 int unsigned group_resp_seen[GroupMaxCorrupt];
 
 task automatic group_watch_responses();
+  /*verilator no_inline_task*/
   pkt_hdr_t   header;
   resp_addr_t response_addr;
 
@@ -267,6 +269,7 @@ int unsigned group_flips;
 // The forced value is held in a static variable, because force keeps the
 // expression alive until the release
 task automatic group_force(input int unsigned link);
+  /*verilator no_inline_task*/
   case (link)
     0: force u_device.u_dut.g_domain[0].u_domain.u_node.ring_in_flit = group_forced_value[0];
     1: force u_device.u_dut.g_domain[1].u_domain.u_node.ring_in_flit = group_forced_value[1];
@@ -277,6 +280,7 @@ task automatic group_force(input int unsigned link);
 endtask
 
 task automatic group_release(input int unsigned link);
+  /*verilator no_inline_task*/
   case (link)
     0: release u_device.u_dut.g_domain[0].u_domain.u_node.ring_in_flit;
     1: release u_device.u_dut.g_domain[1].u_domain.u_node.ring_in_flit;
@@ -412,6 +416,7 @@ end
 // ==========================================================================
 
 task automatic group_start(input int unsigned p);
+  /*verilator no_inline_task*/
   group_program_index = p;
   if (p != 0) u_device.u_apb.write(RegBaseKeyOff, group_base[p]);
   $display("group: program %0d at 0x%08h started at cycle %0d", p, group_base[p], cycle);
@@ -420,6 +425,7 @@ endtask
 
 // Events of one program against the model, domain by domain, then the result
 task automatic group_check_program(input int unsigned p, input bit last);
+  /*verilator no_inline_task*/
   logic        [31:0] data;
   int unsigned        expected;
   int unsigned        member;
@@ -482,6 +488,7 @@ task automatic group_check_program(input int unsigned p, input bit last);
 endtask
 
 task automatic group_run_program(input int unsigned p);
+  /*verilator no_inline_task*/
   group_start(p);
   wait_program_end(watchdog_cycles);
   repeat (50) @(posedge clk);
@@ -493,6 +500,7 @@ endtask
 // ==========================================================================
 
 task automatic group_power_off();
+  /*verilator no_inline_task*/
   @(negedge clk);
   u_device.dom_pwr_on[group_power_domain] = 1'b0;
   $display("group: domain %0d power off at cycle %0d", group_power_domain, cycle);
@@ -504,6 +512,7 @@ endtask
 
 // INJECT armed for the next GWRITE to the member mask in mid-session
 task automatic group_arm_inject();
+  /*verilator no_inline_task*/
   int unsigned d;
 
   d = group_option[0];
@@ -515,6 +524,7 @@ task automatic group_arm_inject();
 endtask
 
 task automatic group_power_glitch();
+  /*verilator no_inline_task*/
   int unsigned d;
   int unsigned resets;
 
@@ -541,6 +551,7 @@ task automatic group_power_glitch();
 endtask
 
 task automatic group_abort_mid();
+  /*verilator no_inline_task*/
   int unsigned d;
 
   d = group_option[1];
@@ -561,6 +572,7 @@ endtask
 
 // abort_req in the cycle after the START trailer, or at the header of its resend
 task automatic group_abort_at_start();
+  /*verilator no_inline_task*/
   if (group_option[0] == GroupStartSent) begin
     wait (group_start_sent);
     @(posedge clk);
@@ -581,12 +593,14 @@ endtask
 // ==========================================================================
 
 task automatic group_setup();
+  /*verilator no_inline_task*/
   program_registers();
   if (group_resp_timeout != 0) u_device.u_apb.write(RegRespTimeout, group_resp_timeout);
   group_drop_until = 0;
 endtask
 
 task automatic group_run_all();
+  /*verilator no_inline_task*/
   for (int p = 0; p < group_programs; p++) begin
     if (p == 0) begin
       fork
@@ -617,6 +631,7 @@ endtask
 // One reset alone in mid-session, an APB read in the first cycle after it,
 // then a new program
 task automatic group_reset_case();
+  /*verilator no_inline_task*/
   int unsigned         reset_counts[NumDomains];
   int unsigned         d;
   logic         [31:0] data;
@@ -720,6 +735,7 @@ endtask
 // by members 2 and 3 is 2 to 4 ahead of the next group seq, then the {2,3}
 // session whose GSYNC is corrupted at one member
 task automatic group_stale_ack_case();
+  /*verilator no_inline_task*/
   logic        [3:0] held;
   logic        [3:0] offset;
   int unsigned       runs;
@@ -761,6 +777,7 @@ endtask
 // ==========================================================================
 
 task automatic group_err_finish();
+  /*verilator no_inline_task*/
   logic        [31:0] data;
   int unsigned        requests;
 
@@ -814,6 +831,7 @@ endtask
 // ==========================================================================
 
 task automatic group_err_case();
+  /*verilator no_inline_task*/
   if (group_programs == 0) fail("group case without a program");
   case (group_err_kind)
     GroupErrReset: group_reset_case();

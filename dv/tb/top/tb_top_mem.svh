@@ -82,6 +82,7 @@ semaphore        mem_apb_lock;
 task automatic mem_set_geometry(input int unsigned d, input int unsigned m,
                                 input int unsigned words, input int unsigned width,
                                 input int unsigned col_bits, input int unsigned latency);
+  /*verilator no_inline_task*/
   case (d)
     0: u_device.gen_domain[0].u_memory.set_geometry(m, words, width, col_bits, latency);
     1: u_device.gen_domain[1].u_memory.set_geometry(m, words, width, col_bits, latency);
@@ -92,6 +93,7 @@ endtask
 
 task automatic mem_add_fault(input int unsigned d, input int unsigned m,
                              input jlb_tb_mem_pkg::mem_fault_t fault);
+  /*verilator no_inline_task*/
   case (d)
     0: u_device.gen_domain[0].u_memory.add_fault(m, fault);
     1: u_device.gen_domain[1].u_memory.add_fault(m, fault);
@@ -101,6 +103,7 @@ task automatic mem_add_fault(input int unsigned d, input int unsigned m,
 endtask
 
 task automatic mem_clear(input int unsigned d, input bit storage);
+  /*verilator no_inline_task*/
   case (d)
     0: begin
       u_device.gen_domain[0].u_memory.clear_faults();
@@ -124,6 +127,7 @@ endtask
 task automatic mem_set_chain(input int unsigned d, input int unsigned kind,
                              input int unsigned stage, input int unsigned value,
                              input int unsigned extra);
+  /*verilator no_inline_task*/
   case (d)
     0: begin
       if (kind != 0)
@@ -154,6 +158,7 @@ endtask
 
 task automatic mem_set_stuck(input int unsigned d, input logic [63:0] mask,
                              input logic [63:0] value);
+  /*verilator no_inline_task*/
   case (d)
     0: begin
       u_device.gen_domain[0].u_memory.rdata_stuck_mask  = mask;
@@ -176,6 +181,7 @@ endtask
 
 task automatic mem_set_allowed(input logic [NumDomains-1:0] memory,
                                input logic [NumDomains-1:0] repair);
+  /*verilator no_inline_task*/
   u_device.gen_domain[0].u_memory.memory_allowed = memory[0];
   u_device.gen_domain[1].u_memory.memory_allowed = memory[1];
   u_device.gen_domain[2].u_memory.memory_allowed = memory[2];
@@ -236,6 +242,7 @@ function automatic jlb_tb_mem_pkg::mem_fault_t mem_fault_of(input logic [63:0] f
 endfunction
 
 task automatic mem_read_settings();
+  /*verilator no_inline_task*/
   int           fd;
   int           count;
   mem_line_t    entry;
@@ -316,12 +323,14 @@ end
 // ==========================================================================
 
 task automatic mem_read(input logic [11:0] address, output logic [31:0] data);
+  /*verilator no_inline_task*/
   mem_apb_lock.get(1);
   u_device.u_apb.read(address, data);
   mem_apb_lock.put(1);
 endtask
 
 task automatic mem_write(input logic [11:0] address, input logic [31:0] data);
+  /*verilator no_inline_task*/
   mem_apb_lock.get(1);
   u_device.u_apb.write(address, data);
   mem_apb_lock.put(1);
@@ -398,6 +407,7 @@ always @(posedge clk) begin
 end
 
 task automatic mem_check_quiet(input int unsigned d, input bit repair_only, input string step);
+  /*verilator no_inline_task*/
   if (!repair_only &&
       (u_device.dom_mem_test_en[d] || u_device.dom_mem_we[d] || u_device.dom_mem_re[d] ||
        u_device.dom_mem_sel[d] != '0 || u_device.dom_mem_addr[d] != '0 ||
@@ -415,6 +425,7 @@ endtask
 // session of the domain starts after it. At every report the log is read
 // empty, so the entries read by then belong to that report or earlier ones.
 task automatic mem_pop_log();
+  /*verilator no_inline_task*/
   logic [31:0] word[4];
   int unsigned d;
 
@@ -432,6 +443,7 @@ task automatic mem_pop_log();
 endtask
 
 task automatic mem_log_reader();
+  /*verilator no_inline_task*/
   int unsigned seen;
   int unsigned now;
   int unsigned d;
@@ -459,6 +471,7 @@ endtask
 // MEM_FLAGS right after a report, unless the domain's next session has
 // been admitted since
 task automatic mem_check_flags_of(input int unsigned d, input int unsigned ordinal);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned isolations;
 
@@ -481,6 +494,7 @@ endtask
 // ==========================================================================
 
 task automatic mem_wait_program();
+  /*verilator no_inline_task*/
   logic   [31:0] status;
   logic   [31:0] int_status;
   longint        start;
@@ -507,6 +521,7 @@ task automatic mem_wait_program();
 endtask
 
 task automatic mem_wait_events(input int unsigned d, input int unsigned count);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -516,6 +531,7 @@ task automatic mem_wait_events(input int unsigned d, input int unsigned count);
 endtask
 
 task automatic mem_wait_done(input logic [3:0] mask, input logic [3:0] value);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -528,6 +544,7 @@ endtask
 
 // First access after a disturbance, in the first cycle after its release
 task automatic mem_first_access(input int unsigned kind, input int unsigned d);
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   @(posedge clk);
@@ -544,6 +561,7 @@ endtask
 task automatic mem_wait_phase(input int unsigned phase, input int unsigned d,
                               input int unsigned length, input int unsigned offset,
                               input int unsigned shifts);
+  /*verilator no_inline_task*/
   ring_flit_t   flit;
   pkt_hdr_t     header;
   status_word_t word;
@@ -600,6 +618,7 @@ endtask
 task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
                            input int unsigned d, input int unsigned length,
                            input int unsigned offset, input int unsigned shifts);
+  /*verilator no_inline_task*/
   logic [NumDomains-1:0] done_before;
   int unsigned           updates;
   longint                start;
@@ -691,6 +710,7 @@ task automatic mem_disturb(input int unsigned kind, input int unsigned phase,
 endtask
 
 task automatic mem_measure(input int unsigned d, input longint expected);
+  /*verilator no_inline_task*/
   longint iso_cycle;
   longint rise;
   longint high;
@@ -717,6 +737,7 @@ endtask
 // case, because the host takes the next request within a few cycles and
 // an APB write takes about as long.
 task automatic mem_arm_inject(input int unsigned d, input int unsigned delay);
+  /*verilator no_inline_task*/
   chan_cmd_t command;
 
   forever begin
@@ -732,6 +753,7 @@ task automatic mem_arm_inject(input int unsigned d, input int unsigned delay);
 endtask
 
 task automatic mem_run_step(input mem_line_t s);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned d;
 
@@ -833,6 +855,7 @@ endtask
 // ==========================================================================
 
 task automatic mem_check_events();
+  /*verilator no_inline_task*/
   int unsigned allowed[NumDomains][$];
   int unsigned any_pass;
   int unsigned verdict;
@@ -868,6 +891,7 @@ endtask
 // Each report takes the entries read up to its boundary. A session with
 // more than eight failing reads logs at least eight of them.
 task automatic mem_check_log();
+  /*verilator no_inline_task*/
   int unsigned first;
   int unsigned last;
   int unsigned records;
@@ -925,6 +949,7 @@ task automatic mem_check_log();
 endtask
 
 task automatic mem_final_checks();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned count;
 
@@ -1022,6 +1047,7 @@ endtask
 // ==========================================================================
 
 task automatic mem_case();
+  /*verilator no_inline_task*/
   mem_popper_on = 1'b0;
   fork
     mem_log_reader();

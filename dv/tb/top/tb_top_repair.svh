@@ -218,6 +218,7 @@ endfunction
 `define REP_MEMORY(d) u_device.gen_domain[d].u_memory
 
 task automatic rep_model_setup();
+  /*verilator no_inline_task*/
   if (rep_fuse_high != 0) u_device.u_mem.set_fuse_shadow(rep_fuse_low, rep_fuse_high);
   for (int d = 0; d < NumDomains; d++) begin
     case (d)
@@ -262,6 +263,7 @@ endtask
 
 // Faults of one slot replace those of the previous slot on every domain
 task automatic rep_apply_faults(input int unsigned slot);
+  /*verilator no_inline_task*/
   `REP_MEMORY(0).clear_faults();
   `REP_MEMORY(1).clear_faults();
   `REP_MEMORY(2).clear_faults();
@@ -279,6 +281,7 @@ endtask
 
 task automatic rep_set_chain(input int unsigned d, input int unsigned kind,
                              input int unsigned stage, input int unsigned value);
+  /*verilator no_inline_task*/
   case (d)
     0: begin
       `REP_MEMORY(0).clear_chain();
@@ -305,6 +308,7 @@ endtask
 
 task automatic rep_set_stuck(input int unsigned d, input logic [63:0] mask,
                              input logic [63:0] value);
+  /*verilator no_inline_task*/
   case (d)
     0: begin
       `REP_MEMORY(0).rdata_stuck_mask  = mask;
@@ -326,6 +330,7 @@ task automatic rep_set_stuck(input int unsigned d, input logic [63:0] mask,
 endtask
 
 task automatic rep_collar_checks(input bit enable);
+  /*verilator no_inline_task*/
   `REP_MEMORY(0).check_enable = enable;
   `REP_MEMORY(1).check_enable = enable;
   `REP_MEMORY(2).check_enable = enable;
@@ -446,6 +451,7 @@ int unsigned           rep_apb_before_done;
 bit                    rep_watch_software;
 
 task automatic rep_port_fail(input string reason);
+  /*verilator no_inline_task*/
   rep_port_errors++;
   if (rep_port_errors <= 5) fail(reason);
 endtask
@@ -528,15 +534,18 @@ endfunction
 // ==========================================================================
 
 task automatic rep_read(input logic [11:0] address, output logic [31:0] data);
+  /*verilator no_inline_task*/
   u_device.u_apb.read(address, data);
 endtask
 
 task automatic rep_write(input logic [11:0] address, input logic [31:0] data);
+  /*verilator no_inline_task*/
   u_device.u_apb.write(address, data);
 endtask
 
 task automatic rep_expect_reg(input logic [11:0] address, input logic [31:0] mask,
                               input logic [31:0] value, input string step);
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   rep_read(address, data);
@@ -556,6 +565,7 @@ function automatic logic [31:0] rep_domain_mask(input int unsigned d);
 endfunction
 
 task automatic rep_registers();
+  /*verilator no_inline_task*/
   if (rep_table_base != 0) rep_write(RegRepairBase, rep_table_base);
   if (rep_budget != 0) rep_write(RegBudget, rep_budget);
   if (rep_weight != 0) rep_write(RegRepairWeight, rep_weight);
@@ -564,11 +574,13 @@ endtask
 
 // Program end cleared, reports kept for the checks at the end
 task automatic rep_clear_program();
+  /*verilator no_inline_task*/
   rep_write(RepRegAlarmClear, RepAlarmProgram);
   rep_write(RegIntClear, IntProgEnd);
 endtask
 
 task automatic rep_sw_program(input logic [31:0] base);
+  /*verilator no_inline_task*/
   rep_write(RegBaseSw, base);
   rep_write(RegTrigEn, TrigEnSw);
   rep_write(RegCtrl, CtrlSwStart);
@@ -576,6 +588,7 @@ endtask
 
 task automatic rep_wait_events(input int unsigned d, input int unsigned count,
                                input string step);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -586,6 +599,7 @@ task automatic rep_wait_events(input int unsigned d, input int unsigned count,
 endtask
 
 task automatic rep_wait_done(input logic [3:0] mask, input logic [3:0] value, input string step);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -597,6 +611,7 @@ task automatic rep_wait_done(input logic [3:0] mask, input logic [3:0] value, in
 endtask
 
 task automatic rep_wait_shift(input int unsigned d, input int unsigned cycles, input string step);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -608,6 +623,7 @@ endtask
 
 task automatic rep_wait_test_en(input int unsigned d, input int unsigned cycles,
                                 input string step);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -618,6 +634,7 @@ task automatic rep_wait_test_en(input int unsigned d, input int unsigned cycles,
 endtask
 
 task automatic rep_wait_released(input int unsigned d, input string step);
+  /*verilator no_inline_task*/
   longint start;
 
   start = cycle;
@@ -626,6 +643,7 @@ task automatic rep_wait_released(input int unsigned d, input string step);
 endtask
 
 task automatic rep_power_cycle(input int unsigned d, input int unsigned cycles);
+  /*verilator no_inline_task*/
   @(negedge clk);
   u_device.dom_pwr_on[d] = 1'b0;
   repeat (cycles) @(posedge clk);
@@ -635,6 +653,7 @@ task automatic rep_power_cycle(input int unsigned d, input int unsigned cycles);
 endtask
 
 task automatic rep_wait_ended(input int unsigned d);
+  /*verilator no_inline_task*/
   ring_flit_t   flit;
   pkt_hdr_t     header;
   status_word_t word;
@@ -674,6 +693,7 @@ endtask
 // after it ends. The read data is returned for the case to judge.
 task automatic rep_disturb(input int unsigned kind, input int unsigned d, input int unsigned hold,
                            output logic [31:0] first_status, output logic [31:0] during_status);
+  /*verilator no_inline_task*/
   int unsigned updates;
   longint      start;
 
@@ -755,6 +775,7 @@ endtask
 
 // Boot repair from the parameters, with the fuse shadow valid after a delay
 task automatic rep_boot();
+  /*verilator no_inline_task*/
   int unsigned delay;
 
   delay = rep_option[0];
@@ -782,6 +803,7 @@ endtask
 
 // rst_n while every domain shifts its boot repair
 task automatic rep_boot_rst();
+  /*verilator no_inline_task*/
   logic [31:0] first;
   logic [31:0] during;
   int unsigned d;
@@ -820,6 +842,7 @@ endtask
 // is invalid meanwhile, so the repair request stays pending while the
 // domain's MEMORY descriptor comes to the head.
 task automatic rep_boot_power();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned d;
   int unsigned other;
@@ -874,6 +897,7 @@ endtask
 
 // Repair done across rst_n and power drops
 task automatic rep_keep();
+  /*verilator no_inline_task*/
   logic [31:0] first;
   logic [31:0] during;
   int unsigned d;
@@ -956,6 +980,7 @@ endtask
 
 // Stuck read data bit: fail count read from the endpoint after the program
 task automatic rep_stuck();
+  /*verilator no_inline_task*/
   logic [ 7:0] status;
   logic [50:0] result;
   int unsigned d;
@@ -977,6 +1002,7 @@ endtask
 
 // Power-down right after the ENDED of a failing memory session
 task automatic rep_flags();
+  /*verilator no_inline_task*/
   int unsigned d;
 
   d = rep_domain;
@@ -1003,6 +1029,7 @@ endtask
 
 // Abort or reset in mid-memory test or mid-repair
 task automatic rep_disturb_case();
+  /*verilator no_inline_task*/
   logic [31:0] first;
   logic [31:0] during;
   int unsigned d;
@@ -1086,12 +1113,14 @@ endtask
 int unsigned rep_inject_arms;
 
 task automatic rep_arm_inject(input int unsigned d);
+  /*verilator no_inline_task*/
   rep_write(RegInject, 32'h1 | (32'(OpWrite) << 4) | (32'(d) << 8));
   rep_inject_arms++;
   $display("repair: INJECT armed at cycle %0d", cycle);
 endtask
 
 task automatic rep_crc();
+  /*verilator no_inline_task*/
   longint      start;
   longint      engine;
   longint      last_start;
@@ -1165,6 +1194,7 @@ endtask
 
 // Memory session of one domain while the others run function traffic
 task automatic rep_inrun();
+  /*verilator no_inline_task*/
   logic [31:0] verdicts_before[NumDomains];
   logic [31:0] after;
   int unsigned d;
@@ -1195,6 +1225,7 @@ endtask
 
 // Software requests, the repair weight against the budget
 task automatic rep_budget_case();
+  /*verilator no_inline_task*/
   rep_expect_reg(RegRepairBase, '1, '0, "reset value");
   rep_expect_reg(RegRepairAutoEn, '1, '0, "reset value");
   rep_expect_reg(RegRepairWeight, '1, RepWeightReset, "reset value");
@@ -1239,6 +1270,7 @@ endtask
 
 // A failed repair, then a power return with automatic repair on
 task automatic rep_fail_case();
+  /*verilator no_inline_task*/
   int unsigned d;
   int unsigned p;
 
@@ -1302,6 +1334,7 @@ endtask
 // ==========================================================================
 
 task automatic rep_finish();
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   // A repair is loaded before its report comes back, so wait for the reports
@@ -1379,6 +1412,7 @@ endtask
 // ==========================================================================
 
 task automatic repair_case();
+  /*verilator no_inline_task*/
   for (int d = 0; d < NumDomains; d++) begin
     rep_iso_rise[d] = -1;
     rep_iso_fall[d] = -1;

@@ -128,6 +128,7 @@ logic        [NumDomains-1:0] resets_repair_at_assert;
 int unsigned                  resets_port_errors;
 
 task automatic resets_port_fail(input string reason);
+  /*verilator no_inline_task*/
   resets_port_errors++;
   if (resets_port_errors <= 5) fail(reason);
   else if (resets_port_errors == 6) $display("resets: further port errors not shown");
@@ -257,6 +258,7 @@ int unsigned        tap_enable_low;
 // One CHALLENGE scan from Run-Test/Idle. A reset of the TAP stops it, with
 // TMS held high until the release so that the TAP stays in Test-Logic-Reset.
 task automatic resets_challenge_scan();
+  /*verilator no_inline_task*/
   logic tdo;
 
   tap_mid = 1'b0;
@@ -291,6 +293,7 @@ endtask
 // ==========================================================================
 
 task automatic lock_out();
+  /*verilator no_inline_task*/
   logic [7:0] status;
 
   for (int n = 1; n <= 3; n++) begin
@@ -301,6 +304,7 @@ task automatic lock_out();
 endtask
 
 task automatic request_challenge(output logic [79:0] captured);
+  /*verilator no_inline_task*/
   u_device.u_jtag.load_ir(IrChallenge);
   for (int k = 0; k < 20; k++) begin
     u_device.u_jtag.idle(10);
@@ -310,6 +314,7 @@ task automatic request_challenge(output logic [79:0] captured);
 endtask
 
 task automatic wait_mid_shift(input int unsigned d, input string step);
+  /*verilator no_inline_task*/
   // Start from the rising scan enable, because a level seen late in a shift
   // would leave the wait below in the capture pulses
   @(posedge u_device.dom_scan_en[d]);
@@ -319,6 +324,7 @@ task automatic wait_mid_shift(input int unsigned d, input string step);
 endtask
 
 task automatic wait_isolated(input logic [NumDomains-1:0] domains, input string step);
+  /*verilator no_inline_task*/
   for (int k = 0; k < RecoveryCycles && (u_device.dom_iso_req & domains) != domains; k++)
     @(posedge clk);
   if ((u_device.dom_iso_req & domains) != domains)
@@ -329,6 +335,7 @@ endtask
 // Every domain in the mask must be reset and then released
 task automatic expect_recovery(input logic [NumDomains-1:0] domains,
                                input int unsigned reset_counts[NumDomains], input string step);
+  /*verilator no_inline_task*/
   for (int d = 0; d < NumDomains; d++) begin
     if (!domains[d]) continue;
     for (int k = 0; k < RecoveryCycles && u_device.dom_iso_req[d]; k++) @(posedge clk);
@@ -339,6 +346,7 @@ task automatic expect_recovery(input logic [NumDomains-1:0] domains,
 endtask
 
 task automatic expect_events(input int unsigned verdicts[NumDomains], input string step);
+  /*verilator no_inline_task*/
   for (int d = 0; d < NumDomains; d++) begin
     if (u_device.u_fc.count(d) != 1)
       fail($sformatf("%s: domain %0d has %0d events", step, d, u_device.u_fc.count(d)));
@@ -358,6 +366,7 @@ task automatic expect_events(input int unsigned verdicts[NumDomains], input stri
 endtask
 
 task automatic expect_program_result(input int unsigned result, input string step);
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   u_device.u_apb.read(RegStatus, data);
@@ -368,6 +377,7 @@ endtask
 // Program end, alarm and interrupt cleared before the next program. A
 // power-down ends with a power return, which sets POWER_RETURN in both.
 task automatic clear_program_end();
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   if (resets_kind == ResetsPwr) begin
@@ -388,6 +398,7 @@ endtask
 
 // The standard checks of the last program, then the end of the test
 task automatic resets_finish();
+  /*verilator no_inline_task*/
   check_verdicts();
   check_registers();
   check_fail_log();
@@ -407,6 +418,7 @@ endtask
 
 // After the release, in its first cycle: APB write and read back
 task automatic after_release_apb(input bit cleared);
+  /*verilator no_inline_task*/
   logic   [31:0] data;
   logic   [31:0] written;
   longint        start;
@@ -439,6 +451,7 @@ endtask
 // After the release, in its first TCK cycle: instruction load, lock state,
 // and an unlock that only works once por_n has ended the lockout
 task automatic after_release_tap();
+  /*verilator no_inline_task*/
   logic [79:0] captured;
   logic [ 7:0] status;
   logic        tdo;
@@ -471,6 +484,7 @@ task automatic after_release_tap();
 endtask
 
 task automatic reset_alone();
+  /*verilator no_inline_task*/
   logic        [          79:0] challenge;
   logic        [NumDomains-1:0] recovering;
   int unsigned                  reset_counts[NumDomains];
@@ -615,6 +629,7 @@ endtask
 // The memory pauses inside a burst with its outstanding limit reached, and
 // rst_n pulses during the pause.
 task automatic drain_after_reset();
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   program_registers();
@@ -667,6 +682,7 @@ endtask
 // and drained like the others. The selection is not visible at the ports, so
 // an attempt in which no read follows is repeated after the release.
 task automatic reset_at_handshake();
+  /*verilator no_inline_task*/
   int unsigned wait_cycles;
   int unsigned late_reads;
   int unsigned attempts;
@@ -736,6 +752,7 @@ longint release_cycle;
 always @(posedge clk) if (iso_req_q[0] && !u_device.dom_iso_req[0]) release_cycle <= cycle;
 
 task automatic relock_idle();
+  /*verilator no_inline_task*/
   logic        [ 7:0] status;
   logic        [50:0] result;
   logic        [31:0] data;
@@ -822,6 +839,7 @@ always @(posedge clk) begin
 end
 
 task automatic early_end();
+  /*verilator no_inline_task*/
   program_registers();
   fork
     if (inject_enable) arm_injection();
@@ -855,6 +873,7 @@ localparam int unsigned PulseCountedFrom = 70;
 // requests ahead of the RESPONSE leave the request line at either level.
 task automatic unlock_attempt_pulsed(input bit correct, input int unsigned requests,
                                      input int unsigned offset, output logic [7:0] status);
+  /*verilator no_inline_task*/
   logic [79:0] captured;
   logic [63:0] challenge;
   logic [63:0] response;
@@ -887,6 +906,7 @@ task automatic unlock_attempt_pulsed(input bit correct, input int unsigned reque
 endtask
 
 task automatic unlock_rst_pulse();
+  /*verilator no_inline_task*/
   logic        [7:0] status;
   int unsigned       failures;
   bit                counted;
@@ -929,6 +949,7 @@ endtask
 // ==========================================================================
 
 task automatic resets_case();
+  /*verilator no_inline_task*/
   case (resets_kind)
     ResetsPor, ResetsRst, ResetsTrst, ResetsPwr: reset_alone();
     ResetsDrain: drain_after_reset();

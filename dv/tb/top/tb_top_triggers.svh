@@ -147,6 +147,7 @@ jlb_tb_inrun_monitor #(
 // ==========================================================================
 
 task automatic trig_registers(input logic [31:0] enable);
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   u_device.u_apb.read(RegId, data);
@@ -165,6 +166,7 @@ task automatic trig_registers(input logic [31:0] enable);
 endtask
 
 task automatic pulse_key_on();
+  /*verilator no_inline_task*/
   @(posedge clk);
   u_device.key_on <= 1'b1;
   repeat (8) @(posedge clk);
@@ -173,6 +175,7 @@ endtask
 
 task automatic expect_register(input logic [11:0] address, input logic [31:0] mask,
                                input logic [31:0] value, input string step);
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   u_device.u_apb.read(address, data);
@@ -182,17 +185,20 @@ task automatic expect_register(input logic [11:0] address, input logic [31:0] ma
 endtask
 
 task automatic expect_trigger(input int unsigned kind);
+  /*verilator no_inline_task*/
   expect_register(RegStatus, 32'h3 << TriggerLsb, kind << TriggerLsb, "STATUS.TRIGGER");
 endtask
 
 // Waits for a domain to be in the shift of the given pattern
 task automatic wait_shifting(input int unsigned d, input int unsigned pattern);
+  /*verilator no_inline_task*/
   while (gen_domain_patterns(d) < pattern || !u_device.dom_iso_req[d]) @(posedge clk);
   wait (u_device.dom_scan_en[d] && u_device.dom_clk_en[d]);
 endtask
 
 // Poll for the end of a program that is known to have started
 task automatic wait_idle(input longint limit);
+  /*verilator no_inline_task*/
   logic   [31:0] data;
   longint        start;
 
@@ -210,6 +216,7 @@ endtask
 
 // No program starts: BUSY stays low, no read, no report, no isolation
 task automatic expect_nothing_starts(input int unsigned cycles, input string step);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned bursts;
   int unsigned events;
@@ -235,6 +242,7 @@ endtask
 // ==========================================================================
 
 task automatic trig_keyon_base();
+  /*verilator no_inline_task*/
   trig_registers(TrigEnSw | TrigEnKeyOn | TrigEnKeyOff);
   pulse_key_on();
   wait_program_end(watchdog_cycles);
@@ -249,6 +257,7 @@ endtask
 // rises. Its sessions end ABORT, the alarm rises with its end, and the key-on
 // program runs after it.
 task automatic trig_keyon_abort();
+  /*verilator no_inline_task*/
   logic [31:0] data;
 
   trig_registers(TrigEnKeyOn | TrigEnKeyOff);
@@ -285,6 +294,7 @@ endtask
 // has been counted, so the expiry after the program would find it idle. The
 // key triggers are then enabled and pulsed while the program still runs.
 task automatic trig_timer_overrun();
+  /*verilator no_inline_task*/
   logic   [31:0] data;
   longint        start;
   longint        expected;
@@ -334,6 +344,7 @@ endtask
 // ==========================================================================
 
 task automatic trig_sw_refused();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned d;
 
@@ -364,6 +375,7 @@ endtask
 // ==========================================================================
 
 task automatic trig_disabled();
+  /*verilator no_inline_task*/
   trig_registers('0);
   pulse_key_on();
   pulse_key_off();
@@ -393,6 +405,7 @@ endtask
 localparam int signed CollideFirstOffset = -8;
 
 task automatic trig_collide();
+  /*verilator no_inline_task*/
   logic        [31:0] data;
   logic        [31:0] overrun_start;
   longint             expiry;
@@ -493,6 +506,7 @@ typedef struct {
 inrun_times_t inrun_times[InrunRuns];
 
 task automatic inrun_observe(input int unsigned run, input int unsigned d);
+  /*verilator no_inline_task*/
   inrun_times[run].domain = d;
   do @(posedge clk); while (!u_device.dom_iso_req[d]);
   inrun_times[run].iso_rise = cycle;
@@ -519,6 +533,7 @@ endtask
 // The start has no cycle count in the specification, so it is bounded below
 // by its reads and ring words and above by what is left of the period.
 task automatic inrun_check_latency(input int unsigned run);
+  /*verilator no_inline_task*/
   inrun_times_t t;
   int unsigned  s;
   int unsigned  l;
@@ -625,10 +640,12 @@ endtask
 
 // Expected response to a challenge. It is the only place that computes it.
 task automatic trig_expected_response(input logic [63:0] challenge, output logic [63:0] response);
+  /*verilator no_inline_task*/
   model_response(challenge, 0, response);
 endtask
 
 task automatic trig_unlock_attempt(input bit correct, output logic [7:0] status);
+  /*verilator no_inline_task*/
   logic [79:0] captured;
   logic [63:0] response;
   bit          ready;
@@ -653,6 +670,7 @@ endtask
 
 // The session must still be shifting after each step
 task automatic expect_session_running(input int unsigned d, input string step);
+  /*verilator no_inline_task*/
   int unsigned patterns;
 
   patterns = session_patterns[domain_sessions[d][0]];
@@ -662,6 +680,7 @@ task automatic expect_session_running(input int unsigned d, input string step);
 endtask
 
 task automatic trig_inrun_unlock();
+  /*verilator no_inline_task*/
   logic   [ 7:0] status;
   logic   [50:0] result;
   longint        starts_before;
