@@ -1407,6 +1407,7 @@ module tb_ring;
   // ===========================================================================
 
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
@@ -1420,6 +1421,7 @@ module tb_ring;
   endfunction
 
   task automatic drain();
+    /*verilator no_inline_task*/
     int t;
     t = 0;
     while (!all_idle() && t < DrainLimit) begin
@@ -1448,6 +1450,7 @@ module tb_ring;
 
   // Stop new requests to d and wait until none is being presented
   task automatic pause_dst(int d, bit wait_outstanding);
+    /*verilator no_inline_task*/
     int t;
     dst_pause[d] = 1;
     t = 0;
@@ -1463,6 +1466,7 @@ module tb_ring;
   endtask
 
   task automatic reset_pulse(int length);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_async_n = 1'b0;
     wait_cycles(length);
@@ -1473,6 +1477,7 @@ module tb_ring;
   endtask
 
   task automatic power_down(int d);
+    /*verilator no_inline_task*/
     @(posedge clk);
     dom_pwr_on[d] <= 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -1488,6 +1493,7 @@ module tb_ring;
   endtask
 
   task automatic power_up(int d);
+    /*verilator no_inline_task*/
     @(posedge clk);
     dom_pwr_on[d] <= 1'b1;
     note($sformatf("power up %0d", d));
@@ -1505,10 +1511,12 @@ module tb_ring;
   endfunction
 
   task automatic fault_once(int k, fault_cfg_t cfg);
+    /*verilator no_inline_task*/
     fault_count(k, cfg, 1);
   endtask
 
   task automatic fault_count(int k, fault_cfg_t cfg, int count);
+    /*verilator no_inline_task*/
     int t;
     fault_left[k] = count;
     fault_cfg[k] <= cfg;
@@ -1539,6 +1547,7 @@ module tb_ring;
 
   // Random traffic on every channel, bit flips on every link
   task automatic test_random();
+    /*verilator no_inline_task*/
     int rate;
     int place;
     int nreq;
@@ -1562,6 +1571,7 @@ module tb_ring;
 
   // DR-2: corrupted RDATA and STATUS during read traffic
   task automatic test_dr2();
+    /*verilator no_inline_task*/
     int nreq;
     nreq = 200;
     void'($value$plusargs("nreq=%d", nreq));
@@ -1583,6 +1593,7 @@ module tb_ring;
 
   // Persistent corruption to one destination until the attempt limit fails it
   task automatic test_attempt_limit();
+    /*verilator no_inline_task*/
     int d;
     int pulses;
     d = 2;
@@ -1618,6 +1629,7 @@ module tb_ring;
 
   // Link error taken while a SYNC is outstanding, then a clean link at once
   task automatic test_sync_fail();
+    /*verilator no_inline_task*/
     int d;
     int t;
     d = 1;
@@ -1652,6 +1664,7 @@ module tb_ring;
 
   // Model case M-1: READ then WRITE of the same words, the RDATA lost once
   task automatic test_m1();
+    /*verilator no_inline_task*/
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
       fault_left[ReturnLink] = 1;
@@ -1664,6 +1677,7 @@ module tb_ring;
 
   // Model case M-2: two READs back to back, the first RDATA lost once
   task automatic test_m2();
+    /*verilator no_inline_task*/
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
       fault_left[ReturnLink] = 1;
@@ -1677,6 +1691,7 @@ module tb_ring;
   // Model case M-3: four WRITEs each corrupted twice while RDATA of the other domains
   // loads the return link
   task automatic test_m3();
+    /*verilator no_inline_task*/
     wr_pct = 0;
     rlen_min = MaxReadLen;
     gap_pct = 0;
@@ -1694,6 +1709,7 @@ module tb_ring;
 
   // Model case M-4: every response from one endpoint lost for a while
   task automatic test_m4();
+    /*verilator no_inline_task*/
     int d;
     int pulses;
     d = 1;
@@ -1725,6 +1741,7 @@ module tb_ring;
 
   // Model case P-1: attempt limit 1 and an injected CRC error on a WRITE to domain 2
   task automatic test_p1();
+    /*verilator no_inline_task*/
     int d;
     int t;
     d = 2;
@@ -1771,6 +1788,7 @@ module tb_ring;
 
   // Directed cases of the replay rules, one destination at a time
   task automatic wait_quiet();
+    /*verilator no_inline_task*/
     drain();
     for (int k = 0; k < NumLinks; k++) begin
       if (fault_left[k] > 0)
@@ -1782,6 +1800,7 @@ module tb_ring;
   endtask
 
   task automatic test_model_cases();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     int         e;
     status_period = 0;
@@ -1870,6 +1889,7 @@ module tb_ring;
 
   // Power-down and power-up of each domain in mid-traffic
   task automatic test_power();
+    /*verilator no_inline_task*/
     int order[$];
     int down;
     int up_wait;
@@ -1912,6 +1932,7 @@ module tb_ring;
   // Every request failed by a power loss is counted by its own pulse, and no
   // other failure is
   task automatic test_power_report();
+    /*verilator no_inline_task*/
     int total;
     test_power();
     total = 0;
@@ -1931,6 +1952,7 @@ module tb_ring;
 
   // Idle flags with requests waiting at the channels behind long writes
   task automatic test_idle_offer();
+    /*verilator no_inline_task*/
     wr_pct = 90;
     beat_gap_pct = 30;
     set_all_quota(400);
@@ -1941,6 +1963,7 @@ module tb_ring;
 
   // Headers corrupted into an unused dst come back to the host
   task automatic test_undeliverable();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     int expected;
     gap_pct = 60;
@@ -1974,6 +1997,7 @@ module tb_ring;
   // External requests to a node above the domains, under traffic. Each is taken
   // with all its beats, never sent, and completes with link_error.
   task automatic test_bad_dst();
+    /*verilator no_inline_task*/
     int first;
     gap_pct = 30;
     set_all_quota(100000);
@@ -2002,6 +2026,7 @@ module tb_ring;
 
   // Safety-test CRC injection of one request of a chosen op and dst
   task automatic arm_and_wait(pkt_op_e op, int d);
+    /*verilator no_inline_task*/
     int sent_before;
     int t;
     sent_before = inject_bad_sends;
@@ -2045,6 +2070,7 @@ module tb_ring;
   endtask
 
   task automatic test_inject();
+    /*verilator no_inline_task*/
     int d;
     set_all_quota(100000);
     wait_cycles(500);
@@ -2082,6 +2108,7 @@ module tb_ring;
 
   // Controller reset in mid-traffic and requests in the first cycle after it
   task automatic test_reset();
+    /*verilator no_inline_task*/
     set_all_quota(100000);
     wait_cycles(2000);
     reset_pulse(8);
@@ -2114,6 +2141,7 @@ module tb_ring;
   // Words per cycle on every link with four destinations loaded
   task automatic measure(string name, pkt_op_e op, int len, int warm, int span,
                          output real host_rate);
+    /*verilator no_inline_task*/
     gap_pct = 0;
     beat_gap_pct = 0;
     wr_pct = (op == OP_WRITE) ? 100 : 0;
@@ -2144,6 +2172,7 @@ module tb_ring;
   endtask
 
   task automatic test_throughput();
+    /*verilator no_inline_task*/
     real rate;
     real target;
     target = 20.0 / 38.0;
@@ -2159,6 +2188,7 @@ module tb_ring;
 
   // A refused WRITE whose STATUS is lost once
   task automatic test_code_lost();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
@@ -2176,6 +2206,7 @@ module tb_ring;
   // domains fills the link into its node, so duplicate RDATA fills the queue.
   // Consecutive READs use different addresses so that reads can be matched to copies.
   task automatic test_queue_full();
+    /*verilator no_inline_task*/
     int d;
     int nread;
     int timeout;
@@ -2227,6 +2258,7 @@ module tb_ring;
 
   // Response codes of refused accesses, one request at a time
   task automatic test_codes();
+    /*verilator no_inline_task*/
     status_period = 0;
     push_directed(NumDomains, OP_WRITE, 7, 2, 0);
     drain();

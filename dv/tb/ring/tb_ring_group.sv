@@ -622,6 +622,7 @@ module tb_ring_group;
   // ===========================================================================
 
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(negedge clk);
   endtask
 
@@ -632,6 +633,7 @@ module tb_ring_group;
   endfunction
 
   task automatic drain(int limit);
+    /*verilator no_inline_task*/
     int t;
     t = 0;
     while (!host_idle() && t < limit) begin
@@ -691,6 +693,7 @@ module tb_ring_group;
   // Sends one request built by hand and returns after its trailer left
   task automatic send_raw(logic [NodeW-1:0] dst, pkt_op_e op, int seq, int len, int addr,
                           bit corrupt);
+    /*verilator no_inline_task*/
     entry_t e;
     e.id = RawId;
     e.group = op inside {OP_GWRITE, OP_GSYNC};
@@ -708,6 +711,7 @@ module tb_ring_group;
 
   // Collects the responses of the next window of cycles
   task automatic collect(int cycles, output response_t got[$]);
+    /*verilator no_inline_task*/
     int first;
     first = responses.size();
     wait_cycles(cycles);
@@ -773,6 +777,7 @@ module tb_ring_group;
   // Receive rules of one group sequence space, step by step, with members 1
   // and 2 and the other two endpoints outside the group
   task automatic test_rules();
+    /*verilator no_inline_task*/
     response_t got[$];
     int applied_before[NumDomains];
 
@@ -858,6 +863,7 @@ module tb_ring_group;
 
   // Group and per-destination streams together, with or without corruption
   task automatic test_random(int count, int group_pct, int rate);
+    /*verilator no_inline_task*/
     streams_on = 1;
     if (rate > 0) faults_on(rate);
     queue_random(count, group_pct);
@@ -870,6 +876,7 @@ module tb_ring_group;
   // Highest member powered down: the packet returns to the host. Lower
   // member powered down: passed without delivery.
   task automatic test_power();
+    /*verilator no_inline_task*/
     streams_on = 1;
     dom_pwr_on = 4'b0111;
     wait_cycles(10);
@@ -891,6 +898,7 @@ module tb_ring_group;
 
   // Reset in mid-traffic, then a GSYNC header in the first cycle after it
   task automatic test_reset();
+    /*verilator no_inline_task*/
     response_t got[$];
     streams_on = 1;
     faults_on(1500);
@@ -934,6 +942,7 @@ module tb_ring_group;
   // cycle while the copy is on the ring ahead of it
   task automatic send_across_blip(int node, logic [NodeW-1:0] dst, pkt_op_e op, int seq, int len,
                                   int addr);
+    /*verilator no_inline_task*/
     entry_t e;
     e.id = RawId;
     e.group = op inside {OP_GWRITE, OP_GSYNC};
@@ -958,6 +967,7 @@ module tb_ring_group;
   // endpoint, and their resent copies on the ring while the power drops for
   // one cycle. Each is applied once.
   task automatic test_g1();
+    /*verilator no_inline_task*/
     response_t got[$];
     int applied_before[NumDomains];
 
@@ -1008,6 +1018,7 @@ module tb_ring_group;
   // An endpoint out of reset takes no WRITE, READ or GWRITE before its
   // first SYNC or GSYNC, and still answers a bad CRC with NACK
   task automatic test_unsynced();
+    /*verilator no_inline_task*/
     response_t got[$];
     int applied_before[NumDomains];
 

@@ -421,10 +421,12 @@ module tb_ring_host_group;
   // ===========================================================================
 
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
   task automatic drain();
+    /*verilator no_inline_task*/
     int guard;
     bit busy;
     guard = 0;
@@ -440,6 +442,7 @@ module tb_ring_host_group;
   endtask
 
   task automatic reset_begin();
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -452,12 +455,14 @@ module tb_ring_host_group;
   endtask
 
   task automatic reset_end(int hold);
+    /*verilator no_inline_task*/
     repeat (hold) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
   // Random group writes over the given masks, with unicast writes beside them
   task automatic random_traffic(int n, int masks[$], bit unicast);
+    /*verilator no_inline_task*/
     int mask;
     for (int i = 0; i < n; i++) begin
       mask = masks[$urandom_range(masks.size()-1, 0)];
@@ -474,6 +479,7 @@ module tb_ring_host_group;
   // Every write completed without link_error was applied once by every
   // member and by nothing else, and each member applied in request order
   task automatic check_delivery();
+    /*verilator no_inline_task*/
     int count[NumDomains];
     int last;
     foreach (reqs[id]) begin

@@ -285,6 +285,7 @@ module tb_regs;
   end
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     $display("[%0d] ERROR: %s", cycle, reason);
@@ -310,12 +311,14 @@ module tb_regs;
 
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           output logic [31:0] rdata, output logic slverr);
+    /*verilator no_inline_task*/
     transfer_strobe(write, address, data, 4'hF, rdata, slverr);
   endtask
 
   task automatic transfer_strobe(input logic write, input logic [11:0] address,
                                  input logic [31:0] data, input logic [3:0] strobe,
                                  output logic [31:0] rdata, output logic slverr);
+    /*verilator no_inline_task*/
     @(negedge clk);
     apb_psel    = 1'b1;
     apb_penable = 1'b0;
@@ -337,6 +340,7 @@ module tb_regs;
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     logic        slverr;
     transfer(1'b1, address, data, unused, slverr);
@@ -344,6 +348,7 @@ module tb_regs;
   endtask
 
   task automatic read_reg(input logic [11:0] address, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     transfer(1'b0, address, '0, data, slverr);
     if (slverr) fail($sformatf("read 0x%03h answered PSLVERR", address));
@@ -355,6 +360,7 @@ module tb_regs;
 
   // CTRL is a write-only register in the map: no error, one pulse per 1
   task automatic test_ctrl_write();
+    /*verilator no_inline_task*/
     write_reg(RegCtrl, 32'h0000_0001);
     repeat (4) @(posedge clk);
     if (start_pulses != 1) fail($sformatf("%0d start pulses for one SW_START", start_pulses));
@@ -365,6 +371,7 @@ module tb_regs;
 
   // Only INT_CLEAR clears an interrupt status bit
   task automatic test_int_clear();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     @(negedge clk);
     sched_regs_prog_end_p = 1'b1;
@@ -385,6 +392,7 @@ module tb_regs;
 
   // An entry that finds the log full sets OVERFLOW until the log is empty
   task automatic test_fail_overflow();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     for (int n = 0; n <= FailLogEntries; n++) begin
       @(negedge clk);
@@ -419,6 +427,7 @@ module tb_regs;
 
   task automatic expect_reg(input logic [11:0] address, input logic [31:0] expected,
                             input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     read_reg(address, data);
     if (data !== expected) begin
@@ -430,6 +439,7 @@ module tb_regs;
   task automatic pulse_events(input int unsigned cycles, input logic undeliverable,
                               input logic [NumDomains-1:0] link_error, input logic overrun,
                               input logic axi_error, input logic axi_stray);
+    /*verilator no_inline_task*/
     if (cycles == 0) return;
     @(negedge clk);
     host_regs_undeliverable_p = undeliverable;
@@ -447,6 +457,7 @@ module tb_regs;
   endtask
 
   task automatic push_fail(input fail_log_entry_t entry);
+    /*verilator no_inline_task*/
     @(negedge clk);
     sched_regs_fail_valid_p = 1'b1;
     sched_regs_fail = entry;
@@ -466,6 +477,7 @@ module tb_regs;
 
   task automatic check_head(input fail_log_entry_t entry, input int unsigned level,
                             input logic overflow, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] expected;
     expected = {1'b1, overflow, entry.kind, 3'b000, entry.domain, 8'h00, entry.entry.window_index};
     expect_reg(RegFailLog0, expected, {what, " FAIL_LOG0"});
@@ -477,6 +489,7 @@ module tb_regs;
 
   // Counters count single events and saturate at all ones
   task automatic test_counters();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     expect_reg(RegOverrun, 32'h0, "OVERRUN after reset");
     expect_reg(RegLinkErrors, 32'h0, "LINK_ERRORS after reset");
@@ -524,6 +537,7 @@ module tb_regs;
 
   // Power failure counts per domain, saturating, read only, no interrupt
   task automatic test_power_fails();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     expect_reg(RegPowerFails, 32'h0, "POWER_FAILS after reset");
     for (int d = 0; d < NumDomains; d++) begin
@@ -562,6 +576,7 @@ module tb_regs;
   // GROUP_STATUS fields and the saturating GROUP_LINK_ERRORS count, both read
   // only, with LINK_ERROR set by a group link error
   task automatic test_group_regs();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     expect_reg(RegGroupStatus, 32'h0, "GROUP_STATUS after reset");
     expect_reg(RegGroupLinkErrors, 32'h0, "GROUP_LINK_ERRORS after reset");
@@ -607,6 +622,7 @@ module tb_regs;
 
   // CTRL.CLEAR_REFUSED clears the sticky STATUS bit and gives no start or abort
   task automatic test_clear_refused();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned abort_pulses;
     @(negedge clk);
@@ -639,6 +655,7 @@ module tb_regs;
 
   // ALARM_STATUS.PROGRAM, fc_alarm and ALARM_CLEAR
   task automatic test_alarm_clear();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     if (fc_alarm) fail("fc_alarm high after reset");
     @(negedge clk);
@@ -673,6 +690,7 @@ module tb_regs;
 
   // A flipped parity bit of each protected register in turn
   task automatic parity_case(input int unsigned index, input int unsigned byte_index);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [31:0] value;
     logic [11:0] address;
@@ -725,6 +743,7 @@ module tb_regs;
   endtask
 
   task automatic test_parity();
+    /*verilator no_inline_task*/
     expect_reg(RegParityStatus, 32'h0, "PARITY_STATUS after reset");
     expect_reg(RegParityTest, 32'h0, "PARITY_TEST read");
     for (int unsigned index = 0; index < NumProtected; index++) parity_case(index, 0);
@@ -740,6 +759,7 @@ module tb_regs;
 
   // Entries come out in order with all their fields, and overflow drops the newest
   task automatic test_fail_log();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     expect_reg(RegFailLog0, 32'h0, "FAIL_LOG0 empty");
     expect_reg(RegFailLog1, 32'h0, "FAIL_LOG1 empty");
@@ -783,6 +803,7 @@ module tb_regs;
 
   // Error responses, write-only reads, reset values, masks, strobes and address bits
   task automatic test_apb_rules();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [31:0] expected;
     logic [11:0] unmapped[$];
@@ -858,6 +879,7 @@ module tb_regs;
   // Verdict per domain with its wrapping session count
   task automatic report_verdicts(input int unsigned domain, input int unsigned count,
                                  input logic [2:0] verdict);
+    /*verilator no_inline_task*/
     @(negedge clk);
     sched_regs_verdict_p = 1'b1;
     sched_regs_verdict_domain = DomIdxW'(domain);
@@ -869,6 +891,7 @@ module tb_regs;
 
   // INJECT.ARM cleared by the host, alone and against an APB write
   task automatic inject_done_during_write(input logic [31:0] data, input logic [3:0] strobe);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     fork
       begin
@@ -885,6 +908,7 @@ module tb_regs;
   endtask
 
   task automatic test_inject_verdict();
+    /*verilator no_inline_task*/
     for (int d = 0; d < NumDomains; d++) begin
       expect_reg(RegVerdict0 + 12'(4 * d), 32'h0, "VERDICT reset");
     end
@@ -922,6 +946,7 @@ module tb_regs;
   // Repair registers: reset values from the parameters, fields and request pulses
   task automatic expect_both(input logic [11:0] address, input logic [31:0] expected,
                              input logic [31:0] expected_param, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     read_reg(address, data);
     if (data !== expected) begin
@@ -934,6 +959,7 @@ module tb_regs;
   endtask
 
   task automatic test_repair_regs();
+    /*verilator no_inline_task*/
     logic [31:0] data;
 
     // reset values of both instances and their outputs
@@ -1008,6 +1034,7 @@ module tb_regs;
   endtask
 
   task automatic report_repair(input int unsigned domain, input verdict_e verdict);
+    /*verilator no_inline_task*/
     @(negedge clk);
     sched_regs_repair_p = 1'b1;
     sched_regs_repair_domain = DomIdxW'(domain);
@@ -1018,6 +1045,7 @@ module tb_regs;
   endtask
 
   task automatic mem_flags(input int unsigned domain, input logic [NumMemories-1:0] flags);
+    /*verilator no_inline_task*/
     @(negedge clk);
     sched_regs_mem_flags_p = 1'b1;
     sched_regs_mem_flags_domain = DomIdxW'(domain);
@@ -1029,6 +1057,7 @@ module tb_regs;
 
   // REPAIR_FAIL and POWER_RETURN interrupts and alarms
   task automatic test_repair_events();
+    /*verilator no_inline_task*/
     logic [31:0] data;
 
     // a passing or aborted repair raises nothing

@@ -181,6 +181,7 @@ module tb_sched;
   end
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     $display("[%0d] ERROR: %s", cycle, reason);
@@ -296,6 +297,7 @@ module tb_sched;
   end
 
   task automatic take_request(input int d, input request_t request);
+    /*verilator no_inline_task*/
     chan_cpl_t cpl;
     cpl = '0;
     cpl.op = request.cmd.op;
@@ -420,6 +422,7 @@ module tb_sched;
 
   // Repair table entry of a domain, with a good or a corrupted CRC
   task automatic put_entry(input int d, input int length, input bit corrupt);
+    /*verilator no_inline_task*/
     logic [7:0] crc_bytes[$];
     logic [31:0] crc;
     logic [31:0] base;
@@ -444,6 +447,7 @@ module tb_sched;
   task automatic put_memory_desc(input int n, input int d, input int kind, input logic [7:0] weight,
                                  input logic [7:0] mem_enable, input logic [3:0] bg_enable,
                                  input bit last);
+    /*verilator no_inline_task*/
     desc_mem_word0_t word0;
     logic [31:0] base;
     base = ProgramBase + 32'(64 * n);
@@ -466,6 +470,7 @@ module tb_sched;
 
   task automatic expect_write(input int d, input int index, input logic [10:0] addr,
                               input int words, input string what);
+    /*verilator no_inline_task*/
     if (requests[d].size() <= index) begin
       fail($sformatf("%s: domain %0d has %0d requests", what, d, requests[d].size()));
       return;
@@ -478,6 +483,7 @@ module tb_sched;
   endtask
 
   task automatic check_repair_requests(input int d, input int first, input logic [TagW-1:0] tag);
+    /*verilator no_inline_task*/
     ep_ctrl_t ctrl;
     expect_write(d, first, EpCfg2, 1, "repair configuration");
     if (requests[d][first].payload[0] != {16'h0, cfg.handshake_timeout})
@@ -501,6 +507,7 @@ module tb_sched;
 
   task automatic check_memory_requests(input int d, input int first, input int n,
                                        input logic [7:0] mem_enable, input logic [3:0] bg_enable);
+    /*verilator no_inline_task*/
     ep_ctrl_t ctrl;
     expect_write(d, first, EpCfg2, 1, "memory configuration");
     expect_write(d, first + 1, EpMemSetupBase, 16, "memory setup");
@@ -519,6 +526,7 @@ module tb_sched;
 
   task automatic expect_event(input int index, input int d, input verdict_e expected,
                               input string what);
+    /*verilator no_inline_task*/
     if (events.size() <= index) begin
       fail($sformatf("%s: %0d events", what, events.size()));
     end else if (events[index].domain != d || events[index].verdict != expected) begin
@@ -528,12 +536,14 @@ module tb_sched;
   endtask
 
   task automatic wait_cycles(input int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
   // The register block gives its first CTRL pulse at the third edge after the
   // release, which is the first edge of the scheduler out of its own reset
   task automatic start_program();
+    /*verilator no_inline_task*/
     @(negedge clk);
     while (cycle < release_cycle + 2) @(negedge clk);
     sw_start_p = 1'b1;
@@ -545,6 +555,7 @@ module tb_sched;
   // REPAIR_REQ comes from the same register stage as CTRL, so its first pulse
   // is no earlier either
   task automatic request_repair(input logic [NumDomains-1:0] domains);
+    /*verilator no_inline_task*/
     @(negedge clk);
     while (cycle < release_cycle + 2) @(negedge clk);
     repair_req_p = domains;
@@ -553,6 +564,7 @@ module tb_sched;
   endtask
 
   task automatic wait_program();
+    /*verilator no_inline_task*/
     int unsigned limit;
     limit = cycle + 20000;
     while (results.size() == 0 && cycle < limit) @(posedge clk);
@@ -566,6 +578,7 @@ module tb_sched;
   // Automatic repairs at reset release wait for the fuse shadow, a good entry
   // is loaded and a corrupted one ends with ERROR and nothing on the ring
   task automatic test_repair_boot();
+    /*verilator no_inline_task*/
     logic [7:0] check_bytes[$];
     check_bytes = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
     if (crc32_bytes(check_bytes) != 32'hCBF4_3926) fail("reference CRC-32 check value");
@@ -608,6 +621,7 @@ module tb_sched;
 
   // MEMORY descriptors: skips, the session sequence and the flags
   task automatic test_memory_program();
+    /*verilator no_inline_task*/
     ended_verdict[2] = VERDICT_FAIL;
     ended_flags[2] = 8'h5A;
     put_memory_desc(0, 2, 1, 8'd20, 8'h00, 4'h1, 1'b0);
@@ -633,6 +647,7 @@ module tb_sched;
   // A MEMORY descriptor waits for the pending repair of its domain, which is
   // admitted first and does not count toward the program result
   task automatic test_memory_after_repair();
+    /*verilator no_inline_task*/
     ended_verdict[0] = VERDICT_PASS;
     ended_flags[0] = 8'h00;
     put_memory_desc(0, 0, 1, 8'd30, 8'h01, 4'h1, 1'b1);
@@ -652,6 +667,7 @@ module tb_sched;
 
   // A software request during the domain's repair is served after it
   task automatic test_repair_again();
+    /*verilator no_inline_task*/
     fuse_shadow_valid = 1'b1;
     request_repair(4'b0100);
     while (requests[2].size() < 2) @(posedge clk);
@@ -700,6 +716,7 @@ module tb_sched;
   // A program abort aborts a running repair, whose request stays pending and
   // is served again once the program has ended
   task automatic test_repair_abort();
+    /*verilator no_inline_task*/
     fuse_shadow_valid = 1'b1;
     ended_hold[0] = 1'b1;
     ended_hold[1] = 1'b1;
@@ -733,6 +750,7 @@ module tb_sched;
 
   // A read error, a length above 512 and a length of exactly 512
   task automatic test_entry_errors();
+    /*verilator no_inline_task*/
     put_entry(0, 300, 1'b0);
     mem_error[RepairBase + 32'd72] = 1'b1;
     put_entry(1, 513, 1'b0);
@@ -757,6 +775,7 @@ module tb_sched;
   // do when the cluster resets end, are no power return. A flag still low
   // after them and rising later is one.
   task automatic test_power_settle();
+    /*verilator no_inline_task*/
     int unsigned pulses;
     pulses = 0;
     fuse_shadow_valid = 1'b1;
@@ -781,6 +800,7 @@ module tb_sched;
   // A program ends while a repair beside it still runs, because repairs are
   // not part of programs
   task automatic test_program_beside_repair();
+    /*verilator no_inline_task*/
     fuse_shadow_valid = 1'b1;
     ended_hold[0] = 1'b1;
     put_memory_desc(0, 1, 1, 8'd20, 8'h0F, 4'h3, 1'b1);
@@ -804,6 +824,7 @@ module tb_sched;
   // its MEMORY session. Offset is the cycle in which the scheduler sees the
   // power low, counted from the cycle in which it sees the word.
   task automatic test_flags_power(input int offset);
+    /*verilator no_inline_task*/
     int       release_at;
     int       drop_at;
     verdict_e expected;
@@ -845,6 +866,7 @@ module tb_sched;
   // descriptor, heavier than the new budget, is skipped with ERROR while it
   // runs.
   task automatic test_budget_drop_idle();
+    /*verilator no_inline_task*/
     put_memory_desc(0, 1, 1, 8'd20, 8'h01, 4'h1, 1'b0);
     put_memory_desc(1, 2, 1, 8'd20, 8'h01, 4'h1, 1'b1);
     fuse_shadow_valid = 1'b1;

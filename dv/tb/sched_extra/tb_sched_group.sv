@@ -177,6 +177,7 @@ module tb_sched_group;
   end
 
   task automatic fail(input string reason);
+    /*verilator no_inline_task*/
     if (errors == 0) first_error = reason;
     errors++;
     $display("[%0d] ERROR: %s", cycle, reason);
@@ -318,12 +319,14 @@ module tb_sched_group;
   endfunction
 
   task automatic send_status(input int d);
+    /*verilator no_inline_task*/
     if (link_broken[d]) return;
     status_queue[d].push_back(ep_word(d));
     status_due[d].push_back(cycle + StatusLatency);
   endtask
 
   task automatic enter(input int d, input sess_state_e state);
+    /*verilator no_inline_task*/
     ep_state[d] = state;
     ep_timer[d] = 0;
     // the buffers empty at the end of every session
@@ -338,6 +341,7 @@ module tb_sched_group;
   // One write word at a register address
   task automatic ep_write(input int d, input logic [10:0] addr, input logic [31:0] data,
                           input bit group);
+    /*verilator no_inline_task*/
     if (group && !ep_member_flag[d] && (addr == EpSeedPush || addr == EpGoldenPush)) return;
     unique case (addr)
       EpCfg0: begin
@@ -410,12 +414,14 @@ module tb_sched_group;
   endtask
 
   task automatic ep_apply(input int d, input request_t request, input bit group);
+    /*verilator no_inline_task*/
     for (int w = 0; w < request.payload.size(); w++)
       ep_write(d, request.cmd.addr + 11'(w), request.payload[w], group);
   endtask
 
   // Pattern progress, one step per cycle
   task automatic ep_step(input int d);
+    /*verilator no_inline_task*/
     if (!dom_pwr_on[d]) return;
     if (sched_ep_abort[d] && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
       ep_seeds[d]   = 0;
@@ -524,6 +530,7 @@ module tb_sched_group;
   endfunction
 
   task automatic take_request(input int channel, input request_t request);
+    /*verilator no_inline_task*/
     chan_cpl_t cpl;
     logic [3:0] mask;
     cpl = '0;
@@ -682,6 +689,7 @@ module tb_sched_group;
   task automatic put_logic_desc(input int n, input int d, input logic [3:0] members,
                                 input logic [7:0] weight, input int patterns, input int reseed,
                                 input int window, input bit last);
+    /*verilator no_inline_task*/
     desc_word0_t word0;
     logic [31:0] base;
     base = ProgramBase + 32'(64 * n);
@@ -715,6 +723,7 @@ module tb_sched_group;
   // MEMORY descriptor n with its setup block at the mask area
   task automatic put_memory_desc(input int n, input int d, input logic [3:0] members,
                                  input logic [7:0] weight, input bit last);
+    /*verilator no_inline_task*/
     desc_mem_word0_t word0;
     logic [31:0] base;
     base = ProgramBase + 32'(64 * n);
@@ -738,6 +747,7 @@ module tb_sched_group;
 
   task automatic expect_event(input int index, input int d, input verdict_e expected,
                               input string what);
+    /*verilator no_inline_task*/
     if (events.size() <= index) begin
       fail($sformatf("%s: %0d events", what, events.size()));
     end else if (events[index].domain != d || events[index].verdict != expected) begin
@@ -762,6 +772,7 @@ module tb_sched_group;
 
   task automatic expect_count(input int d, input verdict_e expected, input int count,
                               input string what);
+    /*verilator no_inline_task*/
     if (count_events(d, expected) != count)
       fail($sformatf(
            "%s: %0d reports of verdict %0d for domain %0d, expected %0d",
@@ -778,12 +789,14 @@ module tb_sched_group;
   // Each member of a group reported once with its verdict
   task automatic expect_members(input logic [3:0] members, input verdict_e expected[NumDomains],
                                 input string what);
+    /*verilator no_inline_task*/
     for (int d = 0; d < NumDomains; d++) if (members[d]) expect_count(d, expected[d], 1, what);
   endtask
 
   // The seeds and goldens a domain applied are the table entries in order
   task automatic expect_tables(input int d, input int n, input int seeds, input int goldens,
                                input string what, input bit prefix = 1'b0);
+    /*verilator no_inline_task*/
     if (prefix ? (ep_applied_seeds[d].size() < seeds || ep_applied_goldens[d].size() < goldens) :
                  (ep_applied_seeds[d].size() != seeds ||
                   ep_applied_goldens[d].size() != goldens)) begin
@@ -813,6 +826,7 @@ module tb_sched_group;
 
   // Every table word of descriptor n was read exactly once
   task automatic expect_reads_once(input int n, input string what);
+    /*verilator no_inline_task*/
     int seeds;
     int goldens;
     seeds   = ceil_div(desc_patterns[n], desc_reseed[n]);
@@ -843,6 +857,7 @@ module tb_sched_group;
   // with the tag, and GO follows START; dst is the mask of the members still
   // in the group
   task automatic expect_group_setup(input int n, input logic [3:0] members, input string what);
+    /*verilator no_inline_task*/
     int first_go;
     request_t request;
     if (requests[GroupChannel].size() < 5) begin
@@ -885,6 +900,7 @@ module tb_sched_group;
 
   // Nothing but status polls and fail reads on a member's own channel
   task automatic expect_quiet_member(input int d, input string what);
+    /*verilator no_inline_task*/
     for (int k = 0; k < requests[d].size(); k++) begin
       if (requests[d][k].cmd.op == OP_WRITE && requests[d][k].cmd.addr != EpFailRemove)
         fail($sformatf(
@@ -893,10 +909,12 @@ module tb_sched_group;
   endtask
 
   task automatic wait_cycles(input int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
   task automatic start_program();
+    /*verilator no_inline_task*/
     @(negedge clk);
     while (cycle < release_cycle + 2) @(negedge clk);
     sw_start_p = 1'b1;
@@ -905,6 +923,7 @@ module tb_sched_group;
   endtask
 
   task automatic wait_program(input int count);
+    /*verilator no_inline_task*/
     int unsigned limit;
     limit = cycle + 40000;
     while (results.size() < count && cycle < limit) @(posedge clk);
@@ -912,6 +931,7 @@ module tb_sched_group;
   endtask
 
   task automatic sw_abort();
+    /*verilator no_inline_task*/
     @(negedge clk);
     sw_abort_p = 1'b1;
     @(negedge clk);
@@ -919,6 +939,7 @@ module tb_sched_group;
   endtask
 
   task automatic reset_records();
+    /*verilator no_inline_task*/
     events.delete();
     results.delete();
     mem_reads.delete();
@@ -940,6 +961,7 @@ module tb_sched_group;
   // A group of the given members streams its tables once and every member
   // applies every entry in order, then an ordinary descriptor runs
   task automatic test_stream(input logic [3:0] members);
+    /*verilator no_inline_task*/
     // the last member isolates past the status timeout, so the others poll
     for (int d = 0; d < NumDomains; d++) iso_cycles[d] = 10 + 17 * d;
     iso_cycles[3] = 700;
@@ -981,6 +1003,7 @@ module tb_sched_group;
   // Credits follow the slowest member, so the fast one waits and neither
   // buffer overflows
   task automatic test_slowest();
+    /*verilator no_inline_task*/
     pattern_cycles[2] = 90;
     iso_cycles[0] = 5;
     iso_cycles[2] = 60;
@@ -999,6 +1022,7 @@ module tb_sched_group;
   // A member whose isolation fails leaves before GO, GO goes to the others,
   // and they pass
   task automatic test_left_go();
+    /*verilator no_inline_task*/
     iso_error[1]  = 1'b1;
     iso_cycles[1] = 8;
     iso_cycles[0] = 40;
@@ -1028,6 +1052,7 @@ module tb_sched_group;
   // A member that ends mid-session leaves the group and later refills skip
   // it, down to a mask of the one remaining member
   task automatic test_leave(input logic [3:0] members, input int leaver);
+    /*verilator no_inline_task*/
     verdict_e expected[NumDomains];
     end_error_after[leaver] = 3;
     put_logic_desc(0, 0, members, 8'd20, 10, 1, 1, 1'b0);
@@ -1056,6 +1081,7 @@ module tb_sched_group;
   // abort path. The remaining member gets its refills alone and passes, and
   // the abort line of the member that left is released.
   task automatic test_leave_broken();
+    /*verilator no_inline_task*/
     logic [3:0] members;
     int         leaver;
     int         taken;
@@ -1109,6 +1135,7 @@ module tb_sched_group;
   // down and a single member, each reported once per member in order, each
   // followed by an ordinary descriptor that runs
   task automatic test_skips();
+    /*verilator no_inline_task*/
     dom_pwr_on[3] = 1'b0;
     put_logic_desc(0, 0, 4'b0111, 8'd40, 4, 1, 1, 1'b0);
     put_logic_desc(1, 0, 4'b0000, 8'd40, 3, 1, 1, 1'b0);
@@ -1152,6 +1179,7 @@ module tb_sched_group;
   // A group error ends every member with ERROR, then an ordinary descriptor
   // runs
   task automatic test_group_error(input string kind);
+    /*verilator no_inline_task*/
     logic [3:0] members;
     members = 4'b1110;
     pattern_cycles[1] = 60;
@@ -1187,6 +1215,7 @@ module tb_sched_group;
   // An abort during the run ends every member with ABORT, and the next
   // program with an ordinary descriptor passes
   task automatic test_abort(input int when);
+    /*verilator no_inline_task*/
     put_logic_desc(0, 0, 4'b1111, 8'd20, 12, 1, 1, 1'b1);
     pattern_cycles[3] = 50;
     start_program();
@@ -1212,6 +1241,7 @@ module tb_sched_group;
 
   // A MEMORY group: configuration, setup block, START with the masks, GO
   task automatic test_memory();
+    /*verilator no_inline_task*/
     ep_ctrl_t ctrl;
     put_memory_desc(0, 0, 4'b0011, 8'd20, 1'b0);
     put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
@@ -1243,6 +1273,7 @@ module tb_sched_group;
   // A group whose weight times members does not fit beside a running session
   // waits at the head until that session has released its weight
   task automatic test_budget_wait();
+    /*verilator no_inline_task*/
     pattern_cycles[0] = 60;
     put_logic_desc(0, 0, 4'b0000, 8'd50, 8, 1, 1, 1'b0);
     put_logic_desc(1, 0, 4'b0110, 8'd30, 4, 1, 1, 1'b0);
@@ -1262,6 +1293,7 @@ module tb_sched_group;
   // The lowest member, whose queues serve the group, leaves early. The others
   // still get every entry, and its domain runs again only after the group.
   task automatic test_leave_lead();
+    /*verilator no_inline_task*/
     end_error_after[1] = 2;
     put_logic_desc(0, 0, 4'b1110, 8'd20, 10, 1, 1, 1'b0);
     put_logic_desc(1, 1, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
@@ -1287,6 +1319,7 @@ module tb_sched_group;
   // A member with failing windows drains its fail FIFO on its own channel
   // into the fail log, in window order, and reports FAIL; the other passes
   task automatic test_fail_drain();
+    /*verilator no_inline_task*/
     fail_window[2][1] = 1'b1;
     fail_window[2][3] = 1'b1;
     fail_window[2][4] = 1'b1;
@@ -1326,6 +1359,7 @@ module tb_sched_group;
   // A MEMORY group with a member whose automatic repair failed at boot is
   // skipped with ERROR for both members, and an ordinary descriptor runs
   task automatic test_memory_unrepaired();
+    /*verilator no_inline_task*/
     put_memory_desc(0, 0, 4'b1100, 8'd20, 1'b0);
     put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
     start_program();
