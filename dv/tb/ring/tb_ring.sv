@@ -1283,6 +1283,7 @@ module tb_ring;
   // ===========================================================================
 
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
@@ -1296,6 +1297,7 @@ module tb_ring;
   endfunction
 
   task automatic drain();
+    /*verilator no_inline_task*/
     int t;
     t = 0;
     while (!all_idle() && t < DrainLimit) begin
@@ -1324,6 +1326,7 @@ module tb_ring;
 
   // Stop new requests to d and wait until none is being presented
   task automatic pause_dst(int d, bit wait_outstanding);
+    /*verilator no_inline_task*/
     int t;
     dst_pause[d] = 1;
     t = 0;
@@ -1339,6 +1342,7 @@ module tb_ring;
   endtask
 
   task automatic reset_pulse(int length);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_async_n = 1'b0;
     wait_cycles(length);
@@ -1349,6 +1353,7 @@ module tb_ring;
   endtask
 
   task automatic power_down(int d);
+    /*verilator no_inline_task*/
     @(posedge clk);
     dom_pwr_on[d] <= 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -1364,6 +1369,7 @@ module tb_ring;
   endtask
 
   task automatic power_up(int d);
+    /*verilator no_inline_task*/
     @(posedge clk);
     dom_pwr_on[d] <= 1'b1;
     note($sformatf("power up %0d", d));
@@ -1381,10 +1387,12 @@ module tb_ring;
   endfunction
 
   task automatic fault_once(int k, fault_cfg_t cfg);
+    /*verilator no_inline_task*/
     fault_count(k, cfg, 1);
   endtask
 
   task automatic fault_count(int k, fault_cfg_t cfg, int count);
+    /*verilator no_inline_task*/
     int t;
     fault_left[k] = count;
     fault_cfg[k] <= cfg;
@@ -1415,6 +1423,7 @@ module tb_ring;
 
   // Random traffic on every channel, bit flips on every link
   task automatic test_random();
+    /*verilator no_inline_task*/
     int rate;
     int place;
     int nreq;
@@ -1438,6 +1447,7 @@ module tb_ring;
 
   // DR-2: corrupted RDATA and STATUS during read traffic
   task automatic test_dr2();
+    /*verilator no_inline_task*/
     int nreq;
     nreq = 200;
     void'($value$plusargs("nreq=%d", nreq));
@@ -1459,6 +1469,7 @@ module tb_ring;
 
   // Persistent corruption to one destination until the attempt limit fails it
   task automatic test_attempt_limit();
+    /*verilator no_inline_task*/
     int d;
     int pulses;
     d = 2;
@@ -1494,6 +1505,7 @@ module tb_ring;
 
   // Link error taken while a SYNC is outstanding, then a clean link at once
   task automatic test_sync_fail();
+    /*verilator no_inline_task*/
     int d;
     int t;
     d = 1;
@@ -1528,6 +1540,7 @@ module tb_ring;
 
   // Model case M-1: READ then WRITE of the same words, the RDATA lost once
   task automatic test_m1();
+    /*verilator no_inline_task*/
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
       fault_left[ReturnLink] = 1;
@@ -1540,6 +1553,7 @@ module tb_ring;
 
   // Model case M-2: two READs back to back, the first RDATA lost once
   task automatic test_m2();
+    /*verilator no_inline_task*/
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
       fault_left[ReturnLink] = 1;
@@ -1553,6 +1567,7 @@ module tb_ring;
   // Model case M-3: four WRITEs each corrupted twice while RDATA of the other domains
   // loads the return link
   task automatic test_m3();
+    /*verilator no_inline_task*/
     wr_pct = 0;
     rlen_min = MaxReadLen;
     gap_pct = 0;
@@ -1570,6 +1585,7 @@ module tb_ring;
 
   // Model case M-4: every response from one endpoint lost for a while
   task automatic test_m4();
+    /*verilator no_inline_task*/
     int d;
     int pulses;
     d = 1;
@@ -1601,6 +1617,7 @@ module tb_ring;
 
   // Model case P-1: attempt limit 1 and an injected CRC error on a WRITE to domain 2
   task automatic test_p1();
+    /*verilator no_inline_task*/
     int d;
     int t;
     d = 2;
@@ -1647,6 +1664,7 @@ module tb_ring;
 
   // Directed cases of the replay rules, one destination at a time
   task automatic wait_quiet();
+    /*verilator no_inline_task*/
     drain();
     for (int k = 0; k < NumLinks; k++) begin
       if (fault_left[k] > 0)
@@ -1658,6 +1676,7 @@ module tb_ring;
   endtask
 
   task automatic test_model_cases();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     int         e;
     status_period = 0;
@@ -1746,6 +1765,7 @@ module tb_ring;
 
   // Power-down and power-up of each domain in mid-traffic
   task automatic test_power();
+    /*verilator no_inline_task*/
     int order[$];
     int down;
     int up_wait;
@@ -1788,6 +1808,7 @@ module tb_ring;
   // Every request failed by a power loss is counted by its own pulse, and no
   // other failure is
   task automatic test_power_report();
+    /*verilator no_inline_task*/
     int total;
     test_power();
     total = 0;
@@ -1807,6 +1828,7 @@ module tb_ring;
 
   // Idle flags with requests waiting at the channels behind long writes
   task automatic test_idle_offer();
+    /*verilator no_inline_task*/
     wr_pct = 90;
     beat_gap_pct = 30;
     set_all_quota(400);
@@ -1817,6 +1839,7 @@ module tb_ring;
 
   // Headers corrupted into an unused dst come back to the host
   task automatic test_undeliverable();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     int expected;
     gap_pct = 60;
@@ -1850,6 +1873,7 @@ module tb_ring;
   // External requests to a node above the domains, under traffic. Each is taken
   // with all its beats, never sent, and completes with link_error.
   task automatic test_bad_dst();
+    /*verilator no_inline_task*/
     int first;
     gap_pct = 30;
     set_all_quota(100000);
@@ -1878,6 +1902,7 @@ module tb_ring;
 
   // Safety-test CRC injection of one request of a chosen op and dst
   task automatic arm_and_wait(pkt_op_e op, int d);
+    /*verilator no_inline_task*/
     int sent_before;
     int t;
     sent_before = inject_bad_sends;
@@ -1921,6 +1946,7 @@ module tb_ring;
   endtask
 
   task automatic test_inject();
+    /*verilator no_inline_task*/
     int d;
     set_all_quota(100000);
     wait_cycles(500);
@@ -1958,6 +1984,7 @@ module tb_ring;
 
   // Controller reset in mid-traffic and requests in the first cycle after it
   task automatic test_reset();
+    /*verilator no_inline_task*/
     set_all_quota(100000);
     wait_cycles(2000);
     reset_pulse(8);
@@ -1990,6 +2017,7 @@ module tb_ring;
   // Words per cycle on every link with four destinations loaded
   task automatic measure(string name, pkt_op_e op, int len, int warm, int span,
                          output real host_rate);
+    /*verilator no_inline_task*/
     gap_pct = 0;
     beat_gap_pct = 0;
     wr_pct = (op == OP_WRITE) ? 100 : 0;
@@ -2020,6 +2048,7 @@ module tb_ring;
   endtask
 
   task automatic test_throughput();
+    /*verilator no_inline_task*/
     real rate;
     real target;
     target = 20.0 / 38.0;
@@ -2035,6 +2064,7 @@ module tb_ring;
 
   // A refused WRITE whose STATUS is lost once
   task automatic test_code_lost();
+    /*verilator no_inline_task*/
     fault_cfg_t cfg;
     status_period = 0;
     for (int d = 0; d < NumDomains; d++) begin
@@ -2052,6 +2082,7 @@ module tb_ring;
   // domains fills the link into its node, so duplicate RDATA fills the queue.
   // Consecutive READs use different addresses so that reads can be matched to copies.
   task automatic test_queue_full();
+    /*verilator no_inline_task*/
     int d;
     int nread;
     int timeout;
@@ -2103,6 +2134,7 @@ module tb_ring;
 
   // Response codes of refused accesses, one request at a time
   task automatic test_codes();
+    /*verilator no_inline_task*/
     status_period = 0;
     push_directed(NumDomains, OP_WRITE, 7, 2, 0);
     drain();

@@ -179,6 +179,7 @@ always @(posedge clk) begin
 end
 
 task automatic fail(input string reason);
+  /*verilator no_inline_task*/
   if (errors == 0) first_error = reason;
   errors++;
   $display("[%0d] ERROR: %s", cycle, reason);
@@ -206,6 +207,7 @@ task automatic wait_register_ready();
 endtask
 
 task automatic wait_cycles(input int n);
+  /*verilator no_inline_task*/
   repeat (n) @(posedge clk);
 endtask
 
@@ -307,6 +309,7 @@ endtask
 
 task automatic expect_event(input int index, input int d, input verdict_e expected,
                             input string what);
+  /*verilator no_inline_task*/
   if (events.size() <= index) begin
     fail($sformatf("%s: %0d events", what, events.size()));
   end else if (events[index].domain != d || events[index].verdict != expected) begin

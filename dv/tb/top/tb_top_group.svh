@@ -76,6 +76,7 @@ int unsigned group_stall_phase;
 // ==========================================================================
 
 task automatic group_read_settings(input string path);
+  /*verilator no_inline_task*/
   int           fd;
   int           count;
   string        key;
@@ -199,6 +200,7 @@ function automatic int unsigned group_highest(input logic [3:0] mask);
 endfunction
 
 task automatic group_packet(input int unsigned d);
+  /*verilator no_inline_task*/
   pkt_hdr_t    header;
   int unsigned length;
   logic [3:0]  distance;
@@ -542,6 +544,7 @@ end
 
 // One member's applied group writes against the descriptors that name it
 task automatic group_check_member(input int unsigned d);
+  /*verilator no_inline_task*/
   int unsigned  entries     [$];
   int unsigned  index;
   int unsigned  e;
@@ -681,6 +684,7 @@ task automatic group_check_member(input int unsigned d);
 endtask
 
 task automatic group_check_tables();
+  /*verilator no_inline_task*/
   longint sums[GroupMaxEntries][8];
 
   foreach (group_word_reads[address]) begin
@@ -723,6 +727,7 @@ task automatic group_check_tables();
 endtask
 
 task automatic group_check_pairs();
+  /*verilator no_inline_task*/
   for (int k = 0; k < group_pair_count; k++) begin
     int unsigned d;
     int unsigned first;
@@ -747,6 +752,7 @@ task automatic group_check_pairs();
 endtask
 
 task automatic group_check_load();
+  /*verilator no_inline_task*/
   real load[GroupNumPhases][NumLinks];
   real ratio;
 
@@ -778,6 +784,7 @@ task automatic group_check_load();
 endtask
 
 task automatic group_check_stalls();
+  /*verilator no_inline_task*/
   if (!group_stall_enable) return;
   for (int d = 0; d < NumDomains; d++) begin
     if (!group_stall_done[d] || !group_shift_seen[d]) begin
@@ -813,6 +820,7 @@ task automatic group_check_skew();
 endtask
 
 task automatic group_finish();
+  /*verilator no_inline_task*/
   if (group_checked) return;
   group_checked = 1'b1;
   for (int d = 0; d < NumDomains; d++) begin
