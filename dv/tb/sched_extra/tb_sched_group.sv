@@ -310,6 +310,9 @@ module tb_sched_group;
   int                group_link_errors;
 
   always_comb begin
+    chan_cmd_t offered_cmd;
+
+    offered_cmd = chan_cmd_t'(group_host_req_data);
     for (int d = 0; d < NumDomains; d++) begin
       host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d] &&
                            !chan_host_req_valid[d];
@@ -318,7 +321,7 @@ module tb_sched_group;
 
       // A group command offered and not yet taken counts for its members
       if (group_host_req_valid && !open_valid[GroupChannel] &&
-          chan_cmd_t'(group_host_req_data).dst[d])
+          offered_cmd.dst[d])
         host_sched_idle[d] = 1'b0;
       ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
     end
