@@ -3340,12 +3340,13 @@ links, which the ring of ``jlb_top`` cannot do.
        The outstanding entries fail with ``link_error``, and the next packet that names member
        0 is a GSYNC (a SYNC).
    * - G-2, ``ring_host_group_g2_1``
-     - GSYNC to {0,1} corrupted at both members by the safety-test control, so it is resent,
-       and ``dom_pwr_on[0]`` low for one cycle while the resent copy is on the ring. Group
-       requests to {0,1} and requests on channel 0 are offered as soon as power returns.
-     - No GSYNC and no SYNC to domain 0 leaves the host earlier than ``response_timeout``
-       cycles after ``dom_pwr_on[0]`` fell. Every group write that completes without
-       ``link_error`` was applied once by each member of its mask.
+     - A behavioral node holds the GSYNC and the write of group {0} back, as if still on the
+       ring, for up to 350 cycles of a 400-cycle response timeout, while ``dom_pwr_on[0]`` is
+       low for 20 cycles. Twelve writes of group {1,2} then move the group space on, and two
+       writes are sent to group {0} again.
+     - The write under the power loss fails with ``link_error``. Every later write completes
+       without ``link_error`` and is applied once, in order, by each member of its mask, the
+       held GSYNC has been taken, and the host output ends at group ``seq`` 2.
    * - G-2, ``ring_g2_status_1``, ``ring_g2_status_2``, ``ring_g2_gsync_1``,
        ``ring_g2_gsync_2``
      - GSYNC 14 to member 0 after member 1 alone moved the space. Its STATUS reporting 15, or
