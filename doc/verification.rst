@@ -47,7 +47,7 @@ measured it.
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers and testbenches (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 46 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 49 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
    * - ``make resets``
@@ -3416,7 +3416,7 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
 of the three crossing proofs come from runs of each proof alone after the destination's settle
 marks were added. The proofs now number 28. All 28 passed in the ``make formal`` of a
 ``bash .ci/run`` on a clean clone of release 1.2, four at a time beside the other targets, in
-719 s. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
+289 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -4459,12 +4459,14 @@ Coverage Results
 
 The figures below were measured by ``make coverage`` in ``bash .ci/run`` on a clean clone of
 release 1.2 with an empty ``HOME``, on eight cores beside the other targets, over every test
-list named in `Coverage Measurement`_ and with the exclusions applied. All 373 simulation runs
-passed, and the target took 1,673 s. The largest generated file of a coverage build, which
-holds the main process of the top-level testbench, is compiled without optimization and the
-other files at ``-O1`` (`Coverage Measurement`_). An earlier run on revision ``e2ecedc``, before
-that change and on a machine loaded by other jobs, took 2,791 s and gave the same per-unit
-figures within 0.2 points.
+list named in `Coverage Measurement`_ and with the exclusions applied. All 381 simulation runs
+passed, and the target took 1,099 s. The testbench tasks of the coverage builds are compiled as
+functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Measurement`_).
+An earlier run of release 1.2, before the request beats of the scheduler were shared and before
+the tests of a member leaving at START were added, passed 373 of 373 runs in 1,673 s, with every
+unit at least 93.2% of lines and branches. A run before that, on revision ``e2ecedc`` and on a
+machine loaded by other jobs, took 2,791 s and gave the same per-unit figures within 0.2
+points.
 
 .. list-table:: Line and branch coverage per unit, release 1.2 (``make coverage``)
    :header-rows: 1
@@ -4507,8 +4509,8 @@ figures within 0.2 points.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 98.8% (829/839)
-     - 98.7% (468/474)
+     - 98.5% (743/754)
+     - 98.7% (454/460)
      - pass
    * - ``snet``
      - Ring host and node
@@ -4517,13 +4519,13 @@ figures within 0.2 points.
      - pass
    * - Total
      -
-     - 99.0% (2723/2751)
-     - 98.5% (1349/1370)
+     - 98.9% (2637/2666)
+     - 98.5% (1335/1356)
      -
 
 Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
-counted with their units: ``jlb_sched_group`` 100% of lines and 98.3% of branches,
-``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. The 15 exclusions of
+counted with their units: ``jlb_sched_group`` 98.9% of lines and 97.5% of branches,
+``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. The 15 exclusions of
 `Coverage Exclusions`_ left out 57 lines. All 234 cover points were hit, those of the checkers,
 ``c_release_after_reset`` of the in-run monitor and the five of the testbench cover include.
 The earlier run on revision ``e2ecedc`` hit all 226 points that existed then, before the cover
@@ -5472,12 +5474,17 @@ The runs recorded for the table are listed below.
      - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived. 520 s of
        wall-clock time, most of it in the two proofs. No row failed to build or reached the
        wall-clock limit.
-   * - ``make mutants`` over all 46 rows of release 1.2, in a ``bash .ci/run`` on a clean clone
+   * - ``make mutants`` over all 46 rows of an earlier revision of release 1.2, in a
+       ``bash .ci/run`` on a clean clone
      - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived, in 278 s.
    * - M12, M29, M41, M42 and M49 to M52 alone (``scripts/mutants.py run --ids``, four jobs),
        after the beat sender was shared and the leave rule changed
      - 6 killed, M50 survived ``sched_memory_program`` and M52 survived ``sched_group_stream2``.
        M50 was then killed by ``top_keyoff_one`` and M52 waived (`Survivors`_).
+   * - ``make mutants`` over all 49 rows of the final revision of release 1.2, in a
+       ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
+     - 49 passed, none failed: 45 killed, M17 and M24 proved equivalent, M08 and M52 waived, in
+       306 s after the tests.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.

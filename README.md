@@ -117,7 +117,7 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (46 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (49 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
 | `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
@@ -129,15 +129,10 @@ each step.
 
 The figures of release 1.2 are listed below, each with the make target that measured it.
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
-through `bash .ci/run` on a clean clone of the release with an empty `HOME`, on eight cores.
-`make synth`, `make resets` and `make pnr` ran on the release's RTL, `make pnr` from start to
-end on four cores. `make model` ran on the release's models. After those runs the group
-context's request beats moved into the session context's beat module, with no change of
-behaviour. On that RTL `make lint`, `make elab`, `make mutants` (46 of 46), the scheduler,
-top-level and random-start test lists, the request length proof of the context and
-`make synth` of `jlb_top` and `jlb_sched` (+145.1 ps and +137.6 ps ideal, +36 ps and +34 ps
-by the estimate) were run again and passed. `make coverage`, `make formal` as a whole and
-`make pnr` were not run again. Later commits changed only documents. The synthesis document gives the details of `make synth`, `make resets` and
+through `bash .ci/run` on a clean clone of the final revision of the release's RTL and tests with
+an empty `HOME`, on eight cores. `make synth`, `make resets` and `make pnr` ran on the same RTL,
+`make pnr` from start to end on four cores. `make model` ran on the release's models. Later
+commits changed only documents. The synthesis document gives the details of `make synth`, `make resets` and
 `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
@@ -155,11 +150,11 @@ by the estimate) were run again and passed. `make coverage`, `make formal` as a 
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 399 of 399 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
+| Lint runs, tests, proofs | 20 of 20, 407 of 407 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
 | Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and six of the host pipeline with the group window (no faults, one fault, two faults over the seq wrap, three with a power loss) | 13 of 13 without error, 17 min 34 s on two threads, at most 121 s each | each within 5 minutes | `make model` |
-| Mutants, all rows | 46 of 46 (43 killed, 2 proved equivalent, 1 waived) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 99.0% of lines and 98.5% of branches in all, over 373 of 373 runs | 90% per unit | `make coverage` |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 373 runs | all | `make coverage` |
+| Mutants, all rows | 49 of 49 (45 killed, 2 proved equivalent, 2 waived) | all pass | `make mutants` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.9% of lines and 98.5% of branches in all, over 381 of 381 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 381 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +103.4 ps on `clk` (+19 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +64.1 ps ideal and +20 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 261,134 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,835 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -170,7 +165,7 @@ by the estimate) were run again and passed. `make coverage`, `make formal` as a 
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | all known, verdict and measures equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores | 1,360 s, from start to end | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,673 s (27.9 minutes): lint 167 s, test 744 s, elab 4 s, formal 719 s, mutants 278 s after the tests, coverage 1,673 s | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,099 s (18.3 minutes): lint 150 s, test 626 s, elab 3 s, formal 289 s, mutants 306 s after the tests, coverage 1,099 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
