@@ -1140,6 +1140,18 @@ cycles unless stated otherwise.
      - A READ and an empty mask on the group channel fail with ``link_error`` and nothing is
        sent for them. A write to a mask of one member between them is preceded by its GSYNC,
        sent and applied by that member alone (3 GWRITE and 3 GSYNC in all).
+   * - ``ring_host_group_unsent_1``
+     - Requests that may not be sent meet a group window that is failing four writes. In the
+       first run (timeout 1000 cycles) every STATUS is lost and node 3 loses power, while a write
+       to node 3 alone, a READ, an empty mask and a READ wait behind the full window. In the
+       second run (attempt limit 3, timeout 120 cycles) node 1 is powered down and every group
+       packet into node 3 is corrupted. Once the first write has failed, a READ, a write to node
+       1 alone, a READ and a write to all four are offered. In both runs the four writes and then
+       the unsent requests complete with ``link_error`` in request order, checked on the opcode
+       sequence of the group completions, and none of them is sent. The write to node 3 is taken
+       no later than the last failed write completes. The next GSYNC skips the 4 ``seq`` values
+       taken by the unsent requests, and the writes behind it complete without ``link_error``.
+       One group link error pulse is given, for the attempt limit, and no power failure pulse.
    * - ``ring_host_group_first_take_1``
      - Domain 2 powered down through a controller reset, with a WRITE to it offered during the
        reset. Beat 0 must be taken in the second cycle after the reset, and a second WRITE
@@ -1161,6 +1173,13 @@ changed for that reason, not to follow the design.
 With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_group_*`` tests,
 lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_sched``, and the proofs ``req_len_*``,
 ``snet_ring_*`` and ``sched_admit`` were run. Everything passed. Synthesis, coverage, the mutants and the rest of ``make test`` were not run.
+
+``ring_host_group_unsent_1`` was added with the 27 other ``ring_host_group_*`` tests, and all 28
+passed. It was also built and run in the coverage build of Verilator, where it passed. To show
+that its order check can fail, copies of the testbench were run with deliberate errors in the
+expected order (a READ and the unsent write before it swapped, and a READ moved ahead of the
+last failed write) and in the expected GSYNC ``seq``, and each copy failed. The rest of ``make
+test``, lint, coverage, the mutants and the proofs were not run for this change.
 
 
 Requests before the First SYNC and the Quiet Time
@@ -5728,9 +5747,10 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   in the group space only, and the destination halves of their fixes rest on the same argument.
   The fault variant of the group pipeline model runs without the progress check, because
   with it the run came close to the five-minute limit.
-* A group request that is failed unsent while the group window is failing its entries is
-  taken at once and fails behind them (Host Group Rules). The group pipeline model holds that
-  case, and no directed ring test does.
+* Every write failed with ``link_error`` completes alike on the group channel, so
+  ``ring_host_group_unsent_1`` sees the order of an unsent write only against the READs placed
+  around it. In its attempt limit run only the first READ is taken while the window is still
+  failing, and the unsent writes are taken after it.
 * G-2 is shown on the ring of RTL nodes and endpoint links by ``ring_g2_*``, whose link stage
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top

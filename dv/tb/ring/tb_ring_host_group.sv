@@ -99,7 +99,13 @@ module tb_ring_host_group;
     resp_code_e code;
   } req_t;
 
+  typedef struct {
+    pkt_op_e op;
+    bit      link_error;
+  } cpl_seen_t;
+
   req_t                     reqs                    [          $];
+  cpl_seen_t                group_cpls              [          $];
   longint                   first_cycle_after_reset;
   int                       sim_edges;
   int                       shown                   [NumChannels];
@@ -194,8 +200,11 @@ module tb_ring_host_group;
   int                    unicast_link_errors;
   int                    power_fails;
   int                    returned;
+  int                    reads_sent;
+  logic [      SeqW-1:0] last_gsync_seq;
   bit                    in_pkt;
   logic [     RingW-1:0] mon_words           [$];
+  int                    group_sent_ids      [$];
 
   function automatic void monitor_host_crc(logic [RingW-1:0] words[$]);
     logic [CrcW-1:0] crc;
@@ -205,9 +214,17 @@ module tb_ring_host_group;
     if (crc != words[words.size()-1][15:0]) inject_bad++;
   endfunction
 
+  // Request number of every GWRITE sent, first sends and resends
+  function automatic void monitor_host_payload(logic [RingW-1:0] words[$]);
+    pkt_hdr_t hdr;
+    hdr = pkt_hdr_t'(words[0]);
+    if (hdr.op == OP_GWRITE && words.size() > 2) group_sent_ids.push_back(int'(words[1][31:12]));
+  endfunction
+
   // Taken at the header, with the power and pulses of the same cycle
   function automatic void monitor_host_header(pkt_hdr_t hdr);
     logic [SeqW-1:0] back;
+    if (hdr.op == OP_READ) reads_sent++;
     if (!is_group_op(hdr.op)) return;
     // A request failed without a send takes a seq, so a GSYNC may skip ahead
     back = next_group_seq - hdr.seq;
@@ -219,6 +236,7 @@ module tb_ring_host_group;
       if (hdr.op == OP_GSYNC) begin
         gsync_new++;
         gsync_sends++;
+        last_gsync_seq = hdr.seq;
         sync_mask_ref = hdr.dst;
       end else begin
         gwrite_new++;
@@ -283,6 +301,9 @@ module tb_ring_host_group;
             fail($sformatf("channel %0d: completion with nothing outstanding", c));
             continue;
           end
+          if (c == GroupChannel)
+            group_cpls.push_back('{op: host_chan_cpl[c].op,
+                                   link_error: host_chan_cpl[c].link_error});
           id = out[c].pop_front();
           reqs[id].done = 1;
           reqs[id].t_done = cycle;
@@ -338,6 +359,7 @@ module tb_ring_host_group;
         if (in_pkt && link_raw[0].eop) begin
           in_pkt = 0;
           monitor_host_crc(mon_words);
+          monitor_host_payload(mon_words);
         end
       end
     end
@@ -467,6 +489,33 @@ module tb_ring_host_group;
     end
   endtask
 
+  // The group completions from index start on, one per request in the given
+  // order, with its opcode, and link_error for the first failing of them
+  function automatic void check_group_order(int order[$], int failing, int start);
+    string want;
+    string seen;
+    bit    wrong;
+    bit    link_error;
+    want  = "";
+    seen  = "";
+    wrong = group_cpls.size() - start != order.size();
+    foreach (order[k]) begin
+      link_error = k < failing;
+      want = {want, " ", op_name(reqs[order[k]].op), link_error ? "!" : ""};
+      if (start + k >= group_cpls.size()) continue;
+      if (group_cpls[start+k].op != reqs[order[k]].op ||
+          group_cpls[start+k].link_error != link_error)
+        wrong = 1;
+    end
+    for (int k = start; k < group_cpls.size(); k++)
+      seen = {seen, " ", op_name(group_cpls[k].op), group_cpls[k].link_error ? "!" : ""};
+    if (wrong) fail($sformatf("group completions%s, expected%s (! is link_error)", seen, want));
+  endfunction
+
+  function automatic bit group_sent(int id);
+    foreach (group_sent_ids[i]) if (group_sent_ids[i] == id) return 1;
+    return 0;
+  endfunction
 
   function automatic void collect_logs();
     g_node_logs_group[0]   = g_node[0].u_node.group_log;
@@ -502,6 +551,15 @@ module tb_ring_host_group;
     int rate;
     int delay;
     longint deadline;
+    int unsent[$];
+    int later[$];
+    int order[$];
+    int start;
+    int gsync_base;
+    int gwrite_base;
+    int spare;
+    int members;
+    logic [SeqW-1:0] seq_after;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     if (!$value$plusargs("move=%d", move)) move = 16;
     if (!$value$plusargs("victim=%d", victim)) victim = 3;
@@ -848,6 +906,118 @@ module tb_ring_host_group;
         expect_equal("GWRITEs sent", gwrite_new, 3);
         expect_equal("GSYNC sent", gsync_new, 3);
         if (reqs[ids[0]].link_error) fail("one-member write failed");
+      end
+
+      // Requests that may not be sent, offered while the group window fails
+      // its entries: they are taken at once and complete behind them. Every
+      // failed WRITE completes alike, so READs are placed between them to make
+      // the order visible.
+      "unsent_behind_fail": begin
+        host_cfg.response_timeout = 16'd1000;
+        void'(group_write(4'b1111, 1, 'h10));
+        drain();
+
+        // Power loss of the victim, every STATUS lost, the requests waiting behind a full window
+        start = group_cpls.size();
+        gsync_base = gsync_new;
+        gwrite_base = gwrite_new;
+        shot_count[ReturnLink][OP_STATUS] = 1000;
+        ids.delete();
+        unsent.delete();
+        later.delete();
+        for (int i = 0; i < WindowDepth; i++) ids.push_back(group_write(4'b1111, 4, 'h20 + 4 * i));
+        unsent.push_back(group_write(1 << victim, 2, 'h30));
+        unsent.push_back(add(GroupChannel, 4'b1111, OP_READ, 1, 'h30));
+        unsent.push_back(group_write(4'b0000, 2, 'h34));
+        unsent.push_back(add(GroupChannel, 4'b0011, OP_READ, 2, 'h34));
+        members = 4'b1111 & ~(1 << victim);
+        for (int i = 0; i < 3; i++) later.push_back(group_write(members, 2, 'h40 + 2 * i));
+        foreach (ids[i]) reqs[ids[i]].may_fail = 1;
+        foreach (unsent[i]) reqs[unsent[i]].must_fail = 1;
+        while (gwrite_new < gwrite_base + WindowDepth) @(posedge clk);
+        wait_cycles(20);
+        seq_after = next_group_seq;
+        foreach (ids[i]) if (reqs[ids[i]].done) fail("a write completed before the power loss");
+        if (reqs[unsent[0]].t_present < 0) fail("the write to the victim was not offered in time");
+        @(negedge clk);
+        dom_pwr_on[victim] = 1'b0;
+        while (!reqs[unsent[unsent.size()-1]].done) @(posedge clk);
+        shot_count[ReturnLink][OP_STATUS] = 0;
+        drain();
+
+        order = ids;
+        foreach (unsent[i]) order.push_back(unsent[i]);
+        foreach (later[i]) order.push_back(later[i]);
+        check_group_order(order, ids.size() + unsent.size(), start);
+        if (reqs[unsent[0]].t_take > reqs[ids[WindowDepth-1]].t_done)
+          fail("the write to the victim was taken only after the window had failed");
+        foreach (unsent[i]) begin
+          if (group_sent(unsent[i])) fail($sformatf("request %0d was sent", unsent[i]));
+        end
+        expect_equal("READ packets sent", reads_sent, 0);
+        expect_equal("GWRITEs sent", gwrite_new, gwrite_base + WindowDepth + later.size());
+        expect_equal("GSYNC after the power loss", gsync_new, gsync_base + 1);
+        seq_after = seq_after + SeqW'(unsent.size());
+        expect_equal("seq of that GSYNC", int'(last_gsync_seq), int'(seq_after));
+        expect_equal("group link error pulses", group_link_errors, 0);
+        dom_pwr_on[victim] = 1'b1;
+
+        // Attempt limit on the link into the victim, a spare domain powered
+        // down and the requests offered after the first entry has failed
+        spare = (victim + 2) % NumDomains;
+        members = 4'b1111 & ~(1 << spare);
+        dom_pwr_on[spare] = 1'b0;
+        host_cfg.attempt_limit = 4'd3;
+        host_cfg.response_timeout = 16'd120;
+        void'(group_write(members, 1, 'h50));
+        drain();
+
+        start = group_cpls.size();
+        gsync_base = gsync_new;
+        gwrite_base = gwrite_new;
+        shot_count[victim][OP_GWRITE] = 1000;
+        shot_count[victim][OP_GSYNC] = 1000;
+        ids.delete();
+        unsent.delete();
+        later.delete();
+        for (int i = 0; i < WindowDepth; i++) ids.push_back(group_write(members, 2, 'h60 + 2 * i));
+        foreach (ids[i]) reqs[ids[i]].may_fail = 1;
+        while (gwrite_new < gwrite_base + WindowDepth) @(posedge clk);
+        seq_after = next_group_seq;
+        do @(posedge clk); while (!host_chan_cpl_valid[GroupChannel]);
+        shot_count[victim][OP_GWRITE] = 0;
+        shot_count[victim][OP_GSYNC] = 0;
+        unsent.push_back(add(GroupChannel, members, OP_READ, 1, 'h60));
+        unsent.push_back(group_write(1 << spare, 2, 'h70));
+        unsent.push_back(add(GroupChannel, 4'b1111, OP_READ, 1, 'h70));
+        unsent.push_back(group_write(4'b1111, 2, 'h74));
+        for (int i = 0; i < 3; i++) later.push_back(group_write(members, 2, 'h78 + 2 * i));
+        foreach (unsent[i]) reqs[unsent[i]].must_fail = 1;
+        drain();
+
+        if (reqs[unsent[0]].t_present >= reqs[ids[WindowDepth-1]].t_done)
+          fail("the READ was offered after the window had failed");
+        order = ids;
+        foreach (unsent[i]) order.push_back(unsent[i]);
+        foreach (later[i]) order.push_back(later[i]);
+        check_group_order(order, ids.size() + unsent.size(), start);
+        foreach (unsent[i]) begin
+          if (group_sent(unsent[i])) fail($sformatf("request %0d was sent", unsent[i]));
+        end
+        expect_equal("READ packets sent", reads_sent, 0);
+        expect_equal("GWRITEs sent", gwrite_new, gwrite_base + WindowDepth + later.size());
+        expect_equal("GSYNC after the group failure", gsync_new, gsync_base + 1);
+        seq_after = seq_after + SeqW'(unsent.size());
+        expect_equal("seq of that GSYNC", int'(last_gsync_seq), int'(seq_after));
+        expect_equal("group link error pulses", group_link_errors, 1);
+
+        // Every domain back, one GSYNC and ordinary writes
+        dom_pwr_on[spare] = 1'b1;
+        gsync_base = gsync_new;
+        for (int i = 0; i < 3; i++) void'(group_write(4'b1111, 2, 'h80 + 2 * i));
+        drain();
+        expect_equal("GSYNC after every domain returned", gsync_new, gsync_base + 1);
+        expect_equal("power failure pulses", power_fails, 0);
       end
 
       // Masks of one member under CRC errors on the link into that member

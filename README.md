@@ -277,9 +277,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   in the group space only, and the destination halves of their fixes rest on the same argument.
   The fault variant of the group pipeline model runs without the progress check, because
   with it the run came close to the five-minute limit.
-- A group request that is failed unsent while the group window is failing its entries is
-  taken at once and fails behind them (Host Group Rules). The group pipeline model holds that
-  case, and no directed ring test does.
+- Every write failed with `link_error` completes alike on the group channel, so
+  `ring_host_group_unsent_1` sees the order of an unsent write only against the READs placed
+  around it. In its attempt limit run only the first READ is taken while the window is still
+  failing, and the unsent writes are taken after it.
 - G-2 is shown on the ring of RTL nodes and endpoint links by `ring_g2_*`, whose link stage
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by `ring_host_group_g2_1`. The ring of `jlb_top` has no such stage, so the top
