@@ -876,20 +876,27 @@ under the names given in the table below.
        is busy, with ``+gap_pct=40`` in ``ring_idle_offer_2``
      - A command beat shown on any channel keeps its destination's idle flag low from the next
        cycle on, whether or not the builder takes it
-   * - ``ring_queue_full_1`` (``+test=queue_full``)
+   * - ``ring_queue_full_1``, ``_2`` (``+test=queue_full``)
      - An in-sequence READ that finds the endpoint transmit queue full is dropped. It is not
-       applied and gets no response, and the READ still completes with data.
-     - 40 READs of 4 words to destination 3, each at another address than the one before, with
-       a response timeout of 24 cycles so that the host sends duplicates. Channels 0 to 2 send
-       READs of 4 words without gaps, so their RDATA fills the link into node 3. Then the load is
-       removed, the timeout returns to 400 cycles and one WRITE is sent.
-     - The testbench's count of the queue (a slot for each read at the register port, freed when
-       its RDATA header leaves) never above 4. RDATA in execution order with the ``seq`` of its
-       READ. Every read claimed by a delivered copy of its READ, and no executed ``seq`` ahead of
-       the expected sequence number of the specification. At least one in-sequence copy that
-       arrives while the queue is full for all 8 cycles after its trailer and that no read
-       claims. Every READ completes without ``link_error``, the queue ends empty and the final
-       WRITE is applied once.
+       applied and gets no response, and the READ still completes with data. A READ runs once
+       for every delivered copy that finds room in the queue and never for one that finds it
+       full.
+     - READs of 4 words, each at its own address, with a short response timeout so that the
+       host sends duplicates. ``ring_queue_full_1`` sends 40 READs to destination 3 with a
+       timeout of 24 cycles while channels 0 to 2 send READs of 4 words without gaps, so their
+       RDATA fills the link into node 3. ``ring_queue_full_2`` sends 120 READs to destination 0
+       with a timeout of 56 cycles while channels 1 to 3 send WRITEs of 1 to 16 words without
+       gaps (``+write_load``), which pass node 0 on the host link. Then the load is removed,
+       the timeout returns to 400 cycles and one WRITE is sent.
+     - The testbench's count of the destination's queue (a slot for each read at the register
+       port, freed when its RDATA header leaves) never above 4 and at 4 in at least one cycle.
+       RDATA in execution order with the ``seq`` of its READ. Every read claimed by a delivered
+       copy of its READ, and no executed ``seq`` ahead of the expected sequence number of the
+       specification. At least one in-sequence copy that arrives while the queue is full for
+       all 8 cycles after its trailer and that no read claims. For every READ, its runs at the
+       register port are at least one, at most its copies less those that found the queue
+       full, and at least its copies that found room. Every READ completes without
+       ``link_error``, the queue ends empty and the final WRITE is applied once.
    * - ``ring_power_report_1``, ``_2``
      - Every request failed by a power loss is counted by its own
        ``host_regs_power_fail_p`` pulse, and no other failure is.
@@ -908,11 +915,34 @@ The endpoint link checker is added to the ring build only by ``make coverage``, 
 
 A node starts an insertion only with its insertion FIFO empty, and the FIFO drains only in cycles
 in which nothing passes the node. Every request delivered to the node gives the FIFO two free
-cycles, so corrupted requests and their NACKs alone never fill the queue. ``ring_queue_full_1``
-fills it with duplicate READs instead. Each answer is six words of RDATA, so with a short timeout
-the copies add slots faster than the node can insert them once the link into the node carries the
-RDATA of the upstream domains. Timeouts of 8 and 16 cycles made the background READs run out of
-attempts, so 24 is used.
+cycles, so corrupted requests and their NACKs alone never fill the queue. The queue tests fill it
+with duplicate READs instead. Each answer is six words of RDATA, so with a short timeout the
+copies add slots faster than the node can insert them once the link into the node is busy.
+
+With READ load the link into a node carries the RDATA of the domains upstream of it and the
+2-word READs for those downstream. Only the link into node 3 carries the RDATA of all three
+other domains. While the READs of ``ring_queue_full_1`` ran, that link carried a word in 0.997
+of the cycles and the host link in 0.393. The same stimulus aimed at destinations 0 and 1 never
+counted their queue full, and at destination 2 it filled the queue but no in-sequence copy
+arrived into it. Node 0 has no domain upstream, so ``ring_queue_full_2`` loads the host link
+with WRITEs, which carried a word in 0.955 of the cycles while its READs ran. Node 0 then drains
+its FIFO only in the idle cycle that the host leaves after each run of 16 words and in the
+cycles of the READ copies delivered to it. A copy that arrives at an empty FIFO lets the node
+start an insertion at once, so the oldest slot can be leaving while the copy is decided. With a
+24-cycle timeout, runs of 120 READs on eight seeds gave 0 to 3 in-sequence copies that found the
+queue full for all 8 cycles, and with 56 cycles they gave 6 to 12 on ten seeds. Timeouts of 8
+and 16 cycles made the background READs of ``ring_queue_full_1`` run out of attempts, so 24 is
+used there.
+
+The runs of each READ are counted at the register port, where its address names it. The
+specification does not give the cycle in which a slot frees, so the testbench also counts each
+slot until its RDATA trailer leaves. A copy is taken to have found room when that count, plus
+the copies that arrived in the 8 cycles before it, is below 4, because a copy is decided within
+8 cycles of its trailer. Copies that found neither room nor a full queue arrived while a slot
+was leaving or close behind another copy, and for them only one run at most is checked. In
+``make test`` they were 149 of 458 copies in ``ring_queue_full_1`` and 141 of 628 in
+``ring_queue_full_2``. In both tests every READ ran exactly as often as it had copies that found
+room.
 
 Link Load
 ---------
@@ -4787,7 +4817,7 @@ the end of this section). The hit counts of a run are printed by ``make coverage
    * - ``c_slots_full``
      - ``jlb_ep_link_chk``
      - All four transmit slots in use
-     - ``ring_queue_full_1``
+     - ``ring_queue_full_1``, ``ring_queue_full_2``
    * - ``c_status_waits``
      - ``jlb_ep_link_chk``
      - STATUS waiting behind a ready slot
@@ -4895,10 +4925,14 @@ coverage`` then reports.
 Three points were missed in an earlier run and are dealt with as follows.
 ``c_code_bad_len`` (``RESP_BAD_LEN`` sent by an endpoint) was removed as unreachable by design
 (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
-``ring_queue_full_1`` reaches (`Ring Tests`_). ``c_skip_invalid`` needs a descriptor with P, W or
-R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both were hit in the run of
-`Coverage Results`_. ``c_budget_drop_at_start`` was added after that run and was hit in the
-``make coverage`` runs on revision ``e2ecedc`` and on release 1.2.
+``ring_queue_full_1`` reaches at endpoint 3 (`Ring Tests`_). ``c_skip_invalid`` needs a
+descriptor with P, W or R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both
+were hit in the run of `Coverage Results`_. ``c_budget_drop_at_start`` was added after that run
+and was hit in the ``make coverage`` runs on revision ``e2ecedc`` and on release 1.2.
+``ring_queue_full_2`` was added after release 1.2 and fills the queue of endpoint 0. The coverage
+data merges ``c_slots_full`` over the four endpoints. It was hit in ``ring_queue_full_2`` in a
+coverage build of the ring testbench that ran only the two queue tests, and these hits are
+endpoint 0's, because no other endpoint receives a READ or a corrupted packet in that test.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -5708,9 +5742,11 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   derives the repair pending and raise conditions itself for its MEMORY admission bound.
 * ``top_budget_race`` times its write from internal scheduler signals, so it fails loudly if the
   admission timing changes.
-* ``ring_queue_full_1`` checks that every execution of a resent READ is claimed by a delivered
-  copy and that no sequence number runs ahead, not literally that it runs once. Only destination
-  3 reaches the state.
+* ``ring_queue_full_1`` and ``_2`` count the runs of each READ at the register port, not
+  which of its copies ran. The runs must be at least the copies that found room and at most the
+  copies less those that found the queue full. A copy that arrives while a slot is leaving or
+  within 8 cycles of another copy counts toward neither bound. These were 149 of 458 and 141 of
+  628 copies in the two tests.
 * ``top_unlock_pulse`` places its pulses by the specification's timing, with about ten cycles of
   margin, and cannot see a counted success because ``rst_n`` relocks access.
 * The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port

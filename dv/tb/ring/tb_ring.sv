@@ -184,7 +184,17 @@ module tb_ring;
     int              addr;
     bit              in_seq;
     bit              full;
+    bit              room;
   } copy_t;
+
+  // Copies and register reads of one READ, kept by its address
+  typedef struct {
+    logic [SeqW-1:0] seq;
+    int              copies;
+    int              runs;
+    int              full;
+    int              room;
+  } read_count_t;
 
   bit                     queue_watch;
   int                     queue_dst;
@@ -201,6 +211,10 @@ module tb_ring;
   int                     queue_drops;
   int                     queue_drops_in_seq;
   int                     queue_execs;
+  int                     queue_held;
+  bit                     queue_tx_rdata;
+  copy_t                  queue_arrivals        [         $];
+  read_count_t            queue_reads           [      int];
 
   // ===========================================================================
   // Error reporting
@@ -778,9 +792,12 @@ module tb_ring;
   // A slot is taken by every executed READ and freed when its RDATA header
   // leaves. A read at the register port belongs to the oldest copy waiting
   // with its address, and a copy that no read claims was dropped.
+  // queue_held keeps each slot until its RDATA trailer leaves, because the
+  // specification does not give the cycle in which a slot frees.
   function automatic void watch_queue();
     int       d;
     int       hit;
+    int       addr;
     pkt_hdr_t hdr;
     copy_t    copy;
     bit       good;
@@ -811,6 +828,17 @@ module tb_ring;
         copy.full = 1;
         queue_copies_open.push_back(copy);
         queue_copies++;
+
+        // Room even if every copy still being decided takes a slot
+        copy.room = queue_held + queue_arrivals.size() < QueueSlots;
+        queue_arrivals.push_back(copy);
+        if (!queue_reads.exists(copy.addr)) begin
+          queue_reads[copy.addr] = '{seq: copy.seq, copies: 0, runs: 0, full: 0, room: 0};
+        end else if (queue_reads[copy.addr].seq != copy.seq) begin
+          fail($sformatf("READ copies at %0h carry seq %0d and %0d", copy.addr,
+                         queue_reads[copy.addr].seq, copy.seq));
+        end
+        queue_reads[copy.addr].copies++;
       end
     end
 
@@ -827,13 +855,22 @@ module tb_ring;
         end
         void'(queue_exec_seq.pop_front());
         queue_used--;
+        queue_tx_rdata = 1;
       end
+    end
+    if (node_ep_tx_ready[d] && ep_node_tx_flit[d].valid && ep_node_tx_flit[d].eop &&
+        queue_tx_rdata) begin
+      queue_tx_rdata = 0;
+      queue_held--;
     end
 
     // Reads at the register port
     if (link_ep_rd_valid[d]) begin
       queue_execs++;
       queue_used++;
+      queue_held++;
+      addr = int'(link_ep_rd_addr[d]);
+      if (queue_reads.exists(addr)) queue_reads[addr].runs++;
       hit = -1;
       for (int i = 0; i < queue_copies_open.size() && hit < 0; i++) begin
         if (queue_copies_open[i].addr == int'(link_ep_rd_addr[d])) hit = i;
@@ -870,6 +907,17 @@ module tb_ring;
         queue_drops++;
         if (copy.in_seq) queue_drops_in_seq++;
       end
+    end
+
+    // The same decision window, counted for each READ
+    for (int i = 0; i < queue_arrivals.size(); i++) begin
+      if (queue_used != QueueSlots) queue_arrivals[i].full = 0;
+    end
+    while (queue_arrivals.size() > 0 &&
+           cycle - queue_arrivals[0].time_eop >= longint'(DecideSlack) - 1) begin
+      copy = queue_arrivals.pop_front();
+      if (copy.full) queue_reads[copy.addr].full++;
+      if (copy.room) queue_reads[copy.addr].room++;
     end
   endfunction
 
@@ -2078,14 +2126,19 @@ module tb_ring;
     end
   endtask
 
-  // READs to one endpoint resent on a short timeout while RDATA of the other
-  // domains fills the link into its node, so duplicate RDATA fills the queue.
-  // Consecutive READs use different addresses so that reads can be matched to copies.
+  // READs to one endpoint resent on a short timeout while the link into its
+  // node is kept busy, so duplicate RDATA fills the queue. The load is the
+  // RDATA of the other domains, or with +write_load their WRITEs, which pass
+  // node 0 on the host link. Every READ has its own address so that reads can
+  // be matched to copies and counted per READ.
   task automatic test_queue_full();
     /*verilator no_inline_task*/
     int d;
     int nread;
     int timeout;
+    int full_copies;
+    int room_copies;
+    read_count_t count;
     d = 3;
     nread = 40;
     timeout = 24;
@@ -2097,8 +2150,8 @@ module tb_ring;
     push_directed(d, OP_WRITE, d, 1, 4);
     wait_quiet();
 
-    // Return link loaded by RDATA of the other domains
-    wr_pct = 0;
+    // Link into the node loaded by the other domains
+    wr_pct = $test$plusargs("write_load") ? 100 : 0;
     rlen_min = MaxReadLen;
     gap_pct = 0;
     ext_enable = 0;
@@ -2111,7 +2164,7 @@ module tb_ring;
     queue_used = 0;
     queue_expected = send_top[d] + 1'b1;
     queue_watch = 1;
-    for (int i = 0; i < nread; i++) push_directed(d, OP_READ, d, MaxReadLen, 8 + 4 * (i % 8));
+    for (int i = 0; i < nread; i++) push_directed(d, OP_READ, d, MaxReadLen, 8 + 4 * i);
     while (chan_directed[d].size() > 0 || chan_cur[d] >= 0 || chan_out[d].size() > 0) @(posedge clk);
 
     // Load off, normal timeout, queue emptied
@@ -2120,12 +2173,33 @@ module tb_ring;
     drain();
     queue_watch = 0;
 
-    $display("queue_full: %0d copies, %0d reads, %0d dropped on a full queue (%0d in sequence), %0d cycles full, peak %0d",
-             queue_copies, queue_execs, queue_drops, queue_drops_in_seq, queue_runs, queue_peak);
+    $display(
+        "queue_full: endpoint %0d, %0d copies, %0d reads, %0d dropped on a full queue (%0d in sequence), %0d cycles full, peak %0d",
+        d, queue_copies, queue_execs, queue_drops, queue_drops_in_seq, queue_runs, queue_peak);
     if (queue_copies_open.size() != 0) fail("READ copies left unclaimed");
-    if (queue_runs == 0) fail("transmit queue never counted full");
+    if (queue_runs == 0) fail($sformatf("transmit queue of endpoint %0d never counted full", d));
     if (queue_drops_in_seq == 0) fail("no in-sequence READ arrived while the queue was full");
     if (queue_used != 0) fail($sformatf("%0d RDATA never sent", queue_used));
+
+    // Runs of each READ at the register port
+    full_copies = 0;
+    room_copies = 0;
+    if (queue_reads.size() != nread) begin
+      fail($sformatf("copies of %0d READs reached endpoint %0d, %0d sent", queue_reads.size(), d,
+                     nread));
+    end
+    foreach (queue_reads[addr]) begin
+      count = queue_reads[addr];
+      full_copies += count.full;
+      room_copies += count.room;
+      if (count.runs == 0 || count.runs > count.copies - count.full ||
+          count.runs < count.room) begin
+        fail($sformatf("READ seq %0d at %0h ran %0d times from %0d copies, %0d with room, %0d full",
+                       count.seq, addr, count.runs, count.copies, count.room, count.full));
+      end
+    end
+    $display("queue_full: %0d READs, %0d copies with room and %0d on a full queue",
+             queue_reads.size(), room_copies, full_copies);
 
     // Link still in sequence
     push_directed(d, OP_WRITE, d, 1, 5);
@@ -2287,6 +2361,8 @@ module tb_ring;
     queue_drops = 0;
     queue_drops_in_seq = 0;
     queue_execs = 0;
+    queue_held = 0;
+    queue_tx_rdata = 0;
 
     // Assert the resets after time zero, so that flops started from two-state values see an edge
     #1ps;

@@ -257,9 +257,11 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   derives the repair pending and raise conditions itself for its MEMORY admission bound.
 - `top_budget_race` times its write from internal scheduler signals, so it fails loudly if the
   admission timing changes.
-- `ring_queue_full_1` checks that every execution of a resent READ is claimed by a delivered
-  copy and that no sequence number runs ahead, not literally that it runs once. Only destination
-  3 reaches the state.
+- `ring_queue_full_1` and `_2` count the runs of each READ at the register port, not
+  which of its copies ran. The runs must be at least the copies that found room and at most the
+  copies less those that found the queue full. A copy that arrives while a slot is leaving or
+  within 8 cycles of another copy counts toward neither bound. These were 149 of 458 and 141 of
+  628 copies in the two tests.
 - `top_unlock_pulse` places its pulses by the specification's timing, with about ten cycles of
   margin, and cannot see a counted success because `rst_n` relocks access.
 - The port list of the device harness is kept in step with `jlb_top` by hand. A missing port
