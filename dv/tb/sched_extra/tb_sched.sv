@@ -292,7 +292,6 @@ module tb_sched;
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
-    sw_abort_p = 1'b0;
   endtask
 
   // REPAIR_REQ comes from the same register stage as CTRL, so its first pulse

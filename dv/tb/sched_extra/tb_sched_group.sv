@@ -1286,7 +1286,6 @@ module tb_sched_group;
     rst_n = 1'b1;
     abort_req = 1'b0;
     sw_start_p = 1'b0;
-    sw_abort_p = 1'b0;
     dom_pwr_on = '1;
     dom_repair_done = '1;
     group_fail_at = -1;

@@ -54,7 +54,7 @@ logic                                        key_on;
 logic                                        abort_req;
 sched_cfg_t                                  cfg;
 logic                                        sw_start_p;
-logic                                        sw_abort_p;
+logic                                        sw_abort_p = 1'b0;
 sched_state_t                                sched_state;
 logic                                        prog_end_p;
 prog_result_e                                prog_result;
