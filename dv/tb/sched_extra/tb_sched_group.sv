@@ -309,24 +309,28 @@ module tb_sched_group;
   resp_code_e        group_fail_code;
   int                group_link_errors;
 
+  // The models change their queues and states with blocking assignments at
+  // the clock edge. The idle inputs follow copies taken after the edge, so
+  // the scheduler samples the state from before the edge in every simulator.
+  logic [NumDomains-1:0] chan_quiet_q;
+  logic [NumDomains-1:0] group_entry_q;
+  logic                  group_quiet_q;
+  logic [NumDomains-1:0] ep_idle_q;
+
   always_comb begin
     chan_cmd_t offered_cmd;
 
     offered_cmd = chan_cmd_t'(group_host_req_data);
     for (int d = 0; d < NumDomains; d++) begin
-      host_sched_idle[d] = (cpl_queue[d].size() == 0) && !open_valid[d] &&
-                           !chan_host_req_valid[d];
-      for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
-      if (cpl_mask[GroupChannel][n][d]) host_sched_idle[d] = 1'b0;
+      host_sched_idle[d] = chan_quiet_q[d] && !group_entry_q[d] && !chan_host_req_valid[d];
 
       // A group command offered and not yet taken counts for its members
       if (group_host_req_valid && !open_valid[GroupChannel] &&
           offered_cmd.dst[d])
         host_sched_idle[d] = 1'b0;
-      ep_sched_idle[d] = (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
     end
-    host_sched_group_idle = (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel] &&
-                            !group_host_req_valid;
+    ep_sched_idle = ep_idle_q;
+    host_sched_group_idle = group_quiet_q && !group_host_req_valid;
   end
 
   function automatic logic [3:0] link_mask();
@@ -438,6 +442,18 @@ module tb_sched_group;
         end
       end
     end
+
+    // Copies for the idle inputs
+    for (int d = 0; d < NumDomains; d++) begin
+      logic entry;
+      entry = 1'b0;
+      for (int n = 0; n < cpl_mask[GroupChannel].size(); n++)
+      if (cpl_mask[GroupChannel][n][d]) entry = 1'b1;
+      chan_quiet_q[d]  <= (cpl_queue[d].size() == 0) && !open_valid[d];
+      group_entry_q[d] <= entry;
+      ep_idle_q[d]     <= (ep_state[d] == SESS_IDLE) || (ep_state[d] == SESS_ENDED);
+    end
+    group_quiet_q <= (cpl_queue[GroupChannel].size() == 0) && !open_valid[GroupChannel];
   end
 
   // A domain without power holds its cluster in reset
@@ -1298,6 +1314,10 @@ module tb_sched_group;
     ended_armed = 1'b0;
     ended_cycle = 0;
     ended_next = 0;
+    chan_quiet_q = '1;
+    group_entry_q = '0;
+    group_quiet_q = 1'b1;
+    ep_idle_q = '1;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
