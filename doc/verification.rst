@@ -505,7 +505,9 @@ against a memory, an idealized ring host with the group channel, and one endpoin
 domain written from the session states of the specification. A group write is applied to every
 powered member of its mask, an endpoint that is not a group member discards group pushes, every
 pattern takes a seed at its start and every window end a golden, and a push into a full buffer is
-an error. Each endpoint reports its state and used counts in tagged status words. Every test
+an error. Each endpoint reports its state and used counts in tagged status words. The ring host
+checks that the ``len`` of every WRITE equals its payload words and that a READ carries none,
+and in the backpressure tests it refuses group beats in a fixed 16-cycle pattern. Every test
 ends with an ordinary descriptor that must pass. The tests are listed below.
 
 .. list-table:: Group session tests
@@ -549,6 +551,42 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
        would be formed. That refill and every later group request go to the remaining member
        alone, which applies all 10 seeds and goldens and passes, and the member that ended
        reports ERROR.
+   * - ``sched_group_leave_in_mask``, ``sched_group_lead_leave_in_mask``,
+       ``sched_group_leave_in_preload``, ``sched_group_leave_at_go``
+     - In a group of two, the status poll of one member fails with ``link_error`` in the cycle
+       the mask, a preload push or GO would be formed. In the lead case the member that leaves
+       is the lowest one, whose queues serve the group. That request and every later group
+       request go to the remaining member alone, exactly one GO is sent, the remaining member
+       applies all 8 seeds and 4 goldens and passes, and the member that left reports ERROR,
+       is back in IDLE or ENDED and has its abort line low.
+   * - ``sched_group_ended_at_go``
+     - As ``sched_group_leave_at_go``, with a tagged ENDED of verdict FAIL instead of the link
+       error. GO goes to the remaining member alone and the member that ended reports FAIL.
+   * - ``sched_group_leave_after_start``
+     - In a group of two, the status poll of one member fails with ``link_error`` in the cycle
+       after the group START is formed, so the START names it. Its endpoint refuses the START
+       under the abort line and is never isolated, and the refusal code of the group completion
+       ends both members with ERROR as a group error (`Known Issues`_). No GO is sent, both
+       domains are back in IDLE or ENDED and both abort lines are low.
+   * - ``sched_group_abort_at_go``, ``sched_group_abort_leave_at_go``,
+       ``sched_group_abort_ended_at_go``
+     - A software abort meets the GO condition, alone, with one member's own ``link_error``, or
+       with its tagged ENDED of verdict PASS in the same cycle. GO is not sent and no group
+       request is formed from the abort on. The other member reports ABORT, the member that
+       ended ABORT, and the member with the link error one report of ERROR or ABORT, since the
+       specification leaves that pair open (`Known Issues`_). The next program passes.
+   * - ``sched_group_reset_leave``
+     - ``rst_n`` asserts in the cycle a member's tagged ENDED arrives at a refill, and the
+       endpoint, host and memory models are reset with it. Until the next program starts
+       GROUP_STATUS reads zero, no request is offered and no abort line is high. The program
+       started at once runs the same group with every request to both members, reads every
+       table word once, and both members apply every entry and pass.
+   * - ``sched_group_backpressure``, ``sched_group_memory_backpressure``
+     - The group channel refuses beats. A group of three applies every seed and golden once in
+       order and passes, and a MEMORY group sends its configuration, setup block, START and GO
+       with the right payloads. Every request's ``len`` equals its payload words.
+   * - ``sched_group_backpressure_ended``
+     - As ``sched_group_ended_refill``, with the group channel refusing beats.
    * - ``sched_group_leave_lead``
      - The lowest member, whose queues serve the group, ends after two patterns. The other
        members still apply every entry, the tables are read once, and the lowest member's

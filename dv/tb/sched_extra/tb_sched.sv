@@ -63,6 +63,7 @@ module tb_sched;
   assign ep_sched_idle = '1;
 
   // No group channel
+  assign host_group_req_ready = 1'b1;
   assign host_group_cpl_valid = 1'b0;
   assign host_group_cpl = '0;
   assign host_sched_group_idle = 1'b1;

@@ -308,6 +308,14 @@ module tb_sched_group;
   int                group_fail_at;
   resp_code_e        group_fail_code;
   int                group_link_errors;
+  int                group_refused_beats;
+
+  // Group channel backpressure in a fixed pattern of 16 cycles
+  localparam logic [15:0] GroupReadyPattern = 16'b1011_0010_0111_0100;
+
+  bit group_stall;
+
+  assign host_group_req_ready = !group_stall || GroupReadyPattern[cycle[3:0]];
 
   // The models change their queues and states with blocking assignments at
   // the clock edge. The idle inputs follow copies taken after the edge, so
@@ -349,6 +357,16 @@ module tb_sched_group;
     mask = '0;
     ep_refused = 1'b0;
     requests[channel].push_back(request);
+    // len counts the payload words of a WRITE, and a READ carries none
+    if ((request.cmd.op == OP_WRITE) ? (request.payload.size() != int'(request.cmd.len)) :
+                                       (request.payload.size() != 0))
+      fail($sformatf(
+           "channel %0d request at 0x%03h: len %0d with %0d payload words",
+           channel,
+           request.cmd.addr,
+           request.cmd.len,
+           request.payload.size()
+           ));
     if (channel == GroupChannel) begin
       mask = request.cmd.dst;
       if (mask == '0) fail("group request to an empty mask");
@@ -396,7 +414,10 @@ module tb_sched_group;
         logic        valid;
         logic        last;
         logic [31:0] data;
-        valid = (c == GroupChannel) ? group_host_req_valid : chan_host_req_valid[c];
+        valid = (c == GroupChannel) ? group_host_req_valid && host_group_req_ready :
+                                      chan_host_req_valid[c];
+        if (c == GroupChannel && group_host_req_valid && !host_group_req_ready)
+          group_refused_beats++;
         last  = (c == GroupChannel) ? group_host_req_last : chan_host_req_last[c];
         data  = (c == GroupChannel) ? group_host_req_data : chan_host_req_data[c];
         if (valid) begin
@@ -1291,6 +1312,378 @@ module tb_sched_group;
   endtask
 
   // ==========================================================================
+  // Leaves at a chosen step
+  // ==========================================================================
+
+  // One member leaves, by a link error on its held poll completion or by a
+  // tagged ENDED, in the cycle a group request would be formed in a given
+  // group state, or in the first cycle of a program abort. With step_reset,
+  // rst_n also asserts in that cycle.
+  typedef enum int {
+    STEP_NONE,
+    STEP_ERROR,
+    STEP_ENDED
+  } step_kind_e;
+
+  step_kind_e  step_kind;
+  int          step_state;
+  bit          step_at_abort;
+  bit          step_on_entry;
+  bit          step_reset;
+  verdict_e    step_verdict;
+  bit          step_given;
+  int unsigned step_cycle;
+  int          step_next;
+
+  logic step_now;
+
+  assign step_now = step_at_abort ? u_dut.prog_ctx_abort :
+                    (int'(u_dut.u_group.state_q) == step_state) &&
+                    (step_on_entry || u_dut.u_group.pkt_start);
+
+  // The endpoints, the ring host and the memory take rst_n with the scheduler
+  task automatic reset_models();
+    /*verilator no_inline_task*/
+    for (int d = 0; d < NumDomains; d++) begin
+      ep_state[d] = SESS_IDLE;
+      ep_tag[d] = '0;
+      ep_member_flag[d] = 1'b0;
+      ep_seeds[d] = 0;
+      ep_goldens[d] = 0;
+      ep_seeds_used[d] = 0;
+      ep_goldens_used[d] = 0;
+      ep_fails[d].delete();
+      ep_fail_index[d].delete();
+      status_queue[d].delete();
+      status_due[d].delete();
+      last_status[d] = '0;
+    end
+    for (int c = 0; c <= NumDomains; c++) begin
+      cpl_queue[c].delete();
+      cpl_due[c].delete();
+      cpl_mask[c].delete();
+      open_valid[c] = 1'b0;
+    end
+    bursts.delete();
+  endtask
+
+  always @(negedge clk) begin
+    if (step_kind != STEP_NONE && !step_given && rst_n && step_now &&
+        (step_kind == STEP_ENDED || cpl_queue[leave_domain].size() != 0)) begin
+      // requests formed before this cycle, one of them perhaps still being sent
+      step_next = requests[GroupChannel].size() +
+                  int'(open_valid[GroupChannel] || group_host_req_valid);
+      if (step_kind == STEP_ERROR) begin
+        chan_cpl_t cpl;
+        cpl = cpl_queue[leave_domain].pop_front();
+        void'(cpl_due[leave_domain].pop_front());
+        void'(cpl_mask[leave_domain].pop_front());
+        cpl.link_error = 1'b1;
+        host_chan_cpl_valid[leave_domain] = 1'b1;
+        host_chan_cpl[leave_domain] = cpl;
+      end else begin
+        ep_verdict[leave_domain] = step_verdict;
+        enter(leave_domain, SESS_ENDED);
+        host_sched_status_valid[leave_domain] = 1'b1;
+        host_sched_status[leave_domain] = ep_word(leave_domain);
+      end
+      if (step_reset) begin
+        rst_n = 1'b0;
+        reset_models();
+      end
+      step_given = 1'b1;
+      step_cycle = cycle;
+    end
+  end
+
+  // Every group request from the leave on goes to the remaining members
+  task automatic expect_after_step(input logic [3:0] remaining, input string what);
+    /*verilator no_inline_task*/
+    if (!step_given) begin
+      fail($sformatf("%s: the leave was not given", what));
+      return;
+    end
+    if (requests[GroupChannel].size() <= step_next)
+      fail($sformatf("%s: no group request after the leave", what));
+    for (int k = step_next; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.dst != remaining)
+        fail($sformatf(
+             "%s: request %0d at 0x%03h formed from the leave (cycle %0d) on: dst 0x%0h",
+             what,
+             k,
+             requests[GroupChannel][k].cmd.addr,
+             step_cycle,
+             requests[GroupChannel][k].cmd.dst
+             ));
+    end
+  endtask
+
+  // In a group of two, one member leaves in the cycle a request of the given
+  // group state would be formed (2 mask, 3 preload, 5 GO). The remaining
+  // member gets that request and every later one alone, applies every entry
+  // and passes. The member that left reports ERROR for its own link error or
+  // the verdict of its ENDED, and its domain is back in IDLE or ENDED with
+  // its abort line low.
+  task automatic test_step_leave(input step_kind_e kind, input int state, input int leaver);
+    /*verilator no_inline_task*/
+    logic [3:0] members;
+    logic [3:0] remaining;
+    int         go_count;
+    verdict_e   expected  [NumDomains];
+    members = 4'b0110;
+    remaining = members & ~(4'b0001 << leaver);
+    leave_domain = leaver;
+    step_state = state;
+    step_verdict = VERDICT_FAIL;
+    if (kind == STEP_ERROR) begin
+      cfg.status_timeout = 16'd4;
+      hold_cpl[leaver] = 1'b1;
+    end
+    iso_cycles[1] = 30;
+    iso_cycles[2] = 45;
+    step_kind = kind;
+    put_logic_desc(0, 0, members, 8'd20, 8, 1, 2, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_after_step(remaining, "member leaving at a group step");
+    expected = all_pass;
+    expected[leaver] = (kind == STEP_ERROR) ? VERDICT_ERROR : step_verdict;
+    expect_members(members, expected, "member leaving at a group step");
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    for (int d = 0; d < NumDomains; d++)
+    if (remaining[d]) expect_tables(d, 0, 8, 4, $sformatf("remaining member %0d", d));
+    if (overflows[leaver] != 0) fail("overflow at the member that left");
+    go_count = 0;
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpGo) begin
+        go_count++;
+        if (requests[GroupChannel][k].cmd.dst != remaining)
+          fail($sformatf("GO to 0x%0h", requests[GroupChannel][k].cmd.dst));
+      end
+    end
+    if (go_count != 1) fail($sformatf("%0d GO requests", go_count));
+    foreach (early_go[d]) if (early_go[d] != 0) fail($sformatf("GO before WAIT_GO at %0d", d));
+    wait_cycles(200);
+    if (ep_state[leaver] != SESS_ENDED && ep_state[leaver] != SESS_IDLE)
+      fail($sformatf("member %0d left in state %0d", leaver, ep_state[leaver]));
+    if (sched_ep_abort != '0) fail($sformatf("abort lines 0x%0h at the end", sched_ep_abort));
+  endtask
+
+  // A program abort meets the GO condition, alone or with a member leaving in
+  // the same cycle by a link error on its own channel or by a tagged ENDED
+  // with PASS. GO is not sent and no group request is formed from then on.
+  // The other member reports ABORT, the member that ended ABORT and the one
+  // with the link error ERROR or ABORT, and the next program passes.
+  task automatic test_abort_at_go(input step_kind_e kind);
+    /*verilator no_inline_task*/
+    logic [3:0] members;
+    int         abort_next;
+    int         sent_before;
+    members = 4'b0110;
+    leave_domain = 2;
+    step_at_abort = 1'b1;
+    step_verdict = VERDICT_PASS;
+    if (kind == STEP_ERROR) begin
+      cfg.status_timeout = 16'd20;
+      hold_cpl[2] = 1'b1;
+    end
+    iso_cycles[1] = 30;
+    iso_cycles[2] = 45;
+    step_kind = kind;
+    put_logic_desc(0, 0, members, 8'd20, 12, 1, 1, 1'b1);
+    start_program();
+
+    // The abort line of the program rises with the GO condition, one cycle
+    // after the last member's WAIT_GO status is presented
+    while (results.size() == 0 &&
+           !(host_sched_status_valid[2] && host_sched_status[2].state == SESS_WAIT_GO))
+      @(negedge clk);
+    sw_abort_p = 1'b1;
+    @(negedge clk);
+    sw_abort_p = 1'b0;
+    if (!(u_dut.prog_ctx_abort && int'(u_dut.u_group.state_q) == 5 && u_dut.u_group.go_ready))
+      fail("the abort did not meet the GO condition");
+    abort_next = requests[GroupChannel].size() +
+                 int'(open_valid[GroupChannel] || group_host_req_valid);
+    wait_program(1);
+    if (kind != STEP_NONE && !step_given) fail("the leave was not given with the abort");
+    if (results.size() != 1 || results[0] != PROG_ABORTED) fail("program result");
+    if (requests[GroupChannel].size() != abort_next)
+      fail($sformatf(
+           "%0d group requests formed from the abort on", requests[GroupChannel].size() - abort_next));
+    for (int k = 0; k < requests[GroupChannel].size(); k++)
+    if (requests[GroupChannel][k].cmd.addr == EpGo) fail("GO sent with the abort");
+    expect_count(1, VERDICT_ABORT, 1, "member still in the group");
+    if (kind == STEP_ERROR) begin
+      if (count_events(2, VERDICT_ERROR) + count_events(2, VERDICT_ABORT) != 1)
+        fail("member with a link error at the abort: no single ERROR or ABORT report");
+    end else begin
+      expect_count(2, VERDICT_ABORT, 1, "member leaving with the abort");
+    end
+    if (events.size() != 2) fail($sformatf("%0d events", events.size()));
+    wait_cycles(100);
+    if (group_status.active) fail("group context active after the abort");
+    if (sched_ep_abort != '0) fail($sformatf("abort lines 0x%0h after the abort", sched_ep_abort));
+    for (int d = 1; d <= 2; d++) begin
+      if (ep_state[d] != SESS_ENDED && ep_state[d] != SESS_IDLE)
+        fail($sformatf("member %0d left in state %0d", d, ep_state[d]));
+    end
+    sent_before = requests[GroupChannel].size();
+    hold_cpl[2] = 1'b0;
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    cfg.program_base[TRIG_SW] = ProgramBase + 32'd64;
+    start_program();
+    wait_program(2);
+    expect_event(2, 2, VERDICT_PASS, "ordinary descriptor after the abort");
+    if (requests[GroupChannel].size() != sent_before) fail("group request after the abort");
+  endtask
+
+  // In a group of two, one member's poll fails with link_error in the cycle
+  // after the group START is formed, so the START still names it. Its
+  // abort line is up when the START arrives, so its endpoint refuses the
+  // START and is never isolated, and the refusal code of the group
+  // completion ends the other member with ERROR as a group error. No GO is
+  // sent, the member that left reports ERROR, and the next program passes.
+  task automatic test_leave_after_start();
+    /*verilator no_inline_task*/
+    logic [3:0] members;
+    int         start_index;
+    members = 4'b0110;
+    leave_domain = 2;
+    cfg.status_timeout = 16'd20;
+    hold_cpl[2] = 1'b1;
+    step_state = 5;
+    step_on_entry = 1'b1;
+    step_kind = STEP_ERROR;
+    put_logic_desc(0, 0, members, 8'd20, 6, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    wait_program(1);
+    if (!step_given) begin
+      fail("the leave was not given after the START");
+      return;
+    end
+    start_index = -1;
+    for (int k = 0; k < requests[GroupChannel].size(); k++)
+    if (requests[GroupChannel][k].cmd.addr == EpCtrl && start_index < 0) start_index = k;
+    if (start_index < 0 || start_index >= step_next)
+      fail("no group START formed before the leave");
+    else if (requests[GroupChannel][start_index].cmd.dst != members)
+      fail($sformatf("START to 0x%0h", requests[GroupChannel][start_index].cmd.dst));
+    if (refused_starts[2] != 1) fail($sformatf("%0d STARTs refused at member 2", refused_starts[2]));
+    for (int k = 0; k < requests[GroupChannel].size(); k++)
+    if (requests[GroupChannel][k].cmd.addr == EpGo) fail("GO sent after the refused START");
+    expect_members(members, all_error, "member leaving after the START");
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    wait_cycles(200);
+    for (int d = 1; d <= 2; d++) begin
+      if (ep_state[d] != SESS_ENDED && ep_state[d] != SESS_IDLE)
+        fail($sformatf("member %0d left in state %0d", d, ep_state[d]));
+    end
+    if (sched_ep_abort != '0) fail($sformatf("abort lines 0x%0h at the end", sched_ep_abort));
+  endtask
+
+  // rst_n asserts in the cycle a member's tagged ENDED arrives at a refill.
+  // Out of reset GROUP_STATUS is zero, no request is offered and no abort
+  // line is high, and a program started at once runs the same group again
+  // with every member in it.
+  task automatic test_reset_leave();
+    /*verilator no_inline_task*/
+    logic [3:0] members;
+    members = 4'b0110;
+    leave_domain = 2;
+    step_state = 6;
+    step_reset = 1'b1;
+    step_verdict = VERDICT_ERROR;
+    put_logic_desc(0, 0, members, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    while (ep_seeds_used[2] < 3 && results.size() == 0) @(posedge clk);
+    step_kind = STEP_ENDED;
+    while (!step_given && results.size() == 0) @(posedge clk);
+    if (!step_given) begin
+      fail("rst_n was not given with the leave");
+      return;
+    end
+    step_kind = STEP_NONE;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    reset_records();
+    while (cycle < release_cycle + 2) begin
+      @(negedge clk);
+      if (group_status != '0) fail("GROUP_STATUS not zero out of reset");
+      if (group_host_req_valid || chan_host_req_valid != '0) fail("request offered out of reset");
+      if (sched_ep_abort != '0) fail("abort line high out of reset");
+    end
+    start_program();
+    wait_program(1);
+    expect_members(members, all_pass, "group after the reset");
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    expect_group_setup(0, members, "group after the reset");
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.dst != members)
+        fail($sformatf("request %0d after the reset to 0x%0h", k, requests[GroupChannel][k].cmd.dst));
+    end
+    expect_reads_once(0, "group tables after the reset");
+    expect_tables(1, 0, 10, 10, "member 1 after the reset");
+    expect_tables(2, 0, 10, 10, "member 2 after the reset");
+  endtask
+
+  // The group channel refuses beats in a fixed pattern. Every request keeps
+  // its beats in order with len equal to its payload, and every member
+  // applies every entry once and passes.
+  task automatic test_backpressure();
+    /*verilator no_inline_task*/
+    group_stall = 1'b1;
+    for (int d = 0; d < NumDomains; d++) iso_cycles[d] = 10 + 13 * d;
+    put_logic_desc(0, 0, 4'b0111, 8'd20, 12, 1, 2, 1'b0);
+    put_logic_desc(1, 3, 4'b0000, 8'd20, 4, 1, 4, 1'b1);
+    start_program();
+    wait_program(1);
+    expect_members(4'b0111, all_pass, "group under backpressure");
+    expect_count(3, VERDICT_PASS, 1, "ordinary descriptor beside the group");
+    expect_group_setup(0, 4'b0111, "group under backpressure");
+    expect_reads_once(0, "group tables under backpressure");
+    for (int d = 0; d < 3; d++) begin
+      expect_tables(d, 0, 12, 6, $sformatf("member %0d under backpressure", d));
+      if (overflows[d] != 0) fail($sformatf("overflow at member %0d", d));
+    end
+    if (group_refused_beats == 0) fail("no group beat was refused");
+  endtask
+
+  // A member's tagged ENDED arrives in the cycle a refill would be formed
+  // while the group channel refuses beats
+  task automatic test_backpressure_ended();
+    /*verilator no_inline_task*/
+    group_stall = 1'b1;
+    leave_domain = 2;
+    step_state = 6;
+    step_verdict = VERDICT_ERROR;
+    put_logic_desc(0, 0, 4'b0110, 8'd20, 10, 1, 1, 1'b0);
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    start_program();
+    while (ep_seeds_used[2] < 3 && results.size() == 0) @(posedge clk);
+    step_kind = STEP_ENDED;
+    wait_program(1);
+    expect_after_step(4'b0010, "member ending at a refill under backpressure");
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[2] = VERDICT_ERROR;
+      expect_members(4'b0110, expected, "member ending at a refill under backpressure");
+    end
+    expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    expect_tables(1, 0, 10, 10, "remaining member under backpressure");
+    if (group_refused_beats == 0) fail("no group beat was refused");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1318,6 +1711,17 @@ module tb_sched_group;
     group_entry_q = '0;
     group_quiet_q = 1'b1;
     ep_idle_q = '1;
+    group_stall = 1'b0;
+    group_refused_beats = 0;
+    step_kind = STEP_NONE;
+    step_state = 0;
+    step_at_abort = 1'b0;
+    step_on_entry = 1'b0;
+    step_reset = 1'b0;
+    step_verdict = VERDICT_NONE;
+    step_given = 1'b0;
+    step_cycle = 0;
+    step_next = 0;
     for (int d = 0; d < NumDomains; d++) begin
       ep_state[d] = SESS_IDLE;
       ep_tag[d] = '0;
@@ -1384,6 +1788,22 @@ module tb_sched_group;
       "leave_at_start":    test_leave_at_start(1'b0);
       "leave_with_start":  test_leave_at_start(1'b1);
       "ended_refill":      test_ended_refill();
+      "leave_in_mask":     test_step_leave(STEP_ERROR, 2, 2);
+      "lead_leave_in_mask": test_step_leave(STEP_ERROR, 2, 1);
+      "leave_in_preload":  test_step_leave(STEP_ERROR, 3, 2);
+      "leave_at_go":       test_step_leave(STEP_ERROR, 5, 2);
+      "ended_at_go":       test_step_leave(STEP_ENDED, 5, 2);
+      "abort_at_go":       test_abort_at_go(STEP_NONE);
+      "abort_leave_at_go": test_abort_at_go(STEP_ERROR);
+      "abort_ended_at_go": test_abort_at_go(STEP_ENDED);
+      "leave_after_start": test_leave_after_start();
+      "reset_leave":       test_reset_leave();
+      "backpressure":      test_backpressure();
+      "backpressure_ended": test_backpressure_ended();
+      "memory_backpressure": begin
+        group_stall = 1'b1;
+        test_memory();
+      end
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -40,6 +40,7 @@ logic            [NumDomains-1:0]            host_sched_status_valid;
 status_word_t    [NumDomains-1:0]            host_sched_status;
 logic            [NumDomains-1:0]            host_sched_idle;
 logic                                        group_host_req_valid;
+logic                                        host_group_req_ready;
 logic                                        group_host_req_last;
 logic            [     RingW-1:0]            group_host_req_data;
 logic                                        host_group_cpl_valid;
@@ -114,7 +115,7 @@ jlb_sched u_dut (
     .group_host_req_valid        (group_host_req_valid),
     .group_host_req_last         (group_host_req_last),
     .group_host_req_data         (group_host_req_data),
-    .host_group_req_ready        (1'b1),
+    .host_group_req_ready        (host_group_req_ready),
     .host_group_cpl_valid        (host_group_cpl_valid),
     .host_group_cpl              (host_group_cpl),
     .host_sched_group_idle       (host_sched_group_idle),
