@@ -401,8 +401,9 @@ interface specification by a reviewer who had not written them. The node, the ri
 its group window, the endpoint link, registers and session unit, the scheduler with its group
 context and member-mode contexts, the register block, and the live register reads of the March
 engine and the repair controller were read. The checkers, the testbenches and the parts of the
-host transmit path and the endpoint link outside the change were not. The findings are listed
-below.
+host transmit path and the endpoint link outside the change were not. GR-4 came from a later
+reading of the leave rule, the shared request beat module and the shared beat sender of the
+scheduler against the specification's group sections. The findings are listed below.
 
 .. list-table:: Group RTL review findings
    :header-rows: 1
@@ -440,3 +441,14 @@ below.
      - low
      - The models follow the specification.
      - The scheduler group list.
+   * - GR-4 START refused by a member that left after it was formed
+     - Group {1,2}. Member 2's status poll ends with ``link_error`` in the cycle after the group
+       START is formed, so the START names it. Its abort line rises before the START arrives
+       and stays up until the START entry completes, so endpoint 2 refuses the START with
+       ``RESP_REFUSED``. That code in the group completion is a group error, and the healthy
+       member 1 ends with ERROR.
+     - medium
+     - None yet. The RTL follows the specification here, so the specification must decide
+       first (Known Issues of the verification document).
+     - ``sched_group_leave_after_start``: both members end with ERROR, as the specification
+       gives.

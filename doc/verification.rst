@@ -5793,3 +5793,11 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
+* A member that leaves through its own abort path after the group START is formed, and before
+  the START reaches its endpoint, ends every other member with ERROR. Its abort line is up when
+  the START arrives, so its endpoint refuses the START with ``RESP_REFUSED``, and that code in the
+  group completion is a group error. The specification gives this outcome, and
+  ``sched_group_leave_after_start`` shows it.
+* The specification does not say whether a session ends with ERROR or ABORT when an error
+  completion on its own channel arrives in the first cycle of a program abort. The scheduler
+  reports ERROR, and ``sched_group_abort_leave_at_go`` accepts either.
