@@ -63,6 +63,7 @@ module tb_sched;
   assign ep_sched_idle = '1;
 
   // No group channel
+  assign host_group_req_ready = 1'b1;
   assign host_group_cpl_valid = 1'b0;
   assign host_group_cpl = '0;
   assign host_sched_group_idle = 1'b1;
@@ -292,7 +293,6 @@ module tb_sched;
     sw_start_p = 1'b1;
     @(negedge clk);
     sw_start_p = 1'b0;
-    sw_abort_p = 1'b0;
   endtask
 
   // REPAIR_REQ comes from the same register stage as CTRL, so its first pulse
