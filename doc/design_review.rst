@@ -448,7 +448,10 @@ scheduler against the specification's group sections. The findings are listed be
        ``RESP_REFUSED``. That code in the group completion is a group error, and the healthy
        member 1 ends with ERROR.
      - medium
-     - None yet. The RTL follows the specification here, so the specification must decide
-       first (Known Issues of the verification document).
-     - ``sched_group_leave_after_start``: both members end with ERROR, as the specification
-       gives.
+     - Fixed. A START from a GWRITE that meets the registered abort line is answered
+       ``RESP_OK`` and discarded, as pushes under the line already were, so the group completion
+       carries no error and GO goes to the remaining members. The specification also fixes that
+       a program abort and an own-channel error in the same cycle give ERROR.
+     - ``sched_group_leave_after_start``: member 2 ends with ERROR, its START is dropped, GO
+       goes to member 1 alone and member 1 passes. ``sched_group_abort_leave_at_go``: the
+       member with the error reports ERROR.

@@ -2696,8 +2696,8 @@ OK, a read error on its seed, golden or mask data, or ``dom_pwr_on`` low. On the
 context finishes the request beat sequence it has started, sends nothing more, and raises
 ``sched_ep_abort`` of its domain. The line falls in the cycle after ``host_sched_idle`` and
 ``ep_sched_idle`` are both high and every completion has arrived. The weight is then released and
-the session reported with ABORT or ERROR. A session on the abort path is never reported PASS,
-whatever the endpoint reports. The causes that end a group member on this path are given in
+the session reported with ABORT or ERROR. A program abort and an error cause in the same cycle
+give ERROR. A session on the abort path is never reported PASS, whatever the endpoint reports. The causes that end a group member on this path are given in
 `Group Context`_.
 
 Reporting
@@ -4208,7 +4208,9 @@ with the three exceptions below.
 * A START applied from a GWRITE starts a group session. Once its domain is isolated, a group
   session enters WAIT_GO instead of starting the sequencer or the March engine. A START of kind
   REPAIR from a GWRITE is refused with ``RESP_REFUSED``, because every domain has its own repair
-  image.
+  image. A START from a GWRITE that meets the registered abort line is answered with
+  ``RESP_OK`` and discarded, so a member that is leaving the group on its own abort path does not
+  turn the group's START into a group error (`Group Context`_).
 * ``EP_GO`` with bit 0 set, applied from a GWRITE or a WRITE, moves a session in WAIT_GO to RUN
   and starts the sequencer or engine in the next cycle, as the isolation does in a session of one
   domain. In any other state, or with bit 0 clear, it is ignored and answered with ``RESP_OK``.
@@ -4466,7 +4468,10 @@ The decisions below complete the rules above. Verification relies on each of the
 * A request formed after a member has left never names it. When one member is left, GO and the
   refills go to a mask of that member alone.
 * The abort line of a member that left through its own abort path is released once the group
-  entries sent before it left have completed. A power loss or a broken link of that member fails
+  entries sent before it left have completed. Each of those entries that reaches the member under
+  the line is answered ``RESP_OK``: pushes are discarded by the flush, GO is ignored, and a START
+  is discarded. A member that leaves after a group request naming it was formed therefore never
+  makes that request a group error. A power loss or a broken link of that member fails
   the group only while such an entry is outstanding.
 * When every member has left, the group context sends nothing more and becomes idle once the
   group channel is idle.
@@ -4644,7 +4649,8 @@ The cases below involve more than one unit.
      - Outcome
    * - Abort against a START in flight
      - The endpoint registers the abort line once. A START applied while the registered line
-       is high is refused with ``RESP_REFUSED``, and the domain is never isolated. A START
+       is high is refused with ``RESP_REFUSED`` (from a GWRITE it is answered ``RESP_OK`` and
+       discarded), and the domain is never isolated. A START
        applied before it is accepted, and the abort then stops the session from ISOLATE (after
        isolation completes) or later, with verdict ABORT. Which of the two happens depends on
        ring timing. In both cases the scheduler reports ABORT once the endpoint and the channel
@@ -4729,7 +4735,8 @@ The cases below meet on an endpoint register, buffer or the transmit queue.
      - ``RESP_BUSY``. Tag, verdict, counts and buffers are unchanged, and the running session
        is not affected.
    * - START while the abort line is high
-     - ``RESP_REFUSED``, also when a session is active.
+     - From a WRITE, ``RESP_REFUSED``, also when a session is active. From a GWRITE,
+       ``RESP_OK``, and the START is discarded.
    * - Configuration or mask write during a session
      - ``RESP_BUSY``, not applied, buffers unchanged.
    * - Configuration or mask write while idle or ended

@@ -564,17 +564,18 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
        error. GO goes to the remaining member alone and the member that ended reports FAIL.
    * - ``sched_group_leave_after_start``
      - In a group of two, the status poll of one member fails with ``link_error`` in the cycle
-       after the group START is formed, so the START names it. Its endpoint refuses the START
-       under the abort line and is never isolated, and the refusal code of the group completion
-       ends both members with ERROR as a group error (`Known Issues`_). No GO is sent, both
-       domains are back in IDLE or ENDED and both abort lines are low.
+       after the group START is formed, so the START names it. Its endpoint model drops the
+       START under the abort line with ``RESP_OK`` and is never isolated. The group completion
+       carries no error, exactly one GO goes to the other member alone, which passes, and the
+       member that left reports ERROR. Both domains are back in IDLE or ENDED and both abort
+       lines are low.
    * - ``sched_group_abort_at_go``, ``sched_group_abort_leave_at_go``,
        ``sched_group_abort_ended_at_go``
      - A software abort meets the GO condition, alone, with one member's own ``link_error``, or
        with its tagged ENDED of verdict PASS in the same cycle. GO is not sent and no group
        request is formed from the abort on. The other member reports ABORT, the member that
-       ended ABORT, and the member with the link error one report of ERROR or ABORT, since the
-       specification leaves that pair open (`Known Issues`_). The next program passes.
+       ended ABORT, and the member with the link error ERROR, as the specification gives for an
+       abort and an error cause in the same cycle. The next program passes.
    * - ``sched_group_reset_leave``
      - ``rst_n`` asserts in the cycle a member's tagged ENDED arrives at a refill, and the
        endpoint, host and memory models are reset with it. Until the next program starts
@@ -5849,11 +5850,3 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
-* A member that leaves through its own abort path after the group START is formed, and before
-  the START reaches its endpoint, ends every other member with ERROR. Its abort line is up when
-  the START arrives, so its endpoint refuses the START with ``RESP_REFUSED``, and that code in the
-  group completion is a group error. The specification gives this outcome, and
-  ``sched_group_leave_after_start`` shows it.
-* The specification does not say whether a session ends with ERROR or ABORT when an error
-  completion on its own channel arrives in the first cycle of a program abort. The scheduler
-  reports ERROR, and ``sched_group_abort_leave_at_go`` accepts either.

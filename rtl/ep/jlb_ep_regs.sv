@@ -257,6 +257,9 @@ module jlb_ep_regs
         EpCtrl: begin
           if (!wr_ctrl.start) begin
             word_code = RESP_OK;
+          end else if (sess_regs_abort && link_ep_wr_group) begin
+            // A member leaving under its abort line must not fail the group
+            word_code = RESP_OK;
           end else if (sess_regs_abort || start_invalid) begin
             word_code = RESP_REFUSED;
           end else if (sess_regs_active) begin

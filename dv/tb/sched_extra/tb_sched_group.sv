@@ -130,6 +130,7 @@ module tb_sched_group;
   // One write word at a register address
   bit          ep_refused;
   int unsigned refused_starts[NumDomains];
+  int unsigned dropped_starts[NumDomains];
 
   task automatic ep_write(input int d, input logic [10:0] addr, input logic [31:0] data,
                           input bit group);
@@ -176,8 +177,11 @@ module tb_sched_group;
       EpCtrl: begin
         ep_ctrl_t ctrl;
         ctrl = ep_ctrl_t'(data);
-        // A START under the abort line is refused and never isolates
-        if (ctrl.start && sched_ep_abort[d]) begin
+        // A START under the abort line never isolates. From the group
+        // stream it is answered OK and dropped, otherwise refused.
+        if (ctrl.start && sched_ep_abort[d] && group) begin
+          dropped_starts[d]++;
+        end else if (ctrl.start && sched_ep_abort[d]) begin
           ep_refused = 1'b1;
           refused_starts[d]++;
         end else if (ctrl.start && (ep_state[d] == SESS_IDLE || ep_state[d] == SESS_ENDED)) begin
@@ -1475,7 +1479,7 @@ module tb_sched_group;
   // the same cycle by a link error on its own channel or by a tagged ENDED
   // with PASS. GO is not sent and no group request is formed from then on.
   // The other member reports ABORT, the member that ended ABORT and the one
-  // with the link error ERROR or ABORT, and the next program passes.
+  // with the link error ERROR, and the next program passes.
   task automatic test_abort_at_go(input step_kind_e kind);
     /*verilator no_inline_task*/
     logic [3:0] members;
@@ -1517,8 +1521,7 @@ module tb_sched_group;
     if (requests[GroupChannel][k].cmd.addr == EpGo) fail("GO sent with the abort");
     expect_count(1, VERDICT_ABORT, 1, "member still in the group");
     if (kind == STEP_ERROR) begin
-      if (count_events(2, VERDICT_ERROR) + count_events(2, VERDICT_ABORT) != 1)
-        fail("member with a link error at the abort: no single ERROR or ABORT report");
+      expect_count(2, VERDICT_ERROR, 1, "member with a link error at the abort");
     end else begin
       expect_count(2, VERDICT_ABORT, 1, "member leaving with the abort");
     end
@@ -1542,14 +1545,15 @@ module tb_sched_group;
 
   // In a group of two, one member's poll fails with link_error in the cycle
   // after the group START is formed, so the START still names it. Its
-  // abort line is up when the START arrives, so its endpoint refuses the
-  // START and is never isolated, and the refusal code of the group
-  // completion ends the other member with ERROR as a group error. No GO is
-  // sent, the member that left reports ERROR, and the next program passes.
+  // abort line is up when the START arrives, so its endpoint drops the
+  // START with OK and is never isolated. The group completion carries no
+  // error, GO goes to the other member alone, which passes, and the member
+  // that left reports ERROR.
   task automatic test_leave_after_start();
     /*verilator no_inline_task*/
     logic [3:0] members;
     int         start_index;
+    int         go_count;
     members = 4'b0110;
     leave_domain = 2;
     cfg.status_timeout = 16'd20;
@@ -1572,10 +1576,22 @@ module tb_sched_group;
       fail("no group START formed before the leave");
     else if (requests[GroupChannel][start_index].cmd.dst != members)
       fail($sformatf("START to 0x%0h", requests[GroupChannel][start_index].cmd.dst));
-    if (refused_starts[2] != 1) fail($sformatf("%0d STARTs refused at member 2", refused_starts[2]));
+    if (refused_starts[2] != 0) fail($sformatf("%0d STARTs refused at member 2", refused_starts[2]));
+    if (dropped_starts[2] != 1) fail($sformatf("%0d STARTs dropped at member 2", dropped_starts[2]));
+    go_count = 0;
     for (int k = 0; k < requests[GroupChannel].size(); k++)
-    if (requests[GroupChannel][k].cmd.addr == EpGo) fail("GO sent after the refused START");
-    expect_members(members, all_error, "member leaving after the START");
+    if (requests[GroupChannel][k].cmd.addr == EpGo) begin
+      go_count++;
+      if (requests[GroupChannel][k].cmd.dst != 4'b0010)
+        fail($sformatf("GO to 0x%0h", requests[GroupChannel][k].cmd.dst));
+    end
+    if (go_count != 1) fail($sformatf("%0d GO requests", go_count));
+    begin
+      verdict_e expected[NumDomains];
+      expected = all_pass;
+      expected[2] = VERDICT_ERROR;
+      expect_members(members, expected, "member leaving after the START");
+    end
     expect_count(0, VERDICT_PASS, 1, "ordinary descriptor after the group");
     if (events.size() != 3) fail($sformatf("%0d events", events.size()));
     if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
