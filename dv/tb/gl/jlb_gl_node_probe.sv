@@ -1,18 +1,14 @@
 // ============================================================================
 // jlb_gl_node_probe.sv
-// Idle ring probe points for netlist runs
+// Ring node probe points for netlist runs
 // ============================================================================
 
 module jlb_gl_node_probe
   import jlb_pkg::*;
-();
-
-  ring_flit_t ring_in_flit;
-  ring_flit_t ring_out_flit;
-  ring_flit_t node_ep_rx_flit;
-
-  assign ring_in_flit    = '0;
-  assign ring_out_flit   = '0;
-  assign node_ep_rx_flit = '0;
+(
+    input ring_flit_t ring_in_flit,
+    input ring_flit_t ring_out_flit,
+    input ring_flit_t node_ep_rx_flit
+);
 
 endmodule

@@ -35,7 +35,7 @@ module jlb_tb_device
 `undef JLB_TB_OUT
 
   // The gate-level file list defines JLB_GATE_LEVEL and brings the netlist
-  // wrapper, which offers the probe points of the RTL as idle signals.
+  // wrapper, which offers the probe points of the RTL, some of them idle.
 `ifdef JLB_GATE_LEVEL
 `define JLB_TB_TOP jlb_gl_top
   `JLB_TB_TOP u_dut (.*);
