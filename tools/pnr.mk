@@ -114,56 +114,73 @@ pnr-eq-run:
 # ----------------------------------------------------------------------------
 
 # The netlist runs from X with the platform's cell models and no timing. Its
-# top is renamed so that the testbench wrapper can stand in for jlb_top.
+# top is renamed so that the testbench wrapper can stand in for jlb_top, and
+# the live probe points of the wrapper are written from the netlist's
+# registers. Each test of GL_TESTS runs on the RTL and on the netlist, and
+# its verdicts and measures must be equal on both. The group cases left out
+# force a ring link or the scheduler, or watch the endpoint abort, which the
+# wrapper cannot do on the netlist.
 GL_CELL_DIR       ?= $(PLATFORM_DIR)/verilog/stdcell
 GL_CELLS          ?= $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*RVT*.v) $(GL_CELL_DIR)/empty.v
 GL_SIM_OPTS       ?= -nospecify
 GL_TOP            ?= jlb_top
-GL_TEST           ?= top_keyoff_one
+GL_TESTS          ?= top_keyoff_one \
+	top_group_two top_group_three top_group_four top_group_beside top_group_memory \
+	top_group_load_s0 top_group_load_s2 top_group_g3_two_members \
+	top_group_error_attempt_limit top_group_error_power_loss \
+	top_group_error_reset_por top_group_error_reset_rst top_group_error_reset_trst \
+	top_group_br3_iso_timeout top_group_br4_over_budget top_group_br4_powered_down
 GL_TEST_LIST      ?= dv/tb/top/tests.txt
+GL_PROBES         ?= dv/tb/gl/probes.txt
 GL_CASES          ?=
 
 pnr-gl-run:
 	@dir=$(abspath $(BUILD))/gl; netlist=$(abspath $(BUILD))/synth/$(GL_TOP)/$(GL_TOP).v; status=0; \
 	rm -rf $$dir; mkdir -p $$dir; \
 	if [ ! -f $$netlist ]; then echo "gl: $$netlist missing"; exit 1; fi; \
+	if [ -z "$(strip $(GL_TESTS))" ]; then echo "gl: GL_TESTS is empty"; exit 1; fi; \
 	sed 's/^module $(GL_TOP)(/module $(GL_TOP)_netlist(/' $$netlist > $$dir/$(GL_TOP)_netlist.v; \
 	grep -q "^module $(GL_TOP)_netlist(" $$dir/$(GL_TOP)_netlist.v || { echo "gl: netlist top not renamed"; exit 1; }; \
+	python3 dv/tb/gl/gen_probes.py --netlist $$netlist --map $(GL_PROBES) --out $$dir/jlb_gl_taps.svh \
+	  || { echo "gl: probe registers not found"; exit 1; }; \
 	start=$$(date +%s); \
-	$(SIM) $(SIM_OPTS) $(GL_SIM_OPTS) -f dv/tb/gl/tb_gl.f dv/tb/gl/tb_gl_reset.sv $$dir/$(GL_TOP)_netlist.v \
+	$(SIM) $(SIM_OPTS) $(GL_SIM_OPTS) +incdir+$$dir -f dv/tb/gl/tb_gl.f dv/tb/gl/tb_gl_reset.sv $$dir/$(GL_TOP)_netlist.v \
 	  $(GL_CELLS) $(SIM_TOP_OPT) tb_gl_reset $(SIM_SEED_OPT) 1 > $$dir/reset.log 2>&1; code=$$?; \
 	if [ $$code -eq 0 ] && grep -qx "TEST PASSED" $$dir/reset.log && ! grep -q "^TEST FAILED" $$dir/reset.log; then \
 	  echo "gl: reset X check passed in $$(( $$(date +%s) - start )) s"; \
 	else \
-	  grep "^X at\|TEST FAILED" $$dir/reset.log | head -n 20; echo "gl: reset X check failed (exit $$code)"; status=1; \
+	  grep "^X at\|TEST FAILED\|rror" $$dir/reset.log | head -n 20; echo "gl: reset X check failed (exit $$code)"; status=1; \
 	fi; \
 	cases=$(if $(GL_CASES),$(abspath $(GL_CASES)),$$dir/test/_cases); \
 	if [ -z "$(GL_CASES)" ]; then \
-	  python3 scripts/run_tests.py --build $$dir/test --generate-only --only $(GL_TEST) $(GL_TEST_LIST) \
+	  python3 scripts/run_tests.py --build $$dir/test --generate-only --only $(firstword $(GL_TESTS)) $(GL_TEST_LIST) \
 	    > $$dir/cases.log 2>&1 || { tail -n 5 $$dir/cases.log; echo "gl: case generation failed"; exit 1; }; \
 	fi; \
-	args=$$(awk -v name=$(GL_TEST) '$$1 == name { seed = $$4; $$1 = $$2 = $$3 = $$4 = ""; print seed, $$0 }' $(GL_TEST_LIST)); \
-	seed=$${args%% *}; plusargs=$${args#* }; \
-	if [ -z "$$seed" ]; then echo "gl: $(GL_TEST) not in $(GL_TEST_LIST)"; exit 1; fi; \
 	casedir=$$cases/$$(dirname $(GL_TEST_LIST)); \
-	for run in rtl gl; do \
-	  start=$$(date +%s); \
-	  if [ $$run = rtl ]; then files="-f dv/tb/top/tb.f"; else files="-f dv/tb/gl/tb_gl_top.f $$dir/$(GL_TOP)_netlist.v $(GL_CELLS) $(GL_SIM_OPTS)"; fi; \
-	  $(SIM) $(SIM_OPTS) $$files $(SIM_TOP_OPT) tb_top $(SIM_SEED_OPT) $$seed +casedir=$$casedir $$plusargs \
-	    > $$dir/$(GL_TEST)_$$run.log 2>&1; code=$$?; \
-	  if [ $$code -eq 0 ] && grep -qx "TEST PASSED" $$dir/$(GL_TEST)_$$run.log && \
-	     ! grep -q "^TEST FAILED" $$dir/$(GL_TEST)_$$run.log; then \
-	    echo "gl: $(GL_TEST) on the $$run passed in $$(( $$(date +%s) - start )) s"; \
+	for test in $(GL_TESTS); do \
+	  args=$$(awk -v name=$$test '$$1 == name { seed = $$4; $$1 = $$2 = $$3 = $$4 = ""; print seed, $$0 }' $(GL_TEST_LIST)); \
+	  seed=$${args%% *}; plusargs=$${args#* }; \
+	  if [ -z "$$seed" ]; then echo "gl: $$test not in $(GL_TEST_LIST)"; status=1; continue; fi; \
+	  for run in rtl gl; do \
+	    start=$$(date +%s); log=$$dir/$${test}_$$run.log; \
+	    if [ $$run = rtl ]; then files="-f dv/tb/top/tb.f"; \
+	    else files="+incdir+$$dir -f dv/tb/gl/tb_gl_top.f $$dir/$(GL_TOP)_netlist.v $(GL_CELLS) $(GL_SIM_OPTS)"; fi; \
+	    $(SIM) $(SIM_OPTS) $$files $(SIM_TOP_OPT) tb_top $(SIM_SEED_OPT) $$seed +casedir=$$casedir $$plusargs \
+	      > $$log 2>&1; code=$$?; \
+	    if [ $$code -eq 0 ] && grep -qx "TEST PASSED" $$log && ! grep -q "^TEST FAILED" $$log; then \
+	      echo "gl: $$test on the $$run passed in $$(( $$(date +%s) - start )) s"; \
+	    else \
+	      grep "TEST FAILED\|rror" $$log | head -n 10; \
+	      echo "gl: $$test on the $$run failed (exit $$code) in $$(( $$(date +%s) - start )) s"; status=1; \
+	    fi; \
+	    grep "^fault collector:\|^MEASURE" $$log > $$dir/$${test}_verdicts_$$run.txt; \
+	  done; \
+	  rtl=$$dir/$${test}_verdicts_rtl.txt; gl=$$dir/$${test}_verdicts_gl.txt; \
+	  if [ ! -s $$rtl ]; then echo "gl: no verdicts in the RTL run of $$test"; status=1; \
+	  elif cmp -s $$rtl $$gl; then \
+	    echo "gl: the $$(grep -c "^fault" $$gl) verdicts and $$(grep -c "^MEASURE" $$gl) measures of $$test on the netlist equal those of the RTL"; \
 	  else \
-	    grep "TEST FAILED\|rror" $$dir/$(GL_TEST)_$$run.log | head -n 10; \
-	    echo "gl: $(GL_TEST) on the $$run failed (exit $$code)"; status=1; \
+	    diff $$rtl $$gl | head -n 20; echo "gl: verdicts of $$test differ"; status=1; \
 	  fi; \
-	  grep "^fault collector:\|^MEASURE" $$dir/$(GL_TEST)_$$run.log > $$dir/verdicts_$$run.txt; \
 	done; \
-	if [ ! -s $$dir/verdicts_rtl.txt ]; then echo "gl: no verdicts in the RTL run"; status=1; \
-	elif cmp -s $$dir/verdicts_rtl.txt $$dir/verdicts_gl.txt; then \
-	  echo "gl: the $$(grep -c "^fault" $$dir/verdicts_gl.txt) verdicts and $$(grep -c "^MEASURE" $$dir/verdicts_gl.txt) measures of the netlist equal those of the RTL"; \
-	else \
-	  diff $$dir/verdicts_rtl.txt $$dir/verdicts_gl.txt | head -n 20; echo "gl: verdicts differ"; status=1; \
-	fi; \
 	exit $$status
