@@ -588,7 +588,7 @@ last line names the parts that failed.
    * - ``make pnr-eq``
      - Equivalence proof of each routed netlist against its RTL
    * - ``make pnr-gl``
-     - The reset check and one top-level test on the synthesized netlist
+     - The reset check and the top-level tests of ``GL_TESTS`` on the synthesized netlist
 
 ``syn/signoff.tcl`` writes ``signoff.rpt`` after the final report. It holds the worst and total
 negative slack and the number of failing ends for setup and hold at each corner, the constrained
@@ -600,10 +600,13 @@ fails when it is missing or empty, when its records do not run from a header to 
 library, or when it has no structure named after the top or that structure holds nothing.
 
 The equivalence checker then proves the routed netlist equal to the RTL. The synthesized netlist
-is run in the simulator twice. The first run starts every flop unknown, holds the resets for 40
+is then run in the simulator. The first run starts every flop unknown, holds the resets for 40
 cycles with every input at a known idle value, and requires every control output to be known
-from the release of the resets for 200 ``clk`` cycles. The second run is the top-level test
-``top_keyoff_one``, whose verdicts and measures must equal those of the same test on the RTL.
+from the release of the resets for 200 ``clk`` cycles. Then each top-level test of ``GL_TESTS``
+runs on the RTL and on the netlist, and the verdicts and measures of both runs must be equal.
+The list holds ``top_keyoff_one`` and 16 group cases. The netlist wrapper drives the probes of
+the top-level testbench on the ring links, the endpoint receive flits, the controller reset and
+the program end pulse from the registers behind them, which keep their RTL names in the netlist.
 
 Layout Results
 --------------
@@ -698,6 +701,31 @@ reset started the quiet time of every domain, and the netlist, started from unkn
 left it one cycle apart from the RTL. That quiet time also delayed the first SYNC after every
 reset by the response timeout. The change removed both, and the run above passed.
 
+Only ``top_keyoff_one`` ran in the gate-level step of the run above. The list of 17 tests ran later
+on the netlist of ``make pnr-synth`` (124 s on four threads, 261,134 cells and 60,823 flops as in
+``make synth``) by ``make pnr-gl``, which passed in 435 s. The table below gives its figures
+(measured by ``make pnr-gl``). ``make pnr`` was not run again with the longer list, so its time
+above does not include it.
+
+.. list-table:: Gate-level runs of jlb_top (make pnr-gl)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - Reset check of the synthesized netlist
+     - every control output known for 200 cycles after the release, 2 s
+   * - ``top_keyoff_one``
+     - passed on both, 1 verdict and 5 measures equal, 1 s on the RTL and 3 s on the netlist
+   * - 16 group cases
+     - passed on both, 88 verdicts and 287 measures equal, 34 s on the RTL and 109 s on the
+       netlist in all
+   * - Generation of the test inputs
+     - about 280 s, the rest of the 435 s
+
+The verification document (Group Cases on the Netlist) lists the group cases one by one and the
+11 that cannot run at gate level.
+
 Sign-off Limits
 ---------------
 
@@ -707,9 +735,10 @@ control rule off because of the two clocks, so it does not look for glitches on 
 resets or at the clock crossings. These are left to the constraints of `Synthesis Flow`_ and to
 the simulation checkers of the synchronizers.
 
-Only ``top_keyoff_one`` runs on the netlist, and it runs without timing. The netlist wrapper
-offers the host and node probe points of the top-level testbench as idle signals, so cases that
-use the link, channel or status-flip probes cannot run at gate level.
+Only ``top_keyoff_one`` and 16 group cases run on the netlist, and they run without timing. A
+force on a probe of the netlist wrapper does not reach the netlist, and its channel, scheduler
+and endpoint abort probes are idle, so cases that force a ring link or the scheduler, or watch
+those probes, cannot run at gate level. No other top-level test has been tried there.
 
 The reset check releases the resets in one order only (power-on, controller, TAP) with every
 input idle. It catches only control flops that keep an unknown value through the reset. A copy

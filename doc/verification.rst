@@ -1565,7 +1565,7 @@ to them by name. A new port is therefore added to that list and driven or read b
 harness, and the models of each domain are placed in one generate loop (``gen_domain``). The
 harness parameter ``Twin`` adds a second ``jlb_top`` on the same inputs with a key of its own,
 for the secrecy bench. The gate-level file list defines ``JLB_GATE_LEVEL``, and the harness then
-holds the netlist wrapper in place of ``jlb_top``. Tests reach the device and the models through
+holds the netlist wrapper in place of ``jlb_top`` (`Group Cases on the Netlist`_). Tests reach the device and the models through
 the harness instance ``u_device``.
 Each domain of the harness also holds a memory domain model with its collars and repair chain
 (`Collar Models`_), and the AXI memory holds the fuse shadow with its valid output.
@@ -2997,6 +2997,122 @@ eight-core machine shared with other jobs.
    * - Run times of the seven tests
      - 1.4 s, 1.9 s, 1.7 s, 2.5 s, 2.6 s, 9.6 s and 9.9 s
      - ``top_group_two`` to ``top_group_load_s2`` in list order
+
+Group Cases on the Netlist
+--------------------------
+
+``make pnr-gl`` runs 16 of the group cases on the synthesized ``jlb_top`` without timing, each
+once on the RTL and once on the netlist with the same seed and settings. Both runs must pass, and
+their fault collector verdicts and ``MEASURE`` lines must be equal. The netlist wrapper
+(``dv/tb/gl/jlb_gl_top.sv``) drives the probes on the five ring links, on ``node_ep_rx_flit`` of
+every node, on the controller reset and on the program end pulse from the registers behind them
+in the RTL. These keep their names in the netlist, and ``dv/tb/gl/gen_probes.py`` finds them
+there for each run by the list in ``dv/tb/gl/probes.txt``, failing when any bit is missing. The
+member probe, the table reads, the pairs, the start skew with its GO hops and the load figures
+therefore run on the netlist as they do on the RTL. With the probes held idle instead,
+``top_group_two`` fails on the netlist because its group checks never run.
+
+The gate-level run of this revision is listed below (measured by ``make pnr-gl``, times in
+seconds). Every case passed on both, with equal verdicts and measures. The whole target,
+including the reset check, ``top_keyoff_one`` and the generation of the test inputs, took 435 s.
+
+.. list-table:: Group cases on the RTL and on the netlist (make pnr-gl)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test
+     - RTL (s)
+     - Netlist (s)
+     - Verdicts
+     - Measures
+   * - ``top_group_two``
+     - 1
+     - 6
+     - 3
+     - 23
+   * - ``top_group_three``
+     - 1
+     - 6
+     - 6
+     - 38
+   * - ``top_group_four``
+     - 2
+     - 7
+     - 4
+     - 18
+   * - ``top_group_beside``
+     - 1
+     - 7
+     - 6
+     - 28
+   * - ``top_group_memory``
+     - 2
+     - 6
+     - 4
+     - 19
+   * - ``top_group_load_s0``
+     - 6
+     - 11
+     - 8
+     - 46
+   * - ``top_group_load_s2``
+     - 7
+     - 12
+     - 8
+     - 46
+   * - ``top_group_g3_two_members``
+     - 1
+     - 5
+     - 3
+     - 6
+   * - ``top_group_error_attempt_limit``
+     - 1
+     - 4
+     - 7
+     - 8
+   * - ``top_group_error_power_loss``
+     - 2
+     - 6
+     - 8
+     - 8
+   * - ``top_group_error_reset_por``
+     - 1
+     - 6
+     - 4
+     - 9
+   * - ``top_group_error_reset_rst``
+     - 2
+     - 6
+     - 4
+     - 9
+   * - ``top_group_error_reset_trst``
+     - 2
+     - 9
+     - 7
+     - 9
+   * - ``top_group_br3_iso_timeout``
+     - 1
+     - 5
+     - 5
+     - 7
+   * - ``top_group_br4_over_budget``
+     - 2
+     - 8
+     - 7
+     - 7
+   * - ``top_group_br4_powered_down``
+     - 2
+     - 5
+     - 4
+     - 6
+
+The other 11 group cases were run once on the netlist in the same way and are left out of the
+list, because the wrapper cannot give them what they need. A force on a probe changes only the
+probe and not the netlist, so the ring corruptions of the five ``top_group_error_crc_*`` cases,
+``top_group_error_status_lost``, ``top_group_br1_stale_ack`` and ``top_group_br2_abort_resend``
+never happen there. ``top_group_error_abort`` and ``top_group_br2_abort_start`` watch the endpoint
+abort, whose probe is idle, and ``top_group_leave_before_start`` forces the scheduler, which is
+left out of the gate-level build. Each of them fails or differs from the RTL for that reason.
 
 Group Limits
 ------------
@@ -5631,8 +5747,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Only ``top_keyoff_one`` runs on the synthesized netlist, without timing. Cases that use the
-  link, channel or status-flip probes of the top-level testbench cannot run at gate level.
+* Only ``top_keyoff_one`` and 16 of the 27 group cases run on the synthesized netlist, without
+  timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+  program end probes from the netlist's registers, but a force on a probe does not reach the
+  netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
+  ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort`` and
+  ``top_group_leave_before_start`` therefore cannot run at gate level, and no other top-level
+  test has been tried there.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through

@@ -163,7 +163,7 @@ commits changed only documents. The synthesis document gives the details of `mak
 | Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 21,385 | none | `make pnr` |
 | Die, instances with fill, merged GDS of `jlb_top` | 286.4 um square, 612,133 instances, GDS of 360,469,750 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` on it | all known, verdict and measures equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL, 435 s | all known, same verdicts as the RTL | `make pnr-gl` |
 | Run time of `make pnr`, four cores | 1,360 s, from start to end | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side, eight cores | 1,099 s (18.3 minutes): lint 150 s, test 626 s, elab 3 s, formal 289 s, mutants 306 s after the tests, coverage 1,099 s | about 30 minutes | `.ci/run` |
 
@@ -180,8 +180,13 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Only `top_keyoff_one` runs on the synthesized netlist, without timing. Cases that use the
-  link, channel or status-flip probes of the top-level testbench cannot run at gate level.
+- Only `top_keyoff_one` and 16 of the 27 group cases run on the synthesized netlist, without
+  timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+  program end probes from the netlist's registers, but a force on a probe does not reach the
+  netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
+  ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort` and
+  `top_group_leave_before_start` therefore cannot run at gate level, and no other top-level
+  test has been tried there.
 - `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
