@@ -15,6 +15,10 @@ variant() {
   shift 2
   local edits=()
   for pair in "$@"; do
+    if ! grep -q "^  ${pair%%=*} *:" "${here}/${source}"; then
+      echo "run.sh: ${source} has no constant ${pair%%=*}" >&2
+      exit 1
+    fi
     edits+=(-e "s/^\(  ${pair%%=*} *: *\)[^;]*;/\1${pair#*=};/")
   done
   sed -e "" "${edits[@]}" "${here}/${source}" >"${out}/${target}.m"
@@ -36,8 +40,13 @@ variant snet_group.m snet_group_dest_power NumGrp=1 NumDst=1 DestStream=true Oth
 # Host pipeline with the group window: no faults with READs, longer
 # payloads and gaps, one fault, two faults over the seq wrap, power losses
 variant snet_host_group.m snet_host_group_clean GrpReads=true
+
+# The progress check of one fault runs with every group request naming both
+# members, because with free masks it took just over five minutes
 variant snet_host_group.m snet_host_group_fault Faults=1 MaxLen=1 PayloadGaps=false \
   RunGaps=false CheckProgress=false
+variant snet_host_group.m snet_host_group_fault_both GrpBoth=true Faults=1 MaxLen=1 \
+  PayloadGaps=false RunGaps=false
 variant snet_host_group.m snet_host_group_limit NumDst=0 Faults=2 MaxLen=1 PayloadGaps=false \
   RunGaps=false GrpFirst=15 ReplayFirst=1
 variant snet_host_group.m snet_host_group_power NumGrp=1 PowerLosses=1 MaxLen=1 \
@@ -51,8 +60,9 @@ variant snet_host_group.m snet_host_group_power_fault NumGrp=1 NumDst=0 Faults=1
 status=0
 for model in snet_replay_w2 snet_replay_w3 snet_host_pipe \
   snet_group_two snet_group_power snet_group_dest snet_group_dest_power \
-  snet_host_group_clean snet_host_group_fault snet_host_group_limit \
-  snet_host_group_power snet_host_group_power_two snet_host_group_power_fault; do
+  snet_host_group_clean snet_host_group_fault snet_host_group_fault_both \
+  snet_host_group_limit snet_host_group_power snet_host_group_power_two \
+  snet_host_group_power_fault; do
   rumur --threads 2 --deadlock-detection stuck --output "${out}/${model}.c" "${out}/${model}.m"
   cc -O2 -mcx16 -o "${out}/${model}" "${out}/${model}.c" -lpthread
   if "${out}/${model}" >"${out}/${model}.log" 2>&1 &&

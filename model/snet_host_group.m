@@ -26,6 +26,7 @@ const
   DstFirst      : 0;      -- destination seq of the host at the start
   ReplayFirst   : 0;      -- replay write pointer of the group window
   GrpReads      : false;  -- the group channel can offer a READ
+  GrpBoth       : false;  -- every group request names both members
   PayloadGaps   : true;   -- a channel can hold valid low between payload beats
   RunGaps       : true;   -- the builder can leave the idle cycle after a trailer
   CheckProgress : true;   -- from every state every request can complete
@@ -942,7 +943,7 @@ endruleset;
 ruleset m0 : boolean; m1 : boolean; rd : boolean; len : 1..MaxLen do
   rule "group channel offers a request"
     !chan[GWin].valid & offered[GWin] < NumGrp &
-    (m0 | m1) & (!rd | (GrpReads & len = 1))
+    (m0 | m1) & (!GrpBoth | (m0 & m1)) & (!rd | (GrpReads & len = 1))
   ==>
   var i : ReqIdx;
   begin
