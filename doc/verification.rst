@@ -3091,7 +3091,8 @@ member applies it. The channels offer requests at any time with a free mask and 
 hold ``valid`` low between payload beats, and the builder can leave the idle cycle after a trailer.
 One response reaches the host per cycle. A power loss resets the member's endpoint at once, and
 the host sees the low level for one cycle or more. Each run allows a set number of lost or
-corrupted packets (faults). The six variants are listed below.
+corrupted packets (faults). The switch ``GrpBoth`` makes every group request name both members.
+The seven variants are listed below.
 
 .. list-table:: Host group pipeline variants
    :header-rows: 1
@@ -3103,7 +3104,11 @@ corrupted packets (faults). The six variants are listed below.
      - Two group requests of one or two words or a READ, beside one WRITE on member 0's channel,
        no faults
    * - ``snet_host_group_fault``
-     - Two group requests of one word beside one WRITE, one fault, no payload or trailer gaps
+     - Two group requests of one word beside one WRITE, one fault, no payload or trailer gaps,
+       no progress check
+   * - ``snet_host_group_fault_both``
+     - As ``snet_host_group_fault`` with both members in every group request, with the progress
+       check
    * - ``snet_host_group_limit``
      - Two group requests of one word and no destination stream, two faults, group ``seq``
        starting at 15 and the group replay write pointer at 1
@@ -3116,7 +3121,7 @@ corrupted packets (faults). The six variants are listed below.
      - One group request, one fault and one power loss
 
 The sizes and run times on two threads, measured by ``make model``, are listed below. The
-times are those that each checker reports, and the whole target took 17 min 34 s with the
+times are those that each checker reports, and the whole target took 19 min 33 s with the
 generation and compilation of the checkers.
 
 .. list-table:: Model sizes (make model)
@@ -3134,54 +3139,58 @@ generation and compilation of the checkers.
    * - ``snet_replay.m``, window 3
      - As above with a window of 3
      - 1,488,897
-     - 22 s
+     - 23 s
    * - ``snet_host_pipe.m``
      - Window 4, seq modulo 8, attempt limit 2
      - 87,808
-     - 46 s
+     - 47 s
    * - ``snet_group_two``
      - 2 members, group window 2, 2 group requests, seq modulo 16, attempt limit 2, 1 packet
        per link, queue 2
      - 11,023,234
-     - 113 s
+     - 106 s
    * - ``snet_group_power``
      - As above with 1 group request and 1 power loss
      - 1,486,030
-     - 22 s
+     - 23 s
    * - ``snet_group_dest``
      - 1 group request, destination window 1 with 2 WRITEs
      - 4,086,818
-     - 97 s
+     - 96 s
    * - ``snet_group_dest_power``
      - 1 group request, 1 WRITE, 1 power loss
      - 9,117,026
-     - 97 s
+     - 85 s
    * - ``snet_host_group_clean``
      - 2 members, group window 2, destination window 1, replay buffers of 2 words, 2 group
        requests of up to 2 words, 1 WRITE, seq modulo 16, attempt limit 2, 1 packet per link,
        queue 2, no faults
      - 383,932
-     - 72 s
+     - 70 s
    * - ``snet_host_group_fault``
      - As above with requests of 1 word and 1 fault
      - 1,738,666
-     - 121 s
+     - 126 s
+   * - ``snet_host_group_fault_both``
+     - As above with both members in every group request, and the progress check
+     - 599,512
+     - 111 s
    * - ``snet_host_group_limit``
      - 2 group requests of 1 word, no WRITE, 2 faults
      - 417,897
-     - 65 s
+     - 54 s
    * - ``snet_host_group_power``
      - 1 group request, 1 WRITE, 1 power loss
      - 522,958
-     - 70 s
+     - 68 s
    * - ``snet_host_group_power_two``
      - 2 group requests, no WRITE, 1 power loss
      - 316,116
-     - 32 s
+     - 31 s
    * - ``snet_host_group_power_fault``
      - 1 group request, no WRITE, 1 fault and 1 power loss
      - 117,212
-     - 10 s
+     - 11 s
 
 Model Properties
 ----------------
@@ -3227,13 +3236,31 @@ Model Properties
 * ``host_sched_idle[d]`` before its register is high only when no request naming ``d`` is offered,
   outstanding or being sent, and ``host_sched_group_idle`` only when no group request is.
 * A state with every request completed can be reached from every state. The cycle rule is always
-  enabled, so this is the deadlock check. ``snet_host_group_fault`` would run past five minutes
-  with it, so it is left out of that variant.
+  enabled, so this is the deadlock check. Run alone with it, ``snet_host_group_fault`` took 302 s
+  on two threads, so that variant runs without it. ``snet_host_group_fault_both`` runs it with the
+  same fault and requests, but every group request names both members. Group requests to one
+  member, and so a member left out and named again with its GSYNC, are checked for progress by
+  the other variants, but not with one fault beside a WRITE.
 
 Faults planted in copies of ``snet_host_group.m`` were each found: retirement on the
 acknowledgement of one member, a replay pointer one word off, no check of the selection in the
 header cycle, no reduction of the synchronized mask, and a rejected request taken into a window
-that is not empty.
+that is not empty. Two faults that stall a window were planted in copies to show that the
+progress check can fail. They are deliberate test faults, not kept in the model, and are
+listed below.
+
+.. list-table:: Planted faults for the progress check
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Planted fault
+     - Result
+   * - A timeout never rewinds the window, so a lost request is not resent
+     - ``snet_host_group_fault_both`` reports that not every request can complete (65,337
+       states). ``snet_host_group_fault`` passes it (175,735 states).
+   * - A resend is neither sent nor counted as an attempt
+     - ``snet_host_group_fault_both`` reports that not every request can complete (62,971
+       states)
 
 ``snet_group.m`` checks the properties below.
 
@@ -5726,8 +5753,9 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   destination window of 1, replay buffers of 2 words, at most two faults and one power loss per
   run, and no other group moving the shared space. The counterexamples of G-1 and G-2 were found
   in the group space only, and the destination halves of their fixes rest on the same argument.
-  The fault variant of the group pipeline model runs without the progress check, because
-  with it the run came close to the five-minute limit.
+  With one fault beside a WRITE, the group pipeline model checks progress only with group
+  requests that name both members (``snet_host_group_fault_both``). With free masks the run took
+  302 s with the progress check, past the five-minute limit, so that variant checks safety only.
 * A group request that is failed unsent while the group window is failing its entries is
   taken at once and fails behind them (Host Group Rules). The group pipeline model holds that
   case, and no directed ring test does.

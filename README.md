@@ -131,9 +131,10 @@ The figures of release 1.2 are listed below, each with the make target that meas
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
 through `bash .ci/run` on a clean clone of the final revision of the release's RTL and tests with
 an empty `HOME`, on eight cores. `make synth`, `make resets` and `make pnr` ran on the same RTL,
-`make pnr` from start to end on four cores. `make model` ran on the release's models. Later
-commits changed only documents. The synthesis document gives the details of `make synth`, `make resets` and
-`make pnr`, and the verification document those of the other targets.
+`make pnr` from start to end on four cores. Later commits changed only documents and the
+models, and `make model` ran after the last change to the models. The synthesis document gives
+the details of `make synth`, `make resets` and `make pnr`, and the verification document those
+of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -151,7 +152,7 @@ commits changed only documents. The synthesis document gives the details of `mak
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, proofs | 20 of 20, 407 of 407 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
-| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and six of the host pipeline with the group window (no faults, one fault, two faults over the seq wrap, three with a power loss) | 13 of 13 without error, 17 min 34 s on two threads, at most 121 s each | each within 5 minutes | `make model` |
+| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 49 of 49 (45 killed, 2 proved equivalent, 2 waived) | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.9% of lines and 98.5% of branches in all, over 381 of 381 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 381 runs | all | `make coverage` |
@@ -275,8 +276,9 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   destination window of 1, replay buffers of 2 words, at most two faults and one power loss per
   run, and no other group moving the shared space. The counterexamples of G-1 and G-2 were found
   in the group space only, and the destination halves of their fixes rest on the same argument.
-  The fault variant of the group pipeline model runs without the progress check, because
-  with it the run came close to the five-minute limit.
+  With one fault beside a WRITE, the group pipeline model checks progress only with group
+  requests that name both members (`snet_host_group_fault_both`). With free masks the run took
+  302 s with the progress check, past the five-minute limit, so that variant checks safety only.
 - A group request that is failed unsent while the group window is failing its entries is
   taken at once and fails behind them (Host Group Rules). The group pipeline model holds that
   case, and no directed ring test does.
