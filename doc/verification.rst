@@ -1117,8 +1117,8 @@ Host Group Channel Tests
 ------------------------
 
 ``tb_ring_host_group`` runs the host's group channel against four behavioral nodes
-(``tb_group_node``). Each holds a node and an endpoint link written from the specification (`Group
-Delivery at the Node`_, `Endpoint Group Rules`_), so the host's group window is checked against the
+(``tb_group_node``). Each holds a node and an endpoint link written from the specification (Group
+Delivery at the Node and Endpoint Group Rules in the interface specification), so the host's group window is checked against the
 rules alone, and the node and endpoint RTL are checked in `Group Delivery Tests`_. Each node refuses
 writes to its own 16 addresses from ``0x700 + 16 * d`` with ``RESP_REFUSED``, so one member of a
 group can refuse alone, and can send a STATUS every ``+status_period`` cycles with whatever
@@ -1236,7 +1236,8 @@ cycles unless stated otherwise.
        write is applied once.
 
 ``ring_host_group_reject_1`` expected a mask of one member to fail with ``link_error`` until the
-specification made such a mask a valid group packet (`Host Group Rules`_). Its expectation was
+specification made such a mask a valid group packet (Host Group Rules in the interface
+specification). Its expectation was
 changed for that reason, not to follow the design.
 
 With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_group_*`` tests,
