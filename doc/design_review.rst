@@ -453,5 +453,8 @@ scheduler against the specification's group sections. The findings are listed be
        carries no error and GO goes to the remaining members. The specification also fixes that
        a program abort and an own-channel error in the same cycle give ERROR.
      - ``sched_group_leave_after_start``: member 2 ends with ERROR, its START is dropped, GO
-       goes to member 1 alone and member 1 passes. ``sched_group_abort_leave_at_go``: the
-       member with the error reports ERROR.
+       goes to member 1 alone and member 1 passes. ``top_group_leave_after_start``: the same
+       leave at the top level, member 1 ERROR, member 0 as the model, one GO to mask 0001.
+       ``cluster_group_abort_start``: a START under the abort line is refused from a WRITE
+       and answered ``RESP_OK`` without isolation from a GWRITE. ``sched_group_abort_leave_at_go``:
+       the member with the error reports ERROR.

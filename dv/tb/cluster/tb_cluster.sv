@@ -2088,7 +2088,79 @@ module tb_cluster;
     repeat (100) @(negedge clk);
   endtask
 
+  // One group session: setup, START, GO by WRITE after WAIT_GO, a refill and
+  // ENDED, with the domain released at the end
+  task automatic group_session(input logic [31:0] cfg_words[$]);
+    /*verilator no_inline_task*/
+    logic [31:0] words[$];
+    status_word_t status;
+    ep_ctrl_t ctrl;
+    int unsigned start;
+
+    group_write(EpCfg0, cfg_words);
+    for (int n = 0; n < 2; n++) begin
+      words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
+      group_write(EpSeedLo, words);
+    end
+    session_tag = session_tag + 1;
+    ctrl = '0;
+    ctrl.tag = session_tag;
+    ctrl.start = 1'b1;
+    words = {ctrl};
+    outside_check = 1'b0;
+    group_write(EpCtrl, words);
+    start = cycle;
+    do begin
+      read_status(status);
+      if (cycle - start > 20000) abandon("no WAIT_GO");
+    end while (status.state != SESS_WAIT_GO);
+    words = {32'h0000_0001};
+    write_words(EpGo, words);
+    // one more seed and golden for the three patterns
+    for (int n = 2; n < 3; n++) begin
+      start = cycle;
+      do begin
+        read_status(status);
+        if (cycle - start > 20000) abandon("seed not consumed");
+      end while (status.seeds_used_low < 4'(n - 1) && status.state != SESS_ENDED);
+      words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
+      group_write(EpSeedLo, words);
+    end
+    start = cycle;
+    do begin
+      read_status(status);
+      if (cycle - start > 50000) abandon("group session did not end");
+    end while (status.state != SESS_ENDED);
+    if (status.seeds_used_low != 4'd3 || status.goldens_used_low != 4'd3)
+      report($sformatf("group session used %0d seeds and %0d goldens, expected 3 and 3",
+                       status.seeds_used_low, status.goldens_used_low));
+    if (!(status.verdict inside {VERDICT_PASS, VERDICT_FAIL}))
+      report($sformatf("group session verdict %s", status.verdict.name()));
+    if (status.tag != session_tag)
+      report($sformatf("group session ended with tag %02h, expected %02h", status.tag,
+                       session_tag));
+    while (dom_iso_req) @(negedge clk);
+    repeat (4) @(negedge clk);
+    outside_check = 1'b1;
+  endtask
+
   logic go_seen_in_isolate;
+
+  // Isolation, reset and shift requests while a case watches for them
+  logic        domain_watch;
+  int unsigned domain_requests;
+  int unsigned scan_cycles;
+
+  initial begin
+    domain_watch = 1'b0;
+    domain_requests = 0;
+    scan_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && domain_watch && (dom_iso_req || dom_rst_req)) domain_requests++;
+    if (rst_n && dom_scan_en) scan_cycles++;
+  end
 
   always @(negedge clk) begin
     if (u_domain.u_ep.regs_sess_go_p && u_domain.u_ep.u_session.state_q == SESS_ISOLATE)
@@ -2200,52 +2272,66 @@ module tb_cluster;
         expect_state(SESS_ENDED, "group REPAIR START");
 
         // a full group session, GO after WAIT_GO, then ENDED clears the flag
+        group_session(cfg_words);
+        words = {32'h1, 32'h2, 32'h3, 32'h4, 32'h5};
+        group_write(EpSeedLo, words);
+        expect_group_code(RESP_OK, "group push after ENDED");
+        expect_buffers(0, 0, "group push after ENDED");
+      end
+      "group_abort_start": begin
+        int unsigned statuses;
+        status_word_t previous;
+
+        // member with its setup, then the abort line
         group_write(EpCfg0, cfg_words);
         for (int n = 0; n < 2; n++) begin
           words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
           group_write(EpSeedLo, words);
         end
-        session_tag = session_tag + 1;
+        expect_group_code(RESP_OK, "group setup");
+        read_status(previous);
+        if (previous.state != SESS_IDLE)
+          report($sformatf("state %s before the abort line", previous.state.name()));
+        @(negedge clk);
+        sched_abort = 1'b1;
+        domain_watch = 1'b1;
+        repeat (4) @(negedge clk);
+
+        // START by WRITE is refused
+        send_start(KIND_LOGIC, '0, '0, RESP_REFUSED);
+        read_status(status);
+        if (status.state != previous.state || status.tag != previous.tag)
+          report($sformatf("WRITE START under the abort line: state %s tag %02h, expected %s %02h",
+                           status.state.name(), status.tag, previous.state.name(), previous.tag));
+
+        // START by GWRITE is acknowledged with OK and dropped
+        statuses = group_status_count;
         ctrl = '0;
-        ctrl.tag = session_tag;
+        ctrl.tag = session_tag + 1;
         ctrl.start = 1'b1;
         words = {ctrl};
-        outside_check = 1'b0;
         group_write(EpCtrl, words);
-        start = cycle;
-        do begin
-          read_status(status);
-          if (cycle - start > 20000) abandon("no WAIT_GO");
-        end while (status.state != SESS_WAIT_GO);
-        words = {32'h0000_0001};
-        write_words(EpGo, words);
-        // one more seed and golden for the three patterns
-        for (int n = 2; n < 3; n++) begin
-          start = cycle;
-          do begin
-            read_status(status);
-            if (cycle - start > 20000) abandon("seed not consumed");
-          end while (status.seeds_used_low < 4'(n - 1) && status.state != SESS_ENDED);
-          words = {32'(n + 1), 32'(n + 7), 32'(n + 9), 32'(n), 32'(n)};
-          group_write(EpSeedLo, words);
-        end
-        start = cycle;
-        do begin
-          read_status(status);
-          if (cycle - start > 50000) abandon("group session did not end");
-        end while (status.state != SESS_ENDED);
-        if (status.seeds_used_low != 4'd3 || status.goldens_used_low != 4'd3)
-          report($sformatf("group session used %0d seeds and %0d goldens, expected 3 and 3",
-                           status.seeds_used_low, status.goldens_used_low));
-        if (!(status.verdict inside {VERDICT_PASS, VERDICT_FAIL}))
-          report($sformatf("group session verdict %s", status.verdict.name()));
-        while (dom_iso_req) @(negedge clk);
+        expect_group_code(RESP_OK, "group START under the abort line");
+        if (group_status_count == statuses)
+          report("no STATUS acknowledged the group START under the abort line");
+        repeat (200) @(negedge clk);
+        read_status(status);
+        if (status.state != previous.state || status.tag != previous.tag)
+          report($sformatf("GWRITE START under the abort line: state %s tag %02h, expected %s %02h",
+                           status.state.name(), status.tag, previous.state.name(), previous.tag));
+        expect_buffers(0, 0, "under the abort line");
+        if (domain_requests != 0)
+          report($sformatf("%0d cycles of isolation or reset request under the abort line",
+                           domain_requests));
+        if (scan_cycles != 0) report("scan enable under the abort line");
+
+        // line down: the next group START runs a session
+        @(negedge clk);
+        sched_abort = 1'b0;
+        domain_watch = 1'b0;
         repeat (4) @(negedge clk);
-        outside_check = 1'b1;
-        words = {32'h1, 32'h2, 32'h3, 32'h4, 32'h5};
-        group_write(EpSeedLo, words);
-        expect_group_code(RESP_OK, "group push after ENDED");
-        expect_buffers(0, 0, "group push after ENDED");
+        group_session(cfg_words);
+        if (scan_cycles == 0) report("no shift in the group session after the abort line fell");
       end
       default: abandon({"unknown case ", case_name});
     endcase

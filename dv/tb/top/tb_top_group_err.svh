@@ -606,6 +606,7 @@ bit          group_leave_held;
 bit          group_leave_given;
 bit          group_leave_forced;
 bit          group_leave_hold_forced;
+bit          group_leave_late;
 int unsigned group_leave_domain;
 logic        group_leave_valid;
 chan_cpl_t   group_leave_cpl;
@@ -613,6 +614,11 @@ chan_cpl_t   group_leave_cpl;
 task automatic group_leave_setup();
   if ($value$plusargs("group_leave_start=%d", group_leave_domain)) begin
     group_leave_armed = 1'b1;
+    u_device.u_apb.write(RegStatusTimeout, GroupLeaveStatusTimeout);
+  end
+  if ($value$plusargs("group_leave_after_start=%d", group_leave_domain)) begin
+    group_leave_armed = 1'b1;
+    group_leave_late  = 1'b1;
     u_device.u_apb.write(RegStatusTimeout, GroupLeaveStatusTimeout);
   end
 endtask
@@ -688,7 +694,7 @@ always @(negedge clk) begin
     group_leave_hold_forced = 1'b0;
     $display("group: START hold released at cycle %0d", cycle);
   end
-  if (group_leave_armed && por_n && rst_n) begin
+  if (group_leave_armed && !group_leave_late && por_n && rst_n) begin
     if (!group_leave_hold_forced && !group_leave_given) begin
       force u_device.u_dut.u_sched.u_group.sched_group_start_hold = 1'b1;
       group_leave_hold_forced = 1'b1;
@@ -709,7 +715,142 @@ always @(negedge clk) begin
                group_leave_domain, cycle);
     end
   end
+  group_late_step();
 end
+
+// ==========================================================================
+// Own channel error after the group START
+// ==========================================================================
+
+// +group_leave_after_start=D lets the group START be formed with member D in
+// its mask, and gives member D's first own-channel completion with link_error
+// in the cycle after the first START beat leaves the group context. A
+// completion that comes earlier is held back until then. The START then meets
+// D's abort line on its way to D's endpoint.
+bit          group_late_beat_open;
+bit          group_late_formed;
+longint      group_late_formed_cycle;
+bit          group_late_named;
+bit          group_late_in_start;
+bit          group_late_abort_q;
+longint      group_late_abort_cycle;
+longint      group_late_trailer_cycle;
+int unsigned group_late_start_arrivals;
+int unsigned group_late_start_unaborted;
+int unsigned group_late_iso_rises;
+int unsigned group_late_events;
+bit          group_late_watch;
+int unsigned group_late_gos;
+logic  [3:0] group_late_go_seq;
+bit    [3:0] group_late_go_masks;
+
+task automatic group_late_give();
+  /*verilator no_inline_task*/
+  group_leave_cpl.link_error = 1'b1;
+  group_leave_valid = 1'b1;
+  group_leave_armed = 1'b0;
+  group_leave_given = 1'b1;
+  group_late_events = u_device.u_fc.count(group_leave_domain);
+  group_late_watch  = 1'b1;
+  group_leave_force();
+  $display("group: completion of member %0d given with link_error at cycle %0d",
+           group_leave_domain, cycle);
+endtask
+
+// Called from the block above, so that its forces follow that block's release
+task automatic group_late_step();
+  /*verilator no_inline_task*/
+  chan_cmd_t   command;
+  pkt_hdr_t    header;
+  int unsigned d;
+
+  d = group_leave_domain;
+  if (!(group_leave_late && por_n && rst_n)) return;
+
+  // Own completion, held until the cycle after the START is formed
+  if (group_leave_armed) begin
+    if (!group_leave_held && group_leave_cpl_valid()) begin
+      group_leave_cpl = group_leave_cpl_now();
+      group_leave_held = 1'b1;
+      if (group_late_formed) begin
+        group_late_give();
+      end else begin
+        group_leave_valid = 1'b0;
+        group_leave_force();
+        $display("group: completion of member %0d held at cycle %0d", d, cycle);
+      end
+    end else if (group_leave_held && group_late_formed) begin
+      group_late_give();
+    end
+  end
+
+  // First START beat out of the group context, taken at the next edge
+  if (u_device.u_dut.u_sched.u_group.group_host_req_valid &&
+      u_device.u_dut.u_sched.u_group.host_group_req_ready) begin
+    command = chan_cmd_t'(u_device.u_dut.u_sched.u_group.group_host_req_data);
+    if (!group_late_beat_open && command.addr == EpCtrl && !group_late_formed) begin
+      group_late_formed = 1'b1;
+      group_late_formed_cycle = cycle;
+      group_late_named = command.dst[d];
+      $display("group: START formed for mask %04b at cycle %0d", command.dst, cycle);
+    end
+    group_late_beat_open = !u_device.u_dut.u_sched.u_group.group_host_req_last;
+  end
+
+  // D's abort line at the trailer of every START that reaches node D
+  if (rep_ep_abort(d) && !group_late_abort_q && group_late_abort_cycle == 0)
+    group_late_abort_cycle = cycle;
+  group_late_abort_q = rep_ep_abort(d);
+  if (group_late_watch && u_device.u_fc.count(d) != group_late_events) group_late_watch = 1'b0;
+  header = pkt_hdr_t'(link_flit[d].data);
+  if (group_program_index == 0 && link_flit[d].valid) begin
+    if (link_flit[d].sop)
+      group_late_in_start = header.op == OP_GWRITE && header.addr == EpCtrl && header.dst[d];
+    if (group_late_in_start && link_flit[d].eop) begin
+      group_late_in_start = 1'b0;
+      group_late_start_arrivals++;
+      if (group_late_trailer_cycle == 0) group_late_trailer_cycle = cycle;
+      if (!rep_ep_abort(d) || u_device.dom_iso_req[d]) group_late_start_unaborted++;
+      $display("group: START trailer at node %0d, abort line %0b, iso_req %0b, cycle %0d", d,
+               rep_ep_abort(d), u_device.dom_iso_req[d], cycle);
+    end
+  end
+  if (group_late_watch && u_device.dom_iso_req[d] && !iso_req_q[d]) group_late_iso_rises++;
+
+  // GO first sends on the host link
+  header = pkt_hdr_t'(link_flit[0].data);
+  if (group_program_index == 0 && link_flit[0].valid && link_flit[0].sop &&
+      header.op == OP_GWRITE && header.addr == EpGo &&
+      (group_late_gos == 0 || header.seq != group_late_go_seq)) begin
+    group_late_gos++;
+    group_late_go_seq = header.seq;
+    group_late_go_masks |= header.dst;
+    $display("group: GO to mask %04b at cycle %0d", header.dst, cycle);
+  end
+endtask
+
+task automatic group_late_finish();
+  /*verilator no_inline_task*/
+  int unsigned d;
+
+  d = group_leave_domain;
+  if (!group_late_formed) fail("no group START was formed");
+  else if (!group_late_named) fail($sformatf("the group START does not name member %0d", d));
+  if (group_late_start_arrivals == 0) fail($sformatf("no group START reached node %0d", d));
+  if (group_late_start_unaborted != 0)
+    fail($sformatf("%0d group START trailers at node %0d with its abort line low or isolated",
+                   group_late_start_unaborted, d));
+  if (group_late_iso_rises != 0)
+    fail($sformatf("domain %0d isolated after it left the group", d));
+  if (group_late_watch) fail($sformatf("member %0d never reported after it left", d));
+  if (group_late_gos != 1) fail($sformatf("%0d GOs sent, expected one", group_late_gos));
+  if (group_late_go_masks[d])
+    fail($sformatf("GO mask %04b names member %0d", group_late_go_masks, d));
+  $display("MEASURE group_leave_after_start formed=%0d abort_rose=%0d start_trailer=%0d %s",
+           group_late_formed_cycle, group_late_abort_cycle, group_late_trailer_cycle,
+           $sformatf("start_arrivals=%0d gos=%0d go_mask=%04b", group_late_start_arrivals,
+                     group_late_gos, group_late_go_masks));
+endtask
 `endif
 
 // ==========================================================================
@@ -935,7 +1076,13 @@ task automatic group_err_finish();
   if (group_err_kind == GroupErrAbortStart && group_option[0] != GroupStartSent &&
       group_start_resends == 0)
     fail("the group START was never resent");
-  if (group_leave_armed) fail("the own channel error was not given before the group START");
+  if (group_leave_armed && !group_leave_late)
+    fail("the own channel error was not given before the group START");
+  if (group_leave_armed && group_leave_late)
+    fail("the own channel error was not given after the group START");
+`ifndef JLB_GATE_LEVEL
+  if (group_leave_late) group_late_finish();
+`endif
   u_device.u_apb.read(RegGroupStatus, data);
   if (data[0]) fail($sformatf("GROUP_STATUS 0x%08h at the end, group context active", data));
   $display("MEASURE group_first_sends=%0d resends=%0d gsyncs=%0d flips=%0d dropped=%0d %s",
