@@ -292,6 +292,35 @@ module jlb_sched_ctx_fetch
 
   localparam logic [31:0][31:0] ImageShift = crc32_shift_matrix();
 
+  // The CRC steps below are linear, so each is taken as a constant matrix and
+  // built as balanced XOR trees rather than the bit-serial loop
+  function automatic logic [31:0][31:0] crc32_term_matrix(input int unsigned kind);
+    logic [31:0][31:0] rows;
+    logic [31:0]       column;
+    rows = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      case (kind)
+        0:       column = crc32_beat(32'b0, {32'b0, 32'(1) << i});
+        1:       column = crc32_word(32'b0, 32'(1) << i);
+        default: column = crc32_beat(32'(1) << i, 64'b0);
+      endcase
+      for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
+    end
+    return rows;
+  endfunction
+
+  localparam logic [31:0][31:0] LowTerm    = crc32_term_matrix(0);
+  localparam logic [31:0][31:0] WordTerm   = crc32_term_matrix(1);
+  localparam logic [31:0][31:0] BeatShift  = crc32_term_matrix(2);
+  localparam logic [31:0]       HeaderInit = crc32_word(Crc32Init, 32'b0);
+
+  function automatic logic [31:0] crc32_apply(input logic [31:0][31:0] rows,
+                                              input logic [31:0] value);
+    logic [31:0] result;
+    for (int unsigned j = 0; j < 32; j++) result[j] = ^(value & rows[j]);
+    return result;
+  endfunction
+
   // The image beats are folded into an accumulator that is never cleared, so
   // its loop holds only the shift and the registered data terms of a beat. The
   // value it holds at the header beat is folded into the header term, which is
@@ -332,7 +361,7 @@ module jlb_sched_ctx_fetch
         check_pipe_q <= {check_pipe_q[4] || check_pipe_q[3], check_pipe_q[2:0],
                          entry_image_beat && (mask_beats_q == BlockCountW'(EntryBeats - 1))};
       end
-      if (crc_data_valid_q) image_crc_q <= crc32_beat(image_crc_q, 64'b0) ^ crc_low_q ^ crc_high_q;
+      if (crc_data_valid_q) image_crc_q <= crc32_apply(BeatShift, image_crc_q) ^ crc_low_q ^ crc_high_q;
     end
   end
 
@@ -345,7 +374,7 @@ module jlb_sched_ctx_fetch
 
   always_ff @(posedge clk) begin
     if (entry_header_beat) header_word_q <= fetch_queue_beat.data[31:0];
-    if (header_valid_q) header_crc_q <= crc32_word(Crc32Init, header_word_q) ^ image_crc_q;
+    if (header_valid_q) header_crc_q <= HeaderInit ^ crc32_apply(WordTerm, header_word_q) ^ image_crc_q;
     if (entry_header_beat) begin
       crc_stored_q <= fetch_queue_beat.data[63:32];
       len_m1_q     <= RepairLenW'(fetch_queue_beat.data[RepairLenFieldW-1:0] - 1'b1);
@@ -357,8 +386,8 @@ module jlb_sched_ctx_fetch
     // by halves
     if (entry_image_beat) image_beat_q <= fetch_queue_beat.data;
     if (image_beat_valid_q) begin
-      crc_low_q  <= crc32_beat(32'b0, {32'b0, image_beat_q[31:0]});
-      crc_high_q <= crc32_word(32'b0, image_beat_q[63:32]);
+      crc_low_q  <= crc32_apply(LowTerm, image_beat_q[31:0]);
+      crc_high_q <= crc32_apply(WordTerm, image_beat_q[63:32]);
     end
     if (check_pipe_q[2]) entry_crc_q <= header_shifted ^ image_crc_q;
     if (check_pipe_q[3]) crc_match_q <= (~entry_crc_q == crc_stored_q);
