@@ -5285,10 +5285,8 @@ The new checks take their expected values from the specification, never from the
        limit with the program still busy.
    * - M52
      - The request last flag of the beat sender is set in the cycles with no request valid.
-     - Waived
-     - The flag is read only with request valid, and the ring host takes the length from the
-       command word and leaves the flag unread, so no port can change. Argued from the RTL,
-       not proved. With M08 this makes the two waivers that the table allows.
+     - Proved equivalent
+     - See `Equivalence Proofs`_. The row was waived by argument until the proof was added.
 
 Equivalence Proofs
 ------------------
@@ -5299,11 +5297,16 @@ with the row's fault applied, fills the sources of both into ``dv/equiv/<id>.eqy
 the build folder, and exits non-zero unless eqy reports the designs equivalent. A partition that
 is not equivalent, undecided or timed out fails the run.
 
+A proof must finish within 240 s of wall-clock time on two cores, because ``make mutants`` runs
+beside other targets in CI. The proof of M52 was first set up over the whole scheduler with the
+ring host. It did not fit, because induction on the CRC registers of the read manager's session
+fetch ran for more than 7 minutes, so the wrapper holds the beat senders and the host only.
+
 eqy cuts the design at every net it can match by name and compares the partitions between the
-cuts from any state. Both mutants differ only in state that a reset or the TAP sequence makes
+cuts from any state. M17 and M24 differ only in state that a reset or the TAP sequence makes
 unreachable. The registers that hold the difference, the registers that decide whether it is
 read, and every named net between them are therefore excluded from matching and proved as
-state. Every register of both copies starts at zero. Because any input sequence may begin with
+state. M52 differs in a register that no logic reads, so it needs no such exclusion. Every register of both copies starts at zero. Because any input sequence may begin with
 a reset, equivalence from that common state covers every state reached after a reset. Each
 partition is tried by induction of depth 4 first and by PDR when induction cannot close it.
 
@@ -5335,6 +5338,18 @@ partition is tried by induction of depth 4 first and by PDR when induction canno
        ``dv/equiv/jlb_equiv_cmp_session.sv`` connects the two blocks as the cluster does and
        leaves every other input free. 3,507 of the 3,508 partitions close by induction, and the
        STATUS request closes by PDR.
+   * - M52
+     - ``jlb_equiv_beat_host``
+     - None
+     - Inside the scheduler and the top level the last flag of each beat sender is a wire to
+       the ring host, and no other logic reads it. The wrapper
+       ``dv/equiv/jlb_equiv_beat_host.sv`` connects the five beat senders (four session
+       contexts and the group context) to the unmodified ring host on their channels, as
+       ``jlb_top`` does, and makes every other sender output a port. Because the host reads
+       no flag, the register is removed from both copies when they are read in, and all 790
+       partitions close by induction. The host's buffers between the names of one net are
+       left out (``insbuf off``), because a partition for every name gives over 6,000
+       partitions for the host alone and takes the run past its budget.
 
 Scheduler Rows
 --------------
@@ -5485,6 +5500,16 @@ The runs recorded for the table are listed below.
        ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
      - 49 passed, none failed: 45 killed, M17 and M24 proved equivalent, M08 and M52 waived, in
        306 s after the tests.
+   * - ``dv/equiv/run_equiv.py --jobs 2 M52`` and ``scripts/mutants.py run --ids M52 --jobs 1``,
+       each on two cores of an eight-core machine shared with other jobs, after the proof of
+       M52 was added and its waiver removed
+     - Proved equivalent in 97 s and passed as proved equivalent in 101 s. No other row was
+       run.
+   * - The M52 proof on two observable faults, each on a copy: the beat sender's request valid
+       set to 1 in the cycles with no request (line 79 in place of line 80), and the M52 fault
+       with a ring host whose builder takes a request on valid or last
+     - Both reported not equivalent, on the request valid and on the last flag of the five
+       senders, and the runner failed.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.
@@ -5613,7 +5638,7 @@ unmodified design.
    * - M52
      - The beat sender sets its last flag with no request valid (``jlb_sched_beat_tx.sv``,
        data)
-     - Waived
+     - Proved equivalent
      - None, see `Survivors`_
 
 
@@ -5743,7 +5768,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-* Mutants M08 and M52 are waived because no port can observe them (argued, not proved). M17 and M24 are
+* Mutant M08 is waived because no port can observe it (argued, not proved). M17, M24 and M52 are
   proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.

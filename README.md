@@ -152,7 +152,7 @@ commits changed only documents. The synthesis document gives the details of `mak
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
 | Lint runs, tests, proofs | 20 of 20, 407 of 407 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
 | Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and six of the host pipeline with the group window (no faults, one fault, two faults over the seq wrap, three with a power loss) | 13 of 13 without error, 17 min 34 s on two threads, at most 121 s each | each within 5 minutes | `make model` |
-| Mutants, all rows | 49 of 49 (45 killed, 2 proved equivalent, 2 waived) | all pass | `make mutants` |
+| Mutants, all rows | 49 of 49 (45 killed, 2 proved equivalent, 2 waived). M52 was proved equivalent afterwards in a run of its own (101 s on two cores), which leaves M08 as the only waiver | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.9% of lines and 98.5% of branches in all, over 381 of 381 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 381 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +103.4 ps on `clk` (+19 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +64.1 ps ideal and +20 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
@@ -292,7 +292,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-- Mutants M08 and M52 are waived because no port can observe them (argued, not proved). M17 and M24 are
+- Mutant M08 is waived because no port can observe it (argued, not proved). M17, M24 and M52 are
   proved equivalent.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
