@@ -611,12 +611,11 @@ the program end pulse from the registers behind them, which keep their RTL names
 Layout Results
 --------------
 
-The figures below come from one ``make pnr`` run on four cores, on the RTL, constraints and
-layout settings of release 1.2 with the shared beat sender of the scheduler and the rule that a
-member leaves the group in the cycle its ENDED or an error completion of its own channel arrives.
-It passed from start to end in 1,360 s: 681 s for the layout with its GDS merge (77 s), 172 s for
-the equivalence proof and the rest for synthesis and the checks, on a machine shared with other
-jobs. The timing of both corners in the sign-off report is listed
+The figures below come from one ``make pnr`` run on four cores, on the final RTL, constraints
+and layout settings of release 1.2, with the gate-level list of 17 tests. It passed from start
+to end in 1,371 s: 96 s for synthesis, 583 s for the layout and 71 s for its GDS merge, 129 s for
+the equivalence proof and about 500 s for the gate-level step with the generation of its test
+inputs, on a machine shared with other jobs. The timing of both corners in the sign-off report is listed
 below (measured by ``make pnr``). The report gives a total negative slack of 0.
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
@@ -629,10 +628,10 @@ below (measured by ``make pnr``). The report gives a total negative slack of 0.
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +628.4
-     - +49.6
-     - +1,120.8
-     - +17.4
+     - +620.1
+     - +50.8
+     - +1,124.6
+     - +22.4
 
 The constrained clock periods are 2,222.0 ps for ``clk`` and 20,000.0 ps for ``tck``. The hold
 buffers inserted by hold repair are listed below, by the router's log. The first row is the last
@@ -663,10 +662,14 @@ run of release 1.0, which had a minimum delay of 0 on every port.
      - 17,393
      - 3,153
      - 20,546
-   * - Minimum port delays of `Synthesis Flow`_, release 1.2
+   * - Minimum port delays of `Synthesis Flow`_, release 1.2 with the shared beat sender
      - 18,328
      - 3,057
      - 21,385
+   * - Minimum port delays of `Synthesis Flow`_, release 1.2
+     - 18,270
+     - 3,191
+     - 21,461
 
 The size and checks of the run are listed below (measured by ``make pnr``).
 
@@ -677,21 +680,21 @@ The size and checks of the run are listed below (measured by ``make pnr``).
    * - Figure
      - Value
    * - Die
-     - 286.4 um square
+     - 284.9 um square
    * - Instances, fill included
-     - 612,133
+     - 620,633
    * - Unrouted nets
      - 0
    * - Router DRC violations
      - 0
    * - ``6_final.gds``
-     - 360,469,750 bytes, 116 structures, 6,430,122 elements in the top structure
+     - 361,344,052 bytes, 111 structures, 6,450,331 elements in the top structure
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
    * - Reset check of the synthesized netlist
      - every control output known for 200 cycles after the release
-   * - ``top_keyoff_one`` on the synthesized netlist
-     - passed, 1 verdict and 5 measures equal to the RTL run
+   * - ``top_keyoff_one`` and 16 group cases on the synthesized netlist
+     - passed, 89 verdicts and 292 measures equal to the RTL runs
 
 An earlier run of this release, on the RTL before the last change of the ring host (power still
 low from reset starts no quiet time), also passed the layout, the report check and the
@@ -701,13 +704,12 @@ reset started the quiet time of every domain, and the netlist, started from unkn
 left it one cycle apart from the RTL. That quiet time also delayed the first SYNC after every
 reset by the response timeout. The change removed both, and the run above passed.
 
-Only ``top_keyoff_one`` ran in the gate-level step of the run above. The list of 17 tests ran later
-on the netlist of ``make pnr-synth`` (124 s on four threads, 261,134 cells and 60,823 flops as in
-``make synth``) by ``make pnr-gl``, which passed in 435 s. The table below gives its figures
-(measured by ``make pnr-gl``). ``make pnr`` was not run again with the longer list, so its time
-above does not include it.
+The gate-level step of the run above ran the list of 17 tests. An earlier ``make pnr-gl`` on the
+netlist of ``make pnr-synth`` of the RTL before the last endpoint and fetch changes had passed
+the same list in 435 s. The table below gives the step's figures in the run above (measured by
+``make pnr``).
 
-.. list-table:: Gate-level runs of jlb_top (make pnr-gl)
+.. list-table:: Gate-level runs of jlb_top (make pnr)
    :header-rows: 1
    :widths: 40 60
 
@@ -716,12 +718,10 @@ above does not include it.
    * - Reset check of the synthesized netlist
      - every control output known for 200 cycles after the release, 2 s
    * - ``top_keyoff_one``
-     - passed on both, 1 verdict and 5 measures equal, 1 s on the RTL and 3 s on the netlist
+     - passed on both, 1 verdict and 5 measures equal, 1 s on the RTL and 5 s on the netlist
    * - 16 group cases
-     - passed on both, 88 verdicts and 287 measures equal, 34 s on the RTL and 109 s on the
+     - passed on both, 88 verdicts and 287 measures equal, 39 s on the RTL and 114 s on the
        netlist in all
-   * - Generation of the test inputs
-     - about 280 s, the rest of the 435 s
 
 The verification document (Group Cases on the Netlist) lists the group cases one by one and the
 11 that cannot run at gate level.

@@ -3129,11 +3129,13 @@ member probe, the table reads, the pairs, the start skew with its GO hops and th
 therefore run on the netlist as they do on the RTL. With the probes held idle instead,
 ``top_group_two`` fails on the netlist because its group checks never run.
 
-The gate-level run of this revision is listed below (measured by ``make pnr-gl``, times in
-seconds). Every case passed on both, with equal verdicts and measures. The whole target,
-including the reset check, ``top_keyoff_one`` and the generation of the test inputs, took 435 s.
+The gate-level step of the final ``make pnr`` run of this release is listed below (measured by
+``make pnr``, times in seconds). Every case passed on both, with equal verdicts and measures. The
+step, including the reset check, ``top_keyoff_one`` and the generation of the test inputs, took
+about 500 s. An earlier ``make pnr-gl`` on the RTL before the last endpoint and fetch changes had
+passed the same list in 435 s.
 
-.. list-table:: Group cases on the RTL and on the netlist (make pnr-gl)
+.. list-table:: Group cases on the RTL and on the netlist (make pnr)
    :header-rows: 1
    :widths: 40 15 15 15 15
 
@@ -3143,57 +3145,57 @@ including the reset check, ``top_keyoff_one`` and the generation of the test inp
      - Verdicts
      - Measures
    * - ``top_group_two``
-     - 1
-     - 6
+     - 2
+     - 5
      - 3
      - 23
    * - ``top_group_three``
-     - 1
-     - 6
+     - 2
+     - 7
      - 6
      - 38
    * - ``top_group_four``
      - 2
-     - 7
+     - 6
      - 4
      - 18
    * - ``top_group_beside``
-     - 1
-     - 7
+     - 2
+     - 11
      - 6
      - 28
    * - ``top_group_memory``
      - 2
-     - 6
+     - 5
      - 4
      - 19
    * - ``top_group_load_s0``
-     - 6
-     - 11
+     - 7
+     - 15
      - 8
      - 46
    * - ``top_group_load_s2``
-     - 7
-     - 12
+     - 9
+     - 15
      - 8
      - 46
    * - ``top_group_g3_two_members``
      - 1
-     - 5
+     - 6
      - 3
      - 6
    * - ``top_group_error_attempt_limit``
      - 1
-     - 4
+     - 6
      - 7
      - 8
    * - ``top_group_error_power_loss``
-     - 2
+     - 3
      - 6
      - 8
      - 8
    * - ``top_group_error_reset_por``
-     - 1
+     - 2
      - 6
      - 4
      - 9
@@ -3203,8 +3205,8 @@ including the reset check, ``top_keyoff_one`` and the generation of the test inp
      - 4
      - 9
    * - ``top_group_error_reset_trst``
-     - 2
-     - 9
+     - 1
+     - 8
      - 7
      - 9
    * - ``top_group_br3_iso_timeout``
@@ -3213,13 +3215,13 @@ including the reset check, ``top_keyoff_one`` and the generation of the test inp
      - 5
      - 7
    * - ``top_group_br4_over_budget``
-     - 2
-     - 8
+     - 1
+     - 4
      - 7
      - 7
    * - ``top_group_br4_powered_down``
-     - 2
-     - 5
+     - 1
+     - 3
      - 4
      - 6
 
@@ -3230,6 +3232,8 @@ probe and not the netlist, so the ring corruptions of the five ``top_group_error
 never happen there. ``top_group_error_abort`` and ``top_group_br2_abort_start`` watch the endpoint
 abort, whose probe is idle, and ``top_group_leave_before_start`` forces the scheduler, which is
 left out of the gate-level build. Each of them fails or differs from the RTL for that reason.
+``top_group_leave_after_start``, added afterwards, forces the scheduler in the same way and has
+not been run on the netlist.
 
 Group Limits
 ------------
@@ -5924,13 +5928,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Only ``top_keyoff_one`` and 16 of the 27 group cases run on the synthesized netlist, without
+* Only ``top_keyoff_one`` and 16 of the 28 group cases run on the synthesized netlist, without
   timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
-  ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort`` and
-  ``top_group_leave_before_start`` therefore cannot run at gate level, and no other top-level
-  test has been tried there.
+  ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort``,
+  ``top_group_leave_before_start`` and ``top_group_leave_after_start`` therefore cannot run at
+  gate level, and no other top-level test has been tried there.
 * ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through

@@ -181,13 +181,13 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Only `top_keyoff_one` and 16 of the 27 group cases run on the synthesized netlist, without
+- Only `top_keyoff_one` and 16 of the 28 group cases run on the synthesized netlist, without
   timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
-  ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort` and
-  `top_group_leave_before_start` therefore cannot run at gate level, and no other top-level
-  test has been tried there.
+  ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort`,
+  `top_group_leave_before_start` and `top_group_leave_after_start` therefore cannot run at
+  gate level, and no other top-level test has been tried there.
 - `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
