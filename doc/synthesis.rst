@@ -111,8 +111,8 @@ wires, the clock tree and port buffers. The ideal figure is timed with ideal clo
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under the bound of `Synthesis Flow`_, and is given for the two tops that hold the JTAG
 clock. A unit built alone has 30% of the period as delay on every port. Hold is not timed in
-synthesis. The run used four threads and took 110 s for the 12 tops, on the RTL of release 1.2
-with the shared beat sender of the scheduler and the group leave rule of the design review.
+synthesis. The run used two threads and took 150 s for the 12 tops, on the final RTL of release
+1.2.
 
 .. list-table:: Synthesis at the slow corner (make synth)
    :header-rows: 1
@@ -126,25 +126,25 @@ with the shared beat sender of the scheduler and the group leave rule of the des
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 261,134
+     - 258,661
      - 60,823
-     - 39,870.5
-     - +19
-     - +103.4
-     - +1,936.2
+     - 39,441.6
+     - +9
+     - +64.5
+     - +1,936.3
    * - ``jlb_domain``
-     - 38,144
+     - 37,899
      - 8,969
-     - 5,911.5
-     - +71
-     - +138.3
+     - 5,905.4
+     - +9
+     - +122.0
      -
    * - ``jlb_sched``
-     - 58,384
+     - 56,530
      - 12,757
-     - 8,577.5
-     - +20
-     - +64.1
+     - 8,231.6
+     - +73
+     - -27.1
      -
    * - ``jlb_regs``
      - 9,051
@@ -168,11 +168,11 @@ with the shared beat sender of the scheduler and the group leave rule of the des
      - +643.7
      -
    * - ``jlb_ep``
-     - 19,047
+     - 19,045
      - 4,171
-     - 2,918.3
-     - +77
-     - +121.2
+     - 2,918.1
+     - 0
+     - -12.5
      -
    * - ``jlb_dp``
      - 12,933
@@ -210,12 +210,32 @@ with the shared beat sender of the scheduler and the group leave rule of the des
      - +404.0
      - +1,971.5
 
-The ring host built alone misses the ideal-clock figure by 23.9 ps on one path, from a command
-beat of a request channel port, delayed by 30% of the period, through the channel select into
-the trailer CRC. Its layout estimate is +11 ps, and in ``jlb_top`` the same path starts at a
-flop of the scheduler and the block meets both figures (+103.4 ps ideal). The ring host's slack
-on this path moved between -24 ps and +34 ps over the last edits of the group window, none of
-which touched the path, and the path is listed among the known issues of the README.
+Three units built alone miss the ideal-clock figure, each on a path that starts at an input
+port delayed by 30% of the period. The ring host misses it by 23.9 ps, from a command beat of a
+request channel port through the channel select into the trailer CRC. The scheduler misses it
+by 27.1 ps, from the group completion port through the decision that a member leaves and the
+request condition of the group context into the beat sender's data register. The endpoint
+misses it by 12.5 ps, from the receive flit port through the receive CRC of its link. By the
+layout estimate the three are at +11 ps, +73 ps and 0 ps. In ``jlb_top`` each of these paths
+starts at a flop, and the block meets both figures (+64.5 ps ideal, +9 ps by the estimate) and
+meets timing after routing. The slack of these paths moves with edits that do not touch them:
+the scheduler gave +64.1 ps before the last two changes of this release, the endpoint +121.2 ps
+in an earlier run, and ``jlb_top`` itself gave -35.7 ps ideal on the RTL between those two
+changes, on a path in the repair entry CRC of a session's table fetch. That CRC was then rebuilt
+from constant matrices as balanced XOR trees (`Repair Entry CRC`_). The misses are listed among
+the known issues of the README.
+
+Repair Entry CRC
+----------------
+
+The session fetch checks the CRC-32 of each repair entry. Its steps over a beat, over a word and
+over a beat of zeros are linear, so each is a constant 32 by 32 matrix, computed at elaboration
+from the bit-serial form on each unit vector, and each result bit is the parity of the masked
+input. Synthesis had built the bit-serial form as deep chains of full adders and XOR gates, up to
+22 cells from a beat register to the CRC register. The function is unchanged, because a linear
+map is fixed by its values on the unit vectors. The scheduler and top-level tests that check
+repair entries against the model's CRC passed on the new form. ``jlb_top`` went from 260,764
+cells and -35.7 ps ideal to 258,661 cells and +64.5 ps ideal in ``make synth``.
 
 March Engine and Repair Chain State
 -----------------------------------
@@ -508,6 +528,9 @@ in the cycle its ENDED or an error completion of its own channel arrives, ``make
 passed with 21,835 reset and set pins (232 from reset ports, 21,518 from the last flop of a
 synchronizer, 6 behind logic ahead of a synchronizer's own flops and 79 waived at the TAP) and
 the same 6,859 ``por_n`` register input sources, none refused.
+On the final RTL of release 1.2, with the group START dropped under a member's abort line and
+the repair entry CRC built from matrices, ``make resets`` passed with the same counts (21,835
+pins and 6,859 sources, none refused), on a netlist of 258,661 cells and 60,823 flops.
 
 The next table gives the sources of the inputs of registers reset by ``por_n`` alone, counted
 once for each register and source.

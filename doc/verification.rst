@@ -6041,11 +6041,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top
   level shows only the power loss that starts the case (``top_group_error_power_loss``).
-* The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps on a path
-  from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
-  layout estimate is +11 ps, and in ``jlb_top``, where the path starts at a scheduler flop,
-  the block meets 450 MHz in synthesis (+103.4 ps) and after routing. Its slack on this path
-  moved between -24 ps and +34 ps over edits that did not touch it.
+* Three units built alone miss the ideal-clock figure of ``make synth``, each on a path from
+  an input port with an input delay of 30% of the period: the scheduler by 27.1 ps (group
+  completion port into the beat sender's data), the ring host by 23.9 ps (channel command port
+  into the trailer CRC) and the endpoint by 12.5 ps (receive flit port into the receive CRC).
+  By the layout estimate they are at +73 ps, +11 ps and 0 ps. In ``jlb_top`` these paths start
+  at flops, and the block meets 450 MHz in synthesis (+64.5 ps) and after routing. Their slack
+  moved by up to 90 ps over edits that did not touch them.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.

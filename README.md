@@ -131,8 +131,8 @@ The figures of release 1.2 are listed below, each with the make target that meas
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
 through `bash .ci/run` on a clean clone of the final revision of the release's RTL and tests with
 an empty `HOME`, on eight cores. `make synth`, `make resets` and `make pnr` ran on the same RTL,
-`make pnr` from start to end on four cores. Later commits changed only documents and the
-models, and `make model` ran after the last change to the models. The synthesis document gives
+`make pnr` from start to end on four cores, and `make model` on the release's models. Later
+commits changed only documents. The synthesis document gives
 the details of `make synth`, `make resets` and `make pnr`, and the verification document those
 of the other targets.
 
@@ -156,16 +156,16 @@ of the other targets.
 | Mutants, all rows | 49 of 49 (45 killed, 3 proved equivalent, 1 waived) | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.9% of lines and 98.5% of branches in all, over 381 of 381 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 381 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +103.4 ps on `clk` (+19 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +64.1 ps ideal and +20 ps by the estimate, except the ring host alone: -23.9 ps ideal, +11 ps by the estimate (Known issues) | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 261,134 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +64.5 ps on `clk` (+9 ps by the layout estimate) and +1,936.3 ps on `tck`. Every unit alone at least +122.0 ps ideal and +9 ps by the estimate, except three built alone on paths from an input port: the scheduler -27.1 ps, the ring host -23.9 ps and the endpoint -12.5 ps ideal, +73 ps, +11 ps and 0 ps by the estimate (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 258,661 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,835 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +628.4 ps and +49.6 ps, BC +1,120.8 ps and +17.4 ps | no negative slack | `make pnr` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +620.1 ps and +50.8 ps, BC +1,124.6 ps and +22.4 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 21,385 | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 286.4 um square, 612,133 instances, GDS of 360,469,750 bytes | GDS written, not empty | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 21,461 | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 284.9 um square, 620,633 instances, GDS of 361,344,052 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL, 435 s | all known, same verdicts as the RTL | `make pnr-gl` |
-| Run time of `make pnr`, four cores | 1,360 s, from start to end | none | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores | 1,371 s, from start to end, with the gate-level step | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side, eight cores | 1,099 s (18.3 minutes): lint 150 s, test 626 s, elab 3 s, formal 289 s, mutants 306 s after the tests, coverage 1,099 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
@@ -294,11 +294,13 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by `ring_host_group_g2_1`. The ring of `jlb_top` has no such stage, so the top
   level shows only the power loss that starts the case (`top_group_error_power_loss`).
-- The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps on a path
-  from a channel command port (input delay of 30% of the period) into the trailer CRC. Its
-  layout estimate is +11 ps, and in `jlb_top`, where the path starts at a scheduler flop,
-  the block meets 450 MHz in synthesis (+103.4 ps) and after routing. Its slack on this path
-  moved between -24 ps and +34 ps over edits that did not touch it.
+- Three units built alone miss the ideal-clock figure of `make synth`, each on a path from
+  an input port with an input delay of 30% of the period: the scheduler by 27.1 ps (group
+  completion port into the beat sender's data), the ring host by 23.9 ps (channel command port
+  into the trailer CRC) and the endpoint by 12.5 ps (receive flit port into the receive CRC).
+  By the layout estimate they are at +73 ps, +11 ps and 0 ps. In `jlb_top` these paths start
+  at flops, and the block meets 450 MHz in synthesis (+64.5 ps) and after routing. Their slack
+  moved by up to 90 ps over edits that did not touch them.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
