@@ -297,12 +297,14 @@ module jlb_sched_ctx_fetch
   function automatic logic [31:0][31:0] crc32_term_matrix(input int unsigned kind);
     logic [31:0][31:0] rows;
     logic [31:0]       column;
+    logic [31:0]       unit;
     rows = '0;
     for (int unsigned i = 0; i < 32; i++) begin
+      unit = 32'(1) << i;
       case (kind)
-        0:       column = crc32_beat(32'b0, {32'b0, 32'(1) << i});
-        1:       column = crc32_word(32'b0, 32'(1) << i);
-        default: column = crc32_beat(32'(1) << i, 64'b0);
+        0:       column = crc32_beat(32'b0, {32'b0, unit});
+        1:       column = crc32_word(32'b0, unit);
+        default: column = crc32_beat(unit, 64'b0);
       endcase
       for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
     end
