@@ -3680,7 +3680,7 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
 of the three crossing proofs come from runs of each proof alone after the destination's settle
 marks were added. The proofs now number 28. All 28 passed in the ``make formal`` of a
 ``bash .ci/run`` on a clean clone of release 1.2, four at a time beside the other targets, in
-289 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
+407 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -4723,8 +4723,10 @@ Coverage Results
 
 The figures below were measured by ``make coverage`` in ``bash .ci/run`` on a clean clone of
 release 1.2 with an empty ``HOME``, on eight cores beside the other targets, over every test
-list named in `Coverage Measurement`_ and with the exclusions applied. All 381 simulation runs
-passed, and the target took 1,099 s. The testbench tasks of the coverage builds are compiled as
+list named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
+passed, and the target took 1,477 s, of which the first minutes shared the machine with a
+synthesis run on two threads. An earlier run of release 1.2, before the last endpoint, fetch
+and test changes, passed 381 of 381 runs in 1,099 s. The testbench tasks of the coverage builds are compiled as
 functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Measurement`_).
 An earlier run of release 1.2, before the request beats of the scheduler were shared and before
 the tests of a member leaving at START were added, passed 373 of 373 runs in 1,673 s, with every
@@ -4758,8 +4760,8 @@ points.
      - pass
    * - ``ep``
      - Domain endpoint
-     - 97.1% (543/559)
-     - 98.3% (236/240)
+     - 97.1% (545/561)
+     - 97.9% (235/240)
      - pass
    * - ``iso``
      - Isolation control
@@ -4773,8 +4775,8 @@ points.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 98.5% (743/754)
-     - 98.7% (454/460)
+     - 95.8% (739/771)
+     - 98.3% (452/460)
      - pass
    * - ``snet``
      - Ring host and node
@@ -4783,13 +4785,15 @@ points.
      - pass
    * - Total
      -
-     - 98.9% (2637/2666)
-     - 98.5% (1335/1356)
+     - 98.1% (2635/2685)
+     - 98.2% (1332/1356)
      -
 
 Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
 counted with their units: ``jlb_sched_group`` 98.9% of lines and 97.5% of branches,
-``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. The 15 exclusions of
+``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 74.4% of its lines, because
+its bit-serial CRC functions now run only at elaboration, to build the constant matrices of the
+repair entry check, and the coverage build counts their lines as never run. The 15 exclusions of
 `Coverage Exclusions`_ left out 57 lines. All 234 cover points were hit, those of the checkers,
 ``c_release_after_reset`` of the in-run monitor and the five of the testbench cover include.
 The earlier run on revision ``e2ecedc`` hit all 226 points that existed then, before the cover
@@ -5768,8 +5772,8 @@ The runs recorded for the table are listed below.
        after the beat sender was shared and the leave rule changed
      - 6 killed, M50 survived ``sched_memory_program`` and M52 survived ``sched_group_stream2``.
        M50 was then killed by ``top_keyoff_one`` and M52 waived (`Survivors`_).
-   * - ``make mutants`` over all 49 rows of the final revision of release 1.2, in a
-       ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
+   * - ``make mutants`` over all 49 rows of an earlier revision of release 1.2, before M52 was
+       proved, in a ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
      - 49 passed, none failed: 45 killed, M17 and M24 proved equivalent, M08 and M52 waived, in
        306 s after the tests.
    * - ``dv/equiv/run_equiv.py --jobs 2 M52`` and ``scripts/mutants.py run --ids M52 --jobs 1``,
@@ -5782,6 +5786,10 @@ The runs recorded for the table are listed below.
        with a ring host whose builder takes a request on valid or last
      - Both reported not equivalent, on the request valid and on the last flag of the five
        senders, and the runner failed.
+   * - ``make mutants`` over all 49 rows of the final revision of release 1.2, in a
+       ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
+     - 49 passed, none failed: 45 killed, M17, M24 and M52 proved equivalent, M08 waived, in
+       377 s after the tests.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.

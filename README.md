@@ -151,11 +151,11 @@ of the other targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 407 of 407 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
+| Lint runs, tests, proofs | 20 of 20, 424 of 424 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
 | Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 49 of 49 (45 killed, 3 proved equivalent, 1 waived) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.9% of lines and 98.5% of branches in all, over 381 of 381 runs | 90% per unit | `make coverage` |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 381 runs | all | `make coverage` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.1% of lines and 98.2% of branches in all, over 398 of 398 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 398 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +64.5 ps on `clk` (+9 ps by the layout estimate) and +1,936.3 ps on `tck`. Every unit alone at least +122.0 ps ideal and +9 ps by the estimate, except three built alone on paths from an input port: the scheduler -27.1 ps, the ring host -23.9 ps and the endpoint -12.5 ps ideal, +73 ps, +11 ps and 0 ps by the estimate (Known issues) | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 258,661 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,835 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -166,7 +166,7 @@ of the other targets.
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores | 1,371 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,099 s (18.3 minutes): lint 150 s, test 626 s, elab 3 s, formal 289 s, mutants 306 s after the tests, coverage 1,099 s | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,477 s (24.6 minutes): lint 187 s, test 897 s, elab 3 s, formal 407 s, mutants 377 s after the tests, coverage 1,477 s. A synthesis run on two threads shared the machine for the first minutes | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
