@@ -235,11 +235,12 @@ input. Synthesis had built the bit-serial form as deep chains of full adders and
 22 cells from a beat register to the CRC register. The function is unchanged, because a linear
 map is fixed by its values on the unit vectors. The scheduler and top-level tests that check
 repair entries against the model's CRC passed on the new form. ``jlb_top`` went from 260,764
-cells and -35.7 ps ideal to 258,661 cells and +64.5 ps ideal in ``make synth``. A later edit only
-built the unit vector of these matrices in a variable, for lint. ``make synth SYNTH_ONLY=jlb_top``
-on that RTL wrote a netlist byte for byte equal to the one that ``make resets`` and ``make pnr``
-had used, so their figures stand for it. The units alone were not synthesized again after that
-edit.
+cells and -35.7 ps ideal to 258,661 cells and +64.5 ps ideal in ``make synth``. Two later edits
+built the unit vector of these matrices in a variable, for lint, and took the shift over the
+image length from the same matrix function and parity helper in place of a function and loop of
+its own. After each, ``make synth SYNTH_ONLY=jlb_top`` wrote a netlist byte for byte equal to
+the one that ``make resets`` and ``make pnr`` had used, so their figures stand for it. The units
+alone were not synthesized again after those edits.
 
 March Engine and Repair Chain State
 -----------------------------------

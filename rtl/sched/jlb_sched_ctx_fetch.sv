@@ -277,23 +277,13 @@ module jlb_sched_ctx_fetch
     return crc32_word(crc32_word(crc, data[31:0]), data[63:32]);
   endfunction
 
-  // Shift of a CRC state over 64 zero bytes, as a constant matrix
-  function automatic logic [31:0][31:0] crc32_shift_matrix();
-    logic [31:0][31:0] rows;
-    logic [31:0]       column;
-    rows = '0;
-    for (int unsigned i = 0; i < 32; i++) begin
-      column = 32'(1) << i;
-      for (int unsigned n = 0; n < 8; n++) column = crc32_beat(column, 64'b0);
-      for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
-    end
-    return rows;
-  endfunction
-
-  localparam logic [31:0][31:0] ImageShift = crc32_shift_matrix();
-
   // The CRC steps below are linear, so each is taken as a constant matrix and
   // built as balanced XOR trees rather than the bit-serial loop
+  localparam int unsigned TermLow        = 0;  // low word of a beat
+  localparam int unsigned TermWord       = 1;  // one word
+  localparam int unsigned TermBeatShift  = 2;  // state over a zero beat
+  localparam int unsigned TermImageShift = 3;  // state over 64 zero bytes
+
   function automatic logic [31:0][31:0] crc32_term_matrix(input int unsigned kind);
     logic [31:0][31:0] rows;
     logic [31:0]       column;
@@ -302,18 +292,23 @@ module jlb_sched_ctx_fetch
     for (int unsigned i = 0; i < 32; i++) begin
       unit = 32'(1) << i;
       case (kind)
-        0:       column = crc32_beat(32'b0, {32'b0, unit});
-        1:       column = crc32_word(32'b0, unit);
-        default: column = crc32_beat(unit, 64'b0);
+        TermLow:       column = crc32_beat(32'b0, {32'b0, unit});
+        TermWord:      column = crc32_word(32'b0, unit);
+        TermBeatShift: column = crc32_beat(unit, 64'b0);
+        default: begin
+          column = unit;
+          for (int unsigned n = 0; n < 8; n++) column = crc32_beat(column, 64'b0);
+        end
       endcase
       for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
     end
     return rows;
   endfunction
 
-  localparam logic [31:0][31:0] LowTerm    = crc32_term_matrix(0);
-  localparam logic [31:0][31:0] WordTerm   = crc32_term_matrix(1);
-  localparam logic [31:0][31:0] BeatShift  = crc32_term_matrix(2);
+  localparam logic [31:0][31:0] LowTerm    = crc32_term_matrix(TermLow);
+  localparam logic [31:0][31:0] WordTerm   = crc32_term_matrix(TermWord);
+  localparam logic [31:0][31:0] BeatShift  = crc32_term_matrix(TermBeatShift);
+  localparam logic [31:0][31:0] ImageShift = crc32_term_matrix(TermImageShift);
   localparam logic [31:0]       HeaderInit = crc32_word(Crc32Init, 32'b0);
 
   function automatic logic [31:0] crc32_apply(input logic [31:0][31:0] rows,
@@ -344,9 +339,7 @@ module jlb_sched_ctx_fetch
   logic                  crc_match_q;
   logic [31:0]           header_shifted;
 
-  always_comb begin
-    for (int unsigned j = 0; j < 32; j++) header_shifted[j] = ^(header_crc_q & ImageShift[j]);
-  end
+  assign header_shifted = crc32_apply(ImageShift, header_crc_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
