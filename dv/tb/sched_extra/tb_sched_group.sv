@@ -1187,6 +1187,18 @@ module tb_sched_group;
   bit          leave_with_start;
   int          leave_domain;
 
+  // The oldest held completion of a domain is given now, with link_error
+  task automatic give_link_error(input int d);
+    /*verilator no_inline_task*/
+    chan_cpl_t cpl;
+    cpl = cpl_queue[d].pop_front();
+    void'(cpl_due[d].pop_front());
+    void'(cpl_mask[d].pop_front());
+    cpl.link_error = 1'b1;
+    host_chan_cpl_valid[d] = 1'b1;
+    host_chan_cpl[d] = cpl;
+  endtask
+
   // The START leaves the group context in the first cycle of state START
   // (code 4) in which no session context is in its configuration or mask
   // step (codes 1 and 2), so the error is given one cycle before that.
@@ -1205,13 +1217,7 @@ module tb_sched_group;
 
   always @(negedge clk) begin
     if (leave_armed && leave_now && cpl_queue[leave_domain].size() != 0) begin
-      chan_cpl_t cpl;
-      cpl = cpl_queue[leave_domain].pop_front();
-      void'(cpl_due[leave_domain].pop_front());
-      void'(cpl_mask[leave_domain].pop_front());
-      cpl.link_error = 1'b1;
-      host_chan_cpl_valid[leave_domain] = 1'b1;
-      host_chan_cpl[leave_domain] = cpl;
+      give_link_error(leave_domain);
       leave_armed = 1'b0;
       leave_cycle = cycle;
     end
@@ -1378,13 +1384,7 @@ module tb_sched_group;
       step_next = requests[GroupChannel].size() +
                   int'(open_valid[GroupChannel] || group_host_req_valid);
       if (step_kind == STEP_ERROR) begin
-        chan_cpl_t cpl;
-        cpl = cpl_queue[leave_domain].pop_front();
-        void'(cpl_due[leave_domain].pop_front());
-        void'(cpl_mask[leave_domain].pop_front());
-        cpl.link_error = 1'b1;
-        host_chan_cpl_valid[leave_domain] = 1'b1;
-        host_chan_cpl[leave_domain] = cpl;
+        give_link_error(leave_domain);
       end else begin
         ep_verdict[leave_domain] = step_verdict;
         enter(leave_domain, SESS_ENDED);
