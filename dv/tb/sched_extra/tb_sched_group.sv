@@ -1187,9 +1187,10 @@ module tb_sched_group;
   bit          leave_with_start;
   int          leave_domain;
 
-  // The oldest held completion of a domain is given now, with link_error
+  // The oldest held completion of a domain is given now, with link_error.
+  // The task stays inlined, because the coverage build refuses blocking writes
+  // to the completion ports from a function of its own.
   task automatic give_link_error(input int d);
-    /*verilator no_inline_task*/
     chan_cpl_t cpl;
     cpl = cpl_queue[d].pop_front();
     void'(cpl_due[d].pop_front());
