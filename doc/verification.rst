@@ -3680,7 +3680,7 @@ length proofs come from a later ``make formal`` run, in which all 21 proofs pass
 of the three crossing proofs come from runs of each proof alone after the destination's settle
 marks were added. The proofs now number 28. All 28 passed in the ``make formal`` of a
 ``bash .ci/run`` on a clean clone of release 1.2, four at a time beside the other targets, in
-407 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
+462 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -4724,8 +4724,7 @@ Coverage Results
 The figures below were measured by ``make coverage`` in ``bash .ci/run`` on a clean clone of
 release 1.2 with an empty ``HOME``, on eight cores beside the other targets, over every test
 list named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
-passed, and the target took 1,477 s, of which the first minutes shared the machine with a
-synthesis run on two threads. An earlier run of release 1.2, before the last endpoint, fetch
+passed, and the target took 1,492 s. An earlier run of release 1.2, before the last endpoint, fetch
 and test changes, passed 381 of 381 runs in 1,099 s. The testbench tasks of the coverage builds are compiled as
 functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Measurement`_).
 An earlier run of release 1.2, before the request beats of the scheduler were shared and before
@@ -4775,7 +4774,7 @@ points.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 95.8% (739/771)
+     - 96.6% (737/763)
      - 98.3% (452/460)
      - pass
    * - ``snet``
@@ -4785,13 +4784,13 @@ points.
      - pass
    * - Total
      -
-     - 98.1% (2635/2685)
+     - 98.4% (2633/2677)
      - 98.2% (1332/1356)
      -
 
 Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
 counted with their units: ``jlb_sched_group`` 98.9% of lines and 97.5% of branches,
-``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 74.4% of its lines, because
+``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 78.0% of its lines, because
 its bit-serial CRC functions now run only at elaboration, to build the constant matrices of the
 repair entry check, and the coverage build counts their lines as never run. The 15 exclusions of
 `Coverage Exclusions`_ left out 57 lines. All 234 cover points were hit, those of the checkers,
@@ -5789,7 +5788,7 @@ The runs recorded for the table are listed below.
    * - ``make mutants`` over all 49 rows of the final revision of release 1.2, in a
        ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
      - 49 passed, none failed: 45 killed, M17, M24 and M52 proved equivalent, M08 waived, in
-       377 s after the tests.
+       517 s after the tests.
 
 The rows of the second draw and the tests that killed them are listed below. Each named test
 passed on the unmodified design in the same run.

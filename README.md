@@ -154,7 +154,7 @@ of the other targets.
 | Lint runs, tests, proofs | 20 of 20, 424 of 424 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
 | Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 49 of 49 (45 killed, 3 proved equivalent, 1 waived) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.1% of lines and 98.2% of branches in all, over 398 of 398 runs | 90% per unit | `make coverage` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.2% of branches in all, over 398 of 398 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 398 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +64.5 ps on `clk` (+9 ps by the layout estimate) and +1,936.3 ps on `tck`. Every unit alone at least +122.0 ps ideal and +9 ps by the estimate, except three built alone on paths from an input port: the scheduler -27.1 ps, the ring host -23.9 ps and the endpoint -12.5 ps ideal, +73 ps, +11 ps and 0 ps by the estimate (Known issues) | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 258,661 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
@@ -166,7 +166,7 @@ of the other targets.
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores | 1,371 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,477 s (24.6 minutes): lint 187 s, test 897 s, elab 3 s, formal 407 s, mutants 377 s after the tests, coverage 1,477 s. A synthesis run on two threads shared the machine for the first minutes | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,492 s (24.9 minutes): lint 232 s, test 950 s, elab 5 s, formal 462 s, mutants 517 s after the tests, coverage 1,492 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
