@@ -92,7 +92,8 @@ package jlb_pkg;
     RESP_BUSY     = 16'h0002,
     RESP_BAD_ADDR = 16'h0003,
     RESP_REFUSED  = 16'h0004,
-    RESP_BAD_LEN  = 16'h0005
+    RESP_BAD_LEN  = 16'h0005,
+    RESP_SCAN_EN  = 16'h0006
   } resp_code_e;
 
   typedef struct packed {
@@ -176,6 +177,7 @@ package jlb_pkg;
     logic [SettleW-1:0]   settle;
     logic                 window_reset;
     logic [ReseedW-1:0]   reseed_interval;
+    logic                 launch_shift;
   } session_cfg_t;
 
   typedef struct packed {
@@ -299,7 +301,8 @@ package jlb_pkg;
   // EP_CFG0 and EP_CFG1 fields
   typedef struct packed {
     logic [ReseedW-1:0]   reseed_interval;
-    logic [1:0]           reserved1;
+    logic                 reserved1;
+    logic                 launch_shift;
     logic                 window_reset;
     logic [SettleW-1:0]   settle;
     logic [DividerW-1:0]  divider_m1;
@@ -382,7 +385,8 @@ package jlb_pkg;
     logic [3:0]           reserved1;
     logic [NumDomains-1:0] members;
     logic [ReseedW-1:0]   reseed_interval;
-    logic [1:0]           reserved0;
+    logic                 reserved0;
+    logic                 launch_shift;
     logic                 window_reset;
     logic [SettleW-1:0]   settle;
     logic [DividerW-1:0]  divider_m1;

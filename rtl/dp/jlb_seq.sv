@@ -129,7 +129,7 @@ module jlb_seq
   logic load_allowed_d;
   logic unused_window_reset;
 
-  assign unused_window_reset = ep_dp_cfg.window_reset;
+  assign unused_window_reset = ep_dp_cfg.window_reset ^ ep_dp_cfg.launch_shift;
   assign start_accept        = ep_seq_start_p & ~ep_seq_abort & (state_q == SEQ_IDLE);
 
   // ==========================================================================

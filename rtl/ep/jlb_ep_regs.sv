@@ -98,6 +98,7 @@ module jlb_ep_regs
   localparam ep_cfg0_t Cfg0Reset = '{
       reseed_interval: ReseedW'(1),
       reserved1: '0,
+      launch_shift: 1'b0,
       window_reset: 1'b0,
       settle: '0,
       divider_m1: '0,
@@ -349,6 +350,7 @@ module jlb_ep_regs
     ep_dp_cfg.settle = cfg0_q.settle;
     ep_dp_cfg.window_reset = cfg0_q.window_reset;
     ep_dp_cfg.reseed_interval = cfg0_q.reseed_interval;
+    ep_dp_cfg.launch_shift = cfg0_q.launch_shift;
   end
 
   // ==========================================================================

@@ -111,6 +111,7 @@ module jlb_sched_ctx_pkt
     cfg0_word                   = '0;
     cfg0_word.reseed_interval   = ctx_pkt_desc.word0.reseed_interval;
     cfg0_word.window_reset      = ctx_pkt_desc.word0.window_reset;
+    cfg0_word.launch_shift      = ctx_pkt_desc.word0.launch_shift;
     cfg0_word.settle            = ctx_pkt_desc.word0.settle;
     cfg0_word.divider_m1        = ctx_pkt_desc.word0.divider_m1;
     cfg0_word.chain_len_m1      = ctx_pkt_desc.word0.chain_len_m1;
