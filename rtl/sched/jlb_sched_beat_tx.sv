@@ -15,7 +15,9 @@ module jlb_sched_beat_tx
     input  chan_cmd_t             ctx_tx_start_cmd,
     input  logic      [      4:0] ctx_tx_start_payload,
     input  logic      [RingW-1:0] ctx_tx_beat_data,
+    input  logic                  ctx_tx_cpl_owed,
     output logic                  tx_ctx_ready,
+    output logic                  tx_ctx_idle,
     output logic                  tx_ctx_active,
     output pkt_kind_e             tx_ctx_kind,
     output logic      [      4:0] tx_ctx_beat,
@@ -43,6 +45,7 @@ module jlb_sched_beat_tx
   assign beat_send = req_load && pkt_active_q;
 
   assign tx_ctx_ready = req_load && !pkt_active_q;
+  assign tx_ctx_idle  = !pkt_active_q && !tx_host_req_valid && !ctx_tx_cpl_owed;
   assign tx_ctx_active = pkt_active_q;
   assign tx_ctx_kind = pkt_kind_q;
   assign tx_ctx_beat = pkt_beat_q;

@@ -277,8 +277,8 @@ module jlb_sched_ctx
   // Completions
   // ==========================================================================
 
-  logic      [CplCountW-1:0] cpl_count_q;
-  logic                      unused_cpl_pop_valid;
+  logic      [CplCountW-1:0] unused_cpl_count;
+  logic                      cpl_owed;
   logic                      cpl_push;
   pkt_kind_e                 cpl_push_kind;
   logic      [          3:0] cpl_kind_bits;
@@ -300,10 +300,10 @@ module jlb_sched_ctx
       .push_valid(cpl_push),
       .push_ready(cpl_not_full),
       .push_data (cpl_push_kind),
-      .pop_valid (unused_cpl_pop_valid),
+      .pop_valid (cpl_owed),
       .pop_ready (host_ctx_cpl_valid),
       .pop_data  (cpl_kind_bits),
-      .count     (cpl_count_q)
+      .count     (unused_cpl_count)
   );
 
   assign cpl_kind = pkt_kind_e'(cpl_kind_bits);
@@ -360,6 +360,7 @@ module jlb_sched_ctx
 
   logic                       tx_ready;
   logic                       pkt_active;
+  logic                       channel_idle;
   pkt_kind_e                  pkt_kind;
   logic      [BeatIndexW-1:0] pkt_beat;
   logic                       pkt_start;
@@ -494,7 +495,9 @@ module jlb_sched_ctx
       .ctx_tx_start_cmd    (pkt_start_cmd),
       .ctx_tx_start_payload(pkt_start_payload),
       .ctx_tx_beat_data    (beat_data),
+      .ctx_tx_cpl_owed     (cpl_owed),
       .tx_ctx_ready        (tx_ready),
+      .tx_ctx_idle         (channel_idle),
       .tx_ctx_active       (pkt_active),
       .tx_ctx_kind         (pkt_kind),
       .tx_ctx_beat         (pkt_beat),
@@ -613,11 +616,10 @@ module jlb_sched_ctx
   assign session_error = cpl_bad ||
                          (fetch_ctx_beat_valid && fetch_ctx_beat.error && !member_q) ||
                          !dom_ctx_pwr_on || (member_q && group_ctx_error);
-  assign abort_done    = !pkt_active && !ctx_host_req_valid && (cpl_count_q == '0) &&
-                         host_ctx_idle && ep_ctx_idle;
+  assign abort_done    = channel_idle && host_ctx_idle && ep_ctx_idle;
   assign preload_done  = ((seeds_sent_q >= UsedW'(SeedBufDepth)) || seeds_all_sent) &&
                          ((goldens_sent_q >= UsedW'(GoldenBufDepth)) || goldens_all_sent);
-  assign settle_done = !pkt_active && !ctx_host_req_valid && (cpl_count_q == '0) && bursts_idle;
+  assign settle_done = channel_idle && bursts_idle;
   assign finish_done = (fd_state_q == FD_IDLE) && (!fail_pending || prog_ctx_abort);
 
   // A member drops out of the group in the cycle its ENDED or own channel

@@ -174,9 +174,9 @@ module jlb_sched_group
   logic                       cpl_push;
   pkt_kind_e                 cpl_push_kind;
   logic                       cpl_not_full;
-  logic                       unused_cpl_pop_valid;
+  logic                       cpl_owed;
   logic       [          3:0] cpl_kind_bits;
-  logic       [CplCountW-1:0] cpl_count_q;
+  logic       [CplCountW-1:0] unused_cpl_count;
   logic                       cpl_bad;
   logic                       group_error;
 
@@ -189,10 +189,10 @@ module jlb_sched_group
       .push_valid(cpl_push),
       .push_ready(cpl_not_full),
       .push_data (cpl_push_kind),
-      .pop_valid (unused_cpl_pop_valid),
+      .pop_valid (cpl_owed),
       .pop_ready (host_group_cpl_valid),
       .pop_data  (cpl_kind_bits),
-      .count     (cpl_count_q)
+      .count     (unused_cpl_count)
   );
 
   assign cpl_bad = host_group_cpl_valid &&
@@ -213,6 +213,7 @@ module jlb_sched_group
 
   logic                       tx_ready;
   logic                       pkt_active;
+  logic                       channel_idle;
   pkt_kind_e                  pkt_kind;
   logic      [BeatIndexW-1:0] pkt_beat;
   logic                       pkt_start;
@@ -337,7 +338,9 @@ module jlb_sched_group
       .ctx_tx_start_cmd    (pkt_start_cmd),
       .ctx_tx_start_payload(pkt_start_payload),
       .ctx_tx_beat_data    (beat_data),
+      .ctx_tx_cpl_owed     (cpl_owed),
       .tx_ctx_ready        (tx_ready),
+      .tx_ctx_idle         (channel_idle),
       .tx_ctx_active       (pkt_active),
       .tx_ctx_kind         (pkt_kind),
       .tx_ctx_beat         (pkt_beat),
@@ -371,8 +374,7 @@ module jlb_sched_group
 
   logic channel_done;
 
-  assign channel_done = !pkt_active && !group_host_req_valid && (cpl_count_q == '0) &&
-                        host_sched_group_idle;
+  assign channel_done = channel_idle && host_sched_group_idle;
 
   always_comb begin
     state_d = state_q;
@@ -425,7 +427,7 @@ module jlb_sched_group
                            desc_q.word0.domain, desc_q.word0.last, desc_q.word0.weight,
                            desc_q.word0.kind, desc_q.word0.members, desc_q.word0.reserved0,
                            desc_q.word0.reserved1, desc_q.word0.reserved2,
-                           host_group_cpl.op, host_group_cpl.rdata, unused_cpl_pop_valid,
+                           host_group_cpl.op, host_group_cpl.rdata, unused_cpl_count,
                            admit_group_desc};
 
 endmodule
