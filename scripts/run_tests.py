@@ -193,7 +193,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     tests = [t for path in args.lists for t in read_list(path)]
     if args.only:
-        tests = [t for t in tests if t["name"] == args.only]
+        names = set(args.only.split(","))
+        tests = [t for t in tests if t["name"] in names]
     known = read_known(args.known)
     shared = bool(args.shared_cases)
     if shared:
