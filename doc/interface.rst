@@ -10,7 +10,8 @@ reads a test program over AXI4 and admits test sessions under a power budget. It
 configuration, PRPG seeds and golden signatures over a 32-bit packet ring to one endpoint per
 domain. Each endpoint isolates its domain, shifts pseudo-random patterns into 512 scan chains
 through clock enables, compacts and compresses the responses, compares the signature at the end
-of every compare window, and returns the domain to function through reset. Verdicts reach the
+of every compare window, and returns the domain to function through reset. A logic session
+launches its at-speed transitions either on capture or on the last shift pulse. Verdicts reach the
 registers, the interrupt line and the safety fault collector. Domains built from one netlist can
 run as a group, whose configuration, mask and tables are sent once and applied by every member. A
 tester can reach the ring over JTAG once it has passed a PRESENT-80 challenge-response unlock.
@@ -235,6 +236,39 @@ until the logic behind it leaves reset.
      - ``-``
      - Domain powered
 
+Scan Enable Timing
+------------------
+
+A domain that runs launch-on-shift (LOS) sessions, or launch-on-capture (LOC) sessions with a
+settle ``S`` of 0, sees ``dom_scan_en`` change between two clock pulses one ``clk`` cycle apart
+(`Launch on Shift`_, `Patterns and Phases`_). The integrator must then distribute
+``dom_scan_en`` to every scan flop of the domain within one ``clk`` period. A domain that cannot
+meet this runs only LOC sessions with ``S`` of 1 or 2. The integrator states the property per
+domain in the ``jlb_top`` parameter below.
+
+.. list-table:: Scan enable parameter of jlb_top
+   :header-rows: 1
+   :widths: 20 14 10 56
+
+   * - Parameter
+     - Type
+     - Default
+     - Meaning
+   * - ``ScanEnOneCycle``
+     - ``logic [3:0]``
+     - ``4'hF``
+     - Bit ``d`` is 1 when the scan enable of domain ``d`` settles in one ``clk`` period.
+
+``jlb_top`` passes all four bits to ``jlb_sched`` (parameter ``ScanEnOneCycle``) and to
+``jlb_regs``, which shows them in ``SCAN_EN_ONE_CYCLE``. Bit ``d`` goes to ``jlb_domain`` ``d``,
+which passes it to its ``jlb_ep`` (parameter ``ScanEnOneCycle``, 1 bit, default 1).
+
+A LOGIC session breaks the launch rule on domain ``d`` when ``launch_shift`` is 1 or ``settle`` is
+0 while bit ``d`` of ``ScanEnOneCycle`` is 0. The scheduler skips every descriptor that breaks the
+rule on its domain or on any member of its group (`Admission`_, `Group Admission`_), and the
+endpoint refuses such a START from any route (`Session States`_), so no session that breaks the
+rule ever runs.
+
 Clocks
 ------
 
@@ -430,6 +464,38 @@ requests) and the CRC in bits 15:0. The CRC is CRC-16 with polynomial 0x1021 and
 (``jlb_pkg::crc16_step``). A receiver recomputes it over the same bits and compares it with
 trailer bits 15:0.
 
+The response codes (``resp_code_e``) are listed below.
+
+.. list-table:: Response codes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x0000
+     - ``RESP_OK``
+     - Applied, or discarded without error where this specification says so.
+   * - 0x0001
+     - ``RESP_OVERFLOW``
+     - Push to a full seed or golden buffer (`Seed and Golden Buffers`_).
+   * - 0x0002
+     - ``RESP_BUSY``
+     - Write of a register that is held while a session is active, or START during a session.
+   * - 0x0003
+     - ``RESP_BAD_ADDR``
+     - Read of an unmapped address, or write to a read-only or unmapped address.
+   * - 0x0004
+     - ``RESP_REFUSED``
+     - START refused by the abort line or by a check of its kind or configuration
+       (`Session States`_).
+   * - 0x0005
+     - ``RESP_BAD_LEN``
+     - WRITE or GWRITE with ``len`` 0, READ with ``len`` 0 or above 4.
+   * - 0x0006
+     - ``RESP_SCAN_EN``
+     - LOGIC START refused by the launch rule (`Scan Enable Timing`_).
+
 The packet types of the per-destination streams are listed below. Responses carry ``dst`` 15
 and ``src`` equal to the endpoint's node number. RDATA carries ``addr`` 0, and STATUS and NACK
 carry the group acknowledgement in ``addr``. GWRITE and GSYNC are given in `Group Packets`_.
@@ -566,7 +632,7 @@ because a slot that becomes ready takes precedence over a waiting STATUS. The CR
 the words leave.
 
 The trailer code of a STATUS is the most severe code of the WRITEs and GWRITEs that completed since
-the previous STATUS header left. Severity is the numeric order of the codes, ``RESP_BAD_LEN``
+the previous STATUS header left. Severity is the numeric order of the codes, ``RESP_SCAN_EN``
 highest. The trailer code of RDATA is its read code and that of NACK is ``RESP_OK``.
 
 A SYNC, WRITE or duplicate WRITE always makes a STATUS pending. No STATUS caused by a status
@@ -982,7 +1048,9 @@ The endpoint ``jlb_ep`` terminates the ring for one domain cluster. It contains 
 The whole endpoint is reset by the cluster reset ``ep_rst_n`` (the controller reset and the
 domain's synchronized power flag, sampled on ``clk`` edges), and ``rst_n`` is not used inside
 it. A power loss therefore returns every endpoint register to its reset value. The parameter
-``DomainId`` sets the node address used in responses and the value of ``EP_ID``.
+``DomainId`` sets the node address used in responses and the value of ``EP_ID``. The parameter
+``ScanEnOneCycle`` (1 bit, default 1) is the domain's bit of the ``jlb_top`` parameter of `Scan
+Enable Timing`_, and the endpoint applies the launch rule with it.
 
 Endpoint Ports
 --------------
@@ -1097,8 +1165,8 @@ given in the table below.
    * - 0x001
      - EP_CFG0
      - RW
-     - ``reseed_interval[31:24]``, ``window_reset[21]``, ``settle[20:19]``,
-       ``divider_m1[18:16]``, ``chain_len_m1[15:8]``, other bits reserved
+     - ``reseed_interval[31:24]``, ``launch_shift[22]`` (0 LOC, 1 LOS), ``window_reset[21]``,
+       ``settle[20:19]``, ``divider_m1[18:16]``, ``chain_len_m1[15:8]``, other bits reserved
      - ``0x01000000``
      - BUSY while active
    * - 0x002
@@ -1241,11 +1309,11 @@ Session States
 --------------
 
 A session is started by a write of ``EP_CTRL`` with ``start`` set. The START is accepted only
-when no session is active, the abort line is low, and ``pattern_count``, ``window_len`` and
-``reseed_interval`` are all non-zero. An accepted START records the tag, sets the verdict to
-NONE, clears the four counts and enters ISOLATE. The states of a session of one domain are
-listed below. A group session also passes through WAIT_GO between ISOLATE and RUN (`Group
-Writes to the Registers`_).
+when no session is active, the abort line is low, ``pattern_count``, ``window_len`` and
+``reseed_interval`` are all non-zero, and the configuration does not break the launch rule of
+`Scan Enable Timing`_. An accepted START records the tag, sets the verdict to NONE, clears the
+four counts and enters ISOLATE. The states of a session of one domain are listed below. A group
+session also passes through WAIT_GO between ISOLATE and RUN (`Group Writes to the Registers`_).
 
 .. list-table:: Session states
    :header-rows: 1
@@ -1283,6 +1351,31 @@ A stop condition is the registered abort line, a refused push during the session
 after a stop condition is seen in RUN, DRAIN or RESTORE, and stays high until ENDED. ENDED is
 reached whether or not the domain is back in function, and the ``in_function`` bit of the status
 word shows which. ``ep_sched_idle`` is high in IDLE and ENDED while ``seq_ep_busy`` is low.
+
+A refused START starts no session, and the tag, verdict, counts, buffers and state are not
+changed by it (the abort line empties the buffers on its own, as `Seed and Golden Buffers`_
+gives). The refusal is given by the first matching row of the table below, whatever the route of
+the START (WRITE on a scheduler channel or on the external channel, or GWRITE).
+
+.. list-table:: START refusals
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Response
+   * - Registered abort line high
+     - ``RESP_REFUSED`` from a WRITE. From a GWRITE, ``RESP_OK`` and the START is discarded.
+   * - A check of the START's kind or configuration fails (zero ``pattern_count``,
+       ``window_len`` or ``reseed_interval`` for LOGIC, and the checks of `Endpoint
+       Additions`_)
+     - ``RESP_REFUSED``
+   * - A session is active
+     - ``RESP_BUSY``
+   * - Kind LOGIC, and ``EP_CFG0`` breaks the launch rule for the domain
+     - ``RESP_SCAN_EN``
+
+The launch rule reads ``launch_shift`` and ``settle`` of ``EP_CFG0`` as they are when the START
+is applied. MEMORY and REPAIR STARTs ignore ``launch_shift``.
 
 Verdicts
 --------
@@ -1416,7 +1509,7 @@ units:
 
 Every unit runs on ``clk`` and is reset by the cluster reset. The endpoint holds the session
 configuration and the static mask stable while a session is active. The sequencer takes the
-limits it needs from ``ep_dp_cfg`` at START.
+limits it needs and the launch mode from ``ep_dp_cfg`` at START.
 
 Datapath Ports
 --------------
@@ -1571,6 +1664,11 @@ loads pattern ``j`` and unloads the response of pattern ``j-1``. Phase 0 only lo
 outputs are not compressed. Phase ``P`` only unloads. A capture phase follows every shift phase
 except the last.
 
+A LOGIC session runs in one of two launch modes, set by ``launch_shift``. In launch on capture
+(LOC, 0) the capture phase gives a launch and a capture pulse with scan enable low. In launch on
+shift (LOS, 1) the last shift pulse launches and one capture pulse follows (`Launch on Shift`_).
+The rest of this section gives the LOC sequence.
+
 A shift phase has ``L`` shift pulses. Every pulse is one cycle with ``dom_clk_en`` high followed
 by ``D-1`` cycles with it low, and ``dom_scan_en`` is high throughout, so the phase lasts ``L*D``
 cycles. The capture phase has the four parts listed below.
@@ -1603,7 +1701,8 @@ cycles. The capture phase has the four parts listed below.
 Without a wait, the first pulse of the next shift phase follows the capture phase directly, so
 the pattern time, from the first shift pulse of one phase to the first of the next, is exactly
 ``L*D + 2 + 2*S`` cycles. With ``S`` of 1 or 2, ``dom_scan_en`` changes only in cycles with
-``dom_clk_en`` low. With ``S`` of 0 it changes in the launch and the first shift cycle.
+``dom_clk_en`` low. With ``S`` of 0 it changes in the launch and the first shift cycle, so the
+domain must meet the integration rule of `Scan Enable Timing`_.
 
 The configuration fields map to the sequence as in the table below.
 
@@ -1632,6 +1731,9 @@ The configuration fields map to the sequence as in the table below.
    * - Window length ``W``
      - ``window_len``
      - 1 to 65535. The value 0 acts as 65536, so the session is one window.
+   * - Launch mode
+     - ``launch_shift``
+     - 0 LOC, 1 LOS.
 
 Session Start and End
 ---------------------
@@ -1641,9 +1743,12 @@ Two cycles after the cycle of an accepted ``ep_seq_start_p``, ``dom_clk_en`` fal
 The seed of pattern 0 is popped in the cycle after START when it is present, and the first shift
 pulse of phase 0 follows the lead-in. A missing seed adds a wait.
 
-After the last pulse of phase ``P`` and its ``D-1`` trailing cycles, ``dom_scan_en`` falls and
-``S`` cycles follow with ``dom_clk_en`` low. Then both return to their outside-test values,
-``dom_clk_en`` high and ``dom_scan_en`` low, and ``seq_ep_busy`` falls in the same cycle.
+After the last pulse of phase ``P`` (in LOC also after its ``D-1`` trailing cycles),
+``dom_scan_en`` falls and ``S`` cycles follow with ``dom_clk_en`` low. Then both return to their
+outside-test values, ``dom_clk_en`` high and ``dom_scan_en`` low, and ``seq_ep_busy`` falls in the
+same cycle. Without a wait, ``seq_ep_busy`` is high from cycle ``t+2`` to cycle ``t+1+T_scan``,
+where ``t`` is the cycle of the accepted ``ep_seq_start_p`` and ``T_scan`` is given for each mode
+in `In-Run Test Time`_.
 
 Reseed Points
 -------------
@@ -1691,6 +1796,98 @@ values until the next START. ``cmp_ep_idle`` is high again by the second cycle a
 
 ``iso_seq_force_clk`` is combined into the ``dom_clk_en`` register, so the domain clock runs from
 the cycle after it rises, whatever the sequencer does.
+
+Launch on Shift
+---------------
+
+With ``launch_shift`` set, the last shift pulse of every shift phase launches the transitions,
+and exactly one cycle later a single capture pulse with ``dom_scan_en`` low captures the
+response, at every divider. The capture phase of a LOS pattern is this capture pulse and the
+trailing settle. The domain must meet the integration rule of `Scan Enable Timing`_. The parts of
+a LOS pattern are listed below.
+
+.. list-table:: LOS pattern
+   :header-rows: 1
+   :widths: 30 14 28 14
+
+   * - Part
+     - Cycles
+     - ``dom_clk_en``
+     - ``dom_scan_en``
+   * - Shift pulses 1 to ``L-1``
+     - ``D`` each
+     - 1, then ``D-1`` cycles 0
+     - 1
+   * - Last shift pulse (launch)
+     - 1
+     - 1
+     - 1
+   * - Capture pulse
+     - 1
+     - 1
+     - 0
+   * - Trailing settle
+     - ``S``
+     - 0
+     - 1
+
+Without a wait, the pattern time is exactly ``(L-1)*D + 2 + S`` cycles, against ``L*D + 2 + 2*S``
+in LOC. With ``L`` of 1 the launch is the only shift pulse and the pattern time is ``2 + S``.
+Scan enable is low only in the capture cycle. The cycles of shift phase ``j`` (``j < P``) and of
+its capture phase are given below, with ``t`` the cycle of the first shift pulse of the phase.
+
+.. list-table:: LOS cycles of one pattern
+   :header-rows: 1
+   :widths: 34 12 12 42
+
+   * - Cycle
+     - ``dom_clk_en``
+     - ``dom_scan_en``
+     - Event
+   * - ``t + (k-1)*D``, ``k`` = 1 to ``L-1``
+     - 1
+     - 1
+     - Shift pulse ``k``
+   * - ``t + (k-1)*D + 1`` to ``t + k*D - 1``
+     - 0
+     - 1
+     - Divider cycles of pulse ``k``, none when ``D`` is 1
+   * - ``t + (L-1)*D``
+     - 1
+     - 1
+     - Launch, shift pulse ``L``, the last cycle of the shift phase
+   * - ``t + (L-1)*D + 1``
+     - 1
+     - 0
+     - Capture
+   * - ``t + (L-1)*D + 2`` to ``t + (L-1)*D + 1 + S``
+     - 0
+     - 1
+     - Trailing settle, none when ``S`` is 0
+   * - ``t + (L-1)*D + 2 + S``
+     - 1
+     - 1
+     - First shift pulse of phase ``j+1``, unless a wait comes first
+
+Shift phase ``P`` only unloads and has the same pulse timing: pulses 1 to ``L-1`` of ``D``
+cycles each, then the last pulse of one cycle. ``dom_scan_en`` falls in the next cycle, and the
+session ends as in `Session Start and End`_. The lead-in, the start latency and the waits are
+those of LOC. A wait comes only after the trailing settle, with ``dom_clk_en`` low and
+``dom_scan_en`` high, and never between the launch and the capture. Every shift pulse of phases 1
+to ``P``, the launch included, is an unload pulse for the compare unit, the mask PRPG and the
+MISR, and phase 0 only loads.
+
+The seed of pattern ``p`` is popped in a cycle from the launch cycle of shift phase ``p-1`` to
+the second-last cycle of the following capture phase (`Reseed Points`_). With ``S`` of 0 that is
+exactly the launch cycle. A seed whose ``ep_dp_seed_valid`` is high three cycles before the first
+pulse of phase ``p`` is taken without a wait, as in LOC. No cycle is lost at a reseed with ``S``
+of 0, because the PRPG, the mask PRPG and the registered scan-in bits are ready for the first
+shift pulse one cycle after the capture. The mask seed of entry ``e`` is loaded into the mask
+PRPG at the end of the launch cycle of shift phase ``e*R``. That cycle also holds the step of the
+launch pulse at every divider, and the load wins, as for ``D`` of 1 in `Masking`_.
+
+Abort is taken at once in every cycle as in `Abort and Forced Clock`_, the launch and the capture
+cycle included. ``dom_clk_en`` and ``dom_scan_en`` stay registered outputs in both modes.
 
 PRPG and Phase Shifter
 ----------------------
@@ -2056,7 +2253,8 @@ the pins, and ``a_rst`` the time from a change of ``dom_rst_req`` to the matchin
      - ``a_iso + 6`` or ``a_iso + 7``
      - Rise of ``dom_iso_req`` to the first cycle with ``dom_clk_en`` low
    * - ``T_scan``
-     - ``max(S, 1) + (P + 1) x L x D + P x (2 + 2S) + S``, with no wait
+     - LOC: ``max(S, 1) + (P + 1) x L x D + P x (2 + 2S) + S``. LOS:
+       ``max(S, 1) + (P + 1) x (L - 1) x D + P x (2 + S) + S + 1``. Both with no wait.
      - First cycle with ``dom_clk_en`` low to the first cycle with both enables back at their
        outside-test values
    * - ``T_drain``
@@ -2072,9 +2270,10 @@ and the controller state (1). ``T_start`` covers the descriptor and mask reads i
 35 ring words of the mask write, the two preloads and START, plus the hops to node ``d``. No
 cycle count is given for program start and admission, so ``T_start`` has only a lower bound. A
 periodic test must release its domain within one timer period, so ``T`` must be at most
-``TIMER_PERIOD x 1024``. At L = 32, D = 1, S = 1 and P = 64, ``T_scan`` is 2,338 cycles. With
-``a_iso`` = 3, ``a_rst`` = 5 on domain 0, a memory latency of 8 cycles and ``TIMER_PERIOD`` 4,
-``T`` lies between 2,433 and 4,096 cycles.
+``TIMER_PERIOD x 1024``. At L = 32, D = 1, S = 1 and P = 64, ``T_scan`` is 2,338 cycles in LOC
+and 2,210 in LOS. With ``a_iso`` = 3, ``a_rst`` = 5 on domain 0, a memory latency of 8 cycles and
+``TIMER_PERIOD`` 4, ``T`` lies between 2,433 and 4,096 cycles in LOC and between 2,305 and 4,096
+in LOS.
 
 Scheduler
 =========
@@ -2125,6 +2324,10 @@ listed below. Types are those of ``jlb_pkg`` and ``jlb_sched_pkg``.
      - Dir
      - Type
      - Meaning
+   * - ``ScanEnOneCycle``
+     - parameter
+     - ``logic [3:0]``
+     - Scan enable property per domain (`Scan Enable Timing`_), default ``4'hF``.
    * - ``chan_host_req_valid``, ``chan_host_req_last``, ``chan_host_req_data``
      - out
      - 4, 4, 4 x 32
@@ -2203,6 +2406,10 @@ listed below. Types are those of ``jlb_pkg`` and ``jlb_sched_pkg``.
      - out
      - 1 each
      - A read beat with an error response. A beat with no burst outstanding.
+   * - ``sched_regs_launch_skip_p``
+     - out
+     - 1
+     - A descriptor was skipped by the launch rule, one pulse per descriptor.
    * - ``fc_event_valid``, ``fc_event_domain``, ``fc_event_verdict``
      - out
      - 1, 2, 3
@@ -2263,7 +2470,11 @@ fields should be zero and are ignored.
      - window reset
      - 1 restarts the MISR at every window, 0 is cumulative.
    * - 5
-     - 7:6
+     - 6
+     - launch mode
+     - 0 LOC, 1 LOS (`Launch on Shift`_).
+   * - 5
+     - 7
      - reserved
      -
    * - 6
@@ -2303,8 +2514,9 @@ fields should be zero and are ignored.
      - reserved
      -
 
-Bytes 0 to 7 form ``desc_word0_t``. A descriptor with P, W or R equal to zero is skipped with
-ERROR. Program base addresses are 64-byte aligned (bits 5:0 are ignored).
+Bytes 0 to 7 form ``desc_word0_t``, in which the launch mode is bit 46 (``launch_shift``). A
+descriptor with P, W or R equal to zero, or one that breaks the launch rule, is skipped with ERROR
+(`Admission`_). Program base addresses are 64-byte aligned (bits 5:0 are ignored).
 
 Tables
 ~~~~~~
@@ -2564,7 +2776,7 @@ sum includes it). The checks are made in the order below.
      - Outcome
    * - Read error
      - The program leaves RUN (`Program States`_).
-   * - P, W or R is zero, or weight > ``BUDGET``
+   * - P, W or R is zero, weight > ``BUDGET``, or the launch rule is broken
      - Skipped, reported ERROR.
    * - ``dom_pwr_on`` of the domain low
      - Skipped, reported NOT_RUN.
@@ -2575,6 +2787,14 @@ sum includes it). The checks are made in the order below.
      - Waits. Later descriptors wait behind it.
 
 A group descriptor at the head is handled by `Group Admission`_ instead.
+
+A LOGIC descriptor breaks the launch rule when its session would break the rule of `Scan Enable
+Timing`_ on its domain, and a MEMORY descriptor breaks it when its launch mode bit is set. A
+descriptor of kind 2 or 3 is skipped with ERROR for its kind (`Memory Descriptor`_) and never
+counts as breaking the launch rule. The check comes before the power check and the wait for the
+budget, so such a descriptor never waits and blocks nothing. ``sched_regs_launch_skip_p`` pulses
+once for every skipped descriptor that breaks the launch rule, also when another check of its row
+fails, and ``LAUNCH_SKIPS`` counts the pulses.
 
 A session holds its weight from admission until a tagged status word shows ENDED, or, on the
 abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission,
@@ -2600,7 +2820,8 @@ in order.
      - Condition
    * - Configuration
      - WRITE 3 words at ``EP_CFG0``
-     - At admission. ``EP_CFG2`` carries ``HS_TIMEOUT`` as sampled at admission.
+     - At admission. ``EP_CFG0`` carries the descriptor's launch mode in ``launch_shift``, and
+       ``EP_CFG2`` carries ``HS_TIMEOUT`` as sampled at admission.
    * - Mask
      - WRITE 16 words at ``EP_MASK0``
      - All 8 mask beats received.
@@ -2748,6 +2969,10 @@ ports are listed below.
      - Dir
      - Type
      - Meaning
+   * - ``ScanEnOneCycle``
+     - parameter
+     - ``logic [3:0]``
+     - Value of ``SCAN_EN_ONE_CYCLE``, default ``4'hF``.
    * - ``regs_host_cfg``
      - out
      - ``host_cfg_t``
@@ -2974,6 +3199,18 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - 0
      - [8d+7:8d] requests to domain d failed by a power loss, saturating. No interrupt, no
        parity.
+   * - 0x0B8
+     - SCAN_EN_ONE_CYCLE
+     - RO
+     - ``ScanEnOneCycle``
+     - [3:0] bit d set when the scan enable of domain d settles in one ``clk`` period, the
+       ``jlb_top`` parameter of `Scan Enable Timing`_. No parity.
+   * - 0x0BC
+     - LAUNCH_SKIPS
+     - RO
+     - 0
+     - [15:0] descriptors skipped by the launch rule (`Admission`_), saturating. No interrupt,
+       no parity.
 
 The memory and repair registers at 0x0C0 to 0x0D4 are given in `Memory and Repair Registers`_,
 and the group registers at 0x0E0 and 0x0E4 in `Group Registers`_.
@@ -3870,7 +4107,8 @@ Memory Descriptor
 
 Byte 0 bits 3:2 of a descriptor give its kind: 0 LOGIC (`Descriptor`_) and 1 MEMORY. A
 descriptor of kind 2 or 3 is skipped with ERROR. A MEMORY descriptor has the layout below, and
-its other bytes are reserved.
+its other bytes are reserved. A MEMORY descriptor with the launch mode bit of a LOGIC descriptor
+(byte 5 bit 6) set is skipped with ERROR (`Admission`_).
 
 .. list-table:: MEMORY descriptor
    :header-rows: 1
@@ -4379,9 +4617,10 @@ below, and each skip reports its verdict once for every member, in member order.
 
    * - Condition
      - Action
-   * - Weight times the number of members exceeds ``BUDGET``, or a check of `Descriptor`_ or
-       `Memory Descriptor`_ fails
-     - Skipped with ERROR.
+   * - Weight times the number of members exceeds ``BUDGET``, a check of `Descriptor`_ or
+       `Memory Descriptor`_ fails, or the launch rule of `Admission`_ is broken on any member
+     - Skipped with ERROR. A launch-rule skip pulses ``sched_regs_launch_skip_p`` once for the
+       descriptor.
    * - A member is powered down when the descriptor reaches the head
      - Skipped as NOT_RUN.
    * - MEMORY, and a member's repair is not loaded while its automatic repair is on and no
@@ -4409,7 +4648,7 @@ its data is present.
      - Condition
    * - Configuration
      - GWRITE 3 words at ``EP_CFG0``, or 1 word at ``EP_CFG2`` for MEMORY
-     - At admission.
+     - At admission. Every member takes the descriptor's launch mode.
    * - Mask or setup
      - GWRITE 16 words at ``EP_MASK0`` or ``EP_MEM_SETUP0``
      - All 8 beats received.
