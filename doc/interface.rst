@@ -4866,6 +4866,97 @@ The cases below meet in the group stream.
      - RESTORE, then ENDED with ABORT. No shift pulse is given and the domain returns to function
        through the normal reset path.
 
+Transition Faults
+=================
+
+Fault Model
+-----------
+
+The transition faults of the LOS and LOC acceptance tests are defined on the netlist of the
+testbench plant. The reference model and the testbench plant apply the one rule of this
+section. A transition fault on net ``n`` is slow-to-rise (STR) or slow-to-fall (STF). ``d_n(k)``
+is the value that the driver of ``n`` gives in ``clk`` cycle ``k``, computed from the plant
+state and the plant inputs of that cycle, and the fan-in of ``n`` never contains ``n``. The plant
+state changes only at active edges, an active edge being the edge at the end of a cycle in which
+``dom_clk_en`` was 1. At the active edge that ends cycle ``k``, the readers of ``n`` see the
+value given below.
+
+.. list-table:: Value of a faulty net at an active edge
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Fault
+     - Previous active edge ended cycle ``k-1``
+     - Otherwise
+   * - STR
+     - ``d_n(k) AND d_n(k-1)``
+     - ``d_n(k)``
+   * - STF
+     - ``d_n(k) OR d_n(k-1)``
+     - ``d_n(k)``
+
+``d_n(k-1)`` is the driver value computed for the evaluation at that previous active edge. The
+rule is applied at every active edge, in shift cycles too. The testbench plant keeps, for the
+faulty net, the driver value of its previous evaluation and the ``clk`` cycle number of that
+evaluation, so it needs the ungated ``clk`` or an equivalent cycle count. Because only functional
+nets are sampled (`Fault Sample`_), the delay reaches a flop only at an edge with scan enable low
+that follows an active edge by one cycle. In LOS this is the capture edge. In LOC it is the
+capture edge and, when ``D + S`` is 1, also the launch edge after the last shift pulse.
+
+Fault Frames
+------------
+
+The model simulates each pattern with kyupy in the frames below, with the inputs of each cycle
+(scan enable and scan-in included) and the random inputs at zero. The loaded pattern of pattern
+``p`` is the plant state after the ``L``-th shift pulse of phase ``p``. Flop ``f[i]`` of a chain
+is numbered from the scan-in end, so ``f[0]`` takes the scan-in and ``f[L-1]`` drives the
+scan-out.
+
+.. list-table:: Frames per pattern
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Mode
+     - Frames and response
+   * - LOS
+     - ``V2`` is the loaded pattern, the state after the launch edge. ``V1`` is the state before
+       the launch edge, the loaded pattern shifted by one less: ``V1[i] = V2[i+1]`` for
+       ``i < L-1`` in every chain, and ``V1[L-1]`` holds ``f[0]`` of the previous captured state
+       of the faulty machine, or of the plant state before the session for ``p = 0``. The
+       response is one functional capture from ``V2``, with ``n`` shown by the rule against
+       ``d_n(V1)``.
+   * - LOC, ``D + S`` above 1
+     - ``V1`` is the loaded pattern. The launch from ``V1`` has no delay, because the previous
+       active edge is two or more cycles earlier. The capture from ``V2``, the launch result,
+       shows ``n`` by the rule against ``d_n(V1)``.
+   * - LOC, ``D + S`` of 1
+     - As above, and ``V0`` is the state before the last shift edge, built from the loaded
+       pattern as ``V1`` is in LOS. The launch shows ``n`` by the rule against ``d_n(V0)``.
+
+Each fault's patterns are simulated in order on the faulty machine, because ``V1`` (or ``V0``)
+holds the faulty machine's own capture of the pattern before. The fault-free signature depends
+only on the loaded patterns, with one functional capture of the loaded state per pattern in LOS
+and two in LOC.
+
+Plant State before a Session
+----------------------------
+
+The plant is clocked in function until the lead-in of the session, during isolation and while a
+group member waits for GO. Its state before the session is therefore defined as its state in the
+first cycle of the lead-in, the first cycle of the session with ``dom_clk_en`` low. A transition
+case gives this state. The testbench sets the plant to it in that cycle, before the first shift
+edge, and the model uses it for pattern 0.
+
+Fault Sample
+------------
+
+Transition faults are sampled among the gate output nets of the plant netlist that are not flop
+D or Q nets (the chain path) and are not in the transitive fan-out of a primary input
+(``scan_en``, every ``scan_in`` and every ``random_in``). This leaves out the scan multiplexers
+and the scan path, the whole fan-out of scan enable, because synthesis can merge a scan
+multiplexer into other gates, and the logic fed by the random inputs of the X-prone slices. A
+sample of ``2N`` faults has ``N`` of each direction.
+
 Requests that Meet
 ==================
 
@@ -5062,6 +5153,73 @@ The outcome when an APB write and a hardware update meet in one cycle is given b
        the same cycle.
    * - ``PARITY_TEST`` flip and a hardware update of the same register
      - The flip applies to the new parity.
+
+Launch Modes
+------------
+
+The cases below meet in LOS sessions and in the launch rule. Every case not listed here is as in
+LOC.
+
+.. list-table:: Requests that meet in launch modes
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - ``EP_CFG0`` write during a session, the launch mode included
+     - ``RESP_BUSY``, not applied, buffers unchanged. The session runs on in the mode its START
+       took, so the mode never changes during a session.
+   * - ``EP_CFG0`` write that changes the mode while idle or ended
+     - Applied as any configuration write. The next accepted START runs in the new mode.
+   * - A LOS session after a LOC session on one domain, and a LOC session after it
+     - Each session runs in the mode of ``EP_CFG0`` at its START. Verdicts and signatures equal
+       the model's, each from the plant state of `Plant State before a Session`_.
+   * - Abort in the launch cycle or in the capture cycle
+     - As any abort (`Abort and Forced Clock`_). In the next cycle ``dom_clk_en`` is high,
+       ``dom_scan_en`` low and ``seq_ep_busy`` low, and the launch pulse of a launch cycle with
+       the abort high is not passed on as an unload slot. The verdict is ABORT, the domain is
+       reset and released, and PASS is never reported.
+   * - A late seed in LOS
+     - The wait comes after the trailing settle, with ``dom_clk_en`` low and ``dom_scan_en``
+       high. The signature and the verdict are those of the session without the wait.
+   * - A window that ends on the last pattern in LOS
+     - As in LOC. The last window ends at pattern ``P-1`` and is compared after its unload in
+       phase ``P`` (`Windows and Compare`_).
+   * - START under the abort line that also breaks the launch rule
+     - The abort line decides. ``RESP_REFUSED`` from a WRITE. From a GWRITE, ``RESP_OK`` and the
+       START is discarded.
+   * - START that breaks the launch rule while a session is active
+     - ``RESP_BUSY``, as the order of `Session States`_ gives.
+   * - MEMORY or REPAIR START while ``EP_CFG0`` has ``launch_shift`` set
+     - Accepted as usual. ``launch_shift`` is ignored.
+   * - Descriptor that breaks the launch rule and fails another check of its admission row
+     - Skipped once with ERROR. ``LAUNCH_SKIPS`` counts it once.
+   * - Descriptor that breaks the launch rule for a powered-down domain
+     - Skipped with ERROR, not NOT_RUN, and counted, because the launch rule comes first.
+   * - Group descriptor that breaks the launch rule on one member
+     - Skipped with ERROR, reported once for every member in member order, and counted once.
+   * - Launch-rule skip while ``LAUNCH_SKIPS`` is 0xFFFF
+     - The count stays at 0xFFFF.
+   * - ``rst_n`` in mid LOS session
+     - As in `Resets`_. From the second ``clk`` edge after the assertion ``dom_clk_en`` is high
+       and ``dom_scan_en`` low. No fault collector event is given for the session, ``EP_CFG0``
+       returns to its reset value (LOC, ``S`` of 0), and the isolated domain is reset and then
+       released. An APB access in the first cycle after the release is served.
+   * - ``por_n`` in mid LOS session
+     - As in `Resets`_. Every output takes its reset value at the assertion, ``dom_iso_req``
+       included, and ``EP_CFG0`` returns to its reset value. An APB access in the first cycle
+       after the release is served.
+   * - ``trst_n`` in mid LOS session
+     - A session started by the scheduler runs on unchanged. A session started by the tester
+       is aborted by the relock (`Across Units`_). The tester must unlock again before its next
+       ring access (`Resets`_).
+   * - ``dom_pwr_on[d]`` low in mid LOS session on ``d``
+     - As in `Resets`_. The session ends with ERROR, ``EP_CFG0`` returns to its reset value,
+       and the sessions of other domains run on. When power returns, the isolated domain is
+       reset and then released, and SYNC precedes every other request to ``d``.
+   * - The first START applied after a reset of the endpoint with no new ``EP_CFG0`` write, on a
+       domain whose bit of ``ScanEnOneCycle`` is 0
+     - ``RESP_SCAN_EN``, because the reset value of ``EP_CFG0`` has ``settle`` 0.
 
 Common Blocks
 =============
