@@ -458,3 +458,63 @@ scheduler against the specification's group sections. The findings are listed be
        ``cluster_group_abort_start``: a START under the abort line is refused from a WRITE
        and answered ``RESP_OK`` without isolation from a GWRITE. ``sched_group_abort_leave_at_go``:
        the member with the error reports ERROR.
+
+Launch-on-Shift Transition Test
+===============================
+
+The plan for launch-on-shift transition test was reviewed against the requirements, the plan, the
+interface specification and the plant description by one reviewer. LOS sessions at several
+dividers and settles were worked through it step by step, with reseeds, window ends, aborts, mode
+changes and group sessions, and each fix below was taken into the plan. The interface
+specification states the resulting rules in its sections Scan Enable Timing, Launch on Shift and
+Admission and in its chapter Transition Faults. The findings are listed below.
+
+.. list-table:: Launch-on-shift review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LR-1 launch state not defined
+     - A LOS diagnosis session at L = 8, D = 1, S = 0 and W = 1, with a slow-to-rise fault on a
+       plant net. The plant is clocked in function through the isolation handshake (6 or 7
+       edges, by synchronizer phase) and, in a group, while the member waits for GO. The
+       scan-out bits of V1 for pattern 0 then differ from the state the model assumes, so window
+       0 is logged in one run and not in another. For later patterns, a model that builds V1
+       from fault-free responses puts the good bit where the testbench plant holds the faulty
+       one.
+     - medium
+     - The plant state before the session is its state in the first cycle with ``dom_clk_en``
+       low, and the testbench sets the plant to the state of the case in that cycle. The model
+       simulates the patterns of each fault in order on the faulty machine, with the inputs of
+       each cycle, and the whole fan-out of scan enable is left out of the fault sample.
+     - ``top_los_diag``: a LOS diagnosis campaign with transition faults whose launch depends on
+       the scan-out bit of V1, run with isolation acknowledgements of different delays.
+       ``top_los_diag_group``: the same campaign in a group session. In both the fail logs equal
+       the model's.
+   * - LR-2 one-cycle scan enable guarded in the wrong place
+     - LOC with a settle of 0 also changes scan enable between two pulses one cycle apart, so a
+       guard on LOS alone still admits it on a domain with a slow scan enable tree, and a good
+       domain reports FAIL. An unlocked tester can also write the LOS bit and START over JTAG,
+       which a guard in the scheduler never sees.
+     - low
+     - The ``jlb_top`` parameter ``ScanEnOneCycle`` states per domain whether scan enable settles
+       in one ``clk`` period. The scheduler skips with ERROR a LOS or settle 0 descriptor for a
+       domain without it and counts the skip in ``LAUNCH_SKIPS``, and the endpoint refuses such
+       a START with ``RESP_SCAN_EN`` by whatever route it comes.
+     - The launch-rule skip cases of ``tb_sched``. ``top_los_skips``: LOS and settle 0
+       descriptors on a domain without the property, each skipped with ERROR and followed by a
+       descriptor that runs, then the same configuration and START over JTAG refused with
+       ``RESP_SCAN_EN``. ``cluster_los_refused``: the refusal at the endpoint of one domain
+       cluster.
+
+The budgets of the plan were recomputed and hold. At L = 32 and D = 1 a LOS pattern takes 33
+cycles with a settle of 0 and 35 with a settle of 2, against 34 and 38 in LOC. With four domains
+reseeding every pattern and windows of one pattern, the host to node 0 link carries 28 words per
+pattern (84.8% and 80.0%) and the node 3 to host link at most 24 (72.7% and 68.6%). The reseed
+loop keeps two patterns of slack less one cycle, 65 cycles at a settle of 0, because the seed is
+taken in the launch cycle. The loop takes about 53 cycles and the hold of the boundary STATUS
+until its compare about 5 more, so about 7 cycles remain.
