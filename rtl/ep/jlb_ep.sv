@@ -6,7 +6,8 @@
 module jlb_ep
   import jlb_pkg::*;
 #(
-    parameter logic [NodeW-1:0] DomainId = '0
+    parameter logic [NodeW-1:0] DomainId       = '0,
+    parameter logic             ScanEnOneCycle = 1'b1
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -158,7 +159,8 @@ module jlb_ep
   logic                      regs_sess_overflow_p;
 
   jlb_ep_regs #(
-      .DomainId(DomainId)
+      .DomainId      (DomainId),
+      .ScanEnOneCycle(ScanEnOneCycle)
   ) u_regs (
       .clk                       (clk),
       .rst_n                     (ep_rst_n),

@@ -6,7 +6,8 @@
 module jlb_ep_regs
   import jlb_pkg::*;
 #(
-    parameter logic [NodeW-1:0] DomainId = '0
+    parameter logic [NodeW-1:0] DomainId       = '0,
+    parameter logic             ScanEnOneCycle = 1'b1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -132,6 +133,7 @@ module jlb_ep_regs
   logic                                            cfg_invalid;
   logic                                            mem_start_invalid;
   logic                                            start_invalid;
+  logic                                            launch_refused;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved EP_CTRL fields ignored on write
   ep_ctrl_t                                        wr_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -182,6 +184,11 @@ module jlb_ep_regs
 
   assign mem_start_invalid = (wr_ctrl.mem_enable == '0) || (wr_ctrl.bg_enable == '0) ||
       (elem_invalid != '0);
+
+  // A domain whose scan enable needs more than one cycle runs only LOC with
+  // a settle of 1 or 2. The check reads only EP_CFG0 flops, which a WRITE
+  // updates before any later word of it reaches EP_CTRL.
+  assign launch_refused = !ScanEnOneCycle && (cfg0_q.launch_shift || (cfg0_q.settle == '0));
 
   always_comb begin
     unique case (wr_ctrl.kind)
@@ -265,6 +272,8 @@ module jlb_ep_regs
             word_code = RESP_REFUSED;
           end else if (sess_regs_active) begin
             word_code = RESP_BUSY;
+          end else if ((wr_ctrl.kind == KIND_LOGIC) && launch_refused) begin
+            word_code = RESP_SCAN_EN;
           end else begin
             start_write = 1'b1;
           end

@@ -6,7 +6,8 @@
 module jlb_domain
   import jlb_pkg::*;
 #(
-    parameter logic [NodeW-1:0] DomainId = '0
+    parameter logic [NodeW-1:0] DomainId       = '0,
+    parameter logic             ScanEnOneCycle = 1'b1
 ) (
     input  logic                       clk,
     // The isolation unit and the cluster reset request sample the controller reset
@@ -169,7 +170,8 @@ module jlb_domain
   logic            [    RepairLenW-1:0] bisr_ep_first_mismatch;
 
   jlb_ep #(
-      .DomainId(DomainId)
+      .DomainId      (DomainId),
+      .ScanEnOneCycle(ScanEnOneCycle)
   ) u_ep (
       .clk                       (clk),
       .rst_n                     (rst_n),
