@@ -6,7 +6,9 @@
 module jlb_sched
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-(
+#(
+    parameter logic [NumDomains-1:0] ScanEnOneCycle = '1
+) (
     input  logic                                        clk,
     // The scheduler samples the controller reset to keep its registers on clock edges
     // verilator lint_off SYNCASYNCNET
@@ -89,6 +91,7 @@ module jlb_sched
     output logic            [NumDomains-1:0]            sched_regs_mem_flags_clear_p,
     output logic            [NumDomains-1:0]            sched_regs_power_return_p,
     output group_status_t                               sched_regs_group_status,
+    output logic                                        sched_regs_launch_skip_p,
     // fault collector
     output logic                                        fc_event_valid,
     output logic            [   DomIdxW-1:0]            fc_event_domain,
@@ -319,7 +322,9 @@ module jlb_sched
   // Descriptor queue and admission
   // ==========================================================================
 
-  jlb_sched_admit u_admit (
+  jlb_sched_admit #(
+      .ScanEnOneCycle(ScanEnOneCycle)
+  ) u_admit (
       .clk(clk),
       .rst_n(run_rst_n),
       .prog_admit_start_p(prog_admit_start_p),
@@ -359,7 +364,8 @@ module jlb_sched
       .admit_report_valid(admit_report_valid),
       .admit_report_domain(admit_report_domain),
       .admit_report_verdict(admit_report_verdict),
-      .report_admit_ready(report_admit_ready)
+      .report_admit_ready(report_admit_ready),
+      .admit_regs_launch_skip_p(sched_regs_launch_skip_p)
   );
 
   // ==========================================================================

@@ -6,7 +6,9 @@
 module jlb_sched_admit
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
-(
+#(
+    parameter logic [NumDomains-1:0] ScanEnOneCycle = '1
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
     // program control
@@ -51,7 +53,8 @@ module jlb_sched_admit
     output logic                                      admit_report_valid,
     output logic        [   DomIdxW-1:0]              admit_report_domain,
     output verdict_e                                  admit_report_verdict,
-    input  logic                                      report_admit_ready
+    input  logic                                      report_admit_ready,
+    output logic                                      admit_regs_launch_skip_p
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -147,6 +150,7 @@ module jlb_sched_admit
   logic [TotalW-1:0]  queue_total_q  [QueueDepth];
   logic               queue_group_q  [QueueDepth];
   logic               queue_lone_q   [QueueDepth];
+  logic               queue_launch_q [QueueDepth];
   logic               queue_wr_ptr_q;
   logic               queue_rd_ptr_q;
   desc_t              head;
@@ -154,12 +158,14 @@ module jlb_sched_admit
   logic [TotalW-1:0]  head_total;
   logic               head_group;
   logic               head_lone;
+  logic               head_launch_bad;
 
   assign head       = queue_mem_q[queue_rd_ptr_q];
   assign head_error = queue_error_q[queue_rd_ptr_q];
   assign head_total = queue_total_q[queue_rd_ptr_q];
   assign head_group = queue_group_q[queue_rd_ptr_q];
   assign head_lone  = queue_lone_q[queue_rd_ptr_q];
+  assign head_launch_bad = queue_launch_q[queue_rd_ptr_q];
 
   // Weight times members is taken while the descriptor is queued, as shifts
   // and one add, so the admission compare sees a register
@@ -180,13 +186,34 @@ module jlb_sched_admit
     endcase
   end
 
+  // Launch rule, also taken while queued. LOS or a settle of 0 needs every
+  // domain of the descriptor to have a one-cycle scan enable, and a MEMORY
+  // descriptor must leave the launch bit clear.
+  logic [NumDomains-1:0] assembly_set;
+  logic                  assembly_one_cycle;
+  logic                  assembly_launch_bad;
+
+  assign assembly_set = (assembly_count != '0) ? assembly_q.word0.members :
+                                                 (NumDomains'(1) << assembly_q.word0.domain);
+  assign assembly_one_cycle = assembly_q.word0.launch_shift || (assembly_q.word0.settle == '0);
+
+  always_comb begin
+    unique case (assembly_q.word0.kind)
+      DESC_LOGIC:
+      assembly_launch_bad = assembly_one_cycle && ((assembly_set & ~ScanEnOneCycle) != '0);
+      DESC_MEMORY: assembly_launch_bad = assembly_q.word0.launch_shift;
+      default: assembly_launch_bad = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_mem_q[queue_wr_ptr_q]   <= assembly_q;
-      queue_error_q[queue_wr_ptr_q] <= assembly_error_q || fetch_admit_beat.error;
-      queue_total_q[queue_wr_ptr_q] <= assembly_total;
-      queue_group_q[queue_wr_ptr_q] <= (assembly_count >= 3'd2);
-      queue_lone_q[queue_wr_ptr_q]  <= (assembly_count == 3'd1);
+      queue_mem_q[queue_wr_ptr_q]    <= assembly_q;
+      queue_error_q[queue_wr_ptr_q]  <= assembly_error_q || fetch_admit_beat.error;
+      queue_total_q[queue_wr_ptr_q]  <= assembly_total;
+      queue_group_q[queue_wr_ptr_q]  <= (assembly_count >= 3'd2);
+      queue_lone_q[queue_wr_ptr_q]   <= (assembly_count == 3'd1);
+      queue_launch_q[queue_wr_ptr_q] <= assembly_launch_bad;
     end
   end
 
@@ -300,7 +327,7 @@ module jlb_sched_admit
     head_admit        = 1'b0;
     head_skip_verdict = VERDICT_ERROR;
     if (head_valid && !head_error) begin
-      if (head_bad_kind || head_invalid || head_too_heavy || head_lone) begin
+      if (head_bad_kind || head_invalid || head_launch_bad || head_too_heavy || head_lone) begin
         head_skip = 1'b1;
       end else if (head_unpowered) begin
         head_skip         = 1'b1;
@@ -334,15 +361,16 @@ module jlb_sched_admit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      holdoff_q            <= '0;
-      admit_ctx_start_p    <= '0;
-      admit_ctx_repair     <= 1'b0;
-      admit_ctx_group      <= 1'b0;
-      admit_group_start_p  <= 1'b0;
-      admit_ctx_tag        <= TagW'(1);
-      admit_prog_last_p    <= 1'b0;
-      report_mask_q        <= '0;
-      admit_report_verdict <= VERDICT_NONE;
+      holdoff_q                <= '0;
+      admit_ctx_start_p        <= '0;
+      admit_ctx_repair         <= 1'b0;
+      admit_ctx_group          <= 1'b0;
+      admit_group_start_p      <= 1'b0;
+      admit_ctx_tag            <= TagW'(1);
+      admit_prog_last_p        <= 1'b0;
+      admit_regs_launch_skip_p <= 1'b0;
+      report_mask_q            <= '0;
+      admit_report_verdict     <= VERDICT_NONE;
     end else begin
       if (head_admit || repair_admit) holdoff_q <= 2'(HoldoffCycles);
       else if (holdoff_q != '0) holdoff_q <= holdoff_q - 1'b1;
@@ -359,6 +387,7 @@ module jlb_sched_admit
         admit_ctx_tag <= (admit_ctx_tag == '1) ? TagW'(1) : admit_ctx_tag + 1'b1;
 
       admit_prog_last_p <= queue_pop && head.word0.last;
+      admit_regs_launch_skip_p <= head_skip && head_launch_bad;
 
       // A skipped group reports once per member, lowest first
       if (head_skip) begin
