@@ -46,6 +46,8 @@
 #define JLB_PARITY_STATUS      0x0A4u
 #define JLB_AUTH_STATUS        0x0A8u
 #define JLB_POWER_FAILS        0x0B4u
+#define JLB_SCAN_EN_ONE_CYCLE  0x0B8u
+#define JLB_LAUNCH_SKIPS       0x0BCu
 #define JLB_REPAIR_BASE        0x0C0u
 #define JLB_REPAIR_AUTO_EN     0x0C4u
 #define JLB_REPAIR_WEIGHT      0x0C8u
@@ -133,6 +135,13 @@
 /* POWER_FAILS */
 #define JLB_POWER_FAILS_SHIFT(d)        (8u * (unsigned)(d))
 #define JLB_POWER_FAILS_MASK(d)         (0xFFu << JLB_POWER_FAILS_SHIFT(d))
+
+/* SCAN_EN_ONE_CYCLE */
+#define JLB_SCAN_EN_ONE_CYCLE_DOMAIN(d) (1u << (unsigned)(d))
+#define JLB_SCAN_EN_ONE_CYCLE_MASK      0x0000000Fu
+
+/* LAUNCH_SKIPS */
+#define JLB_LAUNCH_SKIPS_MASK           0x0000FFFFu
 
 /* AXI_ERRORS */
 #define JLB_AXI_ERRORS_ERROR_MASK       0x0000FFFFu
@@ -262,6 +271,7 @@
 #define JLB_DESC_SETTLE_SHIFT           3u      /* byte 5 */
 #define JLB_DESC_SETTLE_MASK            0x18u   /* byte 5 */
 #define JLB_DESC_WINDOW_RESET           0x20u   /* byte 5 */
+#define JLB_DESC_LAUNCH_SHIFT           0x40u   /* byte 5, 1 for LOS */
 #define JLB_DESC_RESEED_BYTE            6u
 #define JLB_DESC_MEMBERS_BYTE           7u
 #define JLB_DESC_MEMBERS_MASK           0x0Fu   /* byte 7, 0 for one domain */

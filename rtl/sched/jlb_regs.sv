@@ -8,7 +8,8 @@ module jlb_regs
   import jlb_sched_pkg::*;
 #(
     parameter logic [          31:0] RepairBaseReset = '0,
-    parameter logic [NumDomains-1:0] RepairAutoReset = '0
+    parameter logic [NumDomains-1:0] RepairAutoReset = '0,
+    parameter logic [NumDomains-1:0] ScanEnOneCycle  = '1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -58,6 +59,7 @@ module jlb_regs
     input  logic            [NumDomains-1:0] sched_regs_mem_flags_clear_p,
     input  logic            [NumDomains-1:0] sched_regs_power_return_p,
     input  group_status_t                    sched_regs_group_status,
+    input  logic                             sched_regs_launch_skip_p,
     input  logic            [NumDomains-1:0] dom_repair_done,
     // external access
     input  logic                             auth_regs_unlocked,
@@ -93,6 +95,8 @@ module jlb_regs
   localparam logic [11:0] AddrParityStatus = 12'h0A4;
   localparam logic [11:0] AddrAuthStatus = 12'h0A8;
   localparam logic [11:0] AddrPowerFails = 12'h0B4;
+  localparam logic [11:0] AddrScanEnOneCycle = 12'h0B8;
+  localparam logic [11:0] AddrLaunchSkips = 12'h0BC;
   localparam logic [11:0] AddrRepairReq = 12'h0CC;
   localparam logic [11:0] AddrRepairStatus = 12'h0D0;
   localparam logic [11:0] AddrMemFlags = 12'h0D4;
@@ -329,6 +333,7 @@ module jlb_regs
   logic         [NumDomains-1:0][           2:0] repair_verdict_q;
   logic         [NumDomains-1:0][NumMemories-1:0] mem_flags_q;
   logic         [           7:0]                 group_link_error_count_q;
+  logic         [    CountW-1:0]                 launch_skip_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +350,7 @@ module jlb_regs
       repair_verdict_q      <= '0;
       mem_flags_q           <= '0;
       group_link_error_count_q <= '0;
+      launch_skip_count_q   <= '0;
     end else begin
       if (sched_regs_repair_p) repair_verdict_q[sched_regs_repair_domain] <= sched_regs_repair_verdict;
 
@@ -374,6 +380,8 @@ module jlb_regs
         axi_stray_count_q <= axi_stray_count_q + 1'b1;
       if (host_regs_group_link_error_p && (group_link_error_count_q != '1))
         group_link_error_count_q <= group_link_error_count_q + 1'b1;
+      if (sched_regs_launch_skip_p && (launch_skip_count_q != '1))
+        launch_skip_count_q <= launch_skip_count_q + 1'b1;
       for (int unsigned d = 0; d < NumDomains; d++) begin
         if (host_regs_link_error_p[d] && (link_error_count_q[d] != '1))
           link_error_count_q[d] <= link_error_count_q[d] + 1'b1;
@@ -515,6 +523,8 @@ module jlb_regs
       AddrFailLog3:      read_data = log_valid ? log_head.entry.signature[63:32] : '0;
       AddrFailPop:       write_ok = 1'b1;
       AddrPowerFails:    read_data = power_fail_count_q;
+      AddrScanEnOneCycle: read_data[NumDomains-1:0] = ScanEnOneCycle;
+      AddrLaunchSkips:   read_data[CountW-1:0] = launch_skip_count_q;
       AddrRepairReq:     write_ok = 1'b1;
       AddrRepairStatus: begin
         read_data[3:0] = dom_repair_done;
