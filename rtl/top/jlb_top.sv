@@ -8,7 +8,8 @@ module jlb_top
   import jlb_sched_pkg::*;
 #(
     parameter logic [31:0] RepairBaseReset = '0,
-    parameter logic [ 3:0] RepairAutoReset = '0
+    parameter logic [ 3:0] RepairAutoReset = '0,
+    parameter logic [ 3:0] ScanEnOneCycle  = 4'hF
 ) (
     input  logic                                 clk,
     input  logic                                 tck,
@@ -186,6 +187,7 @@ module jlb_top
   logic            [ NumDomains-1:0]            sched_regs_mem_flags_clear_p;
   logic            [ NumDomains-1:0]            sched_regs_power_return_p;
   group_status_t                                sched_regs_group_status;
+  logic                                         sched_regs_launch_skip_p;
   logic                                         group_host_req_valid;
   logic                                         group_host_req_last;
   logic            [      RingW-1:0]            group_host_req_data;
@@ -197,7 +199,8 @@ module jlb_top
 
   jlb_regs #(
       .RepairBaseReset(RepairBaseReset),
-      .RepairAutoReset(RepairAutoReset)
+      .RepairAutoReset(RepairAutoReset),
+      .ScanEnOneCycle (ScanEnOneCycle)
   ) u_regs (
       .clk                         (clk),
       .rst_n                       (ctrl_rst_n),
@@ -247,12 +250,15 @@ module jlb_top
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p   (sched_regs_power_return_p),
       .sched_regs_group_status     (sched_regs_group_status),
+      .sched_regs_launch_skip_p    (sched_regs_launch_skip_p),
       .dom_repair_done             (dom_repair_done),
       .irq                         (irq),
       .fc_alarm                    (fc_alarm)
   );
 
-  jlb_sched u_sched (
+  jlb_sched #(
+      .ScanEnOneCycle(ScanEnOneCycle)
+  ) u_sched (
       .clk                         (clk),
       .rst_n                       (ctrl_rst_n),
       .por_n                       (por_n),
@@ -325,6 +331,7 @@ module jlb_top
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p   (sched_regs_power_return_p),
       .sched_regs_group_status     (sched_regs_group_status),
+      .sched_regs_launch_skip_p    (sched_regs_launch_skip_p),
       .fc_event_valid              (fc_event_valid),
       .fc_event_domain             (fc_event_domain),
       .fc_event_verdict            (fc_event_verdict)
@@ -402,7 +409,8 @@ module jlb_top
 
   for (genvar domain = 0; domain < NumDomains; domain++) begin : g_domain
     jlb_domain #(
-        .DomainId(NodeW'(domain))
+        .DomainId      (NodeW'(domain)),
+        .ScanEnOneCycle(ScanEnOneCycle[domain])
     ) u_domain (
         .clk             (clk),
         .rst_n           (ctrl_rst_n),
