@@ -3,7 +3,11 @@
 // Assertions for the memory and repair ports of a cluster
 // ============================================================================
 
-module jlb_domain_chk (
+module jlb_domain_chk
+  import jlb_pkg::*;
+#(
+    parameter logic ScanEnOneCycle = 1'b1
+) (
     input logic clk,
     input logic cluster_rst_n,
     input logic dom_iso_req,
@@ -16,7 +20,9 @@ module jlb_domain_chk (
     input logic dom_mem_we,
     input logic dom_mem_re,
     input logic dom_rep_shift,
-    input logic dom_rep_update
+    input logic dom_rep_update,
+    input logic ep_seq_start_p,
+    input session_cfg_t ep_dp_cfg
 );
 
   // ==========================================================================
@@ -58,6 +64,17 @@ module jlb_domain_chk (
   else $error("jlb_domain: repair chain moved with the clock gated or scan enabled");
 
   // ==========================================================================
+  // Launch rule
+  // ==========================================================================
+
+  // A domain whose scan enable needs more than one cycle only shifts in LOC
+  // with a settle of 1 or 2
+  a_seq_start_launch_rule :
+  assert property (@(posedge clk) disable iff (!cluster_rst_n)
+      ep_seq_start_p && !ScanEnOneCycle |-> !ep_dp_cfg.launch_shift && (ep_dp_cfg.settle != '0))
+  else $error("jlb_domain: sequencer started against the launch rule");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -68,7 +85,9 @@ module jlb_domain_chk (
 
 endmodule
 
-bind jlb_domain jlb_domain_chk u_jlb_domain_chk (
+bind jlb_domain jlb_domain_chk #(
+    .ScanEnOneCycle(ScanEnOneCycle)
+) u_jlb_domain_chk (
     .clk              (clk),
     .cluster_rst_n    (cluster_rst_n),
     .dom_iso_req      (dom_iso_req),
@@ -81,5 +100,7 @@ bind jlb_domain jlb_domain_chk u_jlb_domain_chk (
     .dom_mem_we       (dom_mem_we),
     .dom_mem_re       (dom_mem_re),
     .dom_rep_shift    (dom_rep_shift),
-    .dom_rep_update   (dom_rep_update)
+    .dom_rep_update   (dom_rep_update),
+    .ep_seq_start_p   (ep_seq_start_p),
+    .ep_dp_cfg        (ep_dp_cfg)
 );
