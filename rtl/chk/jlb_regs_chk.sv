@@ -29,6 +29,8 @@ module jlb_regs_chk
     input logic [NumDomains-1:0]  regs_sched_repair_req_p,
     input logic                   host_regs_group_link_error_p,
     input logic      [ 7:0]       group_link_error_count_q,
+    input logic                   sched_regs_launch_skip_p,
+    input logic      [15:0]       launch_skip_count_q,
     input logic                   irq,
     input logic                   fc_alarm
 );
@@ -147,6 +149,20 @@ module jlb_regs_chk
   c_group_link_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
     host_regs_group_link_error_p && (group_link_error_count_q == '1));
+
+  // ==========================================================================
+  // Launch rule skips
+  // ==========================================================================
+
+  a_launch_skip_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+    (launch_skip_count_q == ($past(launch_skip_count_q) +
+                             16'($past(sched_regs_launch_skip_p) &&
+                                 ($past(launch_skip_count_q) != '1)))));
+
+  c_launch_skip_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_launch_skip_p && (launch_skip_count_q == '1));
 
 endmodule
 

@@ -7,7 +7,8 @@ module jlb_sched_chk
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
 #(
-    parameter int unsigned PendingW = $clog2(MaxOutstanding * (2 ** BeatsW) + 1)
+    parameter int unsigned           PendingW       = $clog2(MaxOutstanding * (2 ** BeatsW) + 1),
+    parameter logic [NumDomains-1:0] ScanEnOneCycle = '1
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -84,7 +85,9 @@ module jlb_sched_chk
     input logic                                       group_ctx_start_cpl_p,
     input logic                                       group_ctx_error,
     input logic         [NumDomains-1:0]              ctx_group_go_ready,
-    input logic         [NumDomains-1:0]              ctx_group_fetch_error
+    input logic         [NumDomains-1:0]              ctx_group_fetch_error,
+    input verdict_e                                   admit_report_verdict,
+    input logic                                       sched_regs_launch_skip_p
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -443,6 +446,10 @@ module jlb_sched_chk
     logic [NumDomains-1:0] domains;
     logic                  group;
     logic [SumW-1:0]       total;
+    logic                  logic_kind;
+    logic                  launch_shift;
+    logic                  settle_zero;
+    logic                  launch_bad;
   } program_desc_t;
 
   logic                desc_beat;
@@ -491,6 +498,13 @@ module jlb_sched_chk
     desc_new.domains = (desc_word0_q.members != '0) ? desc_word0_q.members :
                                                        (NumDomains'(1) << desc_word0_q.domain);
     desc_new.total = SumW'(desc_word0_q.weight) * SumW'($countones(desc_new.domains));
+    desc_new.logic_kind = (desc_word0_q.kind == DESC_LOGIC);
+    desc_new.launch_shift = desc_word0_q.launch_shift;
+    desc_new.settle_zero = (desc_word0_q.settle == '0);
+    desc_new.launch_bad = desc_new.logic_kind ?
+        ((desc_new.launch_shift || desc_new.settle_zero) &&
+         ((desc_new.domains & ~ScanEnOneCycle) != '0)) :
+        (desc_new.memory && desc_new.launch_shift);
   end
 
   function automatic logic [DomIdxW-1:0] lowest_domain(input logic [NumDomains-1:0] domains);
@@ -548,6 +562,57 @@ module jlb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_skipped |-> ((program_count_q != '0) &&
                       (admit_report_domain == lowest_domain(program_head.domains))));
+
+  // ==========================================================================
+  // Launch rule
+  // ==========================================================================
+
+  logic admit_program;
+  logic admit_one_cycle;
+
+  assign admit_program = (admit_ctx_start_p != '0) && !admit_ctx_repair;
+  assign admit_one_cycle = admit_ctx_desc.word0.launch_shift ||
+                           (admit_ctx_desc.word0.settle == '0);
+
+  a_admit_launch_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit_program && (admit_ctx_desc.word0.kind == DESC_LOGIC) && admit_one_cycle |->
+      ((admit_ctx_start_p & ~ScanEnOneCycle) == '0))
+  else $error("LOGIC descriptor admitted against the launch rule");
+
+  a_admit_memory_launch_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit_program && (admit_ctx_desc.word0.kind == DESC_MEMORY) |->
+      !admit_ctx_desc.word0.launch_shift)
+  else $error("MEMORY descriptor admitted with the launch bit set");
+
+  a_launch_skip_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.launch_bad |-> (admit_report_verdict == VERDICT_ERROR))
+  else $error("descriptor that breaks the launch rule not skipped with ERROR");
+
+  // One pulse per skipped descriptor, in the cycle of its first report
+  a_launch_skip_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_launch_skip_p == (desc_skipped && (program_count_q != '0) &&
+                                 program_head.launch_bad))
+  else $error("launch skip pulse differs from the skipped descriptor");
+
+  c_launch_skip_los :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.logic_kind && !program_head.group && program_head.launch_bad &&
+    program_head.launch_shift);
+  c_launch_skip_settle_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.logic_kind && !program_head.group && program_head.launch_bad &&
+    !program_head.launch_shift && program_head.settle_zero);
+  c_launch_skip_group_member :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.logic_kind && program_head.group && program_head.launch_bad &&
+    ($countones(program_head.domains & ~ScanEnOneCycle) == 1));
+  c_launch_skip_memory :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.memory && program_head.launch_bad);
 
   // Repair requests raised or pending, which hold a MEMORY head of their domain
   // A low power flag counts from the eighth cycle after the reset release
@@ -988,7 +1053,9 @@ endmodule
 
 // The scheduler's registers take rst_n through u_run_rst, so the checker
 // follows that reset rather than the port
-bind jlb_sched jlb_sched_chk u_jlb_sched_chk (
+bind jlb_sched jlb_sched_chk #(
+    .ScanEnOneCycle(ScanEnOneCycle)
+) u_jlb_sched_chk (
     .*,
     .rst_n               (run_rst_n),
     .fetch_pending_beats (u_fetch.pending_beats_q),
