@@ -44,6 +44,8 @@ module tb_regs;
   localparam logic [11:0] RegParityStatus = 12'h0A4;
   localparam logic [11:0] RegAuthStatus = 12'h0A8;
   localparam logic [11:0] RegPowerFails = 12'h0B4;
+  localparam logic [11:0] RegScanEnOneCycle = 12'h0B8;
+  localparam logic [11:0] RegLaunchSkips = 12'h0BC;
   localparam logic [11:0] RegGroupStatus = 12'h0E0;
   localparam logic [11:0] RegGroupLinkErrors = 12'h0E4;
   localparam logic [11:0] RegRepairBase = 12'h0C0;
@@ -75,6 +77,7 @@ module tb_regs;
   // Reset values of the repair registers in the second instance
   localparam logic [31:0] ParamRepairBase = 32'hDEAD_BEEF;
   localparam logic [NumDomains-1:0] ParamRepairAuto = 4'b1010;
+  localparam logic [NumDomains-1:0] ParamScanEnOneCycle = 4'b0110;
 
   // Protected registers in PARITY_TEST.REG order, with their writable bits
   localparam int unsigned NumProtected = 16;
@@ -143,6 +146,7 @@ module tb_regs;
   logic [NumDomains-1:0] sched_regs_power_return_p;
   logic                  host_regs_group_link_error_p;
   group_status_t         sched_regs_group_status;
+  logic                  sched_regs_launch_skip_p;
   logic [NumDomains-1:0] dom_repair_done;
   logic [          31:0] param_prdata;
   logic                  param_pslverr;
@@ -201,6 +205,7 @@ module tb_regs;
       .sched_regs_mem_flags_clear_p(sched_regs_mem_flags_clear_p),
       .sched_regs_power_return_p (sched_regs_power_return_p),
       .sched_regs_group_status   (sched_regs_group_status),
+      .sched_regs_launch_skip_p  (sched_regs_launch_skip_p),
       .dom_repair_done           (dom_repair_done),
       .auth_regs_unlocked        (1'b0),
       .auth_regs_lockout         (1'b0),
@@ -213,7 +218,8 @@ module tb_regs;
   // with no events
   jlb_regs #(
       .RepairBaseReset(ParamRepairBase),
-      .RepairAutoReset(ParamRepairAuto)
+      .RepairAutoReset(ParamRepairAuto),
+      .ScanEnOneCycle (ParamScanEnOneCycle)
   ) u_dut_param (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -260,6 +266,7 @@ module tb_regs;
       .sched_regs_mem_flags_clear_p('0),
       .sched_regs_power_return_p ('0),
       .sched_regs_group_status   ('0),
+      .sched_regs_launch_skip_p  (1'b0),
       .dom_repair_done           ('0),
       .auth_regs_unlocked        (1'b0),
       .auth_regs_lockout         (1'b0),
@@ -620,6 +627,65 @@ module tb_regs;
     expect_reg(RegGroupLinkErrors, 32'h0000_00FF, "GROUP_LINK_ERRORS after a refused write");
   endtask
 
+  // SCAN_EN_ONE_CYCLE gives the parameter of each instance, and LAUNCH_SKIPS
+  // counts skip pulses, saturates, refuses writes and clears at rst_n
+  task automatic test_launch_regs();
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    expect_both(RegScanEnOneCycle, 32'h0000_000F, 32'(ParamScanEnOneCycle),
+                "SCAN_EN_ONE_CYCLE");
+    expect_both(RegLaunchSkips, 32'h0, 32'h0, "LAUNCH_SKIPS after reset");
+
+    for (int n = 0; n < 5; n++) begin
+      @(negedge clk);
+      sched_regs_launch_skip_p = 1'b1;
+      @(negedge clk);
+      sched_regs_launch_skip_p = 1'b0;
+      repeat (n) @(negedge clk);
+    end
+    repeat (2) @(posedge clk);
+    expect_both(RegLaunchSkips, 32'h0000_0005, 32'h0, "LAUNCH_SKIPS count");
+
+    // back-to-back pulses count one each
+    @(negedge clk);
+    sched_regs_launch_skip_p = 1'b1;
+    repeat (3) @(negedge clk);
+    sched_regs_launch_skip_p = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(RegLaunchSkips, 32'h0000_0008, "LAUNCH_SKIPS after three pulses in a row");
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS after launch skips");
+    expect_reg(RegAlarmStatus, 32'h0, "ALARM_STATUS after launch skips");
+
+    transfer(1'b1, RegLaunchSkips, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write to LAUNCH_SKIPS without PSLVERR");
+    transfer(1'b1, RegScanEnOneCycle, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write to SCAN_EN_ONE_CYCLE without PSLVERR");
+    expect_reg(RegLaunchSkips, 32'h0000_0008, "LAUNCH_SKIPS after a refused write");
+    expect_both(RegScanEnOneCycle, 32'h0000_000F, 32'(ParamScanEnOneCycle),
+                "SCAN_EN_ONE_CYCLE after a refused write");
+
+    @(negedge clk);
+    sched_regs_launch_skip_p = 1'b1;
+    repeat (65600) @(negedge clk);
+    sched_regs_launch_skip_p = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(RegLaunchSkips, 32'h0000_FFFF, "LAUNCH_SKIPS saturated");
+    @(negedge clk);
+    sched_regs_launch_skip_p = 1'b1;
+    @(negedge clk);
+    sched_regs_launch_skip_p = 1'b0;
+    expect_reg(RegLaunchSkips, 32'h0000_FFFF, "LAUNCH_SKIPS held at saturation");
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    expect_both(RegLaunchSkips, 32'h0, 32'h0, "LAUNCH_SKIPS after rst_n");
+    expect_both(RegScanEnOneCycle, 32'h0000_000F, 32'(ParamScanEnOneCycle),
+                "SCAN_EN_ONE_CYCLE after rst_n");
+  endtask
+
   // CTRL.CLEAR_REFUSED clears the sticky STATUS bit and gives no start or abort
   task automatic test_clear_refused();
     /*verilator no_inline_task*/
@@ -811,7 +877,7 @@ module tb_regs;
     logic [11:0] write_only[$];
 
     unmapped = '{12'h03C, 12'h074, 12'h078, 12'h07C, 12'h08C, 12'h098, 12'h09C, 12'h0AC,
-                 12'h0B0, 12'h0B8, 12'h0D8, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
+                 12'h0B0, 12'h0D8, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
     foreach (unmapped[n]) begin
       transfer(1'b0, unmapped[n], '0, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("read of unmapped 0x%03h without PSLVERR", unmapped[n]));
@@ -822,7 +888,7 @@ module tb_regs;
     read_only = '{RegId, RegStatus, RegVerdict0, 12'h044, 12'h048, 12'h04C, RegOverrun,
                   RegLinkErrors, RegUndeliverable, RegAxiErrors, RegFailLog0, RegFailLog1,
                   RegFailLog2, RegFailLog3, RegIntStatus, RegAlarmStatus, RegParityStatus,
-                  RegAuthStatus, RegRepairStatus, RegMemFlags};
+                  RegAuthStatus, RegRepairStatus, RegMemFlags, RegLaunchSkips};
     foreach (read_only[n]) begin
       transfer(1'b1, read_only[n], 32'hFFFF_FFFF, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("write of read-only 0x%03h without PSLVERR", read_only[n]));
@@ -834,6 +900,9 @@ module tb_regs;
       end
     end
     if (irq || fc_alarm) fail("irq or fc_alarm after writes to read-only registers");
+    transfer(1'b1, RegScanEnOneCycle, 32'h0, data, slverr_seen);
+    if (!slverr_seen) fail("write of read-only SCAN_EN_ONE_CYCLE without PSLVERR");
+    expect_reg(RegScanEnOneCycle, 32'h0000_000F, "SCAN_EN_ONE_CYCLE after a refused write");
 
     write_only = '{RegCtrl, RegFailPop, RegIntClear, RegAlarmClear, RegParityTest, RegRepairReq};
     foreach (write_only[n]) expect_reg(write_only[n], 32'h0, "write-only register read");
@@ -1180,6 +1249,7 @@ module tb_regs;
     sched_regs_power_return_p = '0;
     host_regs_group_link_error_p = 1'b0;
     sched_regs_group_status = '0;
+    sched_regs_launch_skip_p = 1'b0;
     dom_repair_done = '0;
     for (int d = 0; d < NumDomains; d++) repair_req_pulses[d] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_write";
@@ -1205,6 +1275,7 @@ module tb_regs;
       "repair_regs":   test_repair_regs();
       "repair_events": test_repair_events();
       "group_regs":    test_group_regs();
+      "launch_regs":   test_launch_regs();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
