@@ -1,13 +1,16 @@
 // ============================================================================
 // tb_sched.sv
-// Scheduler testbench for memory sessions and repairs
+// Scheduler testbench for memory sessions, repairs and launch modes
 // ============================================================================
 
 `timescale 1ns / 1ps
 
-module tb_sched;
+module tb_sched
   import jlb_pkg::*;
   import jlb_sched_pkg::*;
+#(
+    parameter logic [NumDomains-1:0] ScanEnOneCycle = '1
+);
 
   // ==========================================================================
   // Settings
@@ -19,6 +22,9 @@ module tb_sched;
   localparam logic [31:0] RepairBase = 32'h0001_0F00;
   localparam logic [31:0] ProgramBase = 32'h0002_0000;
   localparam logic [31:0] SetupBase = 32'h0003_0040;
+  localparam logic [31:0] SeedBase = 32'h0004_0000;
+  localparam logic [31:0] GoldenBase = 32'h0005_0000;
+  localparam logic [31:0] MaskBase = 32'h0006_0000;
 
   `include "tb_sched_harness.svh"
 
@@ -150,6 +156,7 @@ module tb_sched;
   // ==========================================================================
 
   report_t   repairs[$];
+  int        launch_skips;
   report_t   flag_reports[$];
   logic [NumMemories-1:0] flag_values[$];
   int        flag_clears[NumDomains];
@@ -158,6 +165,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       take_reports();
+      if (launch_skip_p) launch_skips++;
       if (repair_p) begin
         report_t report;
         report.domain = int'(repair_domain);
@@ -225,6 +233,50 @@ module tb_sched;
     for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
     mem_words[base + 32'd16] = {32'h0, SetupBase + 32'(64 * n)};
     for (int k = 0; k < 8; k++) mem_words[SetupBase + 32'(64 * n + 8 * k)] = {$urandom, $urandom};
+  endtask
+
+  // LOGIC descriptor n of one pattern, its domain or member mask, launch bit
+  // and settle, with one seed, one golden and a mask of its own
+  task automatic put_logic_desc(input int n, input int d, input logic [3:0] members,
+                                input logic [7:0] weight, input bit launch_shift,
+                                input logic [1:0] settle, input bit last);
+    /*verilator no_inline_task*/
+    desc_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    word0 = '0;
+    word0.domain = DomIdxW'(d);
+    word0.kind = DESC_LOGIC;
+    word0.last = last;
+    word0.weight = weight;
+    word0.pattern_count = 16'd1;
+    word0.chain_len_m1 = 8'd31;
+    word0.settle = settle;
+    word0.launch_shift = launch_shift;
+    word0.reseed_interval = 8'd1;
+    word0.members = members;
+    mem_words[base] = word0;
+    for (int k = 1; k < 8; k++) mem_words[base + 32'(8 * k)] = '0;
+    mem_words[base + 32'd8]  = 64'd1;
+    mem_words[base + 32'd16] = {32'h0, SeedBase + 32'(n * 32'h100)};
+    mem_words[base + 32'd24] = {32'h0, GoldenBase + 32'(n * 32'h100)};
+    mem_words[base + 32'd32] = {32'h0, MaskBase + 32'(n * 32'h100)};
+    mem_words[SeedBase + 32'(n * 32'h100)] = {$urandom, $urandom};
+    mem_words[SeedBase + 32'(n * 32'h100 + 8)] = {$urandom, $urandom};
+    mem_words[GoldenBase + 32'(n * 32'h100)] = {$urandom, $urandom};
+    for (int k = 0; k < 8; k++) mem_words[MaskBase + 32'(n * 32'h100 + 8 * k)] = {$urandom, $urandom};
+  endtask
+
+  // MEMORY descriptor n with the launch bit (byte 5 bit 6) set
+  task automatic put_memory_desc_launch(input int n, input int d, input bit last);
+    /*verilator no_inline_task*/
+    desc_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    put_memory_desc(n, d, 1, 8'd20, 8'h01, 4'h1, last);
+    word0 = desc_word0_t'(mem_words[base]);
+    word0.launch_shift = 1'b1;
+    mem_words[base] = word0;
   endtask
 
   // ==========================================================================
@@ -633,6 +685,141 @@ module tb_sched;
     if (requests[2].size() != 0) fail("requests for the skipped descriptor");
   endtask
 
+  // The configuration write of request index carries the launch bit and the
+  // settle of the descriptor, and a START follows it
+  task automatic expect_logic_config(input int d, input int index, input bit launch_shift,
+                                     input logic [1:0] settle, input string what);
+    /*verilator no_inline_task*/
+    ep_cfg0_t cfg0;
+    ep_ctrl_t ctrl;
+    bit       started;
+    expect_write(d, index, EpCfg0, 3, what);
+    if (requests[d].size() <= index) return;
+    cfg0 = ep_cfg0_t'(requests[d][index].payload[0]);
+    if (cfg0.launch_shift != launch_shift || cfg0.settle != settle || cfg0.chain_len_m1 != 8'd31 ||
+        cfg0.reseed_interval != 8'd1)
+      fail($sformatf("%s: EP_CFG0 0x%08h, expected launch bit %0d and settle %0d", what,
+                     requests[d][index].payload[0], launch_shift, settle));
+    started = 1'b0;
+    for (int r = index + 1; r < requests[d].size(); r++) begin
+      ctrl = ep_ctrl_t'(requests[d][r].payload[0]);
+      if (requests[d][r].cmd.addr == EpCtrl && ctrl.start && ctrl.kind == KIND_LOGIC) begin
+        started = 1'b1;
+        break;
+      end
+      if (requests[d][r].cmd.addr == EpCfg0) break;
+    end
+    if (!started) fail($sformatf("%s: no LOGIC START after the configuration", what));
+  endtask
+
+  function automatic int count_events(input int d, input verdict_e expected);
+    int count;
+    count = 0;
+    foreach (events[n]) if (events[n].domain == d && events[n].verdict == expected) count++;
+    return count;
+  endfunction
+
+  // Every domain has a one-cycle scan enable. LOS and a settle of 0 run on
+  // every domain and carry their launch bit to EP_CFG0, and a MEMORY
+  // descriptor with the launch bit is still skipped with ERROR.
+  task automatic test_launch_mode();
+    /*verilator no_inline_task*/
+    if (ScanEnOneCycle != '1) fail("launch_mode needs every domain with a one-cycle scan enable");
+    put_logic_desc(0, 0, 4'b0000, 8'd20, 1'b1, 2'd0, 1'b0);
+    put_logic_desc(1, 1, 4'b0000, 8'd20, 1'b0, 2'd0, 1'b0);
+    put_logic_desc(2, 2, 4'b0000, 8'd20, 1'b1, 2'd2, 1'b0);
+    put_memory_desc_launch(3, 3, 1'b0);
+    put_logic_desc(4, 3, 4'b0000, 8'd20, 1'b0, 2'd1, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    wait_program();
+    wait_cycles(20);
+
+    expect_logic_config(0, 0, 1'b1, 2'd0, "LOS with a settle of 0");
+    expect_logic_config(1, 0, 1'b0, 2'd0, "LOC with a settle of 0");
+    expect_logic_config(2, 0, 1'b1, 2'd2, "LOS with a settle of 2");
+    expect_logic_config(3, 0, 1'b0, 2'd1, "LOC after the skipped MEMORY descriptor");
+    for (int d = 0; d < NumDomains; d++) begin
+      if (count_events(d, VERDICT_PASS) != 1)
+        fail($sformatf("domain %0d: %0d PASS reports", d, count_events(d, VERDICT_PASS)));
+    end
+    if (count_events(3, VERDICT_ERROR) != 1) fail("MEMORY descriptor with the launch bit not skipped");
+    if (events.size() != 5) fail($sformatf("%0d events", events.size()));
+    if (launch_skips != 1) fail($sformatf("%0d launch skip pulses, expected 1", launch_skips));
+    for (int r = 0; r < requests[3].size(); r++) begin
+      if (requests[3][r].cmd.addr == EpCfg2 || requests[3][r].cmd.addr == EpMemSetupBase)
+        fail("MEMORY descriptor with the launch bit sent to the ring");
+    end
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // Domains 0 and 2 have no one-cycle scan enable. Each descriptor that breaks
+  // the launch rule is skipped with ERROR at the head, while the session
+  // before it still runs, and the next descriptor runs.
+  task automatic test_launch_skips();
+    /*verilator no_inline_task*/
+    verdict_e errors_seen[$];
+    int       error_domains[$];
+    int       expected_domains[$];
+    int       group_report;
+    int       domain2_pass;
+    if (ScanEnOneCycle != 4'b1010) fail("launch_skips needs domains 1 and 3 alone one-cycle");
+    cfg.budget = 10'd100;
+    put_logic_desc(0, 0, 4'b0000, 8'd20, 1'b1, 2'd2, 1'b0);   // LOS on 0
+    put_logic_desc(1, 0, 4'b0000, 8'd20, 1'b0, 2'd1, 1'b0);   // runs
+    put_logic_desc(2, 2, 4'b0000, 8'd20, 1'b0, 2'd0, 1'b0);   // settle 0 on 2
+    put_logic_desc(3, 2, 4'b0000, 8'd20, 1'b0, 2'd2, 1'b0);   // runs
+    put_logic_desc(4, 0, 4'b1110, 8'd20, 1'b0, 2'd0, 1'b0);   // group, member 2 without
+    put_logic_desc(5, 1, 4'b0000, 8'd20, 1'b1, 2'd0, 1'b0);   // LOS on 1 runs
+    put_memory_desc_launch(6, 3, 1'b0);                       // MEMORY with the bit
+    put_logic_desc(7, 0, 4'b0000, 8'd200, 1'b1, 2'd1, 1'b0);  // LOS and too heavy, once
+    put_logic_desc(8, 1, 4'b0000, 8'd200, 1'b0, 2'd1, 1'b0);  // too heavy alone, no count
+    put_logic_desc(9, 3, 4'b0000, 8'd20, 1'b1, 2'd0, 1'b0);   // LOS on 3 runs
+    put_memory_desc(10, 3, 1, 8'd20, 8'h01, 4'h1, 1'b1);      // MEMORY runs
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    wait_program();
+    wait_cycles(20);
+
+    // skips in program order, the group once per member
+    expected_domains = '{0, 2, 1, 2, 3, 3, 0, 1};
+    group_report = -1;
+    domain2_pass = -1;
+    foreach (events[n]) begin
+      if (events[n].verdict == VERDICT_ERROR) begin
+        error_domains.push_back(events[n].domain);
+        if (error_domains.size() == 3) group_report = n;
+      end else if (events[n].verdict == VERDICT_PASS && events[n].domain == 2 && domain2_pass < 0) begin
+        domain2_pass = n;
+      end else if (events[n].verdict != VERDICT_PASS) begin
+        fail($sformatf("event %0d domain %0d verdict %0d", n, events[n].domain, events[n].verdict));
+      end
+    end
+    if (error_domains != expected_domains) begin
+      fail($sformatf("ERROR reports on domains %p, expected %p", error_domains, expected_domains));
+    end
+    if (group_report < 0 || domain2_pass < 0 || group_report > domain2_pass)
+      fail("group skip waited for the session of domain 2");
+    expect_logic_config(0, 0, 1'b0, 2'd1, "LOC on domain 0 after the LOS skip");
+    expect_logic_config(2, 0, 1'b0, 2'd2, "LOC on domain 2 after the settle 0 skip");
+    expect_logic_config(1, 0, 1'b1, 2'd0, "LOS on domain 1 with a one-cycle scan enable");
+    expect_logic_config(3, 0, 1'b1, 2'd0, "LOS on domain 3 with a one-cycle scan enable");
+    for (int d = 0; d < NumDomains; d++) begin
+      int configs;
+      configs = 0;
+      for (int r = 0; r < requests[d].size(); r++) begin
+        if (requests[d][r].cmd.addr == EpCfg0) configs++;
+      end
+      if (configs != 1)
+        fail($sformatf("domain %0d: %0d configuration writes, expected 1", d, configs));
+    end
+    if (count_events(0, VERDICT_PASS) != 1 || count_events(1, VERDICT_PASS) != 1 ||
+        count_events(2, VERDICT_PASS) != 1 || count_events(3, VERDICT_PASS) != 2)
+      fail("sessions that follow the skips did not all run");
+    if (launch_skips != 5) fail($sformatf("%0d launch skip pulses, expected 5", launch_skips));
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -651,6 +838,7 @@ module tb_sched;
     dom_pwr_on = '1;
     dom_repair_done = '0;
     fuse_shadow_valid = 1'b0;
+    launch_skips = 0;
     for (int d = 0; d < NumDomains; d++) begin
       ended_verdict[d] = VERDICT_PASS;
       ended_flags[d] = '0;
@@ -711,6 +899,8 @@ module tb_sched;
       "program_beside_repair": test_program_beside_repair();
       "power_settle":        test_power_settle();
       "budget_drop_idle":    test_budget_drop_idle();
+      "launch_mode":         test_launch_mode();
+      "launch_skips":        test_launch_skips();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -17,6 +17,7 @@ module tb_sched_group;
   localparam int unsigned StatusLatency = 3;
   localparam int unsigned AbortCycles = 5;
   localparam int unsigned ReadGap = 0;
+  localparam logic [NumDomains-1:0] ScanEnOneCycle = '1;
   localparam logic [31:0] ProgramBase = 32'h0002_0000;
   localparam logic [31:0] SeedBase = 32'h0004_0000;
   localparam logic [31:0] GoldenBase = 32'h0006_0000;

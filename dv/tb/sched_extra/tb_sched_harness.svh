@@ -4,7 +4,8 @@
 // ============================================================================
 
 // The including bench sets ReadGap, the idle cycles of the memory after each
-// burst, and drives the inputs that this file leaves as plain signals.
+// burst, and ScanEnOneCycle, the domains whose scan enable settles in one
+// cycle, and drives the inputs that this file leaves as plain signals.
 
 // ==========================================================================
 // Clock, reset and DUT
@@ -63,6 +64,7 @@ logic                                        verdict_p;
 logic            [   DomIdxW-1:0]            verdict_domain;
 verdict_e                                    verdict;
 group_status_t                               group_status;
+logic                                        launch_skip_p;
 logic                                        fail_valid_p;
 fail_log_entry_t                             fail_entry;
 logic            [NumDomains-1:0]            repair_req_p;
@@ -82,7 +84,9 @@ logic            [           2:0]            fc_event_verdict;
 initial clk = 1'b0;
 always #1.111ns clk = !clk;
 
-jlb_sched u_dut (
+jlb_sched #(
+    .ScanEnOneCycle(ScanEnOneCycle)
+) u_dut (
     .clk                         (clk),
     .rst_n                       (rst_n),
     .por_n                       (rst_n),
@@ -155,6 +159,7 @@ jlb_sched u_dut (
     .sched_regs_mem_flags_clear_p(mem_flags_clear_p),
     .sched_regs_power_return_p   (power_return_p),
     .sched_regs_group_status     (group_status),
+    .sched_regs_launch_skip_p    (launch_skip_p),
     .fc_event_valid              (fc_event_valid),
     .fc_event_domain             (fc_event_domain),
     .fc_event_verdict            (fc_event_verdict)
