@@ -36,6 +36,8 @@ module jlb_sched_admit_formal
   localparam int unsigned TagFieldW = 3;
   localparam int unsigned WaitW = 4;
   localparam int unsigned AdmitBound = 5;
+  // Domains 0 and 3 have no one-cycle scan enable
+  localparam logic [NumDomains-1:0] ScanEnOneCycle = 4'b0110;
 
   // ==========================================================================
   // Reset in the first cycle only
@@ -80,6 +82,7 @@ module jlb_sched_admit_formal
   logic                                      admit_report_valid;
   logic        [   DomIdxW-1:0]              admit_report_domain;
   verdict_e                                  admit_report_verdict;
+  logic                                      admit_launch_skip_p;
   logic        [           2:0]              beat_count_q;
   logic                                      beat_last;
 
@@ -94,7 +97,9 @@ module jlb_sched_admit_formal
     fetch_beat.data      = beat_data;
   end
 
-  jlb_sched_admit u_admit (
+  jlb_sched_admit #(
+      .ScanEnOneCycle(ScanEnOneCycle)
+  ) u_admit (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .prog_admit_start_p    (prog_start_p),
@@ -133,7 +138,8 @@ module jlb_sched_admit_formal
       .admit_report_valid    (admit_report_valid),
       .admit_report_domain   (admit_report_domain),
       .admit_report_verdict  (admit_report_verdict),
-      .report_admit_ready    (report_ready)
+      .report_admit_ready    (report_ready),
+      .admit_regs_launch_skip_p(admit_launch_skip_p)
   );
 
   // ==========================================================================
@@ -199,6 +205,7 @@ module jlb_sched_admit_formal
     logic                  group;
     logic                  lone;
     logic [SumW-1:0]       total;
+    logic                  launch_bad;
   } shadow_t;
 
   desc_word0_t                 beat_word0;
@@ -259,7 +266,20 @@ module jlb_sched_admit_formal
     shadow_new.domains = (shadow_word0_q.members != '0) ? shadow_word0_q.members :
                                                           (NumDomains'(1) << shadow_word0_q.domain);
     shadow_new.total = SumW'(shadow_word0_q.weight) * SumW'($countones(shadow_new.domains));
+    shadow_new.launch_bad = launch_bad(shadow_word0_q, shadow_new.domains);
   end
+
+  // LOS or a settle of 0 on a domain without a one-cycle scan enable, or a
+  // MEMORY descriptor with the launch bit
+  function automatic logic launch_bad(input desc_word0_t word0,
+                                      input logic [NumDomains-1:0] domains);
+    unique case (word0.kind)
+      DESC_LOGIC:
+      return (word0.launch_shift || (word0.settle == '0)) && ((domains & ~ScanEnOneCycle) != '0);
+      DESC_MEMORY: return word0.launch_shift;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   function automatic logic [DomIdxW-1:0] lowest_domain(input logic [NumDomains-1:0] domains);
     for (int d = NumDomains - 1; d >= 0; d--) if (domains[d]) lowest_domain = DomIdxW'(d);
@@ -416,6 +436,7 @@ module jlb_sched_admit_formal
       (head.memory && ((head.domains & repair_auto & ~repair_loaded & ~repair_wait) != '0)) :
       (head.memory && repair_auto[head.domain] && !repair_loaded[head.domain]);
   assign head_ready   = head_present && !head.error && !head.invalid && !head.lone &&
+                        !head.launch_bad &&
                         ((head.domains & ~pwr_on) == '0) &&
                         !head_repair_wait && !head_unrepaired &&
                         ((head.domains & ~(ctx_idle_q & ep_idle & host_idle)) == '0) &&
@@ -432,7 +453,7 @@ module jlb_sched_admit_formal
     end else begin
       head_ready_q      <= head_ready;
       head_fits_q       <= head_fits;
-      head_refused_q    <= head.invalid || head_heavy || head.lone;
+      head_refused_q    <= head.invalid || head_heavy || head.lone || head.launch_bad;
       head_unpowered_q  <= ((head.domains & ~pwr_on) != '0);
       head_unrepaired_q <= head.group ? head_unrepaired : (!head_repair_wait && head_unrepaired);
       group_busy_prev_q <= group_busy_q;
@@ -494,6 +515,12 @@ module jlb_sched_admit_formal
       a_skip_not_run :
       assert (!(skipped && (admit_report_verdict == VERDICT_NOT_RUN)) ||
               (!head_refused_q && head_unpowered_q));
+      // the launch rule is never broken by an admission, and each skip it
+      // makes is counted once
+      a_admit_launch_rule : assert (!admitted || !head.launch_bad);
+      a_launch_skip_pulse :
+      assert (admit_launch_skip_p == (skipped && (shadow_count_q != '0) && head.launch_bad));
+
       a_skip_verdict :
       assert (!skipped || (admit_report_verdict == VERDICT_ERROR) ||
               (admit_report_verdict == VERDICT_NOT_RUN));
@@ -566,7 +593,9 @@ module jlb_sched_admit_formal
                 (u_admit.assembly_q.word0.last == shadow_word0_q.last) &&
                 (u_admit.assembly_q.word0.pattern_count == shadow_word0_q.pattern_count) &&
                 (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval) &&
-                (u_admit.assembly_q.word0.kind == shadow_word0_q.kind));
+                (u_admit.assembly_q.word0.kind == shadow_word0_q.kind) &&
+                (u_admit.assembly_q.word0.launch_shift == shadow_word0_q.launch_shift) &&
+                (u_admit.assembly_q.word0.settle == shadow_word0_q.settle));
         h_error : assert (u_admit.assembly_error_q == shadow_error_q);
       end
       if ((prog_state_q == PROG_RUN) && (beat_count_q > 3'd1)) begin
@@ -585,12 +614,14 @@ module jlb_sched_admit_formal
     logic [WeightW+1:0]      rtl_total;
     logic                    rtl_group;
     logic                    rtl_lone;
+    logic                    rtl_launch;
 
     assign rtl_entry = u_admit.queue_mem_q[p];
     assign rtl_error = u_admit.queue_error_q[p];
     assign rtl_total = u_admit.queue_total_q[p];
     assign rtl_group = u_admit.queue_group_q[p];
     assign rtl_lone  = u_admit.queue_lone_q[p];
+    assign rtl_launch = u_admit.queue_launch_q[p];
 
     always_comb begin
       if (rst_n && slot_used[p]) begin
@@ -606,7 +637,11 @@ module jlb_sched_admit_formal
                  (rtl_entry.word0.members == '0 &&
                   shadow_mem_q[p].domains == (NumDomains'(1) << rtl_entry.word0.domain))) &&
                 (SumW'(rtl_total) == shadow_mem_q[p].total) &&
-                (rtl_group == shadow_mem_q[p].group) && (rtl_lone == shadow_mem_q[p].lone));
+                (rtl_group == shadow_mem_q[p].group) && (rtl_lone == shadow_mem_q[p].lone) &&
+                (rtl_launch == shadow_mem_q[p].launch_bad));
+        h_shadow_launch :
+        assert (shadow_mem_q[p].launch_bad ==
+                launch_bad(rtl_entry.word0, shadow_mem_q[p].domains));
         h_shadow_group :
         assert (shadow_mem_q[p].group == ($countones(shadow_mem_q[p].domains) >= 2));
         h_shadow_lone :
