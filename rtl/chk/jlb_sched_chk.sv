@@ -24,6 +24,7 @@ module jlb_sched_chk
     input logic                                       axi_rready,
     input logic                                       axi_rlast,
     input logic         [PendingW-1:0]                fetch_pending_beats,
+    input logic         [NumRequesters-1:0]           req_fetch_valid,
     input logic         [NumDomains-1:0]              chan_host_req_valid,
     input logic         [NumDomains-1:0]              chan_host_req_last,
     input logic         [NumDomains-1:0][  RingW-1:0] chan_host_req_data,
@@ -158,6 +159,15 @@ module jlb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(admit_ctx_start_p) ||
     (admit_ctx_group && !admit_ctx_repair &&
      (admit_ctx_start_p == admit_ctx_desc.word0.members)));
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  // Checked in reset too, because a request flop that leaves reset high is
+  // cleared a cycle later and no port would show it
+  a_fetch_req_reset :
+  assert property (@(posedge clk) !rst_n |-> (req_fetch_valid == '0));
 
   // ==========================================================================
   // AXI read address channel
