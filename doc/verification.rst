@@ -39,24 +39,25 @@ measured it.
      - The whole design read by synthesis, refusing latches, combinational loops, undriven and
        multiply driven nets.
    * - ``make formal``
-     - SymbiYosys proofs of the FIFO, ring node, ring delivery, endpoint buffers, isolation
-       handshakes, power-budget admission, compactor, MISR, handshake crossing, unlock engine and
-       request lengths, and of the March engine, repair chain controller and fail count
-       (`Formal Proofs`_).
+     - SymbiYosys proofs of the FIFO, ring node, ring delivery, group delivery, endpoint
+       buffers, isolation handshakes, power-budget admission, compactor, MISR, handshake
+       crossing, unlock engine and request lengths, and of the March engine, repair chain
+       controller and fail count (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers and testbenches (`RTL Coverage`_).
    * - ``make mutants``
      - The drawn RTL mutants of ``dv/mutants.tsv``, 49 rows (`Mutation Tests`_).
    * - ``make model``
-     - Murphi check of the ring replay protocol, outside CI (`Protocol Model Check`_).
+     - Murphi checks of the ring replay protocol and of the group stream, outside CI
+       (`Protocol Model Check`_).
    * - ``make resets``
      - Synthesis of ``jlb_top`` and the query of its reset structure, outside CI. The synthesis
        document (Reset Structure) describes it and its results.
    * - ``make pnr``
      - Synthesis, layout of the whole ``jlb_top`` at the slow and fast corners, the sign-off
        report check, the equivalence proof of the routed netlist and the gate-level runs, outside
-       CI. The synthesis document (Layout and Sign-off) describes it and its results.
+       CI. The synthesis document (Layout Results) describes it and its results.
 
 Test Runner
 -----------
@@ -76,7 +77,50 @@ the digest unchanged reuses the cases instead of generating them again. A lock k
 from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
-not counted. That list is empty on this revision.
+not counted. The list is empty.
+
+Release Runs
+------------
+
+The results of the targets come from the final runs of the release. ``make lint``,
+``make test``, ``make elab``, ``make mutants``, ``make formal`` and ``make coverage`` ran through
+``bash .ci/run`` on a clean clone with an empty ``HOME``, on eight cores, side by side, and
+``make model`` ran on the release's models. The result of each target is listed below. The
+chapters that follow give the figures of each area, each with the test or target that measures
+it.
+
+.. list-table:: Results of the release runs
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - Result
+     - Run time
+   * - ``make lint``
+     - 20 of 20 lint runs pass
+     - 232 s
+   * - ``make test``
+     - 424 of 424 tests pass, none listed as known failing
+     - 950 s
+   * - ``make elab``
+     - No latch, combinational loop, undriven or multiply driven net
+     - 5 s
+   * - ``make formal``
+     - 28 of 28 proofs pass (`Proof Results`_)
+     - 462 s
+   * - ``make mutants``
+     - 49 of 49 rows pass: 45 killed, 3 proved equivalent, 1 waived (`Mutant Results`_)
+     - 517 s, after the tests
+   * - ``make coverage``
+     - Every unit at least 93.2% of lines and branches, 234 of 234 cover points hit, over 398
+       of 398 runs (`Coverage Results`_)
+     - 1,492 s
+   * - ``bash .ci/run``
+     - Every target above passes
+     - 1,492 s
+   * - ``make model``
+     - 14 of 14 model checks without error (`Models`_)
+     - 19 min 33 s, on two threads
 
 Reference Model
 ===============
@@ -496,6 +540,16 @@ the interface specification. The tests are listed below.
      - GROUP_STATUS shows every field of the scheduler's group state, and GROUP_LINK_ERRORS
        counts group link errors, saturates at 255, sets LINK_ERROR and leaves LINK_ERRORS
        unchanged. Both answer a write with PSLVERR.
+   * - ``regs_repair_regs``
+     - Reset values of REPAIR_BASE, REPAIR_AUTO_EN and REPAIR_WEIGHT in two instances with
+       different parameters, written fields at the scheduler outputs, one REPAIR_REQ pulse per
+       written 1 with a zero read, REPAIR_STATUS with done, pending and the last verdict of
+       every domain (PSLVERR on a write), and MEM_FLAGS set by the ENDED word and cleared at
+       the next admission.
+   * - ``regs_repair_events``
+     - A passing or aborted repair raises nothing. FAIL and ERROR set REPAIR_FAIL and the REPAIR
+       alarm, ``irq`` follows the enable, a clear in the cycle of the event keeps the bit, and a
+       power return of any domain sets POWER_RETURN.
 
 Group Sessions
 --------------
@@ -623,10 +677,9 @@ The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 group weight in ``a_admit_within_budget`` and ``a_admit_budget_in_force``. Its cover points
 ``c_group_*`` name every group request type, groups of two, three and four, a mask change, a
 request to one remaining member, a member leaving, each group error, GO with and without a
-member that left, and each group skip. Every one of them except ``c_group_one_member`` was hit by
-the group session tests in a Verilator build with ``--coverage-user``, because the simulator
-reports no cover results. ``c_group_one_member`` was added with ``sched_group_leave2`` and
-``sched_group_leave_broken``, which send such requests, and has not been checked in that build.
+member that left, and each group skip. Every one of them is hit in ``make coverage``
+(`Cover Points`_). ``sched_group_leave2`` and ``sched_group_leave_broken`` send the requests to
+one remaining member that ``c_group_one_member`` needs.
 
 Fail Log
 --------
@@ -1002,33 +1055,34 @@ the responses of the nodes upstream.
      - Node 2 to node 3
      - Node 3 to host
    * - WRITE 3 words
-     - 1.000
-     - 0.905
-     - 0.810
-     - 0.715
-     - 0.621
+     - 0.952
+     - 0.861
+     - 0.772
+     - 0.682
+     - 0.593
    * - WRITE 16 words
-     - 1.000
-     - 0.794
-     - 0.590
-     - 0.387
-     - 0.182
+     - 0.948
+     - 0.751
+     - 0.559
+     - 0.367
+     - 0.173
    * - WRITE 1 word
-     - 1.000
-     - 1.000
-     - 1.000
-     - 1.000
-     - 1.000
+     - 0.948
+     - 0.952
+     - 0.955
+     - 0.958
+     - 0.962
    * - READ 4 words
      - 0.308
      - 0.469
-     - 0.628
-     - 0.789
+     - 0.629
+     - 0.790
      - 0.945
 
-The host sends WRITEs back to back at one word per cycle, and every node passes and inserts
-packets without a gap. With 3-word WRITEs the host link runs at 1.0 words per cycle, against the
-20/38 (0.53) that four domains reseeding every pattern need.
+The smallest gap between words on the host link is 0 cycles with WRITEs of 3 words and of 1
+word, 1 cycle with WRITEs of 16 words and 4 cycles with READs. With 3-word WRITEs the host link
+carries 0.952 words per cycle, against the 20/38 (0.53) that four domains reseeding every pattern
+need.
 
 Group Delivery Tests
 --------------------
@@ -1235,71 +1289,35 @@ cycles unless stated otherwise.
        beyond the first of its own turn, no group packet comes back to the host, and every
        write is applied once.
 
-``ring_host_group_reject_1`` expected a mask of one member to fail with ``link_error`` until the
-specification made such a mask a valid group packet (Host Group Rules in the interface
-specification). Its expectation was
-changed for that reason, not to follow the design.
+``ring_host_group_reject_1`` takes a mask of one member as a valid group packet, as the
+specification gives it (Host Group Rules in the interface specification).
 
-With that change the ring list, ``dv/tb/sched_extra/tests.txt``, the 25 ``top_group_*`` tests,
-lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_sched``, and the proofs ``req_len_*``,
-``snet_ring_*`` and ``sched_admit`` were run. Everything passed. Synthesis, coverage, the mutants and the rest of ``make test`` were not run.
-
-``ring_host_group_unsent_1`` was added with the 27 other ``ring_host_group_*`` tests, and all 28
-passed. It was also built and run in the coverage build of Verilator, where it passed. To show
-that its order check can fail, copies of the testbench were run with deliberate errors in the
-expected order (a READ and the unsent write before it swapped, and a READ moved ahead of the
-last failed write) and in the expected GSYNC ``seq``, and each copy failed. The rest of ``make
-test``, lint, coverage, the mutants and the proofs were not run for this change.
+To show that the order check of ``ring_host_group_unsent_1`` can fail, copies of the testbench
+were run with deliberate errors in the expected order (a READ and the unsent write before it
+swapped, and a READ moved ahead of the last failed write) and in the expected GSYNC ``seq``, and
+each copy failed. The copies are not committed.
 
 
 Requests before the First SYNC and the Quiet Time
 -------------------------------------------------
 
-The endpoint now drops WRITE and READ until its first SYNC after reset, and GWRITE until its
-first GSYNC, and the host holds the first SYNC and GSYNC after a power loss or a group failure
-for the response timeout (interface specification, Endpoint Link Rules, Endpoint Group Rules,
-Host Rules and Host Group Rules). The behavioral endpoint of ``tb_group_node`` and the reference
-of ``jlb_snet_ring_chk`` follow the new rule, because the specification changed their
-expectation. No stand-in host or direct driver had to change. The stand-in host of
-``tb_ring_group``, the hand-built packets of ``ring_group_rules_1`` and ``ring_group_reset_*``,
-the harness of ``ring_group_proof_sim_*`` and the group proof all send SYNC or GSYNC first, and
-the cluster and top-level testbenches reach the endpoints through the host.
+The endpoint drops WRITE and READ until its first SYNC after reset, and GWRITE until its first
+GSYNC, and the host holds the first SYNC and GSYNC after a power loss or a group failure for the
+response timeout (interface specification, Endpoint Link Rules, Endpoint Group Rules, Host Rules
+and Host Group Rules). The behavioral endpoint of ``tb_group_node`` and the reference of
+``jlb_snet_ring_chk`` follow this rule. The stand-in host of ``tb_ring_group``, the hand-built
+packets of ``ring_group_rules_1`` and ``ring_group_reset_*``, the harness of
+``ring_group_proof_sim_*`` and the group proof all send SYNC or GSYNC first, and the cluster and
+top-level testbenches reach the endpoints through the host.
 
 ``jlb_ep_link_chk`` asserts that no WRITE, READ or GWRITE is taken and no register write is
 made before the first SYNC or GSYNC of its stream, and covers each of them arriving before it.
 ``jlb_snet_host_chk`` asserts that no SYNC or GSYNC header reaches ``host_ring_flit`` within
-``response_timeout`` cycles of its event, and covers a SYNC held back by
-the quiet time and one sent within 8 cycles of its end. Each of the three new tests fails when
-its fix is taken out of the RTL.
-
-The runs of this change are listed below.
-
-.. list-table:: Runs of the first-SYNC and quiet-time change
-   :header-rows: 1
-   :widths: 46 54
-
-   * - Run
-     - Result
-   * - ``dv/tb/ring/tests.txt`` (87 tests)
-     - All passed
-   * - ``dv/tb/cluster/tests.txt`` (47 tests)
-     - All passed
-   * - The 25 ``top_group_*`` tests, ``top_keyoff_one``, ``top_crc_inject``, ``top_pwr_glitch``,
-       ``top_reset_*`` and ``top_rst_mid`` (34 tests)
-     - All passed
-   * - The ring and cluster rows of ``dv/tests_random_init.txt`` (6 tests)
-     - All passed
-   * - Lint of ``jlb_top``, ``jlb_snet_host`` and ``jlb_ep``
-     - Passed
-   * - Proofs ``snet_ring_clean``, ``snet_ring_near``, ``snet_ring_far``, ``snet_ring_group``,
-       ``snet_ring_group_clean``, ``snet_node``, ``ep_buf_push_full`` and ``req_len_*``
-     - All passed
-   * - Synthesis of ``jlb_snet_host`` and ``jlb_ep``
-     - +26.6 ps and +121.2 ps ideal slack (Synthesis Results in the synthesis document)
-
-The rest of ``make test``, coverage, the mutants, the proofs outside the ring and endpoint,
-synthesis of the other tops and ``make pnr`` were not run for this change. No ``top_power*``
-test exists in the top-level list.
+``response_timeout`` cycles of its event, and covers a SYNC held back by the quiet time and one
+sent within 8 cycles of its end (``c_rx_write_unsynced``, ``c_rx_read_unsynced``,
+``c_rx_gwrite_unsynced``, ``c_rx_gwrite_unsynced_seq0``, ``c_sync_held_by_quiet`` and
+``c_sync_at_quiet_end``). ``ring_group_unsynced_1``, ``ring_group_g1_1`` and
+``ring_host_group_g2_1`` each fail when the rule they test is taken out of a copy of the RTL.
 
 Old Group Packet on the Ring
 ----------------------------
@@ -1347,7 +1365,7 @@ member 0 follows once every request has completed. The checks are listed below.
      - No undeliverable, group link error, power failure or destination link error pulse, and
        ``host_sched_group_idle`` high at the end.
 
-The tests are listed below. Each run took under two seconds in the simulator.
+The tests are listed below.
 
 .. list-table:: Old group packet tests
    :header-rows: 1
@@ -1377,14 +1395,6 @@ behind it were dropped by the endpoint, which had no GSYNC since its reset, and 
 ``link_error`` after the attempt limit. Released 601 cycles after the fall, after the two writes
 were applied, the old GSYNC set member 0 back to expecting 15, and the last write failed the same
 way.
-
-With these tests and the start skew check of `Group Checks`_, the ring list (91 tests) and the 26
-``top_group_*`` tests were run, two at a time. Every test passed except
-``top_group_error_status_lost``, which failed a skew bound of three cycles without the node
-waits. With the waits of GO at the nodes between the members added to the bound, as the
-specification now gives it, the test passes. ``tb_ring_g2``
-was also built and run in Verilator. The rest of ``make test``, lint, coverage, the mutants and
-the proofs were not run for this change.
 
 Domain Cluster Testbench
 ========================
@@ -1561,6 +1571,39 @@ Every test runs several sessions back to back on the same domain. The tests are 
      - Mixed configurations
      - Random ``P``, ``L``, ``D``, ``S``, ``W``, ``R``, modes and masks
      - Model goldens, scan monitor
+   * - ``cluster_mem_pass``
+     - MEMORY sessions with March C- on four memories of different geometries and read
+       latencies pass
+     - Two sessions with different memory and background enables
+     - Memory model
+   * - ``cluster_mem_stuck``
+     - A stuck bit fails the session with the model's fail records, a session with every
+       background overflows the fail log, and a session passes once the fault is removed
+     - Stuck-at 1 at one address of memory 1, with two and with four backgrounds
+     - Memory model, fail log
+   * - ``cluster_mem_abort``
+     - An abort ends a MEMORY session with ABORT, test enable falls within the abort latency,
+       and the next session passes
+     - Abort 500 test cycles into a session on a 4,096-word memory
+     - Verdicts, memory bus
+   * - ``cluster_mem_refusals``
+     - A START of an unknown kind, with an empty memory or background enable, or with an
+       invalid March element inside the element count is refused, an invalid element past the
+       count is ignored, and the LOGIC limits do not apply to MEMORY and REPAIR
+     - Directed STARTs, then a passing memory session and repair
+     - Completion codes
+   * - ``cluster_repair_pass``, ``cluster_repair_broken``
+     - A repair image loads chains of 37 and 512 stages with one update each and sets
+       ``dom_repair_done``. A cut chain, and a chain one stage longer than the image, get no
+       update and leave ``dom_repair_done`` low.
+     - Random images
+     - Repair chain model, update count
+   * - ``cluster_mem_reset``
+     - A controller reset in mid-memory session holds the memory outputs to the first edge and
+       clears them from the second, and keeps ``dom_repair_done``
+     - Repair of a 32-stage chain, then ``rst_n`` 300 test cycles into a session on a
+       2,048-word memory
+     - Memory and repair outputs
    * - ``cluster_group_single``, ``_reseed``, ``_windows``, ``_timing_l32``, ``_late_seed``,
        ``_fault_fail``, ``_fault_drain``, ``_random0``, ``_random1``, ``_all_members``
      - The cases of the same names as group sessions, with WAIT_GO and GO. A member flag set by
@@ -1779,9 +1822,9 @@ leave a shift cycle unchanged, so kyupy's verdict covers the whole session.
 The expectation file also gives the program result. Sessions that the specification ends early take
 their verdict from it (ABORT for a program abort, ERROR for a link error or a power loss), and a
 descriptor that is never admitted gives no report. A descriptor with a zero pattern count has no
-seed or golden table, and the generator sets its verdict without running the model. The cases of the
-later tests are drawn from their own random generator, so the earlier cases do not change when one
-is added. The trigger cases are written by ``dv/model/top_gen_triggers.py``, called from
+seed or golden table, and the generator sets its verdict without running the model. Groups of
+cases are drawn from random generators of their own, so adding a case does not change the
+others. The trigger cases are written by ``dv/model/top_gen_triggers.py``, called from
 ``top_gen.py``, with their own random generator.
 
 The diagnosis case draws its faults from the sample of ``top_faults300``. Every sampled fault is
@@ -2167,7 +2210,7 @@ with its result checked. These and the clean-up tests are listed below.
      - A new address presented at edge 1 or 2 after the assertion, none after edge 2, every
        beat of it and of the older bursts taken before the first read after the release, no
        PASS for the cut sessions and four PASS verdicts of the next program. The case fails
-       on the scheduler of release 1.0, which drops the selected read.
+       on a scheduler that drops the selected read.
    * - ``top_relock_trst``, ``top_relock_wrong``
      - A relock while no program runs aborts a tester session.
      - Unlock, ring writes of ``EP_CFG0`` to ``EP_CFG2`` and START with tag 0x5A to node 0
@@ -2214,8 +2257,8 @@ Top-Level Results
 -----------------
 
 The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
-times of the simulator on an eight-core machine shared with other jobs, and do not include the
-generation step.
+times of the simulator in one run of the tests named, two at a time on an eight-core machine
+shared with other jobs, and do not include the generation step. They are given as a guide only.
 
 .. list-table:: Top-level results (make test)
    :header-rows: 1
@@ -2234,7 +2277,7 @@ generation step.
      - 300 of 300
      - ``top_faults300``
    * - Length and run time of the 300-fault test
-     - 31,562 cycles, 109 s
+     - 30,946 cycles, 106 s
      - ``top_faults300``
    * - Longest wait of one pattern with fail drains on every domain (limit 1,000 cycles)
      - 0 cycles, 48 of 48 verdicts agree
@@ -2261,13 +2304,13 @@ generation step.
      - 9, with two domains at once
      - ``top_budget_four``
    * - Read beats taken in the 1,000 cycles after ``rst_n`` with bursts outstanding
-     - 53
+     - 132
      - ``top_rst_stale``
    * - ENDED STATUS packets dropped and status polls after them
      - 2 dropped, 1 poll
      - ``top_status_flip``
    * - Run time of the JTAG unlock test (55 scans)
-     - About 43 s
+     - 16 s
      - ``top_auth_unlock``
    * - Trigger to release of the tested domain, L = 32, D = 1, S = 1, P = 64, memory latency
        8
@@ -2283,20 +2326,18 @@ generation step.
        phase ends 2 cycles before it. Later ones lose to the timer.
      - ``top_trig_collide``
    * - Run times of the trigger tests
-     - ``top_keyon_base`` 2 to 3 s, ``top_keyon_abort`` 2 to 13 s, ``top_timer_overrun`` 7 to
-       26 s, ``top_sw_refused`` 3 to 7 s, ``top_trig_disabled`` 3 to 5 s, ``top_trig_collide``
-       13 to 19 s, ``top_inrun_periodic`` 24 to 48 s (35,406 cycles), ``top_inrun_unlock`` 9 to
-       32 s (15,048 cycles)
+     - ``top_keyon_base`` 4 s, ``top_keyon_abort`` 3 s, ``top_timer_overrun`` 10 s,
+       ``top_sw_refused`` 4 s, ``top_trig_disabled`` 6 s, ``top_trig_collide`` 19 s,
+       ``top_inrun_periodic`` 34 s (35,406 cycles), ``top_inrun_unlock`` 18 s (15,039 cycles)
      - Trigger tests
-   * - Fail log entries of 40 diagnosis sessions, and sessions whose log stopped before their
-       last failing window
-     - 289 entries, 11 sessions stopped (each after 8 or more entries), no mismatch
+   * - Fail log entries of 40 diagnosis sessions
+     - 273 entries, no mismatch
      - ``top_diag_faults``
    * - Cycles compared between two devices with different keys
      - 39,012 with no difference, then 35,191 with 15,618 differing only in lock state bits
      - ``top_secrecy``
    * - Run times of the diagnosis and key secrecy tests
-     - About 40 s and 30 to 65 s
+     - 27 s and 24 s
      - ``top_diag_faults``, ``top_secrecy``
    * - Read beats owed at ``rst_n`` during the memory pause
      - 26
@@ -2307,17 +2348,17 @@ generation step.
    * - Cycles from a ``trst_n`` relock to the release of the tester's domain
      - 30
      - ``top_relock_trst``
-   * - Run times of the reset tests (about 11,000 to 11,800 cycles each)
-     - 25 to 75 s
+   * - Run times of the reset tests
+     - 23 to 49 s
      - ``top_reset_por``, ``top_reset_rst``, ``top_reset_trst``, ``top_reset_pwr``
-   * - Run times of the relock tests (17,800 and 19,600 cycles)
-     - 5 to 18 s
+   * - Run times of the relock tests
+     - 32 s each
      - ``top_relock_trst``, ``top_relock_wrong``
-   * - Run times of the early end tests (4,600 and 4,900 cycles)
-     - 4 to 11 s
+   * - Run times of the early end tests
+     - 12 s and 8 s
      - ``top_early_slverr``, ``top_early_link``
    * - Case generation (synthesis, gate table, kyupy, 300 faults, diagnosis case)
-     - 3 min 48 s, of which the diagnosis case takes about 24 s
+     - About 7 min 40 s on the same shared machine
      - ``dv/tb/top/gen.sh``
 
 The link loads are averages over the cycles in which every domain is between its third and its
@@ -2455,11 +2496,9 @@ testbenches therefore turn assertions on only after the first edge of each clock
 model checks ARVALID and RREADY during ``rst_n`` from the second ``clk`` edge on. No other check
 is relaxed.
 
-The entries took 55 s of simulation time in total in ``make test`` (the sum of their run times,
-with the test runner at four jobs), and the longest took 6.3 s. A one-time run of all 109 unit
-tests (every simulation entry of the common, isolation, ring, unlock, cluster and register lists)
-with random starts passed once the testbench changes above were made. No result depended on the
-start values of a design flop. That run is not part of ``make test``.
+All 109 unit tests (every simulation entry of the common, isolation, ring, unlock, cluster and
+register lists) were also run once with random starts, outside ``make test``. They passed, so no
+result depended on the start values of a design flop.
 
 Memory BIST and Repair
 ======================
@@ -2688,8 +2727,8 @@ first edge of ``por_n``, the third of ``rst_n`` and the fifth after ``dom_pwr_on
 Memory Results
 --------------
 
-The figures below were measured by the memory tests on the merged design. Run times are
-wall-clock times of the simulator with two jobs on a shared eight-core machine.
+The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
+times of the simulator with two jobs on a shared eight-core machine.
 
 .. list-table:: Memory results
    :header-rows: 1
@@ -2708,26 +2747,15 @@ wall-clock times of the simulator with two jobs on a shared eight-core machine.
      - 56 (14 per class), 186, 56
      - ``top_mem_campaign``
    * - Length and run time of the 65,536-word test
-     - 656,245 cycles, 203 s
+     - 656,245 cycles, 214 s
      - ``top_mem_big``
    * - Length and run time of the geometry test
-     - 54,407 cycles, 61 s
+     - 54,407 cycles, 68 s
      - ``top_mem_geometries``
-   * - Run time of the 27 memory tests
-     - 3 min 23 s
-     - all
 
-After the March engine and the repair chain controller stopped keeping copies of the endpoint's
-setup block and repair image and of the expected words of their reads, the ``mbist_*`` and
-``bisr_*`` unit tests, every test of ``dv/tb/cluster``, ``dv/tb/memmodel`` and ``dv/tb/top``,
-``cluster_single_rinit``, ``cluster_abort_rinit`` and the four top-level tests of
-`Random Initial State`_ were run again, together with the three proofs of
-`March Engine and Repair Chain Proofs`_ and the memory BIST mutants M35, M37 and M39. All
-passed, with the same engine run length and fail records as above. The tests of the other
-benches, whose file lists hold none of the changed RTL, and ``make coverage`` were not run
-again. A coverage run of ``dv/coverage/run.py`` over ``dv/tb/mbist/tests.txt`` alone, with the
-exclusions applied, covers every line and branch of ``jlb_mbist``, ``jlb_mbist_log``,
-``jlb_mbist_fail_fifo`` and ``jlb_bisr``.
+The unit tests of ``dv/tb/mbist`` alone cover every line and branch of ``jlb_mbist``,
+``jlb_mbist_log``, ``jlb_mbist_fail_fifo`` and ``jlb_bisr`` with the exclusions applied
+(``dv/coverage/run.py`` over ``dv/tb/mbist/tests.txt``).
 
 Memory Limits
 -------------
@@ -2875,10 +2903,9 @@ The group tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in
 The testbench cover include holds five cover points of these tests: a group START applied with
 two, three and four members (``c_top_group_two``, ``c_top_group_three``, ``c_top_group_four``), a
 MEMORY group (``c_top_group_memory``), and a group session in which exactly one member fails and
-the others pass (``c_top_group_fault_one``). In a Verilator build of ``tb_top`` with
-``--coverage-user``, ``top_group_two`` hit the first, ``top_group_three`` the second and the
-last, ``top_group_four`` the third and the last, and ``top_group_memory`` the first, the fourth
-and the last. All five were also hit in the ``make coverage`` run of `Coverage Results`_.
+the others pass (``c_top_group_fault_one``). ``top_group_two`` hits the first,
+``top_group_three`` the second and the last, ``top_group_four`` the third and the last, and
+``top_group_memory`` the first, the fourth and the last. All five are hit in ``make coverage``.
 
 Group Session Error Tests
 -------------------------
@@ -2904,7 +2931,7 @@ whose ``seq`` lies behind the one after the newest sent is counted as a resend.
 
 The start skew check of `Group Checks`_ also runs in these tests, among the members that shift
 after a GO that was sent once. A member that leaves the group or loses power before its first
-shift is not counted. On this revision every such GO gave a skew of 1 to 3 cycles except in
+shift is not counted. In ``make test`` every such GO gives a skew of 1 to 3 cycles except in
 ``top_group_error_status_lost``, where the GO waited 5 cycles in the insertion FIFOs of nodes 1
 and 2 and the skew was 8 cycles, within the bound of three plus those waits (Known Issues). The GOs that ``top_group_error_crc_go`` corrupts were
 sent again and gave 3 to 22 cycles, reported only.
@@ -3036,18 +3063,13 @@ sent again and gave 3 to 22 cycles, reported only.
        session on domain 3
      - NOT_RUN for members 0, 1 and 2 as the first three events in member order, then PASS
 
-The eighteen tests were run on the merged design with the test runner of ``make test``, from a list
-of the group entries of ``dv/tb/top/tests.txt`` and with cases generated by ``dv/tb/top/gen.sh``.
-Seventeen passed at first. ``top_group_error_reset_trst`` failed at its last check, which then
-required a packet since the reset even after ``trst_n``, which arms no endpoint for the SYNC-first
-check. The check now applies only after a reset that arms it, and the test passes.
+The SYNC-first check of the reset tests applies only after a reset that arms it. ``trst_n``
+arms no endpoint, so ``top_group_error_reset_trst`` requires no packet since that reset.
 
-``top_group_leave_after_start`` was added later, and the rows of this table, the other top-level
-group tests and the cluster group cases were run again with it, all passing. It and
-``cluster_group_abort_start`` were also run on a copy of the design whose endpoint refuses a
-START from a GWRITE under the abort line, as before the fix of GR-4 (Design Review Results). Both
-failed: the cluster test saw ``RESP_REFUSED`` in the group acknowledgement, and the top-level test
-saw member 0 end with ERROR and no GO sent.
+``top_group_leave_after_start`` and ``cluster_group_abort_start`` were also run on a copy of the
+design whose endpoint refuses a START from a GWRITE under the abort line, the case of GR-4
+(Design Review Results). Both failed: the cluster test saw ``RESP_REFUSED`` in the group
+acknowledgement, and the top-level test saw member 0 end with ERROR and no GO sent.
 
 The group error tests take the rules below where the interface specification is open.
 
@@ -3061,14 +3083,9 @@ The group error tests take the rules below where the interface specification is 
 Group Results
 -------------
 
-The figures below were measured by the group tests on the merged design, on the revision that
-holds them. The tests were run alone with the test runner of ``make test`` and the case folder
-of the top-level area, two jobs at a time (``python3 scripts/run_tests.py`` with a list of the
-seven entries of ``dv/tb/top/tests.txt``). All seven passed. They were run again with the
-group session error tests (`Group Session Error Tests`_) on a more heavily loaded machine, passed
-and gave the same figures. The rest of ``make test``, ``make coverage`` and the mutants were not
-run on this revision. Run times are wall-clock times of the first run, of the simulator on an
-eight-core machine shared with other jobs.
+The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
+times of the simulator in one run of the tests named, two at a time on an eight-core machine
+shared with other jobs.
 
 .. list-table:: Group results
    :header-rows: 1
@@ -3082,7 +3099,7 @@ eight-core machine shared with other jobs.
      - 0 over 48 patterns per member at S = 0 and at S = 2
      - ``top_group_load_s0``, ``top_group_load_s2``
    * - Cycles between the first shift of the first and the last member after one GO (bound
-       3), measured again with the start skew check
+       3), measured by the start skew check
      - 1 for members 1 and 2 and for members 0 and 1, 3 for members 0 to 3 and for members 0,
        1 and 3
      - ``top_group_two``, ``top_group_beside``, ``top_group_three``, ``top_group_four``,
@@ -3112,7 +3129,7 @@ eight-core machine shared with other jobs.
        MEMORY case
      - ``top_group_*``
    * - Run times of the seven tests
-     - 1.4 s, 1.9 s, 1.7 s, 2.5 s, 2.6 s, 9.6 s and 9.9 s
+     - 6.9 s, 6.1 s, 5.8 s, 7.6 s, 6.2 s, 29.2 s and 18.8 s
      - ``top_group_two`` to ``top_group_load_s2`` in list order
 
 Group Cases on the Netlist
@@ -3129,11 +3146,9 @@ member probe, the table reads, the pairs, the start skew with its GO hops and th
 therefore run on the netlist as they do on the RTL. With the probes held idle instead,
 ``top_group_two`` fails on the netlist because its group checks never run.
 
-The gate-level step of the final ``make pnr`` run of this release is listed below (measured by
-``make pnr``, times in seconds). Every case passed on both, with equal verdicts and measures. The
-step, including the reset check, ``top_keyoff_one`` and the generation of the test inputs, took
-about 500 s. An earlier ``make pnr-gl`` on the RTL before the last endpoint and fetch changes had
-passed the same list in 435 s.
+The gate-level step of ``make pnr`` is listed below (times in seconds). Every case passed on
+both, with equal verdicts and measures. The step, including the reset check, ``top_keyoff_one``
+and the generation of the test inputs, took about 500 s.
 
 .. list-table:: Group cases on the RTL and on the netlist (make pnr)
    :header-rows: 1
@@ -3225,15 +3240,15 @@ passed the same list in 435 s.
      - 4
      - 6
 
-The other 11 group cases were run once on the netlist in the same way and are left out of the
-list, because the wrapper cannot give them what they need. A force on a probe changes only the
-probe and not the netlist, so the ring corruptions of the five ``top_group_error_crc_*`` cases,
-``top_group_error_status_lost``, ``top_group_br1_stale_ack`` and ``top_group_br2_abort_resend``
-never happen there. ``top_group_error_abort`` and ``top_group_br2_abort_start`` watch the endpoint
-abort, whose probe is idle, and ``top_group_leave_before_start`` forces the scheduler, which is
-left out of the gate-level build. Each of them fails or differs from the RTL for that reason.
-``top_group_leave_after_start``, added afterwards, forces the scheduler in the same way and has
-not been run on the netlist.
+The other 12 group cases are left out of the list, because the wrapper cannot give them what
+they need. A force on a probe changes only the probe and not the netlist, so the ring corruptions
+of the five ``top_group_error_crc_*`` cases, ``top_group_error_status_lost``,
+``top_group_br1_stale_ack`` and ``top_group_br2_abort_resend`` never happen there.
+``top_group_error_abort`` and ``top_group_br2_abort_start`` watch the endpoint abort, whose probe
+is idle, and ``top_group_leave_before_start`` and ``top_group_leave_after_start`` force the
+scheduler, which is left out of the gate-level build. The first 11 were run once on the netlist,
+and each failed or differed from the RTL for that reason. ``top_group_leave_after_start`` has not
+been run on the netlist.
 
 Group Limits
 ------------
@@ -3256,9 +3271,9 @@ Protocol Model Check
 Models
 ------
 
-The replay protocol of the scan network was model-checked in Murphi before its RTL was written,
-and the group protocol before the RTL of the host, node and endpoint link was changed for it. The
-host's group window was checked cycle by cycle after its RTL was written. The four models are kept
+The replay protocol and the group protocol of the scan network were model-checked in Murphi
+before their RTL was written, and the host's group window was checked cycle by cycle against
+its RTL. The four models are kept
 in ``model/``. ``make model`` runs them through ``model/run.sh``, which
 makes each variant by replacing constants of a model, generates the checkers with rumur, compiles
 them with ``-O2 -mcx16``, runs each on two threads and fails on any error. The target runs
@@ -3671,26 +3686,17 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The proofs and their results, measured by ``make formal``, are listed below. Run times are
-wall-clock times of one full run on a shared 8-core machine whose load average lay between
-about 5 and 14, and are given as a guide only. The proofs ran one after another then. In that run
-all 17 proofs passed and ``make formal`` took 8 min 36 s, of which the node proof took 186 s,
-the three ring delivery proofs 175 s and the crossing proof 114 s. The times of the four request
-length proofs come from a later ``make formal`` run, in which all 21 proofs passed. The times
-of the three crossing proofs come from runs of each proof alone after the destination's settle
-marks were added. The proofs now number 28. All 28 passed in the ``make formal`` of a
-``bash .ci/run`` on a clean clone of release 1.2, four at a time beside the other targets, in
-462 s, with the handshake crossing loss proof in its present form. Release 1.1 had 26 proofs, and the two group delivery proofs were added with broadcast.
+The 28 proofs and their results, measured by ``make formal``, are listed below. All 28 passed in
+462 s, four at a time beside the other targets of ``bash .ci/run``.
 
 .. list-table:: Formal proofs
    :header-rows: 1
-   :widths: 12 16 30 10 8 24
+   :widths: 12 18 32 10 28
 
    * - Unit
      - Proof
      - Property
      - Result
-     - Time
      - Concurrent assertion, simulation tests
    * - ``jlb_fifo``
      - ``fifo_d2w4``, ``fifo_d3w3``, ``fifo_d4w2`` (depth 2, 3 and 4, width 4, 3 and 2)
@@ -3699,7 +3705,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        count. Two arbitrary tagged words leave with their data, in push order and exactly
        once.
      - Pass
-     - 1 to 3 s
      - ``a_count_matches_shadow``, ``a_count_range``, ``a_no_push_when_full``,
        ``a_push_ready_when_not_full``, ``a_no_pop_when_empty``, ``a_order_kept``, in
        ``common_fifo`` and ``common_fifo_s2``
@@ -3715,7 +3720,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        a packet in another or splits one, and the zero end word appears only after the
        endpoint dropped a packet.
      - Pass
-     - 331 s
      - ``a_pass_order``, ``a_pass_in_flight``, ``a_rx_exact``, ``a_tx_word``,
        ``a_closing_word``, ``a_out_framing``, ``a_out_not_split``,
        ``a_bypass_inserts_nothing``, ``a_pass_rule``, ``a_group_last_member_removes``,
@@ -3729,7 +3733,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        comes in order, and without ``link_error`` follows the request's application. On the
        clean ring every request completes within 15 cycles (`Ring Delivery`_).
      - Pass, bounded
-     - 91 s, 62 s, 22 s
      - ``a_apply_own_node``, ``a_apply_once_in_order``, ``a_apply_when_due``,
        ``a_expected_seq`` of ``jlb_snet_ring_chk`` and ``a_cpl_in_order``,
        ``a_cpl_error_clean`` of ``jlb_snet_host_chk``, in the ring and top-level tests
@@ -3739,7 +3742,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        and only once sent. On the clean ring the highest member removes every group packet
        and both members have applied all three writes by cycle 42 (`Group Delivery`_).
      - Pass, bounded
-     - 161 s, 25 s
      - ``a_apply_once_in_order``, ``a_apply_when_due``, ``a_group_expected_seq`` of
        ``jlb_snet_ring_chk``, ``a_group_write_applied`` and ``a_group_flag_stream`` of
        ``jlb_ep_link_chk``, ``a_group_last_member_removes`` of ``jlb_snet_node_chk``, in the
@@ -3749,7 +3751,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
      - ``ep_buf_push_full``
      - Neither the seed nor the golden buffer is ever pushed while full (`Endpoint Buffers`_).
      - Pass
-     - 1 s
      - None. ``a_push_full_not_applied`` and ``a_push_full_with_pop`` of ``jlb_ep_buf_chk``
        check that such a push changes nothing, in the top-level tests
    * - ``jlb_iso``
@@ -3760,7 +3761,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        completed reset handshake. ``iso_seq_force_clk`` is high during the reset and
        ``iso_ep_in_function`` only while ``dom_iso_req`` is low.
      - Pass
-     - 1 s
      - ``a_reset_only_isolated``, ``a_reset_after_iso_ack``, ``a_reset_four_phase``,
        ``a_isolate_four_phase``, ``a_release_after_reset``, ``a_clock_forced_in_reset``,
        ``a_function_released``, in ``iso_prompt`` and the other ``iso_*`` tests
@@ -3768,7 +3768,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
      - ``iso_safety``
      - As ``iso_safety_powered``, with a domain that drops its acknowledges when powered down
      - Pass (`Proof Counterexample`_)
-     - 1 s
      - As above
    * - ``jlb_iso``
      - ``iso_progress``
@@ -3776,7 +3775,6 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        acknowledged on ``iso_ep_isolated`` within 19 cycles, a restore request ends with
        ``iso_ep_in_function`` within 38 cycles, and no timeout is reported.
      - Pass
-     - 15 s
      - ``a_isolate_bound``, ``a_restore_bound``, ``a_no_timeout``, in ``iso_prompt`` and the
        other ``iso_*`` tests
    * - ``jlb_sched_admit``
@@ -3786,8 +3784,7 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        idle, powered domain that wants one, a MEMORY descriptor is skipped with ERROR only for
        an unrepaired domain, and a waiting one that fits is admitted within five cycles
        (`Power-Budget Admission`_).
-     - pass
-     - 74 s
+     - Pass
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
        ``a_admit_in_time`` and the repair and MEMORY admission checks of ``jlb_sched_chk``, in
        the top-level tests and ``sched_*``
@@ -3796,14 +3793,12 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
        good response (`Compaction and MISR`_).
      - Pass
-     - 4 s
      - ``a_chain_error_seen``, in the top-level tests
    * - ``jlb_cmp_misr``
      - ``cmp_misr``
      - The signature and window snapshots are linear in the compacted stream
        (`Compaction and MISR`_).
      - Pass
-     - 2 s
      - ``a_misr_linear``, in the top-level tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs``
@@ -3811,21 +3806,18 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        captured once with its own data and taken at most once, across resets of either side
        (`Handshake Crossing`_).
      - Pass
-     - 170 s
      - ``a_src_quiet_under_capture``, ``a_take_once``, in ``common_cdc_*``, the unlock tests
        and the top-level tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs_loss``
      - A word is lost to a destination reset only with ``src_drop_p`` (`Handshake Crossing`_).
      - Pass
-     - 12 s
      - ``a_src_drop_at_peer_reset``, in the same tests
    * - ``jlb_cdc_hs``
      - ``cdc_hs_progress``
      - The source opens within 32 of its edges after the start-up reset, with neither clock
        rising twice between two edges of the other. Bounded, depth 68 (`Handshake Crossing`_).
      - Pass
-     - 13 s
      - ``a_no_wedge``, in the same tests
    * - ``jlb_auth_engine``
      - ``auth_unlock_tap``
@@ -3833,27 +3825,23 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        three until ``por_n``, and ring requests need an unlock and no running program
        (`Unlock Engine`_).
      - Pass
-     - 1 s
      - ``a_no_unlock_in_lockout``, ``a_no_run_in_lockout``, ``a_idle_in_lockout``, in the
        ``auth_*`` tests and the top-level tests
    * - ``jlb_auth_engine``
      - ``auth_unlock``
      - As ``auth_unlock_tap``, without the assumption taken from the TAP
      - Pass
-     - 2 s
      - As above
    * - ``jlb_sched_ctx`` with its fetch block and completion FIFO
      - ``req_len_ctx``
      - Every request is a WRITE of 1 to 16 words or a READ of 1 to 4 words, and the last flag
        falls on the beat that the length predicts (`Request Lengths`_).
      - Pass
-     - 18 s
      - ``a_req_served``, ``a_req_last`` of ``jlb_sched_chk``, in the top-level tests
    * - ``jlb_auth_engine`` with the cipher
      - ``req_len_auth``
      - As ``req_len_ctx``, for the external channel
      - Pass
-     - 4 s
      - ``a_ring_req_served``, ``a_ring_req_last`` of ``jlb_auth_chk``, in the ``auth_*`` tests
        and the top-level tests
    * - ``jlb_snet_host_tx``
@@ -3862,38 +3850,33 @@ marks were added. The proofs now number 28. All 28 passed in the ``make formal``
        header those of its window entry. The window entry gets those of the beat, and a resend
        is taken only while the window offers it.
      - Pass
-     - 3 s
      - ``a_new_header``, ``a_take_ready``, ``a_resend_header``, ``a_header_source``,
        ``a_alloc_len`` of ``jlb_snet_host_chk``, in the ring and top-level tests
    * - ``jlb_snet_host_window``
      - ``req_len_win``
      - A resend offers the op and length allocated with its ``seq``.
      - Pass
-     - 45 s
      - ``a_resend_len`` of ``jlb_snet_host_chk``, in the ring and top-level tests
    * - ``jlb_mbist``
      - ``mbist_address_order``
      - Every operation falls on the address of its visit, in element order and in the
        element's address order, each word once per element (`March Engine and Repair
        Chain Proofs`_). Bounded, depth 40.
-     - pass
-     - 80 s
+     - Pass
      - ``a_element_first_address``, ``a_address_step``, ``a_element_last_address`` of
        ``jlb_mbist_chk``, in the ``mbist_*``, memory cluster and memory top-level tests
    * - ``jlb_bisr``
      - ``bisr_update``
      - The update strobe is pulsed once, only after a full second pass that matched the image
        and without an abort.
-     - pass
-     - 14 s
+     - Pass
      - ``a_update_after_full_match``, ``a_update_single``, ``a_no_update_after_abort``,
        ``a_shift_count`` of ``jlb_bisr_chk``, in the ``bisr_*``, cluster and top-level tests
    * - ``jlb_mbist_log``
      - ``mbist_count_saturate``
      - The failing read count counts logged failing reads, saturates at its maximum and is zero
        after a clear, at 8 bits (`March Engine and Repair Chain Proofs`_).
-     - pass
-     - 2 s
+     - Pass
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
 
@@ -3993,8 +3976,8 @@ in the cycle after its start pulse. ``sched_budget_drop_idle`` lowers ``BUDGET``
 at the edge that ends the decision cycle of a session of weight 20, while no weight is held. It
 fails unless the start pulse cycle shows the lower budget with nothing held, and expects that
 session to pass and the next descriptor, also of weight 20, to be skipped with ERROR. With the
-suspension ended by a zero held weight alone, as before, the test fails on
-``a_held_within_budget`` in 97 consecutive cycles while the session holds its weight.
+suspension ended by a zero held weight alone, the test fails on ``a_held_within_budget`` in 97
+consecutive cycles while the session holds its weight.
 
 The proof leaves out the real contexts, whose held flag is checked against the harness's model
 by ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` in the scheduler
@@ -4268,8 +4251,8 @@ synchronized view of the far reset starting released, ``cdc_hs`` fails ``a_captu
 step 72. That run is not committed.
 
 The proof leaves out metastability, which the extra synchronizer flops and the four settle
-beats after a source reset address. With the source from before the settle beats, the proof
-fails ``a_source_quiet_under_capture`` within seconds, so it is not vacuous. That run is not
+beats after a source reset address. With a source that has no settle beats, the proof fails
+``a_source_quiet_under_capture`` within seconds, so it is not vacuous. That run is not
 committed.
 
 Unlock Engine
@@ -4319,8 +4302,9 @@ unlock while a program runs is allowed by the interface specification (Requests 
 the proof shows instead that no ring request is issued while ``sched_auth_busy`` is high. The
 proof leaves out the TAP, the two crossings and the cipher's own correctness, which the
 PRESENT-80 test vectors check in simulation. A bounded run with a constant key reached an unlock
-at step 40 in the ``auth_unlock_tap`` harness, and ``auth_unlock`` fails on the engine from
-before the lockout fix, so the proof is not vacuous. Neither run is committed.
+at step 40 in the ``auth_unlock_tap`` harness, and ``auth_unlock`` fails on an engine that
+takes a response in the cycle in which the third failure is counted, so the proof is not
+vacuous. Neither run is committed.
 
 Request Lengths
 ---------------
@@ -4380,8 +4364,8 @@ simulator, a builder whose new header length is wrong fails ``ring_random_clean_
 ``a_new_header``, and an unlock READ of length 2 fails ``auth_ring_access`` on
 ``a_ring_req_last``. None of these runs is committed.
 
-The cover point for ``RESP_BAD_LEN`` was removed from the endpoint link checker as unreachable
-by design, with a comment at its place naming the four proofs.
+The endpoint link checker has no cover point for ``RESP_BAD_LEN``, because the code is
+unreachable by design. A comment at its place names the four proofs.
 
 March Engine and Repair Chain Proofs
 ------------------------------------
@@ -4517,9 +4501,9 @@ cycle, and both hold.
 Proof Counterexample
 --------------------
 
-``iso_safety`` failed ``a_reset_after_iso_ack`` on the first version of ``jlb_iso``. The case is
-given below. The reset handshake now starts only while the isolation acknowledge is still seen,
-and the proof passes.
+``iso_safety`` fails ``a_reset_after_iso_ack`` when the reset handshake of ``jlb_iso`` may start
+after the isolation acknowledge is lost, which the case below shows. ``jlb_iso`` therefore starts
+the reset handshake only while the isolation acknowledge is still seen.
 
 .. list-table:: Power-down during a restore
    :header-rows: 1
@@ -4721,19 +4705,13 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` in ``bash .ci/run`` on a clean clone of
-release 1.2 with an empty ``HOME``, on eight cores beside the other targets, over every test
-list named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
-passed, and the target took 1,492 s. An earlier run of release 1.2, before the last endpoint, fetch
-and test changes, passed 381 of 381 runs in 1,099 s. The testbench tasks of the coverage builds are compiled as
-functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Measurement`_).
-An earlier run of release 1.2, before the request beats of the scheduler were shared and before
-the tests of a member leaving at START were added, passed 373 of 373 runs in 1,673 s, with every
-unit at least 93.2% of lines and branches. A run before that, on revision ``e2ecedc`` and on a
-machine loaded by other jobs, took 2,791 s and gave the same per-unit figures within 0.2
-points.
+The figures below were measured by ``make coverage`` in ``bash .ci/run``, over every test list
+named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
+passed, and the target took 1,492 s. The testbench tasks of the coverage builds are compiled as
+functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The
+coverage of each unit is listed below.
 
-.. list-table:: Line and branch coverage per unit, release 1.2 (``make coverage``)
+.. list-table:: Line and branch coverage per unit (make coverage)
    :header-rows: 1
    :widths: 12 30 18 18 22
 
@@ -4788,175 +4766,32 @@ points.
      - 98.2% (1332/1356)
      -
 
-Every unit meets the 90% target, so no test or exclusion was added for it. The group files are
-counted with their units: ``jlb_sched_group`` 98.9% of lines and 97.5% of branches,
-``jlb_sched_beat_tx``, ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 78.0% of its lines, because
-its bit-serial CRC functions now run only at elaboration, to build the constant matrices of the
-repair entry check, and the coverage build counts their lines as never run. The 15 exclusions of
-`Coverage Exclusions`_ left out 57 lines. All 234 cover points were hit, those of the checkers,
-``c_release_after_reset`` of the in-run monitor and the five of the testbench cover include.
-The earlier run on revision ``e2ecedc`` hit all 226 points that existed then, before the cover
-points of the one-member group writes and of the group model findings were added. The broadcast points of the node, endpoint link, endpoint register, host and scheduler
-checkers are among them (`Broadcast Cover Points`_).
+Every unit meets the 90% target. The group files are counted with their units:
+``jlb_sched_group`` 98.9% of lines and 97.5% of branches, ``jlb_sched_beat_tx``,
+``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 78.0% of
+its lines, because its bit-serial CRC functions run only at elaboration, to build the constant
+matrices of the repair entry check, and the coverage build counts their lines as never run. The
+15 exclusions of `Coverage Exclusions`_ leave out 57 lines. All 234 cover points were hit: the
+228 of the checkers, ``c_release_after_reset`` of the in-run monitor and the five of the
+testbench cover include (`Cover Points`_).
 
-The earlier runs are given below for comparison. The first figures were measured by
-``make coverage`` over every test list named in `Coverage Measurement`_, with the exclusions
-applied, in the run of ``bash .ci/run`` on release 1.0, which had no memory BIST. In the
-``make coverage`` of a ``bash .ci/run`` on a clean clone of release 1.1, 265 of 267 runs had ended when the figures were read: 264 passed,
-``top_mem_mr1_power`` failed on the checker defect fixed afterwards (its standing budget check
-took a lowered budget one cycle before suspending itself), and ``top_faults300`` was still
-running in the unoptimized top-level build. Merged over the 265 runs, every unit reached at
-least 93.2% of lines and branches (``mbist`` 100% and 100%, ``sched`` 98.4% and 98.5%, ``ep``
-95.1% and 97.8%, ``auth`` 99.5% and 93.2%) and all 163 cover points were hit. In
-the release 1.0 run all 171 simulation runs passed, and the target took 874 s on an eight-core machine. An
-earlier run had failed ``common_rst_sync`` in the Verilator build, because the two-state start of
-that build gives the reset synchronizer output no falling edge at the first assertion, so
-``jlb_sync2`` takes its reset value only at the first clock. The testbench now lets that first
-check settle at the first clock (``dv/tb/common_tb/tb_rst_sync.sv``).
-
-.. list-table:: Line and branch coverage per unit (``make coverage``)
-   :header-rows: 1
-   :widths: 12 30 14 14 14 16
-
-   * - Unit
-     - Contents
-     - Lines
-     - Branches
-     - Result
-     - Measured by
-   * - ``auth``
-     - Unlock
-     - 99.5% (371/373)
-     - 93.8% (137/146)
-     - pass
-     - unlock, top
-   * - ``common``
-     - Common blocks
-     - 96.6% (57/59)
-     - 100% (58/58)
-     - pass
-     - common, all others
-   * - ``dp``
-     - Datapath
-     - 100% (150/150)
-     - 100% (100/100)
-     - pass
-     - cluster, top
-   * - ``ep``
-     - Domain endpoint
-     - 95.9% (395/412)
-     - 96.5% (191/198)
-     - pass
-     - ring, cluster, top
-   * - ``iso``
-     - Isolation control
-     - 100% (98/98)
-     - 100% (28/28)
-     - pass
-     - isolation, cluster, top
-   * - ``sched``
-     - Scheduler and registers
-     - 99.8% (519/520)
-     - 98.2% (324/330)
-     - pass
-     - register block, top
-   * - ``snet``
-     - Ring host and node
-     - 100% (307/307)
-     - 99.5% (183/184)
-     - pass
-     - ring, cluster, top
-   * - Total
-     -
-     - 98.9% (1897/1919)
-     - 97.8% (1021/1044)
-     -
-     -
-
-Every unit meets the 90% target for lines and branches. In the same run all 101 cover points
-were hit, the 100 of the checkers and the one of the in-run monitor (`Cover Points`_). The ``top``
-folder holds only instances and continuous assignments, so it has no line or branch of its own and
-does not appear as a unit. The model checks ``cluster_model_checks`` and ``auth_present_model`` are
-not simulations and are not run by the coverage build.
-
-After the memory BIST feature was merged, ``make coverage`` was run again on a revision whose
-top-level testbench did not yet build, because its harness did not connect the memory and
-repair ports of ``jlb_top``. The other 155 simulation runs passed, and their figures are given
-in the table below. The target failed on the missing top-level runs. A run on the revision that
-connects those ports was not completed.
-
-.. list-table:: Coverage without the top-level tests (``make coverage``)
-   :header-rows: 1
-   :widths: 12 30 18 18 22
-
-   * - Unit
-     - Contents
-     - Lines
-     - Branches
-     - Result
-   * - ``auth``
-     - Unlock
-     - 99.5% (371/373)
-     - 93.8% (137/146)
-     - pass
-   * - ``common``
-     - Common blocks
-     - 96.7% (58/60)
-     - 100% (60/60)
-     - pass
-   * - ``dp``
-     - Datapath
-     - 100% (150/150)
-     - 99.0% (99/100)
-     - pass
-   * - ``ep``
-     - Domain endpoint
-     - 94.7% (485/512)
-     - 97.8% (223/228)
-     - pass
-   * - ``iso``
-     - Isolation control
-     - 100% (103/103)
-     - 100% (30/30)
-     - pass
-   * - ``mbist``
-     - Memory BIST and repair chain
-     - 100% (263/263)
-     - 100% (80/80)
-     - pass
-   * - ``sched``
-     - Scheduler and registers
-     - 84.2% (529/628)
-     - 86.1% (348/404)
-     - below target
-   * - ``snet``
-     - Ring host and node
-     - 100% (307/307)
-     - 99.5% (183/184)
-     - pass
-
-Each of ``jlb_mbist``, ``jlb_mbist_log``, ``jlb_mbist_fail_fifo`` and ``jlb_bisr`` is covered in
-full by the memory BIST unit and cluster tests. 151 of the 162 cover points were hit, among them
-every point of the memory BIST, repair chain and domain checkers and the repair flag, fuse wait
-and repair request points. The 11 missed points (``c_push_and_pop``, ``c_verdict_error``,
-``c_budget_wait``, ``c_four_sessions``, ``c_key_on_aborts_key_off``, ``c_skip_too_heavy``,
-``c_skip_unpowered``, ``c_start_refused``, ``c_trigger_key_off``, ``c_trigger_key_on`` and
-``c_trigger_timer``) are reached only by top-level tests, as are most of the scheduler lines
-missed.
+The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
+of its own and does not appear as a unit. The model checks ``cluster_model_checks`` and
+``auth_present_model`` are not simulations and are not run by the coverage build.
 
 Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 220, one for each feature, mode and corner case of the
-requirements and the interface specification that a checker can observe. The 100 of release 1.0
-and ``c_budget_drop_at_start`` are listed first, the 62 of memory BIST and repair loading follow
-in `Memory BIST Cover Points`_ and the 57 of group sessions in `Broadcast Cover Points`_. The
-testbenches hold no covergroup. ``make coverage`` also counts one cover property of the
-top-level testbench's in-run monitor (``c_release_after_reset``) and the five group cover points
-of its cover include (`Group Tests`_), 226 points in all. The points are listed below with tests that hit them, taken
-from the merged data of ``make coverage`` except for ``c_slots_full`` and ``c_skip_invalid`` (see
-the end of this section). The hit counts of a run are printed by ``make coverage``.
+section of each checker. There are 228, one for each feature, mode and corner case of the
+requirements and the interface specification that a checker can observe. The 101 of logic BIST,
+the ring, the scheduler and the unlock unit are listed first, the 62 of memory BIST and repair
+loading follow in `Memory BIST Cover Points`_ and the 65 of group sessions and of the first
+SYNC and quiet time in `Broadcast Cover Points`_. The testbenches hold no covergroup.
+``make coverage`` also counts one cover property of the top-level testbench's in-run monitor
+(``c_release_after_reset``) and the five group cover points of its cover include
+(`Group Tests`_), 234 points in all. The points are listed below with tests that hit them. The
+hit counts of a run are printed by ``make coverage``.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -5159,23 +4994,18 @@ places its aborts by cycle count from the isolation acknowledge, so a change of 
 latencies can move an abort into a neighbouring state and leave a point missed, which ``make
 coverage`` then reports.
 
-Three points were missed in an earlier run and are dealt with as follows.
-``c_code_bad_len`` (``RESP_BAD_LEN`` sent by an endpoint) was removed as unreachable by design
-(`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK queued at one endpoint, which
-``ring_queue_full_1`` reaches at endpoint 3 (`Ring Tests`_). ``c_skip_invalid`` needs a
-descriptor with P, W or R zero, which ``top_skip_invalid`` gives with a pattern count of 0. Both
-were hit in the run of `Coverage Results`_. ``c_budget_drop_at_start`` was added after that run
-and was hit in the ``make coverage`` runs on revision ``e2ecedc`` and on release 1.2.
-``ring_queue_full_2`` was added after release 1.2 and fills the queue of endpoint 0. The coverage
-data merges ``c_slots_full`` over the four endpoints. It was hit in ``ring_queue_full_2`` in a
-coverage build of the ring testbench that ran only the two queue tests, and these hits are
-endpoint 0's, because no other endpoint receives a READ or a corrupted packet in that test.
+Three points need a directed case. ``RESP_BAD_LEN`` sent by an endpoint has no point, because
+it is unreachable by design (`Request Lengths`_). ``c_slots_full`` needs four RDATA or NACK
+queued at one endpoint, which ``ring_queue_full_1`` reaches at endpoint 3 and
+``ring_queue_full_2`` at endpoint 0 (`Ring Tests`_). The coverage data merges ``c_slots_full``
+over the four endpoints. ``c_skip_invalid`` needs a descriptor with P, W or R zero, which
+``top_skip_invalid`` gives with a pattern count of 0.
 
 Memory BIST Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cover points added with memory BIST and repair loading are listed below by checker.
-All of them were hit in the partial ``make coverage`` run of `Coverage Results`_.
+The cover points of memory BIST and repair loading are listed below by checker. All of them
+are hit in ``make coverage``.
 
 .. list-table:: Memory BIST and repair cover points
    :header-rows: 1
@@ -5242,8 +5072,8 @@ All of them were hit in the partial ``make coverage`` run of `Coverage Results`_
 Broadcast Cover Points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The cover points added with group sessions are listed below by checker. All of them were hit
-in the ``make coverage`` run of `Coverage Results`_.
+The cover points of group sessions and of the first SYNC and quiet time are listed below by
+checker. All of them are hit in ``make coverage``.
 
 .. list-table:: Broadcast cover points
    :header-rows: 1
@@ -5260,9 +5090,11 @@ in the ``make coverage`` run of `Coverage Results`_.
    * - ``jlb_ep_link_chk``
      - ``c_rx_gsync``, ``c_rx_gwrite_applied``, ``c_rx_gwrite_duplicate``,
        ``c_rx_gwrite_out_of_seq``, ``c_rx_crc_group``, ``c_rx_gwrite_multi_word``,
-       ``c_tx_nack_group_ack``
-     - Each group receive case, a multi-word GWRITE, and a NACK carrying a non-zero group
-       acknowledgement
+       ``c_tx_nack_group_ack``, ``c_rx_write_unsynced``, ``c_rx_read_unsynced``,
+       ``c_rx_gwrite_unsynced``, ``c_rx_gwrite_unsynced_seq0``
+     - Each group receive case, a multi-word GWRITE, a NACK carrying a non-zero group
+       acknowledgement, and a WRITE, READ and GWRITE arriving before the first SYNC or GSYNC
+       of its stream, the GWRITE also with the expected ``seq``
    * - ``jlb_ep_regs_chk``
      - ``c_seed_push_discarded``, ``c_golden_push_discarded``, ``c_group_push_applied``,
        ``c_member_cleared_by_write``, ``c_member_cleared_by_end``, ``c_group_repair_refused``
@@ -5273,24 +5105,27 @@ in the ``make coverage`` run of `Coverage Results`_.
      - A group START, GO in WAIT_GO, GO in another state, and an abort in WAIT_GO
    * - ``jlb_snet_host_chk``
      - ``c_gwrite_sent``, ``c_gsync_after_reset``, ``c_gsync_after_failure``,
-       ``c_gsync_new_member``, ``c_gsync_power_return``, ``c_retire_2``, ``c_retire_3``,
-       ``c_retire_4``, ``c_mask_change``, ``c_group_nack_resend``, ``c_group_timeout_resend``,
-       ``c_group_failure``, ``c_group_power_flush``, ``c_group_returned``, ``c_group_stale_ack``
+       ``c_gsync_new_member``, ``c_gsync_power_return``, ``c_retire_1``, ``c_retire_2``,
+       ``c_retire_3``, ``c_retire_4``, ``c_mask_change``, ``c_group_nack_resend``,
+       ``c_group_timeout_resend``, ``c_group_failure``, ``c_group_power_flush``,
+       ``c_group_returned``, ``c_group_stale_ack``, ``c_sync_held_by_quiet``,
+       ``c_sync_at_quiet_end``
      - A GWRITE sent, a GSYNC after a reset, after a group failure, for a new member and after
-       a member's power returns, retirement with two, three and four members, a new mask, a
+       a member's power returns, retirement with one, two, three and four members, a new mask, a
        resend by NACK and by timeout, a group failure, a retirement flushed by a power loss, a
-       group packet returning to the host and a stale acknowledgement
+       group packet returning to the host, a stale acknowledgement, and a SYNC held back by the
+       quiet time and one sent within 8 cycles of its end
    * - ``jlb_sched_chk``
      - ``c_group_config``, ``c_group_mask``, ``c_group_setup_block``, ``c_group_preload``,
        ``c_group_start``, ``c_group_go``, ``c_group_go_left``, ``c_group_refill``,
        ``c_group_two``, ``c_group_three``, ``c_group_four``, ``c_group_mask_change``,
-       ``c_group_member_leaves``, ``c_group_link_error``, ``c_group_axi_error``,
-       ``c_group_power_loss``, ``c_group_skip_heavy``, ``c_group_skip_unpowered``,
-       ``c_group_skip_lone``
+       ``c_group_member_leaves``, ``c_group_one_member``, ``c_group_link_error``,
+       ``c_group_axi_error``, ``c_group_power_loss``, ``c_group_skip_heavy``,
+       ``c_group_skip_unpowered``, ``c_group_skip_lone``
      - Each group command (configuration, mask, setup block, preload, START, GO with every
        member and after a member left, refill), admission of two, three and four members, a
-       command to a changed mask, a member leaving, the three group errors, and the three
-       reasons a group descriptor is skipped
+       command to a changed mask, a member leaving, a request to one remaining member, the three
+       group errors, and the three reasons a group descriptor is skipped
    * - ``jlb_regs_chk``
      - ``c_group_link_saturated``
      - A group link failure with ``GROUP_LINK_ERRORS`` saturated
@@ -5395,50 +5230,64 @@ The table follows these rules:
 * At most two rows in the whole table may be waived. A waiver is a line ``<id> <reason>`` in
   ``dv/mutants_waived.txt``. M08 is the only waived row.
 
-Row M21 (the quiet-period counter of the read manager) has left the table because its line is
-gone with the quiet period, which the count of outstanding read beats replaced. Row M31 was then
-drawn by ``scripts/mutants.py`` in its place, on a data line of the scheduler
-(``rtl/sched/jlb_sched_ctx.sv``, line 384), so the table holds 30 rows again.
+The table holds 49 rows from four draws, all with the same seed and operators. Each draw
+skipped the lines already in the table, and its rows were committed with their tests before any
+of them was run. The draws are listed below.
 
-Row M18 (the default of the header strobe in the host transmitter) has left the table because its
-line is gone. The transmitter decoded whether a header is still wanted twice from the same window
-terms, once for the header and once per destination for the window strobes, and now keeps the
-per-destination decode alone. Row M32 was drawn by ``scripts/mutants.py`` in its place, on a data
-line of the host window (``rtl/snet/jlb_snet_host_window.sv``, line 369), so the table holds
-30 rows.
+.. list-table:: Mutant draws
+   :header-rows: 1
+   :widths: 14 52 34
 
-Rows M33 to M40 were added by a second draw over the memory BIST unit (``jlb_mbist``,
-``jlb_mbist_log``, ``jlb_mbist_fail_fifo``, ``jlb_bisr``) and the files that the memory BIST
-feature changed (``jlb_ep_regs``, ``jlb_ep_session``, ``jlb_iso``, ``jlb_sched_admit``,
-``jlb_sched_ctx``, ``jlb_sched_ctx_fetch``, ``jlb_sched`` and ``jlb_regs``). The draw took
-four control and four data lines from those files only (``--files``), with the same seed and
-operators as the first draw, and skipped the lines already in the table. The eight rows were
-committed with their tests before any of them was run.
+   * - Rows
+     - Lines drawn from
+     - Lines
+   * - M01 to M32
+     - Every RTL unit
+     - 30 rows, half control and half data, M31 and M32 drawn in place of the rows that left
+   * - M33 to M40
+     - The memory BIST unit (``jlb_mbist``, ``jlb_mbist_log``, ``jlb_mbist_fail_fifo``,
+       ``jlb_bisr``) and the files it touches (``jlb_ep_regs``, ``jlb_ep_session``,
+       ``jlb_iso``, ``jlb_sched_admit``, ``jlb_sched_ctx``, ``jlb_sched_ctx_fetch``,
+       ``jlb_sched`` and ``jlb_regs``), with ``--files``
+     - Four control and four data lines
+   * - M41 to M48
+     - The lines of the unit folders that group delivery and the March engine without copied
+       state add or change, with ``--since`` (332 lines that match an operator, 133 of them
+       control lines)
+     - Four control and four data lines, none in the March engine or the repair chain
+       controller
+   * - M49 to M52
+     - The scheduler lines of the shared request beat sender and of the rule that a member
+       leaves the group in the cycle its ENDED or an error completion of its own channel
+       arrives, with ``--since``
+     - Two control and two data lines
 
-Rows M41 to M48 were added by a third draw over the RTL lines that group delivery and the
-removal of the copied state in the March engine and repair chain controller added or changed.
-The draw option ``--since`` takes the line numbers of those lines from ``git diff -U0`` against
-the revision before the two features, in the unit folders, which hold neither the bound
-checkers nor ``jlb_top``. Of
-the 332 lines that match an operator, 133 are control lines. Four control and four data lines
-were drawn with the same seed and operators as before, none of them in the March engine or the
-repair chain controller. The eight rows were committed with their tests before any of them was
-run.
+``--since`` takes the line numbers from ``git diff -U0`` against a given revision, in the unit
+folders, which hold neither the bound checkers nor ``jlb_top``. The rows that have left the
+table are listed below, each because its line is gone.
 
-The same revision moved the lines of twelve earlier rows (M04, M13, M15, M19, M22, M23, M26,
-M33, M34, M36, M38 and M40). Each of them got the line number where its old text now stands,
-found by matching the file before and after the change. For M04 this matters, because its text
-occurs in several reset branches and the run mutates the one nearest the given number. Every row
-of the table held its old text at its line before the runs below.
+.. list-table:: Rows that left the table
+   :header-rows: 1
+   :widths: 10 90
 
-Row M44 left the table when the beat registers of the group context moved into the request
-beat sender (``jlb_sched_beat_tx``), which the session contexts share, because its line was gone.
-Rows M49 to M52 were then added by a fourth draw with ``--since`` over the scheduler lines
-changed by that move and by the rule that a member leaves the group in the cycle its ENDED or an
-error completion of its own channel arrives. Two control and two data lines were drawn, with
-the same seed and operators as before, and the four rows were committed before any of them was
-run. The same changes moved M29 to line 541 of ``jlb_sched_ctx.sv`` and M41 to line 96 of
-``jlb_sched_group.sv``, each found by its old text.
+   * - Id
+     - Line
+   * - M18
+     - Default of the header strobe in the host transmitter. The transmitter decodes whether a
+       header is still wanted once per destination only. Its test ``ring_bad_dst_1`` stays in
+       the ring list.
+   * - M21
+     - Quiet-period counter of the read manager, replaced by the count of outstanding read
+       beats
+   * - M44
+     - Request valid of the group context, which the shared beat sender (``jlb_sched_beat_tx``)
+       holds
+
+A row whose line has moved gets the line number where its old text stands, found by matching
+the file before and after the change. For M04 this matters, because its text occurs in several
+reset branches and the run mutates the one nearest the given number. M29 stands at line 541 of
+``jlb_sched_ctx.sv`` and M41 at line 96 of ``jlb_sched_group.sv`` by this rule. Every row holds
+its old text at its line.
 
 Mutant Runs
 -----------
@@ -5478,9 +5327,9 @@ The run fails if any row fails.
 Survivors
 ---------
 
-Six rows outside the scheduler survived their first run, and so did M46 and M48 of the third
-draw and M50 and M52 of the fourth. Each was resolved from the specification, as listed below.
-The new checks take their expected values from the specification, never from the RTL.
+The rows below survived the test first named for them. Each was resolved from the
+specification, and the checks that kill them take their expected values from the
+specification, never from the RTL.
 
 .. list-table:: Resolution of the survivors
    :header-rows: 1
@@ -5501,14 +5350,6 @@ The new checks take their expected values from the specification, never from the
      - The fill bit above the longest TAP data register is 1 instead of 0.
      - Proved equivalent
      - See `Equivalence Proofs`_.
-   * - M18
-     - The header of a rejected channel 4 request is never taken, so the request neither
-       leaves nor completes.
-     - Killed by ``ring_bad_dst_1``
-     - New ring test ``bad_dst``. Under random traffic on all channels, 24 channel 4 requests
-       name a node from 4 to 15. Each must be taken with all its beats, never reach the ring,
-       and complete with ``link_error`` within the ring testbench's progress bound. The row
-       has since left the table with its line.
    * - M24
      - The compare pulse flop resets to 1, which gives one compare pulse after every reset.
      - Proved equivalent
@@ -5517,7 +5358,7 @@ The new checks take their expected values from the specification, never from the
      - A timeout in ``RST_START`` (reset acknowledge still high when the reset starts) moves to
        ``RST_FAIL`` without raising the error.
      - Killed by ``iso_rst_ack_high``
-     - New isolation scenario ``rst_ack_high``. The domain raises ``dom_rst_ack`` after the
+     - Isolation scenario ``rst_ack_high``. The domain raises ``dom_rst_ack`` after the
        isolation acknowledge and holds it. With timeout 3 the error must appear 48 to 72
        cycles after the restore request, which allows the 16T + 1 = 49 cycles of the timeout
        and the register and synchronizer delays. For 2,000 cycles the domain must stay
@@ -5528,18 +5369,19 @@ The new checks take their expected values from the specification, never from the
      - Killed by ``auth_trst``
      - After ``trst_n`` with TMS low at the first TCK edge, a RING_ACCESS scan must capture
        done, refused and link_error clear, UNLOCK_STATUS must show no ring request pending, and
-       the external channel must see no beat. The same checks were added after a
-       Test-Logic-Reset in ``auth_tlr``.
+       the external channel must see no beat. ``auth_tlr`` makes the same checks after a
+       Test-Logic-Reset.
    * - M46
      - The room flag of every host window resets to 0, so in the first cycle after reset no
        destination can take a request. A request to a powered-down domain is then taken one
        cycle late, and every other first request waits for its SYNC anyway.
      - Killed by ``ring_host_group_first_take_1``
-     - New group host scenario ``first_take``. A WRITE to powered-down domain 2 offered through
+     - The row survives ``ring_host_group_reset_1``, whose first requests wait for their SYNC.
+       Group host scenario ``first_take``. A WRITE to powered-down domain 2 offered through
        a reset must have beat 0 taken in the second cycle after the reset, and one offered to
        the idle builder one cycle after it is shown, as the host latency table of the interface
-       specification gives. The table was extended to say that a powered-down destination is
-       free and that the latencies hold from the first cycle after reset.
+       specification gives for a powered-down destination, which is free, from the first cycle
+       after reset.
    * - M48
      - The group flag of the endpoint's write port resets to 1, so it is high without a write
        word until the first edge after reset.
@@ -5551,13 +5393,13 @@ The new checks take their expected values from the specification, never from the
      - A session context leaves PRELOAD only while a packet is being sent, so a context whose
        preload ends between packets waits there for ever.
      - Killed by ``top_keyoff_one``
-     - The row was first drawn with ``sched_memory_program``, whose MEMORY sessions skip
-       PRELOAD, and survived it. ``top_keyoff_one`` runs LOGIC sessions and ends at its cycle
-       limit with the program still busy.
+     - The row survives ``sched_memory_program``, whose MEMORY sessions skip PRELOAD.
+       ``top_keyoff_one`` runs LOGIC sessions and ends at its cycle limit with the program still
+       busy.
    * - M52
      - The request last flag of the beat sender is set in the cycles with no request valid.
      - Proved equivalent
-     - See `Equivalence Proofs`_. The row was waived by argument until the proof was added.
+     - See `Equivalence Proofs`_.
 
 Equivalence Proofs
 ------------------
@@ -5569,9 +5411,9 @@ the build folder, and exits non-zero unless eqy reports the designs equivalent. 
 is not equivalent, undecided or timed out fails the run.
 
 A proof must finish within 240 s of wall-clock time on two cores, because ``make mutants`` runs
-beside other targets in CI. The proof of M52 was first set up over the whole scheduler with the
-ring host. It did not fit, because induction on the CRC registers of the read manager's session
-fetch ran for more than 7 minutes, so the wrapper holds the beat senders and the host only.
+beside other targets in CI. The proof of M52 holds the beat senders and the host only, because
+over the whole scheduler with the ring host the induction on the CRC registers of the read
+manager's session fetch runs for more than 7 minutes.
 A proof of M08 would need the scheduler's reset sampler, the session context and the read
 manager in one wrapper. It has not been tried.
 
@@ -5627,8 +5469,7 @@ partition is tried by induction of depth 4 first and by PDR when induction canno
 Scheduler Rows
 --------------
 
-The ``sched`` rows were assigned to their tests once the top-level tests passed. Three rows in
-the register block are killed by the register block tests of `Register Block`_. The outcome of every ``sched`` row is listed below.
+Three rows in the register block are killed by the register block tests of `Register Block`_. The outcome of every ``sched`` row is listed below.
 
 .. list-table:: Scheduler rows
    :header-rows: 1
@@ -5699,8 +5540,8 @@ the register block are killed by the register block tests of `Register Block`_. 
    * - M28
      - ``jlb_sched_ctx_fetch.sv`` golden table end
      - ``top_short_preload_2``
-     - Killed, START is sent before the only golden entry has been pushed. With the exact read
-       drain ``top_short_preload`` on seed 32 no longer reaches the state in which the fault
+     - Killed, START is sent before the only golden entry has been pushed.
+       ``top_short_preload`` on seed 32 does not reach the state in which the fault
        starts a session before its golden entries arrive, so the same case runs on seed 35 as
        ``top_short_preload_2``, which does.
    * - M29
@@ -5709,9 +5550,8 @@ the register block are killed by the register block tests of `Register Block`_. 
      - Killed, a fail drain READ to a domain whose sessions pass. The line was drawn on the
        ``rst_n`` branch, which holds the same text, and there the fault is equivalent at the
        ports, because the flag is read only in states entered through admission, whose branch
-       clears it. The row was moved to the admission branch when the ``sched`` rows were
-       assigned to their tests. The table rules let a row follow only its own line, so this
-       move departs from them.
+       clears it. The row stands on the admission branch. The table rules let a row follow only
+       its own line, so this row departs from them.
    * - M31
      - ``jlb_sched_ctx.sv`` golden wait count compare (line 384)
      - ``top_link_s2_w1``
@@ -5720,78 +5560,29 @@ the register block are killed by the register block tests of `Register Block`_. 
 Mutant Results
 --------------
 
-The runs recorded for the table are listed below.
+``make mutants`` over all 49 rows passed in ``bash .ci/run``, in 517 s after the tests: 45 rows
+killed, M17, M24 and M52 proved equivalent and M08 waived. No row failed to build or reached
+the wall-clock limit.
 
-.. list-table:: Mutant runs
+The equivalence setups were also shown to fail on observable faults, each on a copy. The runs
+are listed below, and none of the copies is committed.
+
+.. list-table:: Equivalence setups on observable faults
    :header-rows: 1
-   :widths: 44 56
+   :widths: 56 44
 
-   * - Run
+   * - Fault in the copy
      - Result
-   * - ``make mutants`` over all 30 rows, on the revision before the read beat count replaced
-       the quiet period
-     - 30 passed, 0 failed: 27 killed by their tests, M08 waived, M17 and M24 proved
-       equivalent.
-   * - ``dv/equiv/run_equiv.py M17 M24``
-     - Both proved equivalent.
-   * - The same two setups on observable faults (TDI inverted where it enters the selected
-       register, and a compare pulse held high by a failing compare)
+   * - TDI inverted where it enters the selected register (setup of M17), and a compare pulse
+       held high by a failing compare (setup of M24)
      - Both reported not equivalent, with counterexamples, and the runner failed.
-   * - The ``sched`` rows against the register block and top-level tests
-     - 14 killed. M08 survives and is waived. M29 survives on the ``rst_n`` branch and is
-       killed by ``top_sw_start`` on the admission branch.
-   * - M28 against ``top_short_preload_2`` and M31 against ``top_link_s2_w1``, with the exact
-       read drain
-     - Both killed. ``make mutants`` over all 30 rows of this revision is not recorded in this
-       document.
-   * - M32 (``jlb_snet_host_window.sv`` barrier flag, line 369) against
-       ``ring_throughput_1``, on the revision that removed the line of M18
-     - Killed at its first run. The ring testbench failed the run on a WRITE sent while a SYNC
-       to the same destination was outstanding.
-   * - ``make mutants`` over all 38 rows of this revision, in a ``bash .ci/run`` on a clean clone
-     - 38 passed, none failed: 35 killed, M17 and M24 proved equivalent, M08 waived.
-   * - M33 to M40 alone (``scripts/mutants.py run --ids``) against the memory BIST, cluster and
-       scheduler lists, after the memory BIST feature was merged
-     - 8 killed, none survived, no waiver or proof added. The other rows were not run.
-   * - M41 to M48 alone (``scripts/mutants.py run --ids``, three jobs) on the revision with
-       group delivery in the host and without the copied state in the March engine, before any
-       test was added
-     - 6 killed. M46 survived ``ring_host_group_reset_1`` and M48 survived
-       ``cluster_group_reset_1`` (`Survivors`_).
-   * - ``make mutants MUTANT_JOBS=3`` over all 46 rows of the same revision with
-       ``ring_host_group_first_take_1``, on three cores of an eight-core machine shared with
-       other jobs
-     - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived. 520 s of
-       wall-clock time, most of it in the two proofs. No row failed to build or reached the
-       wall-clock limit.
-   * - ``make mutants`` over all 46 rows of an earlier revision of release 1.2, in a
-       ``bash .ci/run`` on a clean clone
-     - 46 passed, none failed: 43 killed, M17 and M24 proved equivalent, M08 waived, in 278 s.
-   * - M12, M29, M41, M42 and M49 to M52 alone (``scripts/mutants.py run --ids``, four jobs),
-       after the beat sender was shared and the leave rule changed
-     - 6 killed, M50 survived ``sched_memory_program`` and M52 survived ``sched_group_stream2``.
-       M50 was then killed by ``top_keyoff_one`` and M52 waived (`Survivors`_).
-   * - ``make mutants`` over all 49 rows of an earlier revision of release 1.2, before M52 was
-       proved, in a ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
-     - 49 passed, none failed: 45 killed, M17 and M24 proved equivalent, M08 and M52 waived, in
-       306 s after the tests.
-   * - ``dv/equiv/run_equiv.py --jobs 2 M52`` and ``scripts/mutants.py run --ids M52 --jobs 1``,
-       each on two cores of an eight-core machine shared with other jobs, after the proof of
-       M52 was added and its waiver removed
-     - Proved equivalent in 97 s and passed as proved equivalent in 101 s. No other row was
-       run.
-   * - The M52 proof on two observable faults, each on a copy: the beat sender's request valid
-       set to 1 in the cycles with no request (line 79 in place of line 80), and the M52 fault
-       with a ring host whose builder takes a request on valid or last
+   * - The beat sender's request valid set to 1 in the cycles with no request (setup of M52),
+       and the M52 fault with a ring host whose builder takes a request on valid or last
      - Both reported not equivalent, on the request valid and on the last flag of the five
        senders, and the runner failed.
-   * - ``make mutants`` over all 49 rows of the final revision of release 1.2, in a
-       ``bash .ci/run`` on a clean clone with an empty ``HOME``, eight cores
-     - 49 passed, none failed: 45 killed, M17, M24 and M52 proved equivalent, M08 waived, in
-       517 s after the tests.
 
-The rows of the second draw and the tests that killed them are listed below. Each named test
-passed on the unmodified design in the same run.
+The rows of the second draw and the tests that kill them are listed below. Each named test
+passes on the unmodified design.
 
 .. list-table:: Memory BIST draw
    :header-rows: 1
@@ -5836,8 +5627,8 @@ passed on the unmodified design in the same run.
      - ``cluster_reseed``
      - Session error and scan timing errors
 
-The rows of the third draw and the tests that killed them in the run of all 46 rows are listed
-below. Each named test passed on the unmodified design.
+The rows of the third draw and the tests that kill them are listed below. Each named test
+passes on the unmodified design.
 
 .. list-table:: Group delivery draw
    :header-rows: 1
@@ -5862,12 +5653,6 @@ below. Each named test passed on the unmodified design.
        own (``jlb_snet_host_window.sv``, control)
      - ``ring_host_group_power_1``
      - The smaller group fails, and the idle flags rise with a request outstanding
-   * - M44
-     - The group context drops its request valid after the first beat of a packet
-       (``jlb_sched_group.sv``, control). The row left the table when that line moved into
-       the shared beat sender.
-     - ``sched_group_stream2``
-     - No program end
    * - M45
      - A request is sent silently only when its destination discards it and it is also a
        rejected group request, so rejected and discarded requests reach the ring
@@ -5888,7 +5673,7 @@ below. Each named test passed on the unmodified design.
      - ``ring_group_reset_1``
      - Endpoint link checker assertion, group flag without a write word
 
-The rows of the fourth draw and their outcome are listed below. Each named test passed on the
+The rows of the fourth draw and their outcome are listed below. Each named test passes on the
 unmodified design.
 
 .. list-table:: Beat sender draw
