@@ -21,6 +21,8 @@ module tb_ring;
   localparam int QueueSlots = 4;
   localparam int DecideSlack = 8;  // cycles from a request trailer to its decision, at most
   localparam int ClaimLimit = 40;  // cycles from a request trailer to its register read, at most
+  localparam int FillLimit = 2000;  // cycles for the held transmit queue to fill
+  localparam int HoldTimeouts = 3;  // response timeouts with the full queue held
 
   `include "tb_ring_clock.svh"
 
@@ -2126,11 +2128,12 @@ module tb_ring;
     end
   endtask
 
-  // READs to one endpoint resent on a short timeout while the link into its
-  // node is kept busy, so duplicate RDATA fills the queue. The load is the
-  // RDATA of the other domains, or with +write_load their WRITEs, which pass
-  // node 0 on the host link. Every READ has its own address so that reads can
-  // be matched to copies and counted per READ.
+  // READs to one endpoint resent on a short timeout while the bench keeps the
+  // endpoint's packets off the ring, so its transmit queue fills whatever the
+  // node's insertion timing. The load is the RDATA of the other domains, or
+  // with +write_load their WRITEs, which pass node 0 on the host link. Every
+  // READ has its own address so that reads can be matched to copies and
+  // counted per READ.
   task automatic test_queue_full();
     /*verilator no_inline_task*/
     int d;
@@ -2138,6 +2141,9 @@ module tb_ring;
     int timeout;
     int full_copies;
     int room_copies;
+    int guard;
+    int in_seq_before;
+    int in_seq_held;
     read_count_t count;
     d = 3;
     nread = 40;
@@ -2164,7 +2170,54 @@ module tb_ring;
     queue_used = 0;
     queue_expected = send_top[d] + 1'b1;
     queue_watch = 1;
+    @(negedge clk);
+    tx_hold[d] = 1'b1;
     for (int i = 0; i < nread; i++) push_directed(d, OP_READ, d, MaxReadLen, 8 + 4 * i);
+
+    // Queue full behind the hold, resent copies meet it
+    guard = 0;
+    while (queue_used < QueueSlots && guard < FillLimit) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (queue_used < QueueSlots) fail($sformatf("queue of endpoint %0d not full behind the hold", d));
+    wait_cycles(HoldTimeouts * timeout);
+
+    // One RDATA let out and kept on the return link until a resent copy of
+    // its READ has taken the freed slot. The host then sends the next READ,
+    // which meets the full queue, and resends it while the hold lasts.
+    g_link[ReturnLink].u_fault.hold_src = NodeW'(d);
+    g_link[ReturnLink].u_fault.hold_op  = OP_RDATA;
+    g_link[ReturnLink].u_fault.hold_arm = 1'b1;
+    @(negedge clk);
+    tx_hold[d] = 1'b0;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!(node_ep_tx_ready[d] && ep_node_tx_flit[d].valid && ep_node_tx_flit[d].sop) &&
+               guard < FillLimit);
+    if (guard >= FillLimit) fail($sformatf("endpoint %0d sent no RDATA when the hold opened", d));
+    @(negedge clk);
+    tx_hold[d] = 1'b1;
+    guard = 0;
+    while (!(g_link[ReturnLink].u_fault.held && queue_used == QueueSlots) && guard < FillLimit) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!g_link[ReturnLink].u_fault.held) fail("RDATA not kept on the return link");
+    if (queue_used < QueueSlots) fail("freed slot not taken again by a resent READ");
+    in_seq_before = queue_drops_in_seq;
+    g_link[ReturnLink].u_fault.hold_release = 1'b1;
+    wait_cycles(HoldTimeouts * timeout + ClaimLimit);
+    in_seq_held = queue_drops_in_seq - in_seq_before;
+    g_link[ReturnLink].u_fault.hold_arm = 1'b0;
+    if (g_link[ReturnLink].u_fault.held) fail("kept RDATA never released");
+    if (g_link[ReturnLink].u_fault.hold_captures != 1)
+      fail($sformatf("%0d RDATA kept on the return link, expected 1",
+                     g_link[ReturnLink].u_fault.hold_captures));
+    @(negedge clk);
+    tx_hold[d] = 1'b0;
     while (chan_directed[d].size() > 0 || chan_cur[d] >= 0 || chan_out[d].size() > 0) @(posedge clk);
 
     // Load off, normal timeout, queue emptied
@@ -2174,11 +2227,12 @@ module tb_ring;
     queue_watch = 0;
 
     $display(
-        "queue_full: endpoint %0d, %0d copies, %0d reads, %0d dropped on a full queue (%0d in sequence), %0d cycles full, peak %0d",
-        d, queue_copies, queue_execs, queue_drops, queue_drops_in_seq, queue_runs, queue_peak);
+        "queue_full: endpoint %0d, %0d copies, %0d reads, %0d dropped on a full queue (%0d in sequence), %0d cycles full, peak %0d, %0d in sequence under the hold",
+        d, queue_copies, queue_execs, queue_drops, queue_drops_in_seq, queue_runs, queue_peak,
+        in_seq_held);
     if (queue_copies_open.size() != 0) fail("READ copies left unclaimed");
     if (queue_runs == 0) fail($sformatf("transmit queue of endpoint %0d never counted full", d));
-    if (queue_drops_in_seq == 0) fail("no in-sequence READ arrived while the queue was full");
+    if (in_seq_held == 0) fail("no in-sequence READ arrived while the held queue was full");
     if (queue_used != 0) fail($sformatf("%0d RDATA never sent", queue_used));
 
     // Runs of each READ at the register port

@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_ring_fault.sv
-// Bit-flip fault injector on one ring link
+// Bit-flip fault injector and packet hold on one ring link
 // =============================================================================
 
 module tb_ring_fault
@@ -38,6 +38,31 @@ module tb_ring_fault
   logic                 done_q;
 
   // ===========================================================================
+  // Packet hold, set by a test
+  // ===========================================================================
+
+  // With hold_arm set the next response of hold_src with opcode hold_op is
+  // kept off the link until hold_release. The released packet and the words
+  // that arrive behind it leave through a queue, so the link stays framed.
+  localparam int QueueWords = 64;
+
+  bit                   hold_arm;
+  logic     [NodeW-1:0] hold_src;
+  pkt_op_e              hold_op;
+  bit                   hold_release;
+  bit                   held;
+  int                   hold_captures;
+
+  ring_flit_t           flipped;
+  ring_flit_t           keep_words [MaxPacketWords];
+  int                   keep_count;
+  bit                   keeping;
+  bit                   keep_now;
+  ring_flit_t           queue      [QueueWords];
+  int                   queue_head;
+  int                   queue_count;
+
+  // ===========================================================================
   // Packet choice at the header, flip of one chosen word
   // ===========================================================================
 
@@ -68,8 +93,14 @@ module tb_ring_fault
     // A corrupted length field can end the packet early, so the trailer takes the flip then
     flip = in_flit.valid && active && !done_now && (index == target || in_flit.eop);
 
-    out_flit = in_flit;
-    if (flip) out_flit.data[bit_sel] = ~in_flit.data[bit_sel];
+    flipped = in_flit;
+    if (flip) flipped.data[bit_sel] = ~in_flit.data[bit_sel];
+
+    keep_now = in_flit.valid && (keeping || (in_flit.sop && hold_arm && !held &&
+        !request && header.src == hold_src && header.op == hold_op));
+    if (queue_count > 0) out_flit = queue[queue_head];
+    else if (keep_now) out_flit = '0;
+    else out_flit = flipped;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,6 +121,55 @@ module tb_ring_fault
         bit_q <= bit_sel;
         done_q <= done_now || flip;
       end
+    end
+  end
+
+  // State is written with nonblocking assignments, because out_flit follows
+  // it combinationally into the next stage's flops
+  always @(posedge clk or negedge rst_n) begin
+    int head;
+    int count;
+    if (!rst_n) begin
+      keeping     <= 1'b0;
+      keep_count  <= 0;
+      held        <= 1'b0;
+      queue_head  <= 0;
+      queue_count <= 0;
+    end else begin
+      head  = queue_head;
+      count = queue_count;
+
+      // Words behind a released packet wait in the queue
+      if (count > 0) begin
+        head = (head + 1) % QueueWords;
+        count--;
+        if (in_flit.valid && !keep_now) begin
+          queue[(head + count) % QueueWords] <= flipped;
+          count++;
+        end
+      end
+
+      if (keep_now) begin
+        keep_words[keep_count] <= flipped;
+        keep_count <= keep_count + 1;
+        keeping <= !in_flit.eop;
+        if (in_flit.eop) begin
+          held <= 1'b1;
+          hold_arm = 1'b0;
+          hold_captures++;
+        end
+      end
+
+      if (hold_release && held && !in_flit.valid && count == 0) begin
+        for (int k = 0; k < keep_count; k++) queue[(head + k) % QueueWords] <= keep_words[k];
+        count = keep_count;
+        keep_count <= 0;
+        held <= 1'b0;
+        hold_release = 1'b0;
+      end
+      if (count >= QueueWords) $error("hold queue overflow");
+      queue_head  <= head;
+      queue_count <= count;
     end
   end
 

@@ -9,6 +9,9 @@
 ring_flit_t                               node_ep_rx_flit     [NumDomains];
 ring_flit_t                               ep_node_tx_flit     [NumDomains];
 logic         [NumDomains-1:0]            node_ep_tx_ready;
+ring_flit_t                               hold_node_tx_flit   [NumDomains];
+logic         [NumDomains-1:0]            node_hold_tx_ready;
+bit           [NumDomains-1:0]            tx_hold;
 logic         [NumDomains-1:0]            ep_rst_n;
 logic         [NumDomains-1:0]            link_ep_wr_valid;
 logic         [NumDomains-1:0]            link_ep_wr_last;
@@ -43,9 +46,23 @@ for (genvar d = 0; d < NumDomains; d++) begin : g_domain
       .ring_in_flit    (link_out[d]),
       .ring_out_flit   (link_raw[d+1]),
       .node_ep_rx_flit (node_ep_rx_flit[d]),
-      .ep_node_tx_flit (ep_node_tx_flit[d]),
-      .node_ep_tx_ready(node_ep_tx_ready[d])
+      .ep_node_tx_flit (hold_node_tx_flit[d]),
+      .node_ep_tx_ready(node_hold_tx_ready[d])
   );
+
+  // Transmit hold, set by a test to keep the endpoint's packets off the ring.
+  // It closes only between packets, so the node never sees a packet cut short.
+  logic tx_open_q;
+  logic tx_closed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tx_open_q <= 1'b0;
+    else if (node_ep_tx_ready[d] && ep_node_tx_flit[d].valid) tx_open_q <= !ep_node_tx_flit[d].eop;
+  end
+
+  assign tx_closed = tx_hold[d] && !tx_open_q;
+  assign hold_node_tx_flit[d] = tx_closed ? '0 : ep_node_tx_flit[d];
+  assign node_ep_tx_ready[d] = node_hold_tx_ready[d] && !tx_closed;
 
   jlb_ep_link u_link (
       .clk                 (clk),
