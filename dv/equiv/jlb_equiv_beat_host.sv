@@ -30,27 +30,17 @@ module jlb_equiv_beat_host
     output logic         [   NumDomains:0]       tx_ctx_golden_pop,
     output logic         [   NumDomains:0]       tx_host_req_valid,
     output logic         [   NumDomains:0][31:0] tx_host_req_data,
+    // ring host
+    input  logic         [ NumDomains-1:0]       dom_pwr_on,
+    output ring_flit_t                           host_ring_flit,
+    input  ring_flit_t                           ring_host_flit,
+`define HOST_PORT(direction, kind, name) direction kind name,
+`include "jlb_snet_host_ports.svh"
+`undef HOST_PORT
     // unlock engine channel
     input  logic                                 auth_host_req_valid,
     input  logic                                 auth_host_req_last,
-    input  logic         [           31:0]       auth_host_req_data,
-    // ring host
-    input  host_cfg_t                            regs_host_cfg,
-    output logic                                 host_regs_inject_done_p,
-    output logic                                 host_regs_undeliverable_p,
-    output logic         [ NumDomains-1:0]       host_regs_link_error_p,
-    output logic         [ NumDomains-1:0]       host_regs_power_fail_p,
-    output logic                                 host_regs_group_link_error_p,
-    input  logic         [ NumDomains-1:0]       dom_pwr_on,
-    output logic         [NumChannels-1:0]       host_chan_req_ready,
-    output logic         [NumChannels-1:0]       host_chan_cpl_valid,
-    output chan_cpl_t    [NumChannels-1:0]       host_chan_cpl,
-    output logic         [ NumDomains-1:0]       host_sched_status_valid,
-    output status_word_t [ NumDomains-1:0]       host_sched_status,
-    output logic         [ NumDomains-1:0]       host_sched_idle,
-    output logic                                 host_sched_group_idle,
-    output ring_flit_t                           host_ring_flit,
-    input  ring_flit_t                           ring_host_flit
+    input  logic         [           31:0]       auth_host_req_data
 );
 
   logic [NumChannels-1:0]       chan_host_req_valid;
@@ -94,28 +84,6 @@ module jlb_equiv_beat_host
   assign chan_host_req_last[ExtChannel]  = auth_host_req_last;
   assign chan_host_req_data[ExtChannel]  = auth_host_req_data;
 
-  jlb_snet_host u_host (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .regs_host_cfg               (regs_host_cfg),
-      .host_regs_inject_done_p     (host_regs_inject_done_p),
-      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
-      .host_regs_link_error_p      (host_regs_link_error_p),
-      .host_regs_power_fail_p      (host_regs_power_fail_p),
-      .host_regs_group_link_error_p(host_regs_group_link_error_p),
-      .dom_pwr_on                  (dom_pwr_on),
-      .chan_host_req_valid         (chan_host_req_valid),
-      .chan_host_req_last          (chan_host_req_last),
-      .chan_host_req_data          (chan_host_req_data),
-      .host_chan_req_ready         (host_chan_req_ready),
-      .host_chan_cpl_valid         (host_chan_cpl_valid),
-      .host_chan_cpl               (host_chan_cpl),
-      .host_sched_status_valid     (host_sched_status_valid),
-      .host_sched_status           (host_sched_status),
-      .host_sched_idle             (host_sched_idle),
-      .host_sched_group_idle       (host_sched_group_idle),
-      .host_ring_flit              (host_ring_flit),
-      .ring_host_flit              (ring_host_flit)
-  );
+  jlb_snet_host u_host (.*);
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+dv/tb/ring
++incdir+dv/equiv
 -f rtl/snet/snet.f
 rtl/chk/jlb_snet_host_chk.sv
 dv/tb/ring/tb_ring_pkg.sv
