@@ -1,3 +1,5 @@
++incdir+dv/tb/ring
++incdir+dv/equiv
 -f rtl/snet/snet.f
 rtl/ep/jlb_ep_link.sv
 rtl/chk/jlb_snet_host_chk.sv

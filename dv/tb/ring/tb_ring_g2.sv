@@ -23,147 +23,17 @@ module tb_ring_g2;
   localparam logic [NumDomains-1:0] Member = 4'b0001;
   localparam logic [NumDomains-1:0] MoveMask = 4'b0010;
 
-  // ===========================================================================
-  // Clock and reset
-  // ===========================================================================
-
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Design signals
-  // ===========================================================================
-
-  host_cfg_t                                 host_cfg;
-  logic                                      host_regs_inject_done_p;
-  logic                                      host_regs_undeliverable_p;
-  logic         [ NumDomains-1:0]            host_regs_link_error_p;
-  logic         [ NumDomains-1:0]            host_regs_power_fail_p;
-  logic                                      host_regs_group_link_error_p;
-  logic         [ NumDomains-1:0]            dom_pwr_on;
-  logic         [NumChannels-1:0]            chan_host_req_valid;
-  logic         [NumChannels-1:0]            chan_host_req_last;
-  logic         [NumChannels-1:0][RingW-1:0] chan_host_req_data;
-  logic         [NumChannels-1:0]            host_chan_req_ready;
-  logic         [NumChannels-1:0]            host_chan_cpl_valid;
-  chan_cpl_t    [NumChannels-1:0]            host_chan_cpl;
-  logic         [ NumDomains-1:0]            host_sched_status_valid;
-  status_word_t [ NumDomains-1:0]            host_sched_status;
-  logic         [ NumDomains-1:0]            host_sched_idle;
-  logic                                      host_sched_group_idle;
-
-  ring_flit_t                                link_raw                    [  NumLinks];
-  ring_flit_t                                link_out                    [  NumLinks];
-  ring_flit_t                                node_ep_rx_flit             [NumDomains];
-  ring_flit_t                                ep_node_tx_flit             [NumDomains];
-  logic         [ NumDomains-1:0]            node_ep_tx_ready;
-  logic         [ NumDomains-1:0]            ep_rst_n;
-  logic         [ NumDomains-1:0]            link_ep_wr_valid;
-  logic         [ NumDomains-1:0]            link_ep_wr_last;
-  logic         [ NumDomains-1:0]            link_ep_wr_group;
-  logic         [   RegAddrW-1:0]            link_ep_wr_addr             [NumDomains];
-  logic         [      RingW-1:0]            link_ep_wr_data             [NumDomains];
-  resp_code_e                                ep_link_wr_code             [NumDomains];
-  logic         [ NumDomains-1:0]            link_ep_rd_valid;
-  logic         [   RegAddrW-1:0]            link_ep_rd_addr             [NumDomains];
-  logic         [            2:0]            link_ep_rd_len              [NumDomains];
-  logic         [ MaxReadLen-1:0][RingW-1:0] ep_link_rd_data             [NumDomains];
-  resp_code_e                                ep_link_rd_code             [NumDomains];
-  status_word_t                              ep_link_status              [NumDomains];
-  logic         [ NumDomains-1:0]            ep_link_status_req_p;
-  int                                        status_period;
+  `include "tb_ring_clock.svh"
 
   // ===========================================================================
   // Host, nodes, endpoint links, register models and link stages
   // ===========================================================================
 
-  jlb_snet_host u_host (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .regs_host_cfg               (host_cfg),
-      .host_regs_inject_done_p     (host_regs_inject_done_p),
-      .host_regs_undeliverable_p   (host_regs_undeliverable_p),
-      .host_regs_link_error_p      (host_regs_link_error_p),
-      .host_regs_power_fail_p      (host_regs_power_fail_p),
-      .host_regs_group_link_error_p(host_regs_group_link_error_p),
-      .dom_pwr_on                  (dom_pwr_on),
-      .chan_host_req_valid         (chan_host_req_valid),
-      .chan_host_req_last          (chan_host_req_last),
-      .chan_host_req_data          (chan_host_req_data),
-      .host_chan_req_ready         (host_chan_req_ready),
-      .host_chan_cpl_valid         (host_chan_cpl_valid),
-      .host_chan_cpl               (host_chan_cpl),
-      .host_sched_status_valid     (host_sched_status_valid),
-      .host_sched_status           (host_sched_status),
-      .host_sched_idle             (host_sched_idle),
-      .host_sched_group_idle       (host_sched_group_idle),
-      .host_ring_flit              (link_raw[0]),
-      .ring_host_flit              (link_out[ReturnLink])
-  );
+  `include "tb_ring_host.svh"
+  `include "tb_ring_nodes.svh"
+  `include "tb_ring_models.svh"
 
-  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
-    assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
-
-    jlb_snet_node #(
-        .NodeId(NodeW'(d))
-    ) u_node (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .dom_pwr_on      (dom_pwr_on[d]),
-        .ring_in_flit    (link_out[d]),
-        .ring_out_flit   (link_raw[d+1]),
-        .node_ep_rx_flit (node_ep_rx_flit[d]),
-        .ep_node_tx_flit (ep_node_tx_flit[d]),
-        .node_ep_tx_ready(node_ep_tx_ready[d])
-    );
-
-    jlb_ep_link u_link (
-        .clk                 (clk),
-        .rst_n               (ep_rst_n[d]),
-        .ep_id               (NodeW'(d)),
-        .node_ep_rx_flit     (node_ep_rx_flit[d]),
-        .ep_node_tx_flit     (ep_node_tx_flit[d]),
-        .node_ep_tx_ready    (node_ep_tx_ready[d]),
-        .link_ep_wr_valid    (link_ep_wr_valid[d]),
-        .link_ep_wr_last     (link_ep_wr_last[d]),
-        .link_ep_wr_group    (link_ep_wr_group[d]),
-        .link_ep_wr_addr     (link_ep_wr_addr[d]),
-        .link_ep_wr_data     (link_ep_wr_data[d]),
-        .ep_link_wr_code     (ep_link_wr_code[d]),
-        .link_ep_rd_valid    (link_ep_rd_valid[d]),
-        .link_ep_rd_addr     (link_ep_rd_addr[d]),
-        .link_ep_rd_len      (link_ep_rd_len[d]),
-        .ep_link_rd_data     (ep_link_rd_data[d]),
-        .ep_link_rd_code     (ep_link_rd_code[d]),
-        .ep_link_status      (ep_link_status[d]),
-        .ep_link_status_req_p(ep_link_status_req_p[d])
-    );
-
-    tb_ring_regs #(
-        .DomainId(d)
-    ) u_regs (
-        .clk                 (clk),
-        .link_ep_wr_valid    (link_ep_wr_valid[d]),
-        .link_ep_wr_last     (link_ep_wr_last[d]),
-        .link_ep_wr_addr     (link_ep_wr_addr[d]),
-        .link_ep_wr_data     (link_ep_wr_data[d]),
-        .ep_link_wr_code     (ep_link_wr_code[d]),
-        .link_ep_rd_valid    (link_ep_rd_valid[d]),
-        .link_ep_rd_addr     (link_ep_rd_addr[d]),
-        .link_ep_rd_len      (link_ep_rd_len[d]),
-        .ep_link_rd_data     (ep_link_rd_data[d]),
-        .ep_link_rd_code     (ep_link_rd_code[d]),
-        .ep_link_status      (ep_link_status[d]),
-        .ep_link_status_req_p(ep_link_status_req_p[d]),
-        .status_period       (status_period)
-    );
-  end
+  assign regs_host_cfg = host_cfg;
 
   // Link k carries the words into node k, link 4 the words back to the host
   for (genvar k = 0; k < NumLinks; k++) begin : g_link
@@ -197,15 +67,6 @@ module tb_ring_g2;
   int       beat        [NumChannels];
   int       applied     [NumDomains] [$];
   int       errors;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 30) $display("[%0d] ERROR: %s", cycle, message);
-  endfunction
-
-  function automatic void expect_equal(string what, longint seen, longint expected);
-    if (seen != expected) fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
-  endfunction
 
   function automatic int group_write(int mask, int len, int addr, bit must_fail);
     request_t r;
@@ -277,26 +138,14 @@ module tb_ring_g2;
       cycle++;
 
       // Beats taken
-      for (int c = 0; c < NumChannels; c++) begin
-        if (chan_host_req_valid[c] && host_chan_req_ready[c]) begin
-          id = pending[c][0];
-          if (beat[c] == 0) outstanding[c].push_back(id);
-          beat[c]++;
-          if (beat[c] == beats(id)) begin
-            void'(pending[c].pop_front());
-            beat[c] = 0;
-          end
-        end
-      end
+      for (int c = 0; c < NumChannels; c++)
+        if (chan_host_req_valid[c] && host_chan_req_ready[c]) void'(take_beat(c));
 
       // Completions in request order
       for (int c = 0; c < NumChannels; c++) begin
         if (host_chan_cpl_valid[c]) begin
-          if (outstanding[c].size() == 0) begin
-            fail($sformatf("channel %0d: completion with nothing outstanding", c));
-            continue;
-          end
-          id = outstanding[c].pop_front();
+          id = complete(c);
+          if (id < 0) continue;
           requests[id].done = 1'b1;
           requests[id].link_error = host_chan_cpl[c].link_error;
           requests[id].code = host_chan_cpl[c].code;
@@ -344,26 +193,6 @@ module tb_ring_g2;
   // ===========================================================================
   // Steps
   // ===========================================================================
-
-  task automatic wait_cycles(int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  task automatic drain();
-    int  guard;
-    bit  busy;
-
-    guard = 0;
-    do begin
-      @(posedge clk);
-      busy = 1'b0;
-      for (int c = 0; c < NumChannels; c++)
-        if (pending[c].size() > 0 || outstanding[c].size() > 0) busy = 1'b1;
-      guard++;
-    end while (busy && guard < DrainLimit);
-    if (busy) fail("requests still outstanding after the drain limit");
-    wait_cycles(40);
-  endtask
 
   task automatic wait_done(int id);
     int guard;
@@ -554,15 +383,9 @@ module tb_ring_g2;
     check_delivery();
     if (!host_sched_group_idle) fail("group idle low at the end");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
-  initial begin
-    wait (cycle > MaxCycles);
-    $display("TEST FAILED: cycle limit");
-    $finish;
-  end
+  `include "tb_ring_channels.svh"
 
 endmodule

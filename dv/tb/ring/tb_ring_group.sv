@@ -27,6 +27,7 @@ module tb_ring_group;
   logic [NumDomains-1:0] refused_q;
 
   `include "tb_ring_nodes.svh"
+  `include "tb_ring_links.svh"
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_model
     // Writes at or above RefusedBase are refused, everything else is taken

@@ -112,18 +112,13 @@ module tb_ring_host_group;
   int                       g_node_logs_group       [ NumDomains] [$];
   int                       g_node_logs_unicast     [ NumDomains] [$];
   int                       pending                 [NumChannels] [$];
-  int                       out                     [NumChannels] [$];
+  int                       outstanding             [NumChannels] [$];
   int                       beat                    [NumChannels];
   int                       errors;
   bit                       may_fail_group;
   bit                       offer_in_reset;
   logic   [NumChannels-1:0] first_valid;
   bit                       beat_gaps;
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors <= 30) $display("[%0d] ERROR: %s", cycle, msg);
-  endfunction
 
   function automatic int add(int chan, int mask, pkt_op_e op, int len, int addr);
     req_t r;
@@ -280,31 +275,20 @@ module tb_ring_host_group;
       // Beats taken
       for (int c = 0; c < NumChannels; c++) begin
         if (chan_host_req_valid[c] && host_chan_req_ready[c]) begin
-          id = pending[c][0];
-          if (beat[c] == 0) begin
-            out[c].push_back(id);
-            reqs[id].t_take = cycle;
-          end
-          beat[c]++;
+          id = take_beat(c);
+          if (id >= 0) reqs[id].t_take = cycle;
           shown[c] = -1;
-          if (beat[c] == beats(id)) begin
-            void'(pending[c].pop_front());
-            beat[c] = 0;
-          end
         end
       end
 
       // Completions in request order
       for (int c = 0; c < NumChannels; c++) begin
         if (host_chan_cpl_valid[c]) begin
-          if (out[c].size() == 0) begin
-            fail($sformatf("channel %0d: completion with nothing outstanding", c));
-            continue;
-          end
+          id = complete(c);
+          if (id < 0) continue;
           if (c == GroupChannel)
             group_cpls.push_back('{op: host_chan_cpl[c].op,
                                    link_error: host_chan_cpl[c].link_error});
-          id = out[c].pop_front();
           reqs[id].done = 1;
           reqs[id].t_done = cycle;
           reqs[id].link_error = host_chan_cpl[c].link_error;
@@ -394,34 +378,13 @@ module tb_ring_host_group;
   // Test steps
   // ===========================================================================
 
-  task automatic wait_cycles(int n);
-    /*verilator no_inline_task*/
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic drain();
-    /*verilator no_inline_task*/
-    int guard;
-    bit busy;
-    guard = 0;
-    do begin
-      @(posedge clk);
-      busy = 0;
-      for (int c = 0; c < NumChannels; c++)
-      if (pending[c].size() > 0 || out[c].size() > 0) busy = 1;
-      guard++;
-    end while (busy && guard < DrainLimit);
-    if (busy) fail("requests still outstanding after the drain limit");
-    wait_cycles(40);
-  endtask
-
   task automatic reset_begin();
     /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
-      foreach (out[c][i]) reqs[out[c][i]].abandoned = 1;
-      out[c].delete();
+      foreach (outstanding[c][i]) reqs[outstanding[c][i]].abandoned = 1;
+      outstanding[c].delete();
       if (beat[c] > 0) reqs[pending[c].pop_front()].abandoned = 1;
       foreach (pending[c][i]) reqs[pending[c][i]].t_present = -1;
       beat[c] = 0;
@@ -512,6 +475,28 @@ module tb_ring_host_group;
     if (wrong) fail($sformatf("group completions%s, expected%s (! is link_error)", seen, want));
   endfunction
 
+  // Requests behind a failed window complete in order and are never sent,
+  // the later ones are, and one GSYNC takes the seq after the unsent ones
+  function automatic void check_unsent(int ids[$], int unsent[$], int later[$], int start,
+                                       int gsync_base, int gwrite_base,
+                                       logic [SeqW-1:0] seq_after, string cause,
+                                       int link_error_pulses);
+    int order[$];
+    order = ids;
+    foreach (unsent[i]) order.push_back(unsent[i]);
+    foreach (later[i]) order.push_back(later[i]);
+    check_group_order(order, ids.size() + unsent.size(), start);
+    foreach (unsent[i]) begin
+      if (group_sent(unsent[i])) fail($sformatf("request %0d was sent", unsent[i]));
+    end
+    expect_equal("READ packets sent", reads_sent, 0);
+    expect_equal("GWRITEs sent", gwrite_new, gwrite_base + WindowDepth + later.size());
+    expect_equal($sformatf("GSYNC after the %s", cause), gsync_new, gsync_base + 1);
+    expect_equal("seq of that GSYNC", int'(last_gsync_seq),
+                 int'(seq_after + SeqW'(unsent.size())));
+    expect_equal("group link error pulses", group_link_errors, link_error_pulses);
+  endfunction
+
   function automatic bit group_sent(int id);
     foreach (group_sent_ids[i]) if (group_sent_ids[i] == id) return 1;
     return 0;
@@ -529,10 +514,6 @@ module tb_ring_host_group;
     if (g_node[0].u_node.data_errors + g_node[1].u_node.data_errors +
         g_node[2].u_node.data_errors + g_node[3].u_node.data_errors != 0)
       fail("a node applied payload words out of place");
-  endfunction
-
-  function automatic void expect_equal(string what, int seen, int want);
-    if (seen != want) fail($sformatf("%s: %0d, expected %0d", what, seen, want));
   endfunction
 
   // ===========================================================================
@@ -553,7 +534,6 @@ module tb_ring_host_group;
     longint deadline;
     int unsent[$];
     int later[$];
-    int order[$];
     int start;
     int gsync_base;
     int gwrite_base;
@@ -945,21 +925,9 @@ module tb_ring_host_group;
         shot_count[ReturnLink][OP_STATUS] = 0;
         drain();
 
-        order = ids;
-        foreach (unsent[i]) order.push_back(unsent[i]);
-        foreach (later[i]) order.push_back(later[i]);
-        check_group_order(order, ids.size() + unsent.size(), start);
         if (reqs[unsent[0]].t_take > reqs[ids[WindowDepth-1]].t_done)
           fail("the write to the victim was taken only after the window had failed");
-        foreach (unsent[i]) begin
-          if (group_sent(unsent[i])) fail($sformatf("request %0d was sent", unsent[i]));
-        end
-        expect_equal("READ packets sent", reads_sent, 0);
-        expect_equal("GWRITEs sent", gwrite_new, gwrite_base + WindowDepth + later.size());
-        expect_equal("GSYNC after the power loss", gsync_new, gsync_base + 1);
-        seq_after = seq_after + SeqW'(unsent.size());
-        expect_equal("seq of that GSYNC", int'(last_gsync_seq), int'(seq_after));
-        expect_equal("group link error pulses", group_link_errors, 0);
+        check_unsent(ids, unsent, later, start, gsync_base, gwrite_base, seq_after, "power loss", 0);
         dom_pwr_on[victim] = 1'b1;
 
         // Attempt limit on the link into the victim, a spare domain powered
@@ -997,19 +965,8 @@ module tb_ring_host_group;
 
         if (reqs[unsent[0]].t_present >= reqs[ids[WindowDepth-1]].t_done)
           fail("the READ was offered after the window had failed");
-        order = ids;
-        foreach (unsent[i]) order.push_back(unsent[i]);
-        foreach (later[i]) order.push_back(later[i]);
-        check_group_order(order, ids.size() + unsent.size(), start);
-        foreach (unsent[i]) begin
-          if (group_sent(unsent[i])) fail($sformatf("request %0d was sent", unsent[i]));
-        end
-        expect_equal("READ packets sent", reads_sent, 0);
-        expect_equal("GWRITEs sent", gwrite_new, gwrite_base + WindowDepth + later.size());
-        expect_equal("GSYNC after the group failure", gsync_new, gsync_base + 1);
-        seq_after = seq_after + SeqW'(unsent.size());
-        expect_equal("seq of that GSYNC", int'(last_gsync_seq), int'(seq_after));
-        expect_equal("group link error pulses", group_link_errors, 1);
+        check_unsent(ids, unsent, later, start, gsync_base, gwrite_base, seq_after,
+                     "group failure", 1);
 
         // Every domain back, one GSYNC and ordinary writes
         dom_pwr_on[spare] = 1'b1;
@@ -1058,15 +1015,9 @@ module tb_ring_host_group;
     if (host_sched_idle != '1 && dom_pwr_on == '1) fail("idle low at the end");
     $display("test %s: %0d requests, %0d new GWRITE, %0d GSYNC, %0d resends, %0d flips", test,
              reqs.size(), gwrite_new, gsync_new, group_resends, flips);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
-  initial begin
-    wait (cycle > MaxCycles);
-    $display("TEST FAILED: cycle limit");
-    $finish;
-  end
+  `include "tb_ring_channels.svh"
 
 endmodule

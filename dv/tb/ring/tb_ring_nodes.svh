@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_ring_nodes.svh
-// Ring nodes, endpoint links and link fault injectors
+// Ring nodes and endpoint links
 // =============================================================================
 
 // Included after tb_ring_clock.svh. The bench models the register side of
@@ -27,12 +27,6 @@ resp_code_e                               ep_link_rd_code     [NumDomains];
 status_word_t                             ep_link_status      [NumDomains];
 logic         [NumDomains-1:0]            ep_link_status_req_p;
 
-// A bench may clear a one-shot fault from its cycle process as well as from
-// the tests
-/* verilator lint_off MULTIDRIVEN */
-fault_cfg_t                               fault_cfg           [  NumLinks];
-/* verilator lint_on MULTIDRIVEN */
-logic         [  NumLinks-1:0]            fault_hit_p;
 
 for (genvar d = 0; d < NumDomains; d++) begin : g_domain
   assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
@@ -84,16 +78,5 @@ for (genvar d = 0; d < NumDomains; d++) begin : g_domain
       .ep_link_rd_code     (ep_link_rd_code[d]),
       .ep_link_status      (ep_link_status[d]),
       .ep_link_status_req_p(ep_link_status_req_p[d])
-  );
-end
-
-for (genvar k = 0; k < NumLinks; k++) begin : g_link
-  tb_ring_fault u_fault (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fault_cfg  (fault_cfg[k]),
-      .in_flit    (link_raw[k]),
-      .out_flit   (link_out[k]),
-      .fault_hit_p(fault_hit_p[k])
   );
 end
