@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_ring_nodes.svh
-// Ring nodes, endpoint links and link fault injectors
+// Ring nodes and endpoint links
 // =============================================================================
 
 // Included after tb_ring_clock.svh. The bench models the register side of
@@ -9,6 +9,9 @@
 ring_flit_t                               node_ep_rx_flit     [NumDomains];
 ring_flit_t                               ep_node_tx_flit     [NumDomains];
 logic         [NumDomains-1:0]            node_ep_tx_ready;
+ring_flit_t                               hold_node_tx_flit   [NumDomains];
+logic         [NumDomains-1:0]            node_hold_tx_ready;
+bit           [NumDomains-1:0]            tx_hold;
 logic         [NumDomains-1:0]            ep_rst_n;
 logic         [NumDomains-1:0]            link_ep_wr_valid;
 logic         [NumDomains-1:0]            link_ep_wr_last;
@@ -24,12 +27,6 @@ resp_code_e                               ep_link_rd_code     [NumDomains];
 status_word_t                             ep_link_status      [NumDomains];
 logic         [NumDomains-1:0]            ep_link_status_req_p;
 
-// A bench may clear a one-shot fault from its cycle process as well as from
-// the tests
-/* verilator lint_off MULTIDRIVEN */
-fault_cfg_t                               fault_cfg           [  NumLinks];
-/* verilator lint_on MULTIDRIVEN */
-logic         [  NumLinks-1:0]            fault_hit_p;
 
 for (genvar d = 0; d < NumDomains; d++) begin : g_domain
   assign ep_rst_n[d] = rst_n & dom_pwr_on[d];
@@ -43,9 +40,23 @@ for (genvar d = 0; d < NumDomains; d++) begin : g_domain
       .ring_in_flit    (link_out[d]),
       .ring_out_flit   (link_raw[d+1]),
       .node_ep_rx_flit (node_ep_rx_flit[d]),
-      .ep_node_tx_flit (ep_node_tx_flit[d]),
-      .node_ep_tx_ready(node_ep_tx_ready[d])
+      .ep_node_tx_flit (hold_node_tx_flit[d]),
+      .node_ep_tx_ready(node_hold_tx_ready[d])
   );
+
+  // Transmit hold, set by a test to keep the endpoint's packets off the ring.
+  // It closes only between packets, so the node never sees a packet cut short.
+  logic tx_open_q;
+  logic tx_closed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tx_open_q <= 1'b0;
+    else if (node_ep_tx_ready[d] && ep_node_tx_flit[d].valid) tx_open_q <= !ep_node_tx_flit[d].eop;
+  end
+
+  assign tx_closed = tx_hold[d] && !tx_open_q;
+  assign hold_node_tx_flit[d] = tx_closed ? '0 : ep_node_tx_flit[d];
+  assign node_ep_tx_ready[d] = node_hold_tx_ready[d] && !tx_closed;
 
   jlb_ep_link u_link (
       .clk                 (clk),
@@ -67,16 +78,5 @@ for (genvar d = 0; d < NumDomains; d++) begin : g_domain
       .ep_link_rd_code     (ep_link_rd_code[d]),
       .ep_link_status      (ep_link_status[d]),
       .ep_link_status_req_p(ep_link_status_req_p[d])
-  );
-end
-
-for (genvar k = 0; k < NumLinks; k++) begin : g_link
-  tb_ring_fault u_fault (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fault_cfg  (fault_cfg[k]),
-      .in_flit    (link_raw[k]),
-      .out_flit   (link_out[k]),
-      .fault_hit_p(fault_hit_p[k])
   );
 end
