@@ -65,6 +65,7 @@ module jlb_seq
     logic [WindowW-1:0]   window_last;
     logic [ReseedW-1:0]   reseed_last;
     logic                 settle_zero;
+    logic                 launch_shift;
   } seq_cfg_t;
 
   // What the domain does in the next cycle
@@ -127,9 +128,10 @@ module jlb_seq
   logic shift_pulse_d;
   logic last_pulse_d;
   logic load_allowed_d;
+  logic launch_pulse;
   logic unused_window_reset;
 
-  assign unused_window_reset = ep_dp_cfg.window_reset ^ ep_dp_cfg.launch_shift;
+  assign unused_window_reset = ep_dp_cfg.window_reset;
   assign start_accept        = ep_seq_start_p & ~ep_seq_abort & (state_q == SEQ_IDLE);
 
   // ==========================================================================
@@ -138,7 +140,8 @@ module jlb_seq
 
   // The endpoint holds the configuration stable while a session is active,
   // so the derived limits are computed once here and kept off the
-  // sequencing paths.
+  // sequencing paths. In LOS the capture phase starts with its capture
+  // pulse, so the launch and capture steps are both step 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q <= '0;
@@ -146,13 +149,20 @@ module jlb_seq
       cfg_q.chain_len_m1 <= ep_dp_cfg.chain_len_m1;
       cfg_q.divider_m1   <= ep_dp_cfg.divider_m1;
       cfg_q.settle_last  <= (ep_dp_cfg.settle == '0) ? '0 : StepW'(ep_dp_cfg.settle) - 1'b1;
-      cfg_q.launch_step  <= StepW'(ep_dp_cfg.settle);
-      cfg_q.capture_step <= StepW'(ep_dp_cfg.settle) + 1'b1;
-      cfg_q.capture_last <= {ep_dp_cfg.settle, 1'b1};
       cfg_q.pattern_last <= ep_dp_cfg.pattern_count - 1'b1;
       cfg_q.window_last  <= ep_dp_cfg.window_len - 1'b1;
       cfg_q.reseed_last  <= ep_dp_cfg.reseed_interval - 1'b1;
       cfg_q.settle_zero  <= (ep_dp_cfg.settle == '0);
+      cfg_q.launch_shift <= ep_dp_cfg.launch_shift;
+      if (ep_dp_cfg.launch_shift) begin
+        cfg_q.launch_step  <= '0;
+        cfg_q.capture_step <= '0;
+        cfg_q.capture_last <= StepW'(ep_dp_cfg.settle);
+      end else begin
+        cfg_q.launch_step  <= StepW'(ep_dp_cfg.settle);
+        cfg_q.capture_step <= StepW'(ep_dp_cfg.settle) + 1'b1;
+        cfg_q.capture_last <= {ep_dp_cfg.settle, 1'b1};
+      end
     end
   end
 
@@ -168,6 +178,10 @@ module jlb_seq
   assign snapshot_ready = ~window_end_q | (pending_q == '0) |
                           ((pending_q == PendingW'(1)) & ep_cmp_golden_valid);
   assign boundary_ready = seed_ready & snapshot_ready;
+
+  // The LOS launch is the last shift pulse and ends its phase at once,
+  // without the D-1 cycles that follow every other pulse
+  assign launch_pulse = cfg_q.launch_shift & (pulse_q == cfg_q.chain_len_m1);
 
   // ==========================================================================
   // Next state
@@ -233,7 +247,7 @@ module jlb_seq
       end
 
       SEQ_SHIFT: begin
-        if (divider_q != cfg_q.divider_m1) begin
+        if ((divider_q != cfg_q.divider_m1) && !launch_pulse) begin
           divider_d = divider_q + 1'b1;
         end else if (pulse_q != cfg_q.chain_len_m1) begin
           divider_d = '0;
