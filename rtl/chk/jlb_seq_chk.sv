@@ -26,14 +26,19 @@ module jlb_seq_chk
 );
 
   // Sequencer states as encoded in jlb_seq
+  localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateLead = 3'd1;
   localparam logic [2:0] StateWait = 3'd2;
+  localparam logic [2:0] StateShift = 3'd3;
   localparam logic [2:0] StateCapture = 3'd4;
+  localparam logic [2:0] StateTrail = 3'd5;
 
   logic in_reset_q;
   logic unused_cfg;
+  logic start_taken;
 
-  assign unused_cfg = ^{ep_dp_cfg.window_len, ep_dp_cfg.window_reset};
+  assign unused_cfg  = ^{ep_dp_cfg.window_len, ep_dp_cfg.window_reset};
+  assign start_taken = ep_seq_start_p && !ep_seq_abort && (state_q == StateIdle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,6 +47,32 @@ module jlb_seq_chk
       in_reset_q <= 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Session settings
+  // ==========================================================================
+
+  // The sequencer takes its limits at START, so the checks use that copy
+  session_cfg_t session_q;
+  int unsigned  chain_len;
+  int unsigned  divider;
+  int unsigned  settle;
+  int unsigned  patterns;
+  logic         los;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_q <= '0;
+    end else if (start_taken) begin
+      session_q <= ep_dp_cfg;
+    end
+  end
+
+  assign chain_len = int'(session_q.chain_len_m1) + 1;
+  assign divider   = int'(session_q.divider_m1) + 1;
+  assign settle    = int'(session_q.settle);
+  assign patterns  = int'(session_q.pattern_count);
+  assign los       = session_q.launch_shift;
 
   // ==========================================================================
   // Pattern time monitor
@@ -62,8 +93,8 @@ module jlb_seq_chk
 
   assign reseed_interval = (ep_dp_cfg.reseed_interval == '0) ? 256 :
                            int'(ep_dp_cfg.reseed_interval);
-  assign pattern_cycles = (int'(ep_dp_cfg.chain_len_m1) + 1) * (int'(ep_dp_cfg.divider_m1) + 1) +
-                          2 + 2 * int'(ep_dp_cfg.settle);
+  assign pattern_cycles = los ? (chain_len - 1) * divider + 2 + settle :
+                          chain_len * divider + 2 + 2 * settle;
   assign loads_expected = (int'(ep_dp_cfg.pattern_count) + reseed_interval - 1) / reseed_interval;
   assign shift_pulse = seq_ep_busy && dom_clk_en && dom_scan_en;
   assign capture_pulse = seq_ep_busy && dom_clk_en && !dom_scan_en;
@@ -126,7 +157,7 @@ module jlb_seq_chk
 
   a_scan_en_with_clock_low :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
-    ((ep_dp_cfg.settle != '0) && !$past(
+    (!los && (ep_dp_cfg.settle != '0) && !$past(
       ep_seq_abort
   ) && $changed(
       dom_scan_en
@@ -166,21 +197,87 @@ module jlb_seq_chk
     seq_cmp_unload_p |-> (dom_clk_en && dom_scan_en))
   else $error("jlb_seq: unload slot without a shift pulse");
 
+  a_abort_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q)
+    ep_seq_abort |=> (dom_clk_en && !dom_scan_en && !seq_ep_busy && !seq_cmp_unload_p))
+  else $error("jlb_seq: abort not taken in the next cycle");
+
+  // ==========================================================================
+  // LOS sequence
+  // ==========================================================================
+
+  // Pulses of the current shift phase and capture phases seen. A capture
+  // phase starts at the first pulse with scan enable low after a shift pulse,
+  // so the two LOC capture pulses count once.
+  int unsigned shift_pulses_q;
+  int unsigned captures_q;
+  int unsigned since_capture_q;
+  logic        launch;
+  logic        launch_q;
+  logic        unload_done;
+
+  assign launch = los && shift_pulse && (shift_pulses_q == chain_len - 1) &&
+                  (captures_q != patterns);
+  assign unload_done = (captures_q == patterns) && (shift_pulses_q == chain_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_pulses_q  <= 0;
+      captures_q      <= 0;
+      since_capture_q <= 0;
+      launch_q        <= 1'b0;
+    end else begin
+      launch_q        <= launch;
+      since_capture_q <= since_capture_q + 1;
+      if (shift_pulse) begin
+        shift_pulses_q <= shift_pulses_q + 1;
+      end
+      if (capture_pulse) begin
+        since_capture_q <= 0;
+      end
+      if (capture_pulse && (shift_pulses_q != 0)) begin
+        shift_pulses_q <= 0;
+        captures_q     <= captures_q + 1;
+      end
+      if (start_taken) begin
+        shift_pulses_q <= 0;
+        captures_q     <= 0;
+      end
+    end
+  end
+
+  a_los_capture_after_launch :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
+    (launch && !ep_seq_abort) |=> (capture_pulse && !seq_ep_stall) || ep_seq_abort)
+  else $error("jlb_seq: LOS capture pulse not in the cycle after the launch");
+
+  a_los_capture_follows_launch :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
+    (los && capture_pulse) |-> launch_q)
+  else $error("jlb_seq: LOS capture pulse without a launch in the cycle before");
+
+  a_los_scan_en_low_at_capture :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
+    (los && seq_ep_busy && !dom_scan_en) |-> ((dom_clk_en && launch_q) ||
+                                              (!dom_clk_en && unload_done)))
+  else $error("jlb_seq: LOS scan enable low outside the capture cycle");
+
+  a_los_wait_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
+    (los && seq_ep_stall && !$past(
+      seq_ep_stall
+  ) && (captures_q != 0)) |-> (since_capture_q == settle))
+  else $error("jlb_seq: LOS wait not right after the trailing settle");
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
 
-  localparam logic [2:0] StateIdle = 3'd0;
-  localparam logic [2:0] StateShift = 3'd3;
-  localparam logic [2:0] StateTrail = 3'd5;
-
-  logic        start_taken;
   logic        abort_first;
   logic        seed_missing;
   int unsigned window_patterns;
   logic        window_on_last_q;
 
-  assign start_taken = ep_seq_start_p && !ep_seq_abort && (state_q == StateIdle);
   assign abort_first = ep_seq_abort && !abort_seen_q;
   assign seed_missing = reseed_q && !seed_taken_q;
   assign window_patterns = (ep_dp_cfg.window_len == '0) ? 65536 : int'(ep_dp_cfg.window_len);
@@ -244,6 +341,38 @@ module jlb_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateCapture));
   c_abort_trail :
   cover property (@(posedge clk) disable iff (!rst_n) abort_first && (state_q == StateTrail));
+
+  // Launch modes by settle and divider
+  c_loc_settle_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && !ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.settle == 2'd0));
+  c_loc_settle_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && !ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.settle == 2'd2));
+  c_los_settle_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.settle == 2'd0));
+  c_los_settle_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.settle == 2'd2));
+  c_loc_divider_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && !ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.divider_m1 == 3'd0));
+  c_loc_divider_above_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && !ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.divider_m1 != 3'd0));
+  c_los_divider_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.divider_m1 == 3'd0));
+  c_los_divider_above_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start_taken && ep_dp_cfg.launch_shift &&
+                                                      (ep_dp_cfg.divider_m1 != 3'd0));
+
+  // LOS abort between launch and capture
+  c_los_abort_launch :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && launch);
+  c_los_abort_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && los && capture_pulse);
 
 endmodule
 
