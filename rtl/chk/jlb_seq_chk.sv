@@ -128,7 +128,7 @@ module jlb_seq_chk
       if (ep_seq_abort) begin
         abort_seen_q <= 1'b1;
       end
-      if (ep_seq_start_p) begin
+      if (start_taken) begin
         phase_seen_q   <= 1'b0;
         capture_seen_q <= 1'b0;
         loads_q        <= 0;
