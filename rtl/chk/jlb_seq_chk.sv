@@ -53,26 +53,27 @@ module jlb_seq_chk
   // ==========================================================================
 
   // The sequencer takes its limits at START, so the checks use that copy
-  session_cfg_t session_q;
-  int unsigned  chain_len;
-  int unsigned  divider;
-  int unsigned  settle;
-  int unsigned  patterns;
-  logic         los;
+  int unsigned chain_len_q;
+  int unsigned divider_q;
+  int unsigned settle_q;
+  int unsigned patterns_q;
+  logic        los_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_q <= '0;
+      chain_len_q <= 1;
+      divider_q   <= 1;
+      settle_q    <= 0;
+      patterns_q  <= 0;
+      los_q       <= 1'b0;
     end else if (start_taken) begin
-      session_q <= ep_dp_cfg;
+      chain_len_q <= int'(ep_dp_cfg.chain_len_m1) + 1;
+      divider_q   <= int'(ep_dp_cfg.divider_m1) + 1;
+      settle_q    <= int'(ep_dp_cfg.settle);
+      patterns_q  <= int'(ep_dp_cfg.pattern_count);
+      los_q       <= ep_dp_cfg.launch_shift;
     end
   end
-
-  assign chain_len = int'(session_q.chain_len_m1) + 1;
-  assign divider   = int'(session_q.divider_m1) + 1;
-  assign settle    = int'(session_q.settle);
-  assign patterns  = int'(session_q.pattern_count);
-  assign los       = session_q.launch_shift;
 
   // ==========================================================================
   // Pattern time monitor
@@ -93,8 +94,8 @@ module jlb_seq_chk
 
   assign reseed_interval = (ep_dp_cfg.reseed_interval == '0) ? 256 :
                            int'(ep_dp_cfg.reseed_interval);
-  assign pattern_cycles = los ? (chain_len - 1) * divider + 2 + settle :
-                          chain_len * divider + 2 + 2 * settle;
+  assign pattern_cycles = los_q ? (chain_len_q - 1) * divider_q + 2 + settle_q :
+                          chain_len_q * divider_q + 2 + 2 * settle_q;
   assign loads_expected = (int'(ep_dp_cfg.pattern_count) + reseed_interval - 1) / reseed_interval;
   assign shift_pulse = seq_ep_busy && dom_clk_en && dom_scan_en;
   assign capture_pulse = seq_ep_busy && dom_clk_en && !dom_scan_en;
@@ -157,7 +158,7 @@ module jlb_seq_chk
 
   a_scan_en_with_clock_low :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
-    (!los && (ep_dp_cfg.settle != '0) && !$past(
+    (!los_q && (ep_dp_cfg.settle != '0) && !$past(
       ep_seq_abort
   ) && $changed(
       dom_scan_en
@@ -216,9 +217,9 @@ module jlb_seq_chk
   logic        launch_q;
   logic        unload_done;
 
-  assign launch = los && shift_pulse && (shift_pulses_q == chain_len - 1) &&
-                  (captures_q != patterns);
-  assign unload_done = (captures_q == patterns) && (shift_pulses_q == chain_len);
+  assign launch = los_q && shift_pulse && (shift_pulses_q == chain_len_q - 1) &&
+                  (captures_q != patterns_q);
+  assign unload_done = (captures_q == patterns_q) && (shift_pulses_q == chain_len_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,20 +254,20 @@ module jlb_seq_chk
 
   a_los_capture_follows_launch :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
-    (los && capture_pulse) |-> launch_q)
+    (los_q && capture_pulse) |-> launch_q)
   else $error("jlb_seq: LOS capture pulse without a launch in the cycle before");
 
   a_los_scan_en_low_at_capture :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
-    (los && seq_ep_busy && !dom_scan_en) |-> ((dom_clk_en && launch_q) ||
+    (los_q && seq_ep_busy && !dom_scan_en) |-> ((dom_clk_en && launch_q) ||
                                               (!dom_clk_en && unload_done)))
   else $error("jlb_seq: LOS scan enable low outside the capture cycle");
 
   a_los_wait_after_settle :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
-    (los && seq_ep_stall && !$past(
+    (los_q && seq_ep_stall && !$past(
       seq_ep_stall
-  ) && (captures_q != 0)) |-> (since_capture_q == settle))
+  ) && (captures_q != 0)) |-> (since_capture_q == settle_q))
   else $error("jlb_seq: LOS wait not right after the trailing settle");
 
   // ==========================================================================
@@ -372,7 +373,7 @@ module jlb_seq_chk
   c_los_abort_launch :
   cover property (@(posedge clk) disable iff (!rst_n) abort_first && launch);
   c_los_abort_capture :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_first && los && capture_pulse);
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first && los_q && capture_pulse);
 
 endmodule
 
