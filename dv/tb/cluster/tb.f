@@ -9,4 +9,5 @@ dv/tb/cluster/tb_cluster_plant.sv
 dv/tb/cluster/tb_cluster_responder.sv
 dv/tb/cluster/tb_cluster_memory.sv
 dv/tb/cluster/tb_cluster_chain.sv
+dv/tb/cluster/tb_cluster_scan_monitor.sv
 dv/tb/cluster/tb_cluster.sv

@@ -25,7 +25,15 @@ module tb_cluster;
   localparam int unsigned FlagAbort = 10;
   localparam int unsigned FlagAbortAfterAck = 11;
   localparam int unsigned FlagCodes = 12;
+  localparam int unsigned FlagLaunchShift = 13;
+  localparam int unsigned FlagAbortPart = 14;
+  localparam int unsigned FlagModeChange = 15;
+  localparam int unsigned FlagScanEnRefused = 16;
   localparam int unsigned AbortLatency = 8;
+
+  // The abort line is registered once in the endpoint, and the sequencer
+  // abort follows in the next cycle
+  localparam int unsigned AbortToSequencer = 2;
 
   // ==========================================================================
   // Clock, reset and DUT wiring
@@ -129,9 +137,17 @@ module tb_cluster;
       .ring_host_flit           (ring_host_flit)
   );
 
-  jlb_domain #(
-      .DomainId(4'd0)
-  ) u_domain (
+  // A second build gives the domain a scan enable that does not settle in one
+  // cycle. The default build leaves the parameter at its default of 1.
+`ifdef TB_CLUSTER_SCAN_EN_SLOW
+  localparam logic ScanEnOneCycle = 1'b0;
+`define TB_CLUSTER_DOMAIN_PARAMS .DomainId(4'd0), .ScanEnOneCycle(1'b0)
+`else
+  localparam logic ScanEnOneCycle = 1'b1;
+`define TB_CLUSTER_DOMAIN_PARAMS .DomainId(4'd0)
+`endif
+
+  jlb_domain #(`TB_CLUSTER_DOMAIN_PARAMS) u_domain (
       .clk             (clk),
       .rst_n           (rst_n),
       .por_n           (por_n),
@@ -779,6 +795,142 @@ module tb_cluster;
     mon_abort_cycle = 0;
   end
 
+  // Sequence monitor, with the start, abort, busy and seed pop of the endpoint's ports
+  logic        scan_armed;
+  logic        mon_los;
+  int unsigned mon_reseed;
+  int unsigned scan_errors;
+  logic        scan_started;
+  logic        scan_done;
+  int unsigned scan_pulses;
+  int unsigned scan_captures;
+  int unsigned scan_seed_pops;
+  int unsigned scan_wait_cycles;
+  int unsigned scan_pattern_min;
+  int unsigned scan_pattern_max;
+  int unsigned scan_session_cycles;
+  logic        scan_abort_seen;
+  int unsigned scan_abort_part;
+  int unsigned scan_abort_phase;
+  int unsigned scan_abort_cycle;
+
+  initial begin
+    scan_armed = 1'b0;
+    mon_los = 1'b0;
+    mon_reseed = 1;
+  end
+
+  tb_cluster_scan_monitor u_scan_monitor (
+      .clk              (clk),
+      .cycle            (cycle),
+      .armed            (scan_armed),
+      .launch_shift     (mon_los),
+      .patterns         (mon_patterns),
+      .length           (mon_length),
+      .divider          (mon_divider),
+      .settle           (mon_settle),
+      .reseed           (mon_reseed),
+      .dom_clk_en       (dom_clk_en),
+      .dom_scan_en      (dom_scan_en),
+      .ep_seq_start_p   (u_domain.u_ep.ep_seq_start_p),
+      .ep_seq_abort     (u_domain.u_ep.ep_seq_abort),
+      .seq_ep_busy      (u_domain.u_ep.seq_ep_busy),
+      .seq_ep_seed_pop_p(u_domain.u_ep.seq_ep_seed_pop_p),
+      .errors           (scan_errors),
+      .started          (scan_started),
+      .done             (scan_done),
+      .pulses           (scan_pulses),
+      .captures         (scan_captures),
+      .seed_pops        (scan_seed_pops),
+      .wait_cycles      (scan_wait_cycles),
+      .pattern_min      (scan_pattern_min),
+      .pattern_max      (scan_pattern_max),
+      .session_cycles   (scan_session_cycles),
+      .abort_seen       (scan_abort_seen),
+      .abort_part       (scan_abort_part),
+      .abort_phase      (scan_abort_phase),
+      .abort_cycle      (scan_abort_cycle)
+  );
+
+  // ==========================================================================
+  // Abort aimed at one cycle
+  // ==========================================================================
+
+  // Codes of the monitor's parts for the launch and the capture cycle
+  localparam int unsigned PartLaunch = 4;
+  localparam int unsigned PartCapture = 5;
+
+  // Case code 1 aims at the launch of a pattern and 2 at its capture. The
+  // line rises so that the sequencer abort is first high in that cycle.
+  int unsigned abort_part;
+  int unsigned abort_phase;
+  int unsigned abort_part_cycle;
+
+  initial abort_part = 0;
+
+  function automatic int unsigned launch_offset();
+    if (mon_los) return (mon_length - 1) * mon_divider;
+    return mon_length * mon_divider + mon_settle;
+  endfunction
+
+  always @(negedge clk) begin
+    int unsigned target;
+    if (abort_part != 0 && !sched_abort && mon_phase_start.size() > abort_phase) begin
+      target = mon_phase_start[abort_phase] + launch_offset() + abort_part - 1 - AbortToSequencer;
+      if (cycle == target) begin
+        sched_abort = 1'b1;
+        mon_abort_cycle = cycle;
+        mon_aborted = 1'b1;
+        abort_part_cycle = cycle;
+        $display("[%0d] abort raised for the %s cycle of pattern %0d", cycle,
+                 (abort_part == 1) ? "launch" : "capture", abort_phase);
+      end else if (cycle > target) begin
+        report($sformatf("abort for pattern %0d set too late to meet its cycle", abort_phase));
+        abort_part = 0;
+      end
+    end
+  end
+
+  // Sequence monitor results of a session
+  task automatic check_scan_monitor(input int unsigned flags, input int unsigned patterns,
+                                    input int unsigned length, input int unsigned seed_count);
+    /*verilator no_inline_task*/
+    int unsigned expected_part;
+    if (scan_errors != 0) report($sformatf("scan monitor: %0d deviations", scan_errors));
+    if (flags[FlagAbort]) begin
+      if (scan_started && !scan_abort_seen) report("sequencer abort not seen after the start");
+      if (flags[FlagAbortPart]) begin
+        expected_part = (abort_part == 2) ? PartCapture : PartLaunch;
+        if (!scan_abort_seen)
+          report("sequencer abort not seen");
+        else if (scan_abort_part != expected_part || scan_abort_phase != abort_phase)
+          report($sformatf("sequencer abort met part %0d of pattern %0d, expected part %0d of %0d",
+                           scan_abort_part, scan_abort_phase, expected_part, abort_phase));
+        if (scan_abort_seen && scan_abort_cycle != abort_part_cycle + AbortToSequencer)
+          report($sformatf("sequencer abort %0d cycles after the abort line, expected %0d",
+                           scan_abort_cycle - abort_part_cycle, AbortToSequencer));
+        $display("ABORT_PART %s L=%0d D=%0d S=%0d part=%0d pattern=%0d latency=%0d",
+                 mon_los ? "LOS" : "LOC", length, mon_divider, mon_settle, scan_abort_part,
+                 scan_abort_phase, scan_abort_cycle - abort_part_cycle);
+      end
+    end else begin
+      if (!scan_done) report("scan monitor did not see the end of the sequence");
+      if (scan_pulses != (patterns + 1) * length)
+        report($sformatf("scan monitor: %0d shift pulses, expected %0d", scan_pulses,
+                         (patterns + 1) * length));
+      if (scan_captures != patterns)
+        report($sformatf("scan monitor: %0d capture phases, expected %0d", scan_captures,
+                         patterns));
+      if (scan_seed_pops != seed_count)
+        report($sformatf("scan monitor: %0d seed pops, expected %0d", scan_seed_pops, seed_count));
+      $display("SESSION_TIME %s P=%0d L=%0d D=%0d S=%0d cycles=%0d waits=%0d", mon_los ? "LOS" :
+               "LOC", patterns, length, mon_divider, mon_settle, scan_session_cycles,
+               scan_wait_cycles);
+    end
+    abort_part = 0;
+    scan_armed = 1'b0;
+  endtask
+
   // Abort a fixed number of cycles after the isolation acknowledge, to meet
   // the start of the run cycle by cycle
   logic        abort_after_ack;
@@ -801,7 +953,18 @@ module tb_cluster;
   end
 
   function automatic int unsigned pattern_time();
+    if (mon_los) return (mon_length - 1) * mon_divider + 2 + mon_settle;
     return mon_length * mon_divider + 2 + 2 * mon_settle;
+  endfunction
+
+  function automatic int unsigned capture_pulses();
+    return mon_los ? 1 : 2;
+  endfunction
+
+  // Cycles from the last shift pulse to a capture pulse
+  function automatic int unsigned capture_distance(input int unsigned pulse);
+    if (mon_los) return 1;
+    return mon_divider + mon_settle + pulse - 1;
   endfunction
 
   always @(posedge clk) begin
@@ -822,7 +985,7 @@ module tb_cluster;
           phase = mon_pulses / mon_length;
           if (phase > 0) begin
             interval = cycle - mon_phase_start[phase-1];
-            if (mon_captures != 2)
+            if (mon_captures != capture_pulses())
               report($sformatf("pattern %0d: %0d capture pulses", phase - 1, mon_captures));
             if (interval < pattern_time())
               report(
@@ -864,21 +1027,23 @@ module tb_cluster;
         end else if (dom_clk_en) begin
           mon_captures++;
           if (dom_scan_en) report("clock enable in the capture phase with scan enable high");
-          if (since != mon_divider + mon_settle + mon_captures - 1)
+          if (since != capture_distance(mon_captures))
             report($sformatf(
                    "capture pulse %0d at %0d cycles after the last shift, expected %0d",
                    mon_captures,
                    since,
-                   mon_divider + mon_settle + mon_captures - 1
+                   capture_distance(mon_captures)
                    ));
-          if (mon_captures > 2) report("more than two capture pulses");
+          if (mon_captures > capture_pulses()) report("more capture pulses than the mode has");
           mon_last_capture = cycle;
+        end else if (mon_captures == 0 && mon_los) begin
+          report("no capture pulse in the cycle after the launch");
         end else if (mon_captures == 0) begin
           if (since < mon_divider && !dom_scan_en)
             report("scan enable fell before the shift slot ended");
           if (since >= mon_divider && dom_scan_en)
             report("scan enable high in the launch settle time");
-        end else if (mon_captures == 2) begin
+        end else if (mon_captures == capture_pulses()) begin
           if (cycle - mon_last_capture <= mon_settle && !dom_scan_en)
             report("scan enable low in the settle time after capture");
         end
@@ -996,6 +1161,107 @@ module tb_cluster;
     drained++;
   endtask
 
+  // Endpoint registers that a refused START must leave as they were
+  task automatic read_session_state(output logic [31:0] state[$]);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    state.delete();
+    read_words(EpStatus, 1, data);
+    state.push_back(data[0]);
+    read_words(EpCounts0, 2, data);
+    state.push_back(data[0]);
+    state.push_back(data[1]);
+    read_words(EpBuffers, 1, data);
+    state.push_back(data[0]);
+    read_words(EpCtrl, 1, data);
+    state.push_back(data[0]);
+  endtask
+
+  task automatic start_refused(input resp_code_e code, input string step,
+                               input logic [31:0] prior[$]);
+    /*verilator no_inline_task*/
+    logic [31:0] later[$];
+    logic [31:0] words[$];
+    ep_ctrl_t ctrl;
+    int unsigned index;
+    chan_cpl_t cpl;
+    ctrl = '0;
+    ctrl.tag = session_tag + 8'h10;
+    ctrl.start = 1'b1;
+    words = {ctrl};
+    send_request(OP_WRITE, EpCtrl, 1, words, code, index);
+    wait_completion(index, cpl);
+    repeat (50) @(negedge clk);
+    read_session_state(later);
+    foreach (prior[n])
+      if (later[n] != prior[n])
+        report($sformatf("%s: register %0d reads %08h after the refused START, %08h before", step,
+                         n, later[n], prior[n]));
+    if (dom_iso_req || scan_started || mon_pulses != 0)
+      report($sformatf("%s: the refused START isolated or shifted the domain", step));
+  endtask
+
+  task automatic push_first_entries(input int unsigned seed_count, input int unsigned golden_count,
+                                    input logic [31:0] seed_words[$],
+                                    input logic [31:0] golden_words[$]);
+    /*verilator no_inline_task*/
+    for (int n = 0; n < 2 && n < seed_count; n++) write_words(EpSeedLo, seed_words[3*n:3*n+2]);
+    for (int n = 0; n < 2 && n < golden_count; n++)
+      write_words(EpGoldenLo, golden_words[2*n:2*n+1]);
+  endtask
+
+  // A START that breaks the launch rule of this build. The checks that come
+  // first keep their codes: the abort line and a zero pattern count.
+  task automatic refused_session(input ep_cfg1_t cfg1, input int unsigned seed_count,
+                                 input int unsigned golden_count, input logic [31:0] seed_words[$],
+                                 input logic [31:0] golden_words[$]);
+    /*verilator no_inline_task*/
+    logic [31:0] prior[$];
+    logic [31:0] words[$];
+    ep_cfg1_t cfg1_zero;
+    if (ScanEnOneCycle) abandon("a refused START needs the build with the slow scan enable");
+    mon_pulses = 0;
+    mon_phase_start.delete();
+    scan_armed = 1'b1;
+
+    // full buffers, refused by the launch rule
+    push_first_entries(seed_count, golden_count, seed_words, golden_words);
+    read_session_state(prior);
+    start_refused(RESP_SCAN_EN, "START against the launch rule", prior);
+
+    // a zero pattern count keeps its own code
+    cfg1_zero = cfg1;
+    cfg1_zero.pattern_count = '0;
+    words = {cfg1_zero};
+    write_words(EpCfg1, words);
+    read_session_state(prior);
+    start_refused(RESP_REFUSED, "START with no patterns", prior);
+    words = {cfg1};
+    write_words(EpCfg1, words);
+
+    // the abort line keeps its own code; it also empties the buffers
+    push_first_entries(seed_count, golden_count, seed_words, golden_words);
+    @(negedge clk);
+    sched_abort = 1'b1;
+    repeat (4) @(negedge clk);
+    read_session_state(prior);
+    start_refused(RESP_REFUSED, "START under the abort line", prior);
+    @(negedge clk);
+    sched_abort = 1'b0;
+    repeat (4) @(negedge clk);
+
+    push_first_entries(seed_count, golden_count, seed_words, golden_words);
+    read_session_state(prior);
+    start_refused(RESP_SCAN_EN, "START against the launch rule after the abort line", prior);
+    if (scan_errors != 0) report($sformatf("scan monitor: %0d deviations", scan_errors));
+    scan_armed = 1'b0;
+
+    // signature of the session that did not run
+    void'(next_word());
+    void'(next_word());
+    $display("[%0d] session %0d refused with the scan enable code", cycle, session_index);
+  endtask
+
   task automatic run_session();
     /*verilator no_inline_task*/
     int unsigned patterns, length, divider, settle, window, reseed, flags;
@@ -1020,6 +1286,8 @@ module tb_cluster;
     verdict_e expected_verdict;
     logic ended, seed_ready, golden_ready;
     chan_cpl_t cpl;
+    ep_cfg0_t cfg0_other;
+    logic mode_change_sent;
 
     // session parameters
     if (next_word() != SessionMagic) abandon("case file out of step");
@@ -1067,6 +1335,7 @@ module tb_cluster;
     cfg0.settle = SettleW'(settle);
     cfg0.divider_m1 = DividerW'(divider - 1);
     cfg0.chain_len_m1 = ChainLenW'(length - 1);
+    cfg0.launch_shift = flags[FlagLaunchShift];
     cfg1 = '0;
     cfg1.window_len = WindowW'(window);
     cfg1.pattern_count = PatternW'(patterns);
@@ -1088,6 +1357,11 @@ module tb_cluster;
     session_write(EpCfg0, words);
     session_write(EpMaskBase, mask_words);
 
+    if (flags[FlagScanEnRefused]) begin
+      refused_session(cfg1, seed_count, golden_count, seed_words, golden_words);
+      return;
+    end
+
     seeds_sent = 0;
     goldens_sent = 0;
     seeds_used = 0;
@@ -1104,6 +1378,8 @@ module tb_cluster;
     mon_divider = divider;
     mon_settle = settle;
     mon_exact = flags[FlagExactTiming];
+    mon_los = flags[FlagLaunchShift];
+    mon_reseed = reseed;
     mon_pulses = 0;
     mon_captures = 0;
     mon_phase_start.delete();
@@ -1127,7 +1403,11 @@ module tb_cluster;
       end
     end
     mon_armed = 1'b1;
+    scan_armed = 1'b1;
     outside_check = 1'b0;
+    abort_part = flags[FlagAbortPart] ? late_index : 0;
+    abort_phase = late_delay;
+    abort_part_cycle = 0;
     ctrl = '0;
     ctrl.tag = session_tag;
     ctrl.start = 1'b1;
@@ -1141,11 +1421,21 @@ module tb_cluster;
       words = {cfg0};
       send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
     end
+
+    // A change of the launch mode is refused in the isolation and in the run
+    mode_change_sent = 1'b0;
+    if (flags[FlagModeChange]) begin
+      cfg0_other = cfg0;
+      cfg0_other.launch_shift = !cfg0.launch_shift;
+      words = {cfg0_other};
+      send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
+    end
     start_cycle = cycle;
     last_status_cycle = cycle;
     last_drain = cycle;
     drained = 0;
-    budget = 20000 + 3 * (patterns + 1) * pattern_time() + (flags[FlagAbort] ? 0 : late_delay);
+    budget = 20000 + 3 * (patterns + 1) * pattern_time() +
+        ((flags[FlagAbort] || flags[FlagAbortPart]) ? 0 : late_delay);
     abort_ack_delay = late_delay;
     abort_ack_cycles = 0;
     abort_after_ack = flags[FlagAbort] && flags[FlagAbortAfterAck];
@@ -1187,7 +1477,15 @@ module tb_cluster;
         goldens_sent++;
       end
 
-      if (flags[FlagAbort] && !flags[FlagAbortAfterAck] && !sched_abort &&
+      if (flags[FlagModeChange] && !mode_change_sent && mon_pulses > (patterns + 1) * length / 2)
+      begin
+        mode_change_sent = 1'b1;
+        words = {cfg0_other};
+        send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
+        $display("[%0d] mode change written at shift pulse %0d", cycle, mon_pulses);
+      end
+
+      if (flags[FlagAbort] && !flags[FlagAbortAfterAck] && !flags[FlagAbortPart] && !sched_abort &&
           mon_pulses >= late_delay) begin
         sched_abort = 1'b1;
         mon_abort_cycle = cycle;
@@ -1225,6 +1523,8 @@ module tb_cluster;
       report($sformatf(
              "verdict %s, expected %s", final_status.verdict.name(), expected_verdict.name()));
     if (!final_status.in_function) report("ENDED without the domain back in function");
+
+    check_scan_monitor(flags, patterns, length, seed_count);
 
     // an aborted session only has to return the domain, and the line falls once all is idle
     if (flags[FlagAbort]) begin
@@ -1332,6 +1632,13 @@ module tb_cluster;
     if ({data[1], data[0]} != exp_signature)
       report($sformatf("signature %08h%08h, expected %016h", data[1], data[0], exp_signature));
 
+    if (flags[FlagModeChange]) begin
+      read_words(EpCfg0, 1, data);
+      if (data[0] != cfg0) report($sformatf("EP_CFG0 %08h after the mode changes, expected %08h",
+                                            data[0], cfg0));
+      if (!mode_change_sent) report("no mode change was written in the run");
+    end
+
     // wait for every completion
     if (group_mode) wait_group_idle();
     index = req_issued;
@@ -1344,7 +1651,8 @@ module tb_cluster;
 
     if (mon_phase_start.size() > 1)
       $display(
-          "PATTERN_TIME L=%0d D=%0d S=%0d expected=%0d min=%0d max=%0d exact=%0d",
+          "PATTERN_TIME %s L=%0d D=%0d S=%0d expected=%0d min=%0d max=%0d exact=%0d",
+          mon_los ? "LOS" : "LOC",
           length,
           divider,
           settle,
@@ -2006,6 +2314,7 @@ module tb_cluster;
     @(negedge clk);
     rst_n = 1'b0;
     mon_armed = 1'b0;
+    scan_armed = 1'b0;
     session_open = 1'b0;
     end_watch = 1'b0;
     end_due = 1'b0;
