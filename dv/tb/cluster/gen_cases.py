@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import dataclasses
 import os
 import sys
 
@@ -35,6 +36,13 @@ FLAG_DRAIN_LIVE = 1 << 9
 FLAG_ABORT = 1 << 10
 FLAG_ABORT_AFTER_ACK = 1 << 11
 FLAG_CODES = 1 << 12
+FLAG_LAUNCH_SHIFT = 1 << 13
+FLAG_ABORT_PART = 1 << 14
+FLAG_MODE_CHANGE = 1 << 15
+FLAG_SCAN_EN_REFUSED = 1 << 16
+
+ABORT_LAUNCH = 1
+ABORT_CAPTURE = 2
 
 VERDICT_PASS = 1
 VERDICT_FAIL = 2
@@ -63,8 +71,9 @@ def plant_function(state, constant):
     return state ^ (next1 & (1 - next3)) ^ lower ^ constant
 
 
-def plant_responses(bits, cfg, stuck=None):
-    """Flop values after capture, and the values seen at unload."""
+def plant_responses(bits, cfg, stuck=None, captures=2):
+    """Flop values after capture, and the values seen at unload. LOC gives two
+    functional pulses and LOS one, the launch being the last shift pulse."""
     length = cfg.chain_len
     constant = plant_constant(length)
     captured = np.zeros((cfg.patterns, m.NUM_CHAINS, length), dtype=np.uint8)
@@ -74,7 +83,7 @@ def plant_responses(bits, cfg, stuck=None):
         state = m.loaded_state(bits[p], length)
         if stuck and not capture_only:
             state[chain, flop:] = value
-        for _pulse in range(2):
+        for _pulse in range(captures):
             state = plant_function(state, constant)
             if stuck:
                 state[chain, flop] = value
@@ -90,16 +99,37 @@ def plant_responses(bits, cfg, stuck=None):
 # Sessions
 # ============================================================================
 
+MODEL_HAS_LAUNCH = "launch_shift" in {f.name for f in dataclasses.fields(m.SessionCfg)}
+
+
+def session_cfg(launch_shift, **fields):
+    if MODEL_HAS_LAUNCH:
+        fields["launch_shift"] = launch_shift
+    return m.SessionCfg(**fields)
+
+
+def pattern_period(cfg, launch_shift):
+    if launch_shift:
+        return (cfg.chain_len - 1) * cfg.divider + 2 + cfg.settle
+    return cfg.chain_len * cfg.divider + 2 + 2 * cfg.settle
+
 
 class Session:
     def __init__(self, rng, patterns, chain_len, divider=1, settle=0, window=1,
                  reseed=1, window_reset=False, exact_timing=False, xprone=0,
                  zero_mask_seed=False, stuck=None, late_seed=None,
                  late_golden=None, static_masked=0, keep_fails=False,
-                 drain=None, abort_at=None, abort_after_ack=False, codes=False):
-        self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
-                                divider=divider, settle=settle, window=window,
-                                reseed=reseed, window_reset=window_reset)
+                 drain=None, abort_at=None, abort_after_ack=False, codes=False,
+                 launch_shift=False, abort_part=None, mode_change=False,
+                 scan_en_refused=False):
+        self.cfg = session_cfg(launch_shift, patterns=patterns,
+                               chain_len=chain_len, divider=divider,
+                               settle=settle, window=window, reseed=reseed,
+                               window_reset=window_reset)
+        self.launch_shift = launch_shift
+        self.abort_part = abort_part
+        self.mode_change = mode_change
+        self.scan_en_refused = scan_en_refused
         self.exact_timing = exact_timing
         self.stuck = stuck
         self.late_seed = late_seed
@@ -123,11 +153,12 @@ class Session:
     def evaluate(self, tables):
         cfg = self.cfg
         bits = m.scan_in_bits(tables, cfg, self.seeds)
-        _, good = plant_responses(bits, cfg)
+        captures = 1 if self.launch_shift else 2
+        _, good = plant_responses(bits, cfg, captures=captures)
         self.goldens = m.run_session(tables, cfg, self.seeds, self.static_mask,
                                      good)
         if self.stuck:
-            _, bad = plant_responses(bits, cfg, self.stuck)
+            _, bad = plant_responses(bits, cfg, self.stuck, captures)
             self.snapshots = m.run_session(tables, cfg, self.seeds,
                                            self.static_mask, bad)
         else:
@@ -167,6 +198,12 @@ class Session:
             flags |= FLAG_ABORT
             flags |= FLAG_ABORT_AFTER_ACK if self.abort_after_ack else 0
             late = (0, self.abort_at)
+        if self.abort_part is not None:
+            flags |= FLAG_ABORT | FLAG_ABORT_PART
+            late = self.abort_part
+        flags |= FLAG_LAUNCH_SHIFT if self.launch_shift else 0
+        flags |= FLAG_MODE_CHANGE if self.mode_change else 0
+        flags |= FLAG_SCAN_EN_REFUSED if self.scan_en_refused else 0
         out = [SESSION_MAGIC, cfg.patterns, cfg.chain_len, cfg.divider,
                cfg.settle, cfg.window, cfg.reseed, flags, stuck[0], stuck[1],
                late[0], late[1], HANDSHAKE_TIMEOUT,
@@ -180,7 +217,7 @@ class Session:
         for golden in self.goldens:
             out += [golden & 0xFFFF_FFFF, golden >> 32]
         verdict = VERDICT_FAIL if self.failed else VERDICT_PASS
-        if self.abort_at is not None:
+        if self.abort_at is not None or self.abort_part is not None:
             verdict = VERDICT_ABORT
         out += [verdict, self.failed, int(self.overflow), len(self.entries)]
         for window, last, sig in self.entries:
@@ -195,7 +232,7 @@ class Session:
 # ============================================================================
 
 
-def timing_case(rng, length):
+def timing_case(rng, length, launch_shift=False):
     sessions = []
     for divider in range(1, 9):
         for settle in range(3):
@@ -206,7 +243,8 @@ def timing_case(rng, length):
             sessions.append(Session(
                 rng, chain_len=length, divider=divider, settle=settle,
                 window_reset=bool((divider + settle) & 1), exact_timing=True,
-                static_masked=int(rng.integers(0, 4)), **shape))
+                static_masked=int(rng.integers(0, 4)),
+                launch_shift=launch_shift, **shape))
     return sessions
 
 
@@ -225,7 +263,7 @@ def fault_session(rng, want, capture_only=False, keep_fails=False, drain=None,
     raise RuntimeError(f"no fault found for {shape}")
 
 
-def random_session(rng):
+def random_session(rng, launch_shift=False):
     length = int(rng.choice([1, 2, 5, 31, 32, 64, 256], p=[.15, .15, .15, .2, .2, .1, .05]))
     patterns = int(rng.integers(1, 9 if length < 64 else 4))
     return Session(
@@ -235,23 +273,25 @@ def random_session(rng):
         reseed=int(rng.integers(1, patterns + 3)),
         window_reset=bool(rng.integers(0, 2)),
         xprone=int(rng.integers(0, 3)), static_masked=int(rng.integers(0, 3)),
-        zero_mask_seed=bool(rng.integers(0, 4) == 0))
+        zero_mask_seed=bool(rng.integers(0, 4) == 0), launch_shift=launch_shift)
 
 
-def late_seed_session(rng, chain_len, divider, settle, reseed, index):
+def late_seed_session(rng, chain_len, divider, settle, reseed, index,
+                      launch_shift=False):
     session = Session(rng, patterns=8, chain_len=chain_len, divider=divider,
                       settle=settle, window=3, reseed=reseed,
-                      window_reset=bool(reseed & 1))
-    period = m.pattern_cycles(session.cfg)
+                      window_reset=bool(reseed & 1), launch_shift=launch_shift)
+    period = pattern_period(session.cfg, launch_shift)
     session.late_seed = (index, reseed * period + int(rng.integers(60, 400)))
     return session
 
 
-def late_golden_session(rng, chain_len, divider, settle, window, index):
+def late_golden_session(rng, chain_len, divider, settle, window, index,
+                        launch_shift=False):
     session = Session(rng, patterns=8, chain_len=chain_len, divider=divider,
                       settle=settle, window=window, reseed=2,
-                      window_reset=bool(window & 1))
-    period = m.pattern_cycles(session.cfg)
+                      window_reset=bool(window & 1), launch_shift=launch_shift)
+    period = pattern_period(session.cfg, launch_shift)
     session.late_golden = (index, 3 * window * period + int(rng.integers(60, 300)))
     return session
 
@@ -415,7 +455,180 @@ def build_cases():
         rng = rng_for(name)
         cases[name] = [random_session(rng) for _ in range(10)]
 
+    los_cases(cases, rng_for)
     return cases
+
+
+# ============================================================================
+# Launch-on-shift cases
+# ============================================================================
+
+
+def los_cases(cases, rng_for):
+    for length in (1, 2, 31, 32, 256):
+        name = f"los_timing_l{length}"
+        cases[name] = timing_case(rng_for(name), length, launch_shift=True)
+
+    # A reseed at every boundary with S of 0 loses no cycle when the seeds
+    # are there in time
+    rng = rng_for("los_reseed")
+    cases["los_reseed"] = [
+        Session(rng, patterns=16, chain_len=32, divider=2, settle=0, window=16,
+                reseed=1, exact_timing=True, launch_shift=True),
+        Session(rng, patterns=12, chain_len=32, divider=1, settle=0, window=12,
+                reseed=1, window_reset=True, exact_timing=True,
+                launch_shift=True),
+        Session(rng, patterns=10, chain_len=8, divider=4, settle=0, window=2,
+                reseed=1, exact_timing=True, launch_shift=True),
+        Session(rng, patterns=24, chain_len=32, divider=1, settle=0, window=1,
+                reseed=1, launch_shift=True),
+        Session(rng, patterns=16, chain_len=32, divider=1, settle=2, window=1,
+                reseed=1, window_reset=True, launch_shift=True),
+        Session(rng, patterns=12, chain_len=2, divider=1, settle=1, window=5,
+                reseed=3, window_reset=True, launch_shift=True),
+        Session(rng, patterns=9, chain_len=1, divider=3, settle=0, window=2,
+                reseed=7, launch_shift=True),
+        Session(rng, patterns=5, chain_len=32, divider=1, settle=1, window=1,
+                reseed=1, zero_mask_seed=True, launch_shift=True),
+    ]
+
+    rng = rng_for("los_late_seed")
+    cases["los_late_seed"] = [
+        late_seed_session(rng, 32, 1, 0, 1, 3, launch_shift=True),
+        late_seed_session(rng, 32, 1, 2, 1, 2, launch_shift=True),
+        late_seed_session(rng, 2, 1, 0, 1, 2, launch_shift=True),
+        late_seed_session(rng, 31, 2, 1, 2, 2, launch_shift=True),
+        late_seed_session(rng, 1, 4, 0, 3, 1, launch_shift=True),
+        late_golden_session(rng, 32, 1, 0, 1, 2, launch_shift=True),
+        late_golden_session(rng, 2, 1, 2, 1, 1, launch_shift=True),
+    ]
+
+    # Aborts met in the launch and the capture cycle, each followed by a
+    # session that passes
+    rng = rng_for("los_abort")
+    cases["los_abort"] = [
+        Session(rng, patterns=5, chain_len=8, settle=0, window=1, reseed=1,
+                window_reset=True, launch_shift=True,
+                abort_part=(ABORT_LAUNCH, 2)),
+        Session(rng, patterns=4, chain_len=8, settle=0, window=1, reseed=1,
+                window_reset=True, launch_shift=True),
+        Session(rng, patterns=5, chain_len=8, divider=2, settle=1, window=2,
+                reseed=1, launch_shift=True, abort_part=(ABORT_CAPTURE, 3)),
+        Session(rng, patterns=4, chain_len=8, divider=2, settle=1, window=2,
+                reseed=1, launch_shift=True),
+        Session(rng, patterns=4, chain_len=4, settle=2, window=1, reseed=1,
+                launch_shift=True, abort_part=(ABORT_LAUNCH, 0)),
+        Session(rng, patterns=4, chain_len=4, settle=0, window=1, reseed=2,
+                launch_shift=True, abort_part=(ABORT_CAPTURE, 1)),
+        Session(rng, patterns=6, chain_len=32, settle=0, window=1, reseed=1,
+                window_reset=True, launch_shift=True),
+        Session(rng, patterns=5, chain_len=8, settle=0, window=1, reseed=1,
+                abort_part=(ABORT_CAPTURE, 1)),
+        Session(rng, patterns=5, chain_len=8, settle=1, window=1, reseed=1,
+                abort_part=(ABORT_LAUNCH, 2)),
+        Session(rng, patterns=4, chain_len=8, settle=0, window=1, reseed=1,
+                launch_shift=True),
+    ]
+
+    # Windows of one pattern back to back, and windows that end on the last
+    # pattern, some with a stuck flop so that windows fail
+    rng = rng_for("los_windows")
+    los = dict(launch_shift=True)
+    cases["los_windows"] = [
+        Session(rng, patterns=6, chain_len=1, window=1, reseed=1,
+                window_reset=True, **los),
+        Session(rng, patterns=5, chain_len=1, window=1, reseed=2, **los),
+        Session(rng, patterns=6, chain_len=2, window=1, reseed=1,
+                window_reset=True, **los),
+        Session(rng, patterns=7, chain_len=2, divider=2, settle=1, window=1,
+                reseed=3, **los),
+        Session(rng, patterns=7, chain_len=31, window=3, reseed=2, **los),
+        Session(rng, patterns=6, chain_len=32, divider=2, window=3, reseed=4,
+                window_reset=True, **los),
+        Session(rng, patterns=5, chain_len=2, window=100, reseed=9, **los),
+        fault_session(rng, lambda s: s.failed >= 1, patterns=6,
+                      chain_len=31, window=1, reseed=2, window_reset=True,
+                      **los),
+        fault_session(rng, lambda s: s.failed >= 1, patterns=4, chain_len=2,
+                      window=1, reseed=1, window_reset=True, **los),
+        fault_session(rng, lambda s: s.failed >= 1 and s.entries[-1][0] == 2,
+                      capture_only=True, patterns=7, chain_len=8, window=3,
+                      reseed=2, window_reset=True, **los),
+        Session(rng, patterns=4, chain_len=31, window=1, reseed=1,
+                window_reset=True, **los),
+    ]
+
+    # Each session takes its mode from EP_CFG0 at START
+    rng = rng_for("los_loc")
+    cases["los_loc"] = [
+        Session(rng, patterns=4, chain_len=32, settle=0, window=2, reseed=1),
+        Session(rng, patterns=4, chain_len=32, settle=0, window=2, reseed=1,
+                launch_shift=True),
+        Session(rng, patterns=4, chain_len=32, settle=0, window=2, reseed=1),
+        Session(rng, patterns=5, chain_len=8, divider=2, settle=1, window=1,
+                reseed=2, window_reset=True, launch_shift=True),
+        Session(rng, patterns=5, chain_len=8, divider=2, settle=1, window=1,
+                reseed=2, window_reset=True),
+        Session(rng, patterns=3, chain_len=5, divider=3, settle=2, window=3,
+                reseed=1, launch_shift=True),
+        fault_session(rng, lambda s: s.failed >= 1, patterns=4, chain_len=8,
+                      window=1, reseed=1, window_reset=True),
+        fault_session(rng, lambda s: s.failed >= 1, patterns=4, chain_len=8,
+                      window=1, reseed=1, window_reset=True, launch_shift=True),
+        Session(rng, patterns=3, chain_len=1, window=1, reseed=1),
+        Session(rng, patterns=3, chain_len=1, window=1, reseed=1,
+                launch_shift=True),
+    ]
+
+    # A write of EP_CFG0 with the other mode, in the isolation and in the run
+    rng = rng_for("los_codes")
+    cases["los_codes"] = [
+        Session(rng, patterns=4, chain_len=8, divider=2, settle=1, window=2,
+                reseed=2, launch_shift=True, mode_change=True, codes=True),
+        Session(rng, patterns=4, chain_len=32, settle=0, window=1, reseed=1,
+                launch_shift=True, mode_change=True),
+        Session(rng, patterns=4, chain_len=32, settle=0, window=1, reseed=1,
+                mode_change=True),
+        Session(rng, patterns=3, chain_len=8, window=1, reseed=1,
+                launch_shift=True),
+    ]
+
+    rng = rng_for("los_single")
+    cases["los_single"] = [
+        Session(rng, patterns=1, chain_len=1, window=1, reseed=1, **los),
+        Session(rng, patterns=1, chain_len=32, divider=3, settle=1, window=1,
+                reseed=1, window_reset=True, **los),
+        Session(rng, patterns=1, chain_len=256, window=5, reseed=3, **los),
+        Session(rng, patterns=1, chain_len=2, divider=8, settle=2, window=2,
+                reseed=255, **los),
+    ]
+
+    for n in range(2):
+        name = f"los_random{n}"
+        rng = rng_for(name)
+        cases[name] = [random_session(rng, launch_shift=bool(rng.integers(0, 4)))
+                       for _ in range(10)]
+
+    # For the build whose scan enable does not settle in one cycle: LOS and
+    # LOC with S of 0 are refused, LOC with S of 1 or 2 runs
+    rng = rng_for("scan_en_slow")
+    refused = dict(scan_en_refused=True)
+    cases["scan_en_slow"] = [
+        Session(rng, patterns=3, chain_len=8, settle=1, window=1, reseed=1,
+                launch_shift=True, **refused),
+        Session(rng, patterns=3, chain_len=8, settle=0, window=1, reseed=1,
+                **refused),
+        Session(rng, patterns=4, chain_len=8, settle=1, window=2, reseed=1),
+        Session(rng, patterns=3, chain_len=8, settle=2, window=1, reseed=1,
+                launch_shift=True, **refused),
+        Session(rng, patterns=3, chain_len=32, settle=0, window=1, reseed=1,
+                **refused),
+        Session(rng, patterns=4, chain_len=32, divider=2, settle=2, window=1,
+                reseed=2, window_reset=True),
+        Session(rng, patterns=3, chain_len=8, settle=0, window=1, reseed=1,
+                launch_shift=True, **refused),
+        Session(rng, patterns=3, chain_len=8, settle=1, window=3, reseed=1),
+    ]
 
 
 # ============================================================================
@@ -435,7 +648,8 @@ def write_case(folder, name, sessions):
         for n, session in enumerate(sessions):
             cfg = session.cfg
             out.write(
-                f"session {n}: P={cfg.patterns} L={cfg.chain_len} "
+                f"session {n}: {'LOS' if session.launch_shift else 'LOC'} "
+                f"P={cfg.patterns} L={cfg.chain_len} "
                 f"D={cfg.divider} S={cfg.settle} W={cfg.window} R={cfg.reseed} "
                 f"reset={int(cfg.window_reset)} stuck={session.stuck} "
                 f"late={session.late_seed} late_golden={session.late_golden} "
