@@ -107,6 +107,7 @@ class SessionCfg:
     window: int = 1
     reseed: int = 1
     window_reset: bool = False
+    launch_shift: bool = False
 
     @property
     def num_seeds(self):
@@ -121,7 +122,14 @@ class SessionCfg:
 
 
 def pattern_cycles(cfg):
+    if cfg.launch_shift:
+        return (cfg.chain_len - 1) * cfg.divider + 2 + cfg.settle
     return cfg.chain_len * cfg.divider + 2 + 2 * cfg.settle
+
+
+def launch_delayed(cfg):
+    """True when a LOC launch edge follows the last shift edge by one cycle."""
+    return not cfg.launch_shift and cfg.divider + cfg.settle == 1
 
 
 # ============================================================================
