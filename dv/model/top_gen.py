@@ -87,6 +87,8 @@ class GatePlant:
                 self.sim_circuit.remove_dangling_nodes(fork, keep=keep)
         self.fault_sites = [net for net in self.fault_sites
                             if self.net_names[net] in self.sim_circuit.forks]
+        fanout = self.input_fanout()
+        self.transition_sites = [net for net in self.fault_sites if net not in fanout]
         self.sim = None
         self.logic_sim = logic_sim
         s_index = {n.name: i for i, n in enumerate(self.sim_circuit.s_nodes)
@@ -197,6 +199,14 @@ class GatePlant:
         chain_path = {net for net, _ in self.flop_rows} | {q for _, q in self.flop_rows}
         self.fault_sites = sorted({row[4] for row in self.gate_rows if row[4] not in chain_path})
 
+    def input_fanout(self):
+        """Nets in the combinational fan-out of scan_en, scan_in and random_in."""
+        reached = set(range(2, 2 + len(self.input_names)))
+        for _, a, b, select, y in self.gate_rows:
+            if a in reached or b in reached or select in reached:
+                reached.add(y)
+        return reached
+
     def write_tables(self, directory):
         with open(os.path.join(directory, "plant_gates.hex"), "w") as f:
             for op, a, b, s, y in self.gate_rows:
@@ -253,11 +263,21 @@ class GatePlant:
                     break
         return faults
 
-    def capture(self, states, fault=None):
-        """states (P, 512, L) loaded flops -> (P, 512, L) after launch and capture."""
+    def sample_transition_faults(self, rng, count):
+        """Transition faults (net, direction), half slow-to-rise (0), half slow-to-fall (1)."""
+        nets = rng.sample(self.transition_sites, count)
+        directions = [0] * (count // 2) + [1] * (count - count // 2)
+        rng.shuffle(directions)
+        return list(zip(nets, directions))
+
+    def capture(self, states, fault=None, launch_shift=False):
+        """states (P, 512, L) loaded flops -> (P, 512, L) after the capture pulses.
+
+        LOC takes the launch and the capture pulse, LOS the capture pulse only.
+        """
         patterns = states.shape[0]
         if patterns > MAX_SIMS:
-            return np.concatenate([self.capture(states[k:k + MAX_SIMS], fault)
+            return np.concatenate([self.capture(states[k:k + MAX_SIMS], fault, launch_shift)
                                    for k in range(0, patterns, MAX_SIMS)])
         if self.sim is None:
             self.sim = self.logic_sim.LogicSim(self.sim_circuit, sims=MAX_SIMS, m=2)
@@ -276,7 +296,7 @@ class GatePlant:
             kwargs = {"fault_line": self._fault_line(net),
                       "fault_mask": np.full(nbytes, 255, dtype=np.uint8),
                       "fault_model": int(value)}
-        for _ in range(2):
+        for _ in range(1 if launch_shift else 2):
             sim.s_to_c()
             sim.c_prop(**kwargs)
             sim.c_to_s()
@@ -286,15 +306,134 @@ class GatePlant:
         return np.ascontiguousarray(result.T.reshape(patterns, NUM_CHAINS, self.chain_len))
 
 
+    # ------------------------------------------------------------------
+    # Transition faults
+    # ------------------------------------------------------------------
+
+    def _simulator(self):
+        if self.sim is None:
+            self.sim = self.logic_sim.LogicSim(self.sim_circuit, sims=MAX_SIMS, m=2)
+        return self.sim
+
+    def _frame(self, state, scan_en, scan_in=None, line=-1, delay=None):
+        """One clk cycle from packed flops, (num_flops, nbytes) -> next flops, driver.
+
+        delay is (direction, previous driver values): the faulty line shows
+        the AND (slow-to-rise) or OR (slow-to-fall) of its driver with them.
+        The driver of the line is returned from a fault-free evaluation only.
+        """
+        sim = self._simulator()
+        nbytes = sim.s.shape[-1]
+        sim.s[...] = 0
+        sim.s[0, self.s_flop, 0, :] = state
+        sim.s[0, self.s_inputs[0], 0, :] = 255 if scan_en else 0
+        if scan_in is not None:
+            sim.s[0, self.s_inputs[1:1 + NUM_CHAINS], 0, :] = scan_in
+        kwargs = {}
+        if delay is not None:
+            direction, previous = delay
+            if direction == 0:
+                kwargs = {"fault_line": line, "fault_mask": ~previous, "fault_model": 0}
+            else:
+                kwargs = {"fault_line": line, "fault_mask": previous.copy(), "fault_model": 1}
+        sim.s_to_c()
+        sim.c_prop(**kwargs)
+        sim.c_to_s()
+        driver = None
+        if line >= 0 and delay is None:
+            driver = sim.c[sim.c_locs[line], 0, :nbytes].copy()
+        return sim.s[1, self.s_flop, 0, :].copy(), driver
+
+    def _pack(self, states):
+        """(n, 512, L) flops -> (num_flops, nbytes) slots."""
+        nbytes = self._simulator().s.shape[-1]
+        flat = np.zeros((MAX_SIMS, self.num_flops), dtype=np.uint8)
+        flat[:states.shape[0]] = states.reshape(states.shape[0], self.num_flops)
+        return np.packbits(flat.T, axis=1, bitorder="little")[:, :nbytes]
+
+    def _pack_chains(self, bits):
+        """(n, 512) chain bits -> (512, nbytes) slots."""
+        nbytes = self._simulator().s.shape[-1]
+        flat = np.zeros((MAX_SIMS, NUM_CHAINS), dtype=np.uint8)
+        flat[:bits.shape[0]] = bits
+        return np.packbits(flat.T, axis=1, bitorder="little")[:, :nbytes]
+
+    def _unpack(self, packed, patterns):
+        bits = np.unpackbits(packed, axis=1, bitorder="little")[:, :patterns]
+        return np.ascontiguousarray(bits.T.reshape(patterns, NUM_CHAINS, self.chain_len))
+
+    def transition_capture(self, states, tfault, cfg, init, good=None):
+        """Faulty responses (P, 512, L) of a transition fault (net, direction).
+
+        init is the plant state (512, L) before the session. Patterns run in
+        order on the faulty machine, because the scan-out flop of V1 (LOS) or
+        V0 (LOC with D + S of 1) holds f[0] of the previous faulty capture.
+        The patterns of a block are simulated side by side and the f[0] bits
+        they assume are iterated until they equal the captures, which gives
+        the in-order result.
+        """
+        net, direction = tfault
+        line = self._fault_line(net)
+        states = np.asarray(states, dtype=np.uint8)
+        patterns = states.shape[0]
+        previous = np.asarray(init, dtype=np.uint8)[:, 0]
+        if good is None:
+            good = self.capture(states, launch_shift=cfg.launch_shift)
+        shifted = launch_from_shift(cfg)
+        result = []
+        for start in range(0, patterns, MAX_SIMS):
+            block = states[start:start + MAX_SIMS]
+            count = block.shape[0]
+            assumed = good[start:start + count, :, 0].copy()
+            for _ in range(count + 1):
+                scan_out = np.concatenate([previous[None, :], assumed[:-1]])
+                captured = self._transition_block(block, scan_out, line, direction, cfg,
+                                                  shifted)
+                if not shifted or np.array_equal(captured[:-1, :, 0], assumed[:-1]):
+                    break
+                assumed = captured[:, :, 0].copy()
+            else:
+                raise RuntimeError("transition simulation did not settle")
+            result.append(captured)
+            previous = captured[-1, :, 0]
+        return np.concatenate(result)
+
+    def _transition_block(self, block, scan_out, line, direction, cfg, shifted):
+        count = block.shape[0]
+        loaded = self._pack(block)
+        before = np.concatenate([block[:, :, 1:], scan_out[:, :, None]], axis=2)
+
+        # state before the last shift edge, with its scan-in bits
+        if shifted:
+            _, shift_driver = self._frame(self._pack(before), 1,
+                                          self._pack_chains(block[:, :, 0]), line)
+
+        if cfg.launch_shift:
+            captured, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
+        else:
+            launched, launch_driver = self._frame(loaded, 0, line=line)
+            if shifted:
+                launched, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
+            captured, _ = self._frame(launched, 0, line=line, delay=(direction, launch_driver))
+        return self._unpack(captured, count)
+
+
+def launch_from_shift(cfg):
+    """True when the edge before the first scan-enable-low edge is one cycle earlier."""
+    return bool(cfg.launch_shift) or model.launch_delayed(cfg)
+
+
 class ChainPlant:
     """Behavioral chains for long-chain runs, mirrored in the testbench."""
 
     def __init__(self, chain_len):
         self.chain_len = chain_len
 
-    def capture(self, states, fault=None):
+    def capture(self, states, fault=None, launch_shift=False):
+        if fault is not None:
+            raise ValueError("the chain plant takes no fault")
         f = states.astype(np.uint8)
-        for _ in range(2):
+        for _ in range(1 if launch_shift else 2):
             f = f ^ np.roll(f, -1, axis=2) ^ np.roll(f, -1, axis=1)
         return f
 
@@ -332,6 +471,7 @@ class Image:
 def desc_word0(domain, cfg, weight, last):
     word = 0
     word |= (cfg.reseed & 0xFF) << 48
+    word |= (1 if cfg.launch_shift else 0) << 46
     word |= (1 if cfg.window_reset else 0) << 45
     word |= (cfg.settle & 0x3) << 43
     word |= ((cfg.divider - 1) & 0x7) << 40
@@ -349,7 +489,7 @@ def desc_word0(domain, cfg, weight, last):
 
 class Session:
     def __init__(self, domain, cfg, seeds, static_mask, weight=1, fault=None,
-                 xprone_unmasked=False, shared=None):
+                 xprone_unmasked=False, shared=None, tfault=None, init=None):
         self.domain = domain
         self.cfg = cfg
         self.seeds = seeds
@@ -358,6 +498,8 @@ class Session:
         self.fault = fault
         self.xprone_unmasked = xprone_unmasked
         self.shared = shared
+        self.tfault = tfault
+        self.init = init
         self.goldens = None
         self.verdict = "PASS"
         self.detected = 0
@@ -385,12 +527,14 @@ class Case:
 
     def _good(self, session):
         key = id(session.shared) if session.shared is not None else id(session)
+        key = (key, bool(session.cfg.launch_shift))
         if key not in self.golden_cache:
             cfg = session.cfg
             bits = model.scan_in_bits(self.tables, cfg, session.seeds)
             states = np.stack([model.loaded_state(bits[p], cfg.chain_len)
                                for p in range(cfg.patterns)])
-            self.golden_cache[key] = (states, self.plant.capture(states))
+            self.golden_cache[key] = (states, self.plant.capture(
+                states, launch_shift=cfg.launch_shift))
         return self.golden_cache[key]
 
     def evaluate(self, session):
@@ -411,8 +555,16 @@ class Case:
             # every window fails, with a signature nobody can predict
             session.fail_entries = [(w, cfg.window_last_pattern(w), None)
                                     for w in range(min(cfg.num_windows, 8))]
+        if session.fault is not None and session.tfault is not None:
+            raise ValueError("a session takes one fault")
+        bad = None
         if session.fault is not None:
-            bad = self.plant.capture(states, session.fault)
+            bad = self.plant.capture(states, session.fault, launch_shift=cfg.launch_shift)
+        if session.tfault is not None:
+            if session.init is None:
+                raise ValueError("a transition fault session needs the plant state before it")
+            bad = self.plant.transition_capture(states, session.tfault, cfg, session.init, good)
+        if bad is not None:
             observed = (1 - session.static_mask)[None, :, None]
             session.detected = int(np.any((bad ^ good) & observed))
             snapshots = model.run_session(self.tables, cfg, session.seeds,
@@ -471,11 +623,22 @@ class Case:
                 for s in self.sessions:
                     f.write(line("tables", [s.domain, s.cfg.num_seeds, s.cfg.num_windows]))
             per_domain = [0] * NUM_DOMAINS
+            init_files = 0
             for s in self.sessions:
+                index = per_domain[s.domain]
                 if s.fault is not None:
                     net, value = s.fault
-                    f.write(line("fault", [s.domain, per_domain[s.domain], net, value],
+                    f.write(line("fault", [s.domain, index, net, value],
                                  f"u_plant{s.domain}.{self.plant.net_names[net]}"))
+                if s.tfault is not None:
+                    net, direction = s.tfault
+                    f.write(line("tfault", [s.domain, index, net, direction],
+                                 f"u_plant{s.domain}.{self.plant.net_names[net]}"))
+                if s.init is not None:
+                    f.write(line("init", [s.domain, index, init_files]))
+                    write_init(os.path.join(directory, f"{self.name}_init{init_files}.hex"),
+                               s.init)
+                    init_files += 1
                 per_domain[s.domain] += 1
             f.write(line("end", []))
 
@@ -497,6 +660,22 @@ class Case:
             f.write(line("alarm", [int(alarm)]))
             f.write(line("result", [PROG_RESULT[result]], result))
             f.write(line("end", []))
+
+
+def write_init(path, state):
+    """Plant state (512, L), one chain a line, bit i = flop f[i]."""
+    state = np.asarray(state, dtype=np.uint8)
+    digits = (state.shape[1] + 3) // 4
+    with open(path, "w") as f:
+        for c in range(NUM_CHAINS):
+            f.write(f"{model.bits_to_int(state[c]):0{digits}x}\n")
+
+
+def random_init(rng, chain_len):
+    """Random plant state (512, L) before a session."""
+    words = [rng.getrandbits(chain_len) for _ in range(NUM_CHAINS)]
+    return np.array([[(word >> i) & 1 for i in range(chain_len)] for word in words],
+                    dtype=np.uint8)
 
 
 def random_seeds(rng, count, mask_seed=False):
