@@ -5,7 +5,6 @@
 # ============================================================================
 
 import argparse
-import dataclasses
 import os
 import sys
 
@@ -99,19 +98,6 @@ def plant_responses(bits, cfg, stuck=None, captures=2):
 # Sessions
 # ============================================================================
 
-MODEL_HAS_LAUNCH = "launch_shift" in {f.name for f in dataclasses.fields(m.SessionCfg)}
-
-
-def session_cfg(launch_shift, **fields):
-    if MODEL_HAS_LAUNCH:
-        fields["launch_shift"] = launch_shift
-    return m.SessionCfg(**fields)
-
-
-def pattern_period(cfg, launch_shift):
-    if launch_shift:
-        return (cfg.chain_len - 1) * cfg.divider + 2 + cfg.settle
-    return cfg.chain_len * cfg.divider + 2 + 2 * cfg.settle
 
 
 class Session:
@@ -122,10 +108,10 @@ class Session:
                  drain=None, abort_at=None, abort_after_ack=False, codes=False,
                  launch_shift=False, abort_part=None, mode_change=False,
                  scan_en_refused=False):
-        self.cfg = session_cfg(launch_shift, patterns=patterns,
-                               chain_len=chain_len, divider=divider,
-                               settle=settle, window=window, reseed=reseed,
-                               window_reset=window_reset)
+        self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
+                                divider=divider, settle=settle, window=window,
+                                reseed=reseed, window_reset=window_reset,
+                                launch_shift=launch_shift)
         self.launch_shift = launch_shift
         self.abort_part = abort_part
         self.mode_change = mode_change
@@ -281,7 +267,7 @@ def late_seed_session(rng, chain_len, divider, settle, reseed, index,
     session = Session(rng, patterns=8, chain_len=chain_len, divider=divider,
                       settle=settle, window=3, reseed=reseed,
                       window_reset=bool(reseed & 1), launch_shift=launch_shift)
-    period = pattern_period(session.cfg, launch_shift)
+    period = m.pattern_cycles(session.cfg)
     session.late_seed = (index, reseed * period + int(rng.integers(60, 400)))
     return session
 
@@ -291,7 +277,7 @@ def late_golden_session(rng, chain_len, divider, settle, window, index,
     session = Session(rng, patterns=8, chain_len=chain_len, divider=divider,
                       settle=settle, window=window, reseed=2,
                       window_reset=bool(window & 1), launch_shift=launch_shift)
-    period = pattern_period(session.cfg, launch_shift)
+    period = m.pattern_cycles(session.cfg)
     session.late_golden = (index, 3 * window * period + int(rng.integers(60, 300)))
     return session
 
