@@ -99,7 +99,6 @@ def plant_responses(bits, cfg, stuck=None, captures=2):
 # ============================================================================
 
 
-
 class Session:
     def __init__(self, rng, patterns, chain_len, divider=1, settle=0, window=1,
                  reseed=1, window_reset=False, exact_timing=False, xprone=0,
@@ -467,9 +466,10 @@ def los_cases(cases, rng_for):
         Session(rng, patterns=10, chain_len=8, divider=4, settle=0, window=2,
                 reseed=1, exact_timing=True, launch_shift=True),
         Session(rng, patterns=24, chain_len=32, divider=1, settle=0, window=1,
-                reseed=1, launch_shift=True),
+                reseed=1, exact_timing=True, launch_shift=True),
         Session(rng, patterns=16, chain_len=32, divider=1, settle=2, window=1,
-                reseed=1, window_reset=True, launch_shift=True),
+                reseed=1, window_reset=True, exact_timing=True,
+                launch_shift=True),
         Session(rng, patterns=12, chain_len=2, divider=1, settle=1, window=5,
                 reseed=3, window_reset=True, launch_shift=True),
         Session(rng, patterns=9, chain_len=1, divider=3, settle=0, window=2,

@@ -378,7 +378,7 @@ module tb_cluster_scan_monitor (
       if (ep_seq_abort && !abort_seen && at != MON_ABORTED) begin
         abort_seen = 1'b1;
         abort_part = part;
-        abort_phase = phase;
+        abort_phase = phase_at;
         abort_cycle = cycle;
         if (at != MON_IDLE) state = MON_ABORTED;
       end
