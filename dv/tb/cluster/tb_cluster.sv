@@ -3,8 +3,12 @@
 // Ring host and one domain cluster against the model
 // ============================================================================
 
-module tb_cluster;
+module tb_cluster
   import jlb_pkg::*;
+#(
+    // Scan enable of the domain settles in one clk period
+    parameter logic ScanEnOneCycle = 1'b1
+);
 
   localparam int unsigned CaseWords = 65536;
   localparam int unsigned CaseMagic = 32'h4A4C_4243;
@@ -137,17 +141,10 @@ module tb_cluster;
       .ring_host_flit           (ring_host_flit)
   );
 
-  // A second build gives the domain a scan enable that does not settle in one
-  // cycle. The default build leaves the parameter at its default of 1.
-`ifdef TB_CLUSTER_SCAN_EN_SLOW
-  localparam logic ScanEnOneCycle = 1'b0;
-`define TB_CLUSTER_DOMAIN_PARAMS .DomainId(4'd0), .ScanEnOneCycle(1'b0)
-`else
-  localparam logic ScanEnOneCycle = 1'b1;
-`define TB_CLUSTER_DOMAIN_PARAMS .DomainId(4'd0)
-`endif
-
-  jlb_domain #(`TB_CLUSTER_DOMAIN_PARAMS) u_domain (
+  jlb_domain #(
+      .DomainId      (4'd0),
+      .ScanEnOneCycle(ScanEnOneCycle)
+  ) u_domain (
       .clk             (clk),
       .rst_n           (rst_n),
       .por_n           (por_n),

@@ -1,2 +1,2 @@
-+define+TB_CLUSTER_SCAN_EN_SLOW
 -f dv/tb/cluster/tb.f
+dv/tb/cluster/tb_cluster_scan_en_slow.sv
