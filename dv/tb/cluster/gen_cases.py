@@ -516,6 +516,16 @@ def los_cases(cases, rng_for):
                 launch_shift=True),
     ]
 
+    # Aborts a growing number of cycles after the isolation acknowledge, so
+    # that they meet every cycle of the short LOS patterns
+    rng = rng_for("los_abort_states")
+    cases["los_abort_states"] = [
+        Session(rng, patterns=3, chain_len=2, divider=1, settle=settle,
+                window=1, reseed=1, window_reset=True, abort_at=delay,
+                abort_after_ack=True, launch_shift=True)
+        for settle in (0, 2) for delay in range(40)
+    ]
+
     # Windows of one pattern back to back, and windows that end on the last
     # pattern, some with a stuck flop so that windows fail
     rng = rng_for("los_windows")

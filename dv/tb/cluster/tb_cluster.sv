@@ -896,6 +896,9 @@ module tb_cluster
     if (scan_errors != 0) report($sformatf("scan monitor: %0d deviations", scan_errors));
     if (flags[FlagAbort]) begin
       if (scan_started && !scan_abort_seen) report("sequencer abort not seen after the start");
+      if (scan_abort_seen)
+        $display("ABORT_MET %s part=%0d pattern=%0d", mon_los ? "LOS" : "LOC", scan_abort_part,
+                 scan_abort_phase);
       if (flags[FlagAbortPart]) begin
         expected_part = (abort_part == 2) ? PartCapture : PartLaunch;
         if (!scan_abort_seen)
