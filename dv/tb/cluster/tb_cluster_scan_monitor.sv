@@ -158,7 +158,7 @@ module tb_cluster_scan_monitor (
     state = MON_WAIT;
   endtask
 
-  // A shift pulse; the last pulse of a phase lasts one cycle in LOS
+  // Shift pulse, one cycle long for the LOS launch
   task automatic take_pulse();
     int unsigned interval;
     pulses++;
