@@ -7,11 +7,14 @@
 import os
 import random
 import sys
+import tempfile
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import jlb_model as m  # noqa: E402
+import top_diag  # noqa: E402,F401  (top_gen and top_diag import each other)
+import top_gen as gen  # noqa: E402
 
 # ============================================================================
 # Small stand-in tables
@@ -469,6 +472,305 @@ def pattern_time(t):
                 cycles = m.pattern_cycles(cfg)
                 assert cycles == length * divider + 2 + 2 * settle
                 assert cycles <= length * divider + 6
+                los = m.SessionCfg(patterns=1, chain_len=length, divider=divider,
+                                   settle=settle, launch_shift=True)
+                cycles = m.pattern_cycles(los)
+                assert cycles == (length - 1) * divider + 2 + settle
+                assert cycles <= length * divider + 6
+    for length, settle, cycles in ((32, 0, 33), (32, 2, 35), (1, 0, 2), (1, 2, 4)):
+        los = m.SessionCfg(patterns=1, chain_len=length, settle=settle, launch_shift=True)
+        assert m.pattern_cycles(los) == cycles
+
+
+@check
+def descriptor_launch_bit(t):
+    for launch_shift in (False, True):
+        cfg = m.SessionCfg(patterns=3, chain_len=8, launch_shift=launch_shift)
+        word = gen.desc_word0(1, cfg, 2, False)
+        assert (word >> 46) & 1 == int(launch_shift)
+        assert word & ~(1 << 46) == gen.desc_word0(
+            1, m.SessionCfg(patterns=3, chain_len=8), 2, False)
+
+
+# ============================================================================
+# Small plant for the transition fault model
+# ============================================================================
+
+SMALL_LEN = 3
+
+# functional gates (name, cell, inputs); qC_I is flop f[I] of chain C
+SMALL_GATES = [
+    ("n_a", "and2", ("q0_2", "q1_2")),
+    ("n_b", "xor2", ("n_a", "q2_0")),
+    ("n_c", "or2", ("q3_1", "q0_0")),
+    ("n_d", "nand2", ("n_b", "n_c")),
+    ("n_e", "mux2", ("n_c", "n_d", "q1_1")),
+    ("n_g", "inv", ("n_e",)),
+    ("n_h", "nor2", ("n_g", "q2_1")),
+    ("n_k", "xnor2", ("n_h", "q3_2")),
+    ("n_m", "buf", ("n_k",)),
+    ("n_r", "and2", ("random_in[0]", "q4_0")),
+    ("n_s", "or2", ("scan_en", "q4_1")),
+    ("n_t", "and2", ("n_s", "q4_2")),
+    ("n_u", "xor2", ("scan_in[5]", "q4_2")),
+    ("n_v", "nand2", ("n_u", "q0_1")),
+]
+SMALL_NEXT = {
+    "q0_0": "n_d", "q0_1": "n_b", "q0_2": "n_h",
+    "q1_0": "n_e", "q1_1": "n_a", "q1_2": "n_m",
+    "q2_0": "n_g", "q2_1": "n_k", "q3_0": "n_c",
+    "q4_0": "n_r", "q4_1": "n_t", "q4_2": "n_u", "q5_0": "n_v",
+}
+SMALL_FUNCTIONAL = ["n_a", "n_b", "n_c", "n_d", "n_e", "n_g", "n_h", "n_k", "n_m"]
+SMALL_INPUT_FANOUT = ["n_r", "n_s", "n_t", "n_u", "n_v"]
+
+CELL_FUNCTION = {
+    "buf": lambda a: a,
+    "inv": lambda a: 1 - a,
+    "and2": lambda a, b: a & b,
+    "nand2": lambda a, b: 1 - (a & b),
+    "or2": lambda a, b: a | b,
+    "nor2": lambda a, b: 1 - (a | b),
+    "xor2": lambda a, b: a ^ b,
+    "xnor2": lambda a, b: 1 - (a ^ b),
+    "mux2": lambda a, b, select: b if select else a,
+}
+CELL_PIN_NAMES = {"buf": "A", "inv": "A", "mux2": "ABS"}
+
+
+def small_flop(chain, index):
+    return f"q{chain}_{index}"
+
+
+def small_netlist():
+    """Netlist text of the small plant, in the form the synthesized plant takes."""
+    length = SMALL_LEN
+    flops = 512 * length
+    lines = ["module jlb_plant(clk, scan_en, scan_in, random_in, scan_out);",
+             "  input clk;", "  input scan_en;", "  input [511:0] scan_in;",
+             f"  input [{4 * length - 1}:0] random_in;", "  output [511:0] scan_out;",
+             f"  wire [{flops - 1}:0] state_d;", f"  wire [{flops - 1}:0] state_q;"]
+    lines += [f"  wire {name};" for name, _, _ in SMALL_GATES]
+
+    def net(name):
+        if name.startswith("q"):
+            chain, index = name[1:].split("_")
+            return f"state_q[{int(chain) * length + int(index)}]"
+        return name
+
+    def cell(kind, instance, pins):
+        lines.append(f"  jlb_cell_{kind} {instance} (")
+        lines.append(",\n".join(f"    .{pin}({value})" for pin, value in pins))
+        lines.append("  );")
+
+    for name, kind, inputs in SMALL_GATES:
+        pins = list(zip(CELL_PIN_NAMES.get(kind, "AB"), [net(x) for x in inputs]))
+        cell(kind, f"g_{name}", pins + [("Y", name)])
+    for chain in range(512):
+        for index in range(length):
+            k = chain * length + index
+            functional = net(SMALL_NEXT.get(small_flop(chain, index), small_flop(chain, index)))
+            shifted = f"scan_in[{chain}]" if index == 0 else f"state_q[{k - 1}]"
+            cell("mux2", f"m_{k}", [("A", functional), ("B", shifted), ("S", "scan_en"),
+                                    ("Y", f"state_d[{k}]")])
+            cell("dff", f"f_{k}", [("CK", "clk"), ("D", f"state_d[{k}]"), ("Q", f"state_q[{k}]")])
+        lines.append(f"  assign scan_out[{chain}] = state_q[{chain * length + length - 1}];")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def session_cycles(cfg):
+    """(clk_en, scan_en, shift pulse index or None, pattern captured) per clk cycle."""
+    length, divider, settle = cfg.chain_len, cfg.divider, cfg.settle
+    cycles = [(0, 1, None, None)] * max(settle, 1)
+    for p in range(cfg.patterns):
+        if cfg.launch_shift:
+            for pulse in range(length - 1):
+                cycles.append((1, 1, pulse, None))
+                cycles += [(0, 1, None, None)] * (divider - 1)
+            cycles.append((1, 1, length - 1, None))
+            cycles.append((1, 0, None, p))
+            cycles += [(0, 1, None, None)] * settle
+        else:
+            for pulse in range(length):
+                cycles.append((1, 1, pulse, None))
+                cycles += [(0, 1, None, None)] * (divider - 1)
+            cycles += [(0, 0, None, None)] * settle
+            cycles.append((1, 0, None, None))
+            cycles.append((1, 0, None, p))
+            cycles += [(0, 1, None, None)] * settle
+    return cycles
+
+
+def reference_transition(cfg, loaded, init, fault=None):
+    """Cycle-by-cycle evaluation of the small plant with a delayed net.
+
+    loaded is (P, 512, L), init (512, L), fault (net name, 0 rise or 1 fall).
+    Returns the captured states (P, 512, L).
+    """
+    length = cfg.chain_len
+    state = {small_flop(c, i): int(init[c, i]) for c in range(512) for i in range(length)}
+    captured = np.zeros_like(loaded)
+    previous_edge = None
+    previous_driver = None
+    pattern = 0
+    for cycle, (clk_en, scan_en, pulse, capture) in enumerate(session_cycles(cfg)):
+        if not clk_en:
+            continue
+        values = dict(state)
+        values["scan_en"] = scan_en
+        for c in range(512):
+            values[f"scan_in[{c}]"] = int(loaded[pattern, c, length - 1 - pulse]) \
+                if pulse is not None else 0
+        for k in range(4 * length):
+            values[f"random_in[{k}]"] = 0
+        for name, kind, inputs in SMALL_GATES:
+            value = CELL_FUNCTION[kind](*[values[x] for x in inputs])
+            if fault is not None and name == fault[0]:
+                driver = value
+                if previous_edge == cycle - 1:
+                    value = value & previous_driver if fault[1] == 0 else value | previous_driver
+                previous_driver = driver
+            values[name] = value
+        previous_edge = cycle
+        for c in range(512):
+            for i in range(length):
+                flop = small_flop(c, i)
+                if scan_en:
+                    state[flop] = values[f"scan_in[{c}]"] if i == 0 \
+                        else values[small_flop(c, i - 1)]
+                else:
+                    state[flop] = values[SMALL_NEXT.get(flop, flop)]
+        if pulse == length - 1:
+            shifted = np.array([[state[small_flop(c, i)] for i in range(length)]
+                                for c in range(512)])
+            assert (shifted == loaded[pattern]).all(), f"pattern {pattern} not loaded"
+        if capture is not None:
+            captured[capture] = [[state[small_flop(c, i)] for i in range(length)]
+                                 for c in range(512)]
+            pattern += 1
+    return captured
+
+
+_SMALL_PLANT = []
+
+
+def small_plant():
+    if not _SMALL_PLANT:
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "small_plant.v")
+            with open(path, "w") as f:
+                f.write(small_netlist())
+            _SMALL_PLANT.append(gen.GatePlant(path, SMALL_LEN))
+    return _SMALL_PLANT[0]
+
+
+PLANT_CHECKS = []
+
+
+def plant_check(func):
+    PLANT_CHECKS.append(func)
+    return func
+
+
+def small_patterns(rng, patterns):
+    loaded = rng.integers(0, 2, size=(patterns, 512, SMALL_LEN), dtype=np.uint8)
+    init = rng.integers(0, 2, size=(512, SMALL_LEN), dtype=np.uint8)
+    return loaded, init
+
+
+TRANSITION_SETTINGS = [
+    (True, 1, 0), (True, 2, 1), (True, 1, 2),
+    (False, 1, 0), (False, 2, 0), (False, 1, 1), (False, 3, 2),
+]
+
+
+@plant_check
+def transition_against_reference():
+    plant = small_plant()
+    rng = np.random.default_rng(21)
+    by_name = {plant.net_names[n]: n for n in plant.transition_sites}
+    for launch_shift, divider, settle in TRANSITION_SETTINGS:
+        cfg = m.SessionCfg(patterns=6, chain_len=SMALL_LEN, divider=divider, settle=settle,
+                           launch_shift=launch_shift)
+        loaded, init = small_patterns(rng, cfg.patterns)
+        good = plant.capture(loaded, launch_shift=launch_shift)
+        assert (good == reference_transition(cfg, loaded, init)).all(), cfg
+        detected = 0
+        for name in SMALL_FUNCTIONAL:
+            for direction in (0, 1):
+                seen = plant.transition_capture(loaded, (by_name[name], direction), cfg, init)
+                expect = reference_transition(cfg, loaded, init, (name, direction))
+                assert (seen == expect).all(), (cfg, name, direction)
+                detected += int((seen != good).any())
+        assert detected > 0, cfg
+
+
+@plant_check
+def transition_launch_from_scan_out():
+    # n_a reads the scan-out flops of chains 0 and 1, so in LOS and in LOC
+    # with D + S of 1 the launch value of pattern 0 comes from the initial state.
+    plant = small_plant()
+    net = {plant.net_names[n]: n for n in plant.transition_sites}["n_a"]
+    rng = np.random.default_rng(5)
+    for launch_shift, divider, settle in ((True, 1, 0), (False, 1, 0)):
+        cfg = m.SessionCfg(patterns=1, chain_len=SMALL_LEN, divider=divider, settle=settle,
+                           launch_shift=launch_shift)
+        loaded, init = small_patterns(rng, 1)
+
+        # n_a rises at capture (LOS) or launch (LOC) when the scan-out bit is 0
+        loaded[0, 0, :] = 1
+        loaded[0, 1, :] = 1
+        outcomes = []
+        for scan_out_bit in (0, 1):
+            init[0, 0] = scan_out_bit
+            init[1, 0] = 1
+            seen = plant.transition_capture(loaded, (net, 0), cfg, init)
+            expect = reference_transition(cfg, loaded, init, ("n_a", 0))
+            assert (seen == expect).all(), (cfg, scan_out_bit)
+            outcomes.append(seen)
+        assert (outcomes[0] != outcomes[1]).any(), cfg
+
+
+@plant_check
+def transition_previous_pattern():
+    # The faulty capture of pattern p lands in f[0] of chains 0 and 1, which
+    # are the scan-out bits of V1 of pattern p+1.
+    plant = small_plant()
+    by_name = {plant.net_names[n]: n for n in plant.transition_sites}
+    rng = np.random.default_rng(8)
+    found = 0
+    for launch_shift, divider, settle in ((True, 1, 0), (False, 1, 0)):
+        cfg = m.SessionCfg(patterns=8, chain_len=SMALL_LEN, divider=divider, settle=settle,
+                           launch_shift=launch_shift)
+        loaded, init = small_patterns(rng, cfg.patterns)
+        good = plant.capture(loaded, launch_shift=launch_shift)
+        for name in SMALL_FUNCTIONAL:
+            for direction in (0, 1):
+                fault = (by_name[name], direction)
+                seen = plant.transition_capture(loaded, fault, cfg, init)
+                expect = reference_transition(cfg, loaded, init, (name, direction))
+                assert (seen == expect).all(), (cfg, name, direction)
+                for p in range(cfg.patterns - 1):
+                    if (seen[p, :2, 0] == good[p, :2, 0]).all():
+                        continue
+                    alone = plant.transition_capture(loaded[p + 1:p + 2], fault, cfg, good[p])
+                    found += int((alone[0] != seen[p + 1]).any())
+        assert found > 0, cfg
+        found = 0
+
+
+@plant_check
+def transition_sampling():
+    plant = small_plant()
+    names = {plant.net_names[n] for n in plant.transition_sites}
+    assert names == set(SMALL_FUNCTIONAL), sorted(names)
+    stuck_at = {plant.net_names[n] for n in plant.fault_sites}
+    assert set(SMALL_INPUT_FANOUT) <= stuck_at, sorted(stuck_at)
+    sample = plant.sample_transition_faults(random.Random(3), 8)
+    assert len({net for net, _ in sample}) == 8
+    assert sorted(direction for _, direction in sample) == [0] * 4 + [1] * 4
+    assert all(net in plant.transition_sites for net, _ in sample)
 
 
 # ============================================================================
@@ -483,6 +785,12 @@ def main():
     else:
         print("note: generated tables not found, stand-in tables only")
     failed = 0
+    for func in PLANT_CHECKS:
+        try:
+            func()
+        except AssertionError as error:
+            failed += 1
+            print(f"FAIL plant {func.__name__}: {error}")
     for label, tables in table_sets:
         for func in CHECKS:
             try:
