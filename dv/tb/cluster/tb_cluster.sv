@@ -2587,6 +2587,61 @@ module tb_cluster
         expect_group_code(RESP_OK, "group push after ENDED");
         expect_buffers(0, 0, "group push after ENDED");
       end
+      "group_scan_en": begin
+        ep_cfg0_t los_cfg0;
+        logic [31:0] los_words[$];
+        status_word_t previous;
+
+        // a member in LOS on a domain without a one-cycle scan enable
+        if (ScanEnOneCycle) abandon("group_scan_en needs the build with the slow scan enable");
+        los_cfg0 = cfg0;
+        los_cfg0.launch_shift = 1'b1;
+        los_cfg0.settle = SettleW'(1);
+        los_words = {los_cfg0, cfg1, 32'h0000_0100};
+        group_write(EpCfg0, los_words);
+        expect_group_code(RESP_OK, "group setup in LOS");
+        read_status(previous);
+        domain_watch = 1'b1;
+
+        // under the abort line the abort codes come first
+        @(negedge clk);
+        sched_abort = 1'b1;
+        repeat (4) @(negedge clk);
+        send_start(KIND_LOGIC, '0, '0, RESP_REFUSED);
+        ctrl = '0;
+        ctrl.tag = session_tag + 1;
+        ctrl.start = 1'b1;
+        words = {ctrl};
+        group_write(EpCtrl, words);
+        expect_group_code(RESP_OK, "group LOS START under the abort line");
+        read_status(status);
+        if (status.state != previous.state || status.tag != previous.tag)
+          report($sformatf("LOS START under the abort line: state %s tag %02h, expected %s %02h",
+                           status.state.name(), status.tag, previous.state.name(), previous.tag));
+        @(negedge clk);
+        sched_abort = 1'b0;
+        repeat (4) @(negedge clk);
+
+        // line low: the launch rule refuses both routes
+        group_write(EpCtrl, words);
+        expect_group_code(RESP_SCAN_EN, "group LOS START");
+        send_start(KIND_LOGIC, '0, '0, RESP_SCAN_EN);
+        read_status(status);
+        if (status.state != previous.state || status.tag != previous.tag)
+          report($sformatf("refused LOS START: state %s tag %02h, expected %s %02h",
+                           status.state.name(), status.tag, previous.state.name(), previous.tag));
+        $display("[%0d] refused LOS START: STATUS code %0h, state %s, tag %02h", cycle,
+                 group_last_code, status.state.name(), status.tag);
+        if (domain_requests != 0 || scan_cycles != 0)
+          report("a refused LOS START isolated or shifted the domain");
+        domain_watch = 1'b0;
+
+        // LOC with S of 1 runs
+        cfg0.settle = SettleW'(1);
+        cfg_words = {cfg0, cfg1, 32'h0000_0100};
+        group_session(cfg_words);
+        if (scan_cycles == 0) report("no shift in the LOC group session after the refusals");
+      end
       "group_abort_start": begin
         int unsigned statuses;
         status_word_t previous;
