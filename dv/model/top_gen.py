@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import hashlib
 import os
 import random
 import re
@@ -59,6 +60,7 @@ CELL_OPCODE = {
 CELL_PINS = {"jlb_cell_mux2": 3, "jlb_cell_buf": 1, "jlb_cell_inv": 1}
 
 MAX_SIMS = 64
+FRAME_CACHE = 8
 
 NET_CONST0 = 0
 NET_CONST1 = 1
@@ -90,6 +92,7 @@ class GatePlant:
         fanout = self.input_fanout()
         self.transition_sites = [net for net in self.fault_sites if net not in fanout]
         self.sim = None
+        self._frame_cache = {}
         self.logic_sim = logic_sim
         s_index = {n.name: i for i, n in enumerate(self.sim_circuit.s_nodes)
                    if n.kind in ("input", "output")}
@@ -316,14 +319,13 @@ class GatePlant:
         return self.sim
 
     def _frame(self, state, scan_en, scan_in=None, line=-1, delay=None):
-        """One clk cycle from packed flops, (num_flops, nbytes) -> next flops, driver.
+        """One clk cycle from packed flops (num_flops, nbytes) to the next flops.
 
-        delay is (direction, previous driver values): the faulty line shows
-        the AND (slow-to-rise) or OR (slow-to-fall) of its driver with them.
-        The driver of the line is returned from a fault-free evaluation only.
+        Without a delay the values of every line are returned too. With delay
+        (direction, previous driver values) the line shows the AND
+        (slow-to-rise) or OR (slow-to-fall) of its driver and those values.
         """
         sim = self._simulator()
-        nbytes = sim.s.shape[-1]
         sim.s[...] = 0
         sim.s[0, self.s_flop, 0, :] = state
         sim.s[0, self.s_inputs[0], 0, :] = 255 if scan_en else 0
@@ -339,10 +341,13 @@ class GatePlant:
         sim.s_to_c()
         sim.c_prop(**kwargs)
         sim.c_to_s()
-        driver = None
-        if line >= 0 and delay is None:
-            driver = sim.c[sim.c_locs[line], 0, :nbytes].copy()
-        return sim.s[1, self.s_flop, 0, :].copy(), driver
+        following = sim.s[1, self.s_flop, 0, :].copy()
+        if delay is not None:
+            return following, None
+        return following, sim.c[:, 0, :].copy()
+
+    def _driver(self, lines, line):
+        return lines[self.sim.c_locs[line]]
 
     def _pack(self, states):
         """(n, 512, L) flops -> (num_flops, nbytes) slots."""
@@ -387,8 +392,9 @@ class GatePlant:
             assumed = good[start:start + count, :, 0].copy()
             for _ in range(count + 1):
                 scan_out = np.concatenate([previous[None, :], assumed[:-1]])
-                captured = self._transition_block(block, scan_out, line, direction, cfg,
-                                                  shifted)
+                frames = self._free_frames(block, scan_out, cfg.launch_shift, shifted)
+                captured = self._transition_block(frames, line, direction, cfg.launch_shift,
+                                                  shifted, count)
                 if not shifted or np.array_equal(captured[:-1, :, 0], assumed[:-1]):
                     break
                 assumed = captured[:, :, 0].copy()
@@ -398,23 +404,42 @@ class GatePlant:
             previous = captured[-1, :, 0]
         return np.concatenate(result)
 
-    def _transition_block(self, block, scan_out, line, direction, cfg, shifted):
-        count = block.shape[0]
-        loaded = self._pack(block)
-        before = np.concatenate([block[:, :, 1:], scan_out[:, :, None]], axis=2)
+    def _free_frames(self, block, scan_out, launch_shift, shifted):
+        """Fault-free frames of a block, kept for the next faults of the same session."""
+        digest = hashlib.sha1(block.tobytes())
+        if shifted:
+            digest.update(scan_out.tobytes())
+        key = (digest.hexdigest(), block.shape, bool(launch_shift), shifted)
+        if key in self._frame_cache:
+            return self._frame_cache[key]
+
+        frames = {"loaded": self._pack(block)}
 
         # state before the last shift edge, with its scan-in bits
         if shifted:
-            _, shift_driver = self._frame(self._pack(before), 1,
-                                          self._pack_chains(block[:, :, 0]), line)
+            before = np.concatenate([block[:, :, 1:], scan_out[:, :, None]], axis=2)
+            _, frames["shift"] = self._frame(self._pack(before), 1,
+                                             self._pack_chains(block[:, :, 0]))
+        if not launch_shift:
+            frames["launched"], frames["launch"] = self._frame(frames["loaded"], 0)
 
-        if cfg.launch_shift:
-            captured, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
+        if len(self._frame_cache) >= FRAME_CACHE:
+            self._frame_cache.pop(next(iter(self._frame_cache)))
+        self._frame_cache[key] = frames
+        return frames
+
+    def _transition_block(self, frames, line, direction, launch_shift, shifted, count):
+        loaded = frames["loaded"]
+        if launch_shift:
+            delay = (direction, self._driver(frames["shift"], line))
+            captured, _ = self._frame(loaded, 0, line=line, delay=delay)
         else:
-            launched, launch_driver = self._frame(loaded, 0, line=line)
+            launched = frames["launched"]
             if shifted:
-                launched, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
-            captured, _ = self._frame(launched, 0, line=line, delay=(direction, launch_driver))
+                delay = (direction, self._driver(frames["shift"], line))
+                launched, _ = self._frame(loaded, 0, line=line, delay=delay)
+            delay = (direction, self._driver(frames["launch"], line))
+            captured, _ = self._frame(launched, 0, line=line, delay=delay)
         return self._unpack(captured, count)
 
 
