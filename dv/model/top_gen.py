@@ -454,6 +454,9 @@ class ChainPlant:
     def __init__(self, chain_len):
         self.chain_len = chain_len
 
+    def transition_capture(self, states, tfault, cfg, init, good=None):
+        raise ValueError("the chain plant takes no fault")
+
     def capture(self, states, fault=None, launch_shift=False):
         if fault is not None:
             raise ValueError("the chain plant takes no fault")
