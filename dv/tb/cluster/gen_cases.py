@@ -554,6 +554,23 @@ def los_cases(cases, rng_for):
                 window_reset=True, **los),
     ]
 
+    # Diagnosis in LOS: more failing windows than the fail FIFO holds, kept or
+    # drained while the session runs
+    rng = rng_for("los_fault")
+    cases["los_fault"] = [
+        fault_session(rng, lambda s: s.failed >= 11, keep_fails=True,
+                      patterns=12, chain_len=31, window=1, reseed=4,
+                      window_reset=True, **los),
+        fault_session(rng, lambda s: s.failed > 8 and s.entries[-1][0] > 8,
+                      capture_only=True, patterns=20, chain_len=8, window=1,
+                      reseed=3, window_reset=True, **los),
+        fault_session(rng, lambda s: s.failed >= 12, drain=(40, 0),
+                      capture_only=True, patterns=30, chain_len=64, divider=2,
+                      window=1, reseed=5, window_reset=True, **los),
+        Session(rng, patterns=4, chain_len=31, window=1, reseed=1,
+                window_reset=True, **los),
+    ]
+
     # Each session takes its mode from EP_CFG0 at START
     rng = rng_for("los_loc")
     cases["los_loc"] = [
