@@ -160,6 +160,7 @@ module tb_ring;
   longint                 status_due            [ NumDomains];
   logic       [ SeqW-1:0] read_seq              [ NumDomains];
   logic       [ SeqW-1:0] send_top              [ NumDomains];
+  int                     write_open            [ NumDomains] [         $];
 
   // Transmit queue of one endpoint, counted from its link traffic
   typedef struct {
@@ -264,6 +265,9 @@ module tb_ring;
     r.applied = 0;
     r.order = -1;
     r.sends = 0;
+    r.seq = '0;
+    r.acknowledged = 0;
+    r.status_code = RESP_OK;
     reqs.push_back(r);
     return id;
   endfunction
@@ -455,6 +459,30 @@ module tb_ring;
     return RESP_OK;
   endfunction
 
+  // A STATUS gives every WRITE it acknowledges the most severe code among them, so a WRITE
+  // that shares its STATUS with a refused one completes with the refusal code
+  function automatic void acknowledge_writes(int d, logic [SeqW-1:0] ack);
+    int         group[$];
+    int         distance;
+    resp_code_e code;
+    code = RESP_OK;
+    while (write_open[d].size() > 0) begin
+      distance = int'(SeqW'(ack - reqs[write_open[d][0]].seq));
+      if (distance < 1 || distance > int'(WindowDepth)) break;
+      group.push_back(write_open[d].pop_front());
+      if (expected_code(group[$]) > code) code = expected_code(group[$]);
+    end
+    foreach (group[i]) begin
+      reqs[group[i]].acknowledged = 1;
+      reqs[group[i]].status_code  = code;
+    end
+  endfunction
+
+  function automatic resp_code_e completion_code(int id);
+    if (reqs[id].op == OP_WRITE && reqs[id].acknowledged) return reqs[id].status_code;
+    return expected_code(id);
+  endfunction
+
   function automatic void check_completions();
     int        id;
     chan_cpl_t cpl;
@@ -547,7 +575,11 @@ module tb_ring;
                reqs[id].applied
                ));
         end
-        if (cpl.code != expected_code(id)) begin
+        if (reqs[id].op == OP_WRITE && !reqs[id].acknowledged) begin
+          fail($sformatf(
+               "WRITE id %0d dst %0d completed with no STATUS acknowledging it", id, reqs[id].dst));
+        end
+        if (cpl.code != completion_code(id)) begin
           fail($sformatf(
                "id %0d %s dst %0d addr %0h: code %0h, expected %0h",
                id,
@@ -557,7 +589,7 @@ module tb_ring;
                reqs[id].dst,
                reqs[id].addr,
                cpl.code,
-               expected_code(
+               completion_code(
                    id
                )
                ));
@@ -923,6 +955,7 @@ module tb_ring;
         ack_base[d]  = hdr.seq;
       end
       need_sync[d] = 0;
+      write_open[d].delete();
       sync_sent++;
       note($sformatf("SYNC seq %0d to %0d", hdr.seq, d));
     end else begin
@@ -1047,6 +1080,10 @@ module tb_ring;
       id = payload_id(pkt.payload0);
       if (id < reqs.size()) begin
         reqs[id].sends++;
+        if (reqs[id].sends == 1 && d < NumDomains) begin
+          reqs[id].seq = pkt.hdr.seq;
+          write_open[d].push_back(id);
+        end
         if (host_cfg.attempt_limit != 0 && reqs[id].sends > int'(host_cfg.attempt_limit)) begin
           fail($sformatf(
                "WRITE id %0d sent %0d times, attempt limit %0d",
@@ -1086,6 +1123,7 @@ module tb_ring;
       ack_base[d] = acked;
     end
     if (pkt.hdr.op == OP_STATUS) begin
+      acknowledge_writes(d, pkt.hdr.seq);
       status_expect[d].push_back(pkt.payload0);
       note($sformatf(
            "good STATUS from %0d seq %0d word %08h code %0h",
@@ -1265,6 +1303,7 @@ module tb_ring;
       wr_count[d] = 0;
       rd_wait[d]  = 0;
       status_expect[d].delete();
+      write_open[d].delete();
     end
     for (int k = 0; k < NumStreams; k++) mon_in_pkt[k] = 0;
     for (int d = 0; d < NumDomains; d++) offer_q[d] = 0;

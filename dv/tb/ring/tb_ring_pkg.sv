@@ -72,6 +72,9 @@ package tb_ring_pkg;
     int                               applied;
     int                               order;
     int                               sends;
+    logic [SeqW-1:0]                  seq;
+    bit                               acknowledged;
+    resp_code_e                       status_code;    // most severe code of its STATUS group
   } req_t;
 
   typedef struct {
