@@ -595,7 +595,8 @@ the ``seq`` that the reset endpoint expects. For a well formed request, the dist
      - Executed, expected incremented, RDATA queued. A ``len`` of 0 or above 4 gives an RDATA
        of no words with ``RESP_BAD_LEN``.
    * - WRITE, ``d`` in 8 to 15
-     - Duplicate. Not applied. STATUS pending with ``RESP_OK``.
+     - Duplicate. Not applied. STATUS pending with the code of the WRITE's own application, so
+       a refusal whose STATUS was lost is reported again.
    * - READ, ``d`` in 8 to 15
      - Duplicate. Executed again and RDATA queued. Expected unchanged.
    * - Any request, ``d`` in 1 to 7
@@ -687,8 +688,9 @@ the last attempt and lose its STATUS. It is never applied twice, and no later re
 before the SYNC that follows the failure.
 
 A STATUS that acknowledges several writes gives each of them its code, the most severe of the
-group. A STATUS lost to an error can take a refusal code with it. The write then completes with
-the code of a later STATUS for its duplicate, which is ``RESP_OK``.
+group. A STATUS lost to an error can take a refusal code with it. The write is then resent, and
+the STATUS for its duplicate carries the write's own code again, so the write completes with the
+code it was applied with.
 
 ``response_timeout`` must be longer than the longest round trip, including the wait for an
 insertion slot at the node. A shorter timeout is safe but resends requests whose responses are

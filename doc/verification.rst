@@ -807,7 +807,9 @@ The checks are listed below.
        order.
    * - WRITE completion
      - A WRITE that completes without ``link_error`` has been applied exactly once. Its code is
-       ``RESP_BAD_ADDR`` when it touches a refused address and ``RESP_OK`` otherwise.
+       the most severe code of the WRITEs that the STATUS retiring it acknowledges, each of
+       them ``RESP_BAD_ADDR`` when it touches a refused address and ``RESP_OK`` otherwise. A
+       WRITE that completes with no STATUS acknowledging it is reported.
    * - READ completion
      - A READ that completes without ``link_error`` carries, in its first ``len`` words, the
        register contents returned by one of its executions at its destination, and that
