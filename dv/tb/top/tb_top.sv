@@ -109,7 +109,12 @@ module tb_top #(
   // Device and models
   // ==========================================================================
 
+  // A file list can build the device with domains whose scan enable needs
+  // more than one cycle
   jlb_tb_device #(
+`ifdef JLB_TB_SCAN_EN_ONE_CYCLE
+      .ScanEnOneCycle (`JLB_TB_SCAN_EN_ONE_CYCLE),
+`endif
       .RepairBaseReset(BootRepairBase),
       .RepairAutoReset(BootRepairAuto)
   ) u_device (.*);
@@ -341,7 +346,8 @@ module tb_top #(
         "trigger", "end", "unlock_table": ;
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
-              !repair_setting(key, field) && !group_err_setting(key, field))
+              !repair_setting(key, field) && !group_err_setting(key, field) &&
+              !los_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -1272,12 +1278,13 @@ module tb_top #(
     pulse_key_off();
   endtask
 
+  // The LOS monitor counts the patterns of a LOS session
   function automatic int unsigned gen_domain_patterns(input int unsigned d);
     case (d)
-      0: return u_device.gen_domain[0].u_monitor.patterns;
-      1: return u_device.gen_domain[1].u_monitor.patterns;
-      2: return u_device.gen_domain[2].u_monitor.patterns;
-      default: return u_device.gen_domain[3].u_monitor.patterns;
+      0: return los_pattern_count(0, u_device.gen_domain[0].u_monitor.patterns);
+      1: return los_pattern_count(1, u_device.gen_domain[1].u_monitor.patterns);
+      2: return los_pattern_count(2, u_device.gen_domain[2].u_monitor.patterns);
+      default: return los_pattern_count(3, u_device.gen_domain[3].u_monitor.patterns);
     endcase
   endfunction
 
@@ -1567,6 +1574,7 @@ module tb_top #(
   `include "tb_top_repair.svh"
   `include "tb_top_group.svh"
   `include "tb_top_group_err.svh"
+  `include "tb_top_los.svh"
 
   // ==========================================================================
   // Sequence
@@ -1618,6 +1626,7 @@ module tb_top #(
       if (auth_mode == 1) auth_during_program();
       if (race_enable) run_budget_race();
     join_none
+    if (los_kind == LosAbortLaunch || los_kind == LosAbortCapture) los_abort_case();
     if (trig_mode != 0) trig_sequence();
     else start_program();
     if (rst_mid_enable) reset_mid_program();
@@ -1635,6 +1644,7 @@ module tb_top #(
     check_channels();
     report_links();
     report_measures();
+    los_finish();
     if (auth_mode == 1) auth_after_program();
     if (auth_mode == 2 && session_index[0] < 2)
       fail("tester: session of the tester never isolated domain 0");
