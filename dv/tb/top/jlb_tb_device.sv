@@ -13,7 +13,9 @@ module jlb_tb_device
     parameter bit          Twin            = 1'b0,
     // Reset values of the repair table base and automatic repair enables
     parameter logic [31:0] RepairBaseReset = '0,
-    parameter logic [ 3:0] RepairAutoReset = '0
+    parameter logic [ 3:0] RepairAutoReset = '0,
+    // Domains whose scan enable settles in one clk period
+    parameter logic [ 3:0] ScanEnOneCycle  = 4'hF
 ) (
     input logic clk,
     input logic tck,
@@ -43,7 +45,8 @@ module jlb_tb_device
 `define JLB_TB_TOP jlb_top
   `JLB_TB_TOP #(
       .RepairBaseReset(RepairBaseReset),
-      .RepairAutoReset(RepairAutoReset)
+      .RepairAutoReset(RepairAutoReset),
+      .ScanEnOneCycle (ScanEnOneCycle)
   ) u_dut (.*);
 `endif
 
