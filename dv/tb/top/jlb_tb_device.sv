@@ -129,6 +129,7 @@ module jlb_tb_device
   logic        [NumDomains-1:0]                fault_enable     = '0;
   int unsigned                                 fault_net        [NumDomains] = '{default: 0};
   logic        [NumDomains-1:0]                fault_value      = '0;
+  logic        [NumDomains-1:0]                fault_transition = '0;
   logic        [NumDomains-1:0][NumRandom-1:0] random_in;
 
   logic        [NumDomains-1:0]                gclk;
@@ -180,15 +181,17 @@ module jlb_tb_device
         .NumChains(NumChains),
         .NumRandom(NumRandom)
     ) u_plant (
-        .gclk        (gclk[d]),
-        .active      (dom_iso_req[d] && plant_kind == 0),
-        .scan_en     (dom_scan_en[d]),
-        .scan_in     (dom_scan_in[d]),
-        .random_in   (random_in[d]),
-        .scan_out    (gates_scan_out[d]),
-        .fault_enable(fault_enable[d]),
-        .fault_net   (fault_net[d]),
-        .fault_value (fault_value[d])
+        .clk             (clk),
+        .gclk            (gclk[d]),
+        .active          (dom_iso_req[d] && plant_kind == 0),
+        .scan_en         (dom_scan_en[d]),
+        .scan_in         (dom_scan_in[d]),
+        .random_in       (random_in[d]),
+        .scan_out        (gates_scan_out[d]),
+        .fault_enable    (fault_enable[d]),
+        .fault_net       (fault_net[d]),
+        .fault_value     (fault_value[d]),
+        .fault_transition(fault_transition[d])
     );
 
     jlb_tb_plant_chains #(
@@ -259,5 +262,15 @@ module jlb_tb_device
       if (plant_kind == 0) u_plant.load(plant_dir);
     end
   end
+
+  // Flop state of one domain's gate plant from a file
+  task automatic set_plant_state(input int unsigned d, input string path);
+    case (d)
+      0: gen_domain[0].u_plant.set_state(path);
+      1: gen_domain[1].u_plant.set_state(path);
+      2: gen_domain[2].u_plant.set_state(path);
+      default: gen_domain[3].u_plant.set_state(path);
+    endcase
+  endtask
 
 endmodule

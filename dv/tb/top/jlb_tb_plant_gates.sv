@@ -9,6 +9,7 @@ module jlb_tb_plant_gates #(
     parameter int unsigned NumChains = 512,
     parameter int unsigned NumRandom = 32
 ) (
+    input  logic                        clk,
     input  logic                        gclk,
     input  logic                        active,
     input  logic                        scan_en,
@@ -17,7 +18,8 @@ module jlb_tb_plant_gates #(
     output logic        [NumChains-1:0] scan_out,
     input  logic                        fault_enable,
     input  int unsigned                 fault_net,
-    input  logic                        fault_value
+    input  logic                        fault_value,
+    input  logic                        fault_transition
 );
 
   // ==========================================================================
@@ -60,6 +62,14 @@ module jlb_tb_plant_gates #(
   int unsigned        num_nets;
   int unsigned        chain_len;
   bit                 loaded;
+
+  // Transition fault: driver value of the faulty net at its last evaluation
+  longint             clk_cycle;
+  longint             edge_cycle;
+  bit                 last_valid;
+  int unsigned        last_net;
+  longint             last_cycle;
+  bit                 last_driver;
 
   // ==========================================================================
   // Loading
@@ -116,9 +126,23 @@ module jlb_tb_plant_gates #(
   // Evaluation
   // ==========================================================================
 
+  // A transition fault (fault_value 0 slow-to-rise, 1 slow-to-fall) shows
+  // the old driver value for one edge when the previous active edge was
+  // exactly one clk cycle earlier.
   function automatic bit drive(int unsigned index, bit value);
-    if (fault_enable && index == fault_net) return fault_value;
-    return value;
+    bit shown;
+
+    if (!fault_enable || index != fault_net) return value;
+    if (!fault_transition) return fault_value;
+
+    shown = value;
+    if (last_valid && last_net == index && last_cycle + 1 == edge_cycle)
+      shown = fault_value ? (value | last_driver) : (value & last_driver);
+    last_valid  = 1'b1;
+    last_net    = index;
+    last_cycle  = edge_cycle;
+    last_driver = value;
+    return shown;
   endfunction
 
   // One rising edge of the gated clock: inputs as they stood before the edge,
@@ -164,10 +188,15 @@ module jlb_tb_plant_gates #(
     end
   endtask
 
+  // The count moves in the NBA region, so an edge of gclk in the same time
+  // step reads the number of the cycle that the edge ends.
+  always @(posedge clk) clk_cycle <= clk_cycle + 1;
+
   // The plant runs only while its domain is under test. In function the
   // traffic model stands in for it, and a test reloads every flop anyway.
   always @(posedge gclk) begin
     if (loaded && active) begin
+      edge_cycle = clk_cycle;
       clock_edge();
       for (int c = 0; c < NumChains; c++) begin
         scan_out[c] <= net[flop_q[c*chain_len+chain_len-1]];
@@ -178,6 +207,35 @@ module jlb_tb_plant_gates #(
   // loaded is a 2-state bit, so it starts at zero without an initial block
   // that could run after load()
   initial scan_out = '0;
+
+  // ==========================================================================
+  // Flop state from a file
+  // ==========================================================================
+
+  // One line per chain, bit i of a line the value of flop f[i]. The scan-out
+  // register follows, as after an edge.
+  task automatic set_state(input string path);
+    int           fd;
+    int           count;
+    logic [255:0] word;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("plant: cannot open %s", path);
+      return;
+    end
+    for (int c = 0; c < NumChains; c++) begin
+      word  = '0;
+      count = $fscanf(fd, "%h", word);
+      if (count != 1 || $isunknown(word)) begin
+        $error("plant: chain %0d missing or unreadable in %s", c, path);
+        break;
+      end
+      for (int i = 0; i < chain_len; i++) net[flop_q[c*chain_len+i]] = word[i];
+      scan_out[c] = word[chain_len-1];
+    end
+    $fclose(fd);
+  endtask
 
   // ==========================================================================
   // Direct access for the plant self-check

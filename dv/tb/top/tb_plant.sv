@@ -22,6 +22,7 @@ module tb_plant;
   logic                        fault_enable;
   int unsigned                 fault_net;
   logic                        fault_value;
+  logic                        fault_transition;
 
   logic        [   MaxLen-1:0] loaded       [MaxPatterns][  NumChains];
   logic        [   MaxLen-1:0] expected     [          2][MaxPatterns] [NumChains];
@@ -46,15 +47,17 @@ module tb_plant;
       .NumChains(NumChains),
       .NumRandom(NumRandom)
   ) u_plant (
-      .gclk        (gclk),
-      .active      (1'b1),
-      .scan_en     (scan_en),
-      .scan_in     (scan_in),
-      .random_in   ('0),
-      .scan_out    (scan_out),
-      .fault_enable(fault_enable),
-      .fault_net   (fault_net),
-      .fault_value (fault_value)
+      .clk             (clk),
+      .gclk            (gclk),
+      .active          (1'b1),
+      .scan_en         (scan_en),
+      .scan_in         (scan_in),
+      .random_in       ('0),
+      .scan_out        (scan_out),
+      .fault_enable    (fault_enable),
+      .fault_net       (fault_net),
+      .fault_value     (fault_value),
+      .fault_transition(fault_transition)
   );
 
   // ==========================================================================
@@ -143,6 +146,7 @@ module tb_plant;
     scan_en = 1'b0;
     scan_in = '0;
     fault_enable = 1'b0;
+    fault_transition = 1'b0;
     if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
     read_check_file();
     u_plant.load(casedir);
