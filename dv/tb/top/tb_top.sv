@@ -183,6 +183,9 @@ module tb_top #(
   int unsigned        fault_net_of       [int unsigned];
   int unsigned        fault_value_of     [int unsigned];
   string              fault_name_of      [int unsigned];
+  bit                 transition_of      [int unsigned];
+  int unsigned        init_file_of       [int unsigned];
+  int unsigned        iso_delay_of       [int unsigned];
 
   int unsigned        errors;
   string              first_error;
@@ -338,6 +341,14 @@ module tb_top #(
           fault_value_of[field[0]*65536+field[1]] = field[3];
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
+        "tfault": begin
+          fault_net_of[field[0]*65536+field[1]]   = field[2];
+          fault_value_of[field[0]*65536+field[1]] = field[3];
+          fault_name_of[field[0]*65536+field[1]]  = label;
+          transition_of[field[0]*65536+field[1]]  = 1'b1;
+        end
+        "init":              init_file_of[field[0]*65536+field[1]] = field[2];
+        "iso_delay_session": iso_delay_of[field[0]*65536+field[1]] = field[2];
         "trigger", "end", "unlock_table": ;
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
@@ -412,6 +423,14 @@ module tb_top #(
   int unsigned                  clock_off_cycles[NumDomains];
   logic        [NumDomains-1:0] iso_req_q;
 
+  // Plant state before a transition session
+  bit                           init_pending    [NumDomains];
+  int unsigned                  init_file       [NumDomains];
+  int unsigned                  init_edges      [NumDomains];
+  int unsigned                  init_count;
+  int unsigned                  init_edges_min = '1;
+  int unsigned                  init_edges_max;
+
   // Random source of the X-prone chains. With an X window the source of
   // that domain reads zero except in the capture of one pattern, and never
   // reads zero there, so the unmasked chain is sure to disturb the signature.
@@ -448,6 +467,12 @@ module tb_top #(
     end else begin
       u_device.fault_enable[d] = 1'b0;
     end
+    u_device.fault_transition[d] = transition_of.exists(key);
+    if (transition_of.exists(key) && !init_file_of.exists(key))
+      fail($sformatf("domain %0d session %0d: transition fault without a plant state", d, index));
+    init_pending[d] = init_file_of.exists(key);
+    if (init_pending[d]) init_file[d] = init_file_of[key];
+    if (iso_delay_of.exists(key)) u_device.iso_delay[d] = iso_delay_of[key];
     if (count > 0) begin
       u_device.monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
       u_device.monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
@@ -458,7 +483,34 @@ module tb_top #(
     iso_req_q <= u_device.dom_iso_req;
     for (int d = 0; d < NumDomains; d++) begin
       if (u_device.dom_iso_req[d] && !iso_req_q[d]) begin_session(d);
+      if (!u_device.dom_iso_req[d] && iso_req_q[d] && init_pending[d])
+        fail($sformatf("domain %0d: session ended before its plant state was set", d));
       if (por_n && !u_device.dom_clk_en[d]) clock_off_cycles[d]++;
+    end
+  end
+
+  // ==========================================================================
+  // Plant state before a session
+  // ==========================================================================
+
+  // The plant clocks in function through isolation and the wait for GO, so
+  // the case's state is set in the first cycle with the clock enable low.
+  // Edges counted before it show how far the isolation delays moved it.
+  always @(negedge clk) begin
+    for (int d = 0; d < NumDomains; d++) begin
+      if (init_pending[d] && u_device.dom_iso_req[d]) begin
+        if (u_device.dom_clk_en[d]) begin
+          init_edges[d]++;
+        end else begin
+          u_device.set_plant_state(d, $sformatf("%s/%s_init%0d.hex", casedir, case_name,
+                                                init_file[d]));
+          init_pending[d] = 1'b0;
+          init_count++;
+          if (init_edges[d] < init_edges_min) init_edges_min = init_edges[d];
+          if (init_edges[d] > init_edges_max) init_edges_max = init_edges[d];
+          init_edges[d] = 0;
+        end
+      end
     end
   end
 
@@ -1527,6 +1579,14 @@ module tb_top #(
     /*verilator no_inline_task*/
     longint stalls;
     longint patterns;
+
+    if (init_file_of.size() != 0) begin
+      $display("MEASURE plant_states_set=%0d of %0d functional_edges_before=%0d..%0d", init_count,
+               init_file_of.size(), init_edges_min, init_edges_max);
+      if (init_count != init_file_of.size())
+        fail($sformatf("%0d plant states set, the case gives %0d", init_count,
+                       init_file_of.size()));
+    end
 
     stalls   = 0;
     patterns = 0;
