@@ -44,7 +44,8 @@ def members_of(mask):
 
 
 def cfg0_word(cfg):
-    return ((cfg.reseed & 0xFF) << 24 | int(cfg.window_reset) << 21 | (cfg.settle & 3) << 19
+    return ((cfg.reseed & 0xFF) << 24 | int(cfg.launch_shift) << 22
+            | int(cfg.window_reset) << 21 | (cfg.settle & 3) << 19
             | ((cfg.divider - 1) & 7) << 16 | ((cfg.chain_len - 1) & 0xFF) << 8)
 
 
