@@ -19,6 +19,7 @@ import jlb_model as model  # noqa: E402
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
 import top_gen_group as tgg  # noqa: E402
+import top_gen_mem as tgm  # noqa: E402
 import top_gen_triggers as tgt  # noqa: E402
 from top_resets import RESET_CYCLES, RESET_KINDS, RESET_PATTERN  # noqa: E402
 
@@ -27,6 +28,9 @@ NUM_FIELDS = 6
 
 # Case kinds of tb_top_los.svh
 LOS_ABORT_LAUNCH, LOS_ABORT_CAPTURE, LOS_SKIPS = 1, 2, 3
+
+# Launch mode bit of descriptor word 0
+DESC_LAUNCH_BIT = 46
 
 # Slow scan enable of the skip device (ScanEnOneCycle = 4'b1011)
 SCAN_EN_ONE_CYCLE = 0b1011
@@ -59,37 +63,11 @@ def los_cfg(**kwargs):
 
 
 # ============================================================================
-# LOS evaluation
+# Cases with LOS shape lines
 # ============================================================================
 
-class LosEval:
-    """Goldens and faulty responses with the capture of the session's mode."""
-
-    def _good(self, session):
-        key = id(session.shared) if session.shared is not None else id(session)
-        if key not in self.golden_cache:
-            cfg = session.cfg
-            bits = model.scan_in_bits(self.tables, cfg, session.seeds)
-            states = np.stack([model.loaded_state(bits[p], cfg.chain_len)
-                               for p in range(cfg.patterns)])
-            self.golden_cache[key] = (states, self.plant.capture(
-                states, launch_shift=cfg.launch_shift))
-        return self.golden_cache[key]
-
-    def evaluate(self, session):
-        cfg = session.cfg
-        states, good = self._good(session)
-        session.goldens = model.run_session(self.tables, cfg, session.seeds,
-                                            session.static_mask, good)
-        if session.fault is not None:
-            bad = self.plant.capture(states, session.fault, launch_shift=cfg.launch_shift)
-            observed = (1 - session.static_mask)[None, :, None]
-            session.detected = int(np.any((bad ^ good) & observed))
-            snapshots = model.run_session(self.tables, cfg, session.seeds,
-                                          session.static_mask, bad)
-            entries, _, failed = model.fail_log(snapshots, session.goldens, cfg=cfg)
-            session.verdict = "FAIL" if failed else "PASS"
-            session.fail_entries = entries
+class LosLines:
+    """LOS shape lines of the bench, added to the case's settings."""
 
     def los_lines(self):
         """Shape of every LOS session by domain and isolation count."""
@@ -119,7 +97,7 @@ class LosEval:
             f.writelines(lines)
 
 
-class LosCase(LosEval, gen.Case):
+class LosCase(LosLines, gen.Case):
     def write(self, directory, program_base=0x1000):
         super().write(directory, program_base)
         self.append_settings(directory)
@@ -138,7 +116,7 @@ class LosRerunCase(LosCase):
         return out
 
 
-class LosPrograms(LosEval, tgt.ProgramsCase):
+class LosPrograms(LosLines, tgt.ProgramsCase):
     def run_order(self):
         return [s for index, _ in self.runs for s in self.programs[index][1]]
 
@@ -147,7 +125,7 @@ class LosPrograms(LosEval, tgt.ProgramsCase):
         self.append_settings(directory)
 
 
-class LosGroupCase(LosEval, tgg.GroupCase):
+class LosGroupCase(LosLines, tgg.GroupCase):
     def run_order(self):
         order = []
         for kind, entry in self.entries:
@@ -160,19 +138,6 @@ class LosGroupCase(LosEval, tgg.GroupCase):
     def write(self, directory, program_base=0x1000):
         super().write(directory, program_base)
         self.append_settings(directory)
-        # The members' EP_CFG0 carries the launch bit of the descriptor
-        path = os.path.join(directory, f"{self.name}.gcfg")
-        with open(path) as f:
-            lines = f.readlines()
-        for k, text in enumerate(lines):
-            words = text.split()
-            if words[0] == "gexp_cfg":
-                entry = self.entries[int(words[1], 16)][1]
-                if entry.cfg.launch_shift:
-                    words[2] = f"{int(words[2], 16) | 1 << 22:x}"
-                    lines[k] = " ".join(words) + "\n"
-        with open(path, "w") as f:
-            f.writelines(lines)
 
 
 class _Members:
@@ -196,6 +161,15 @@ class LosSkipCase(LosCase):
         session.goldens = []
         return self.add(session)
 
+    def memory_skip(self, domain, cfg):
+        """MEMORY descriptor with the launch bit set, never read past word 0."""
+        session = gen.Session(domain, cfg, [], np.zeros(gen.NUM_CHAINS, dtype=np.uint8))
+        session.memory = True
+        session.skipped = True
+        session.verdict = "ERROR"
+        session.goldens = []
+        return self.add(session)
+
     def write(self, directory, program_base=0x1000):
         image = gen.Image(base=program_base)
         count = len(self.sessions)
@@ -213,10 +187,17 @@ class LosSkipCase(LosCase):
             for w in range(8):
                 image.put64(mask_addr + 8 * w,
                             model.bits_to_int(s.static_mask[64 * w:64 * (w + 1)]))
+            d = desc_base + 64 * k
+            if getattr(s, "memory", False):
+                setup_addr = image.alloc(64, f"setup {k}")
+                image.put64(d, tgm.mem_desc_word0(s.domain, s.weight, 1, 1, k == count - 1)
+                            | 1 << DESC_LAUNCH_BIT)
+                for w in range(1, 8):
+                    image.put64(d + 8 * w, setup_addr if w == 2 else 0)
+                continue
             word0 = gen.desc_word0(s.domain, cfg, s.weight, k == count - 1)
             if getattr(s, "mask", 0):
                 word0 |= (s.mask & 0xF) << 56
-            d = desc_base + 64 * k
             image.put64(d, word0)
             image.put64(d + 8, cfg.window & 0xFFFF)
             image.put64(d + 16, seed_addr)
@@ -336,17 +317,18 @@ def make_cases(gate_plant, chain_plant, tables, rng):
     case.set("los_wait", 2)
     cases.append(case)
 
-    # LOC and LOS in turn on one domain, with a stuck-at fault in one of each
+    # LOC and LOS in turn on one domain, dividers 1 to 3, with a stuck-at
+    # fault in one session of each mode
     case = gate_case("los_after_loc")
-    shapes = ((False, 1, None), (True, 0, None), (False, 0, None), (True, 2, None),
-              (True, 1, "fault"), (False, 1, "fault"), (True, 0, None))
-    for launch_shift, settle, fault_kind in shapes:
-        cfg = model.SessionCfg(patterns=8, chain_len=length, settle=settle,
-                               window=1 if fault_kind else 4, reseed=2,
-                               window_reset=bool(fault_kind), launch_shift=launch_shift)
-        seeds = seeds_of(cfg, fault_kind is None)
+    shapes = ((False, 1, 1, False), (True, 0, 1, False), (False, 0, 2, False),
+              (True, 2, 3, False), (True, 1, 2, True), (False, 1, 1, True), (True, 0, 1, False))
+    for launch_shift, settle, divider, faulty in shapes:
+        cfg = model.SessionCfg(patterns=8, chain_len=length, divider=divider, settle=settle,
+                               window=1 if faulty else 4, reseed=2, window_reset=faulty,
+                               launch_shift=launch_shift)
+        seeds = seeds_of(cfg, not faulty)
         fault = None
-        if fault_kind:
+        if faulty:
             fault = failing_fault(case, 0, cfg, seeds, gen.xprone_mask(), rng)
         case.add(gen.Session(0, cfg, seeds, gen.xprone_mask(), fault=fault))
     cases.append(case)
@@ -361,19 +343,23 @@ def make_cases(gate_plant, chain_plant, tables, rng):
                                launch_shift=launch_shift)
         return case.add(gen.Session(domain, cfg, seeds_of(cfg), gen.xprone_mask()))
 
+    # A skip is reported at the head at once, so no skip follows a session
+    # that runs on one of its domains, and the events of a domain keep
+    # program order
+    case.memory_skip(0, model.SessionCfg(patterns=1, chain_len=length))
     skip_session(SLOW_DOMAIN, True, 1).verdict = "ERROR"
     skip_session(0, False, 1)
     skip_session(SLOW_DOMAIN, False, 0).verdict = "ERROR"
-    skip_session(SLOW_DOMAIN, False, 1)
-    cfg = los_cfg(patterns=6, chain_len=length, settle=1, window=2, reseed=2)
-    case.group_skip(0b0101, cfg, seeds_of(cfg), gen.xprone_mask())
-    skip_session(1, False, 2)
     skip_session(3, True, 0)
+    cfg = los_cfg(patterns=6, chain_len=length, settle=1, window=2, reseed=2)
+    case.group_skip(0b0110, cfg, seeds_of(cfg), gen.xprone_mask())
+    skip_session(SLOW_DOMAIN, False, 1)
+    skip_session(1, False, 2)
     for s in case.sessions:
         if s.verdict == "ERROR" and not getattr(s, "skipped", False):
             s.skipped = True
             s.goldens = []
-    case.set("los_registers", 3, SCAN_EN_ONE_CYCLE)
+    case.set("los_registers", 4, SCAN_EN_ONE_CYCLE)
     case.set("unlock_table", 1)
     case.set("los_case", LOS_SKIPS, SLOW_DOMAIN, 4, length)
     case.set("watchdog", 1_000_000)
