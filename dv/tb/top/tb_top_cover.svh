@@ -34,3 +34,12 @@ c_top_group_three: cover property (@(posedge clk) group_start_p && group_start_c
 c_top_group_four: cover property (@(posedge clk) group_start_p && group_start_count == 4);
 c_top_group_memory: cover property (@(posedge clk) group_start_p && group_start_memory);
 c_top_group_fault_one: cover property (@(posedge clk) group_fault_one_p);
+
+// ==========================================================================
+// Launch on shift
+// ==========================================================================
+
+c_top_los_wait: cover property (@(posedge clk) los_cover_wait);
+c_top_los_settle0: cover property (@(posedge clk) los_cover_settle0);
+c_top_los_divider: cover property (@(posedge clk) los_cover_divider);
+c_top_los_abort: cover property (@(posedge clk) los_cover_abort);

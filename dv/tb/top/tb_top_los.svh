@@ -114,11 +114,32 @@ longint      los_pattern_waits[NumDomains];
 longint      los_waits        [NumDomains];
 longint      los_wait_max     [NumDomains];
 longint      los_intervals    [NumDomains];
+longint      los_time         [NumDomains];
 longint      los_total        [NumDomains];
 int unsigned los_errors       [NumDomains];
 bit          los_abort_armed  [NumDomains];
 longint      los_abort_effect [NumDomains];
 logic        [NumDomains-1:0] los_iso_q;
+
+// Cover point strobes, one cycle each
+bit          los_cover_wait;
+bit          los_cover_settle0;
+bit          los_cover_divider;
+bit          los_cover_abort;
+
+// Cycles from the first to the last cycle with the clock enable low of a
+// LOS session of domain d without waits, or the given LOC figure
+function automatic longint los_scan_cycles(input int unsigned d, input longint loc_cycles);
+  int unsigned key_index;
+  longint      shift;
+
+  key_index = d * 65536;
+  if (!los_length_of.exists(key_index)) return loc_cycles;
+  shift = longint'(los_length_of[key_index] - 1) * los_divider_of[key_index];
+  return (los_settle_of[key_index] > 1 ? los_settle_of[key_index] : 1) +
+      longint'(los_patterns_of[key_index]) * (shift + 2 + los_settle_of[key_index]) + shift + 1 +
+      los_settle_of[key_index];
+endfunction
 
 function automatic int unsigned los_pattern_count(input int unsigned d, input int unsigned count);
   return los_active[d] ? los_captures[d] : count;
@@ -137,6 +158,7 @@ task automatic los_deviation(input int unsigned d, input bit clk_en, input bit s
   /*verilator no_inline_task*/
   if (los_abort_armed[d] && clk_en && !scan_en) begin
     los_abort_effect[d] = cycle;
+    los_cover_abort = 1'b1;
     los_state[d] = LosStop;
   end else begin
     los_error(d, $sformatf("%s (clk_en %0b, scan_en %0b)", reason, clk_en, scan_en));
@@ -151,6 +173,7 @@ task automatic los_pattern_end(input int unsigned d);
   interval = cycle - los_phase_start[d];
   expected = longint'(u_device.monitor_cycles[d]);
   los_intervals[d]++;
+  los_time[d] = interval - los_pattern_waits[d];
   if (interval - los_pattern_waits[d] != expected)
     los_error(d, $sformatf(
               "pattern time %0d with %0d wait cycles, model %0d",
@@ -162,6 +185,10 @@ task automatic los_pattern_end(input int unsigned d);
 endtask
 
 always @(posedge clk) begin
+  los_cover_wait    = 1'b0;
+  los_cover_settle0 = 1'b0;
+  los_cover_divider = 1'b0;
+  los_cover_abort   = 1'b0;
   for (int d = 0; d < NumDomains; d++) begin
     automatic bit clk_en = u_device.dom_clk_en[d];
     automatic bit scan_en = u_device.dom_scan_en[d];
@@ -190,7 +217,10 @@ always @(posedge clk) begin
         los_state[d]    = LosLead;
       end
       los_isolations[d]++;
-    end else if (!rst_n || u_device.dom_rst_req[d] || !u_device.dom_pwr_on[d]) begin
+    end else if (!rst_n || !u_device.dom_pwr_on[d] ||
+                 (u_device.dom_rst_req[d] && !los_abort_armed[d])) begin
+      // An abort goes straight to the reset handshake, so an armed abort keeps
+      // the checks through it
       if (los_state[d] != LosOff) los_state[d] = LosStop;
     end else begin
       case (los_state[d])
@@ -216,6 +246,7 @@ always @(posedge clk) begin
           end else if (los_phase[d] < los_patterns[d]) begin
             if (clk_en && !scan_en) begin
               los_last_launch[d] = cycle - 1;
+              if (los_divider[d] > 1) los_cover_divider = 1'b1;
               los_captures[d]++;
               los_total[d]++;
               los_state[d] = LosSettle;
@@ -241,11 +272,13 @@ always @(posedge clk) begin
             if (los_count[d] > los_settle[d]) begin
               los_pattern_waits[d]++;
               los_waits[d]++;
+              los_cover_wait = 1'b1;
             end
           end else if (clk_en && scan_en) begin
             if (los_count[d] < los_settle[d])
               los_error(d, $sformatf("trailing settle of %0d cycles", los_count[d]));
             los_pattern_end(d);
+            if (los_settle[d] == 0) los_cover_settle0 = 1'b1;
             los_phase[d]++;
             los_state[d] = LosShift;
             los_phase_start[d] = cycle;
@@ -278,6 +311,7 @@ initial begin
     los_waits[d] = 0;
     los_wait_max[d] = 0;
     los_intervals[d] = 0;
+    los_time[d] = 0;
     los_total[d] = 0;
     los_errors[d] = 0;
     los_abort_armed[d] = 1'b0;
@@ -482,8 +516,10 @@ task automatic los_finish();
     waits += los_waits[d];
     patterns += los_total[d];
     if (los_total[d] != 0 || los_wait_domains >> d & 1)
-      $display("MEASURE los domain=%0d patterns=%0d intervals=%0d wait_cycles=%0d max_wait=%0d",
-               d, los_total[d], los_intervals[d], los_waits[d], los_wait_max[d]);
+      $display("MEASURE los domain=%0d patterns=%0d pattern_cycles=%0d model=%0d %s", d,
+               los_total[d], los_time[d], u_device.monitor_cycles[d],
+               $sformatf("intervals=%0d wait_cycles=%0d max_wait=%0d", los_intervals[d],
+                         los_waits[d], los_wait_max[d]));
     if ((los_wait_domains >> d & 1) && los_waits[d] == 0)
       fail($sformatf("domain %0d: no LOS pattern waited for its seed", d));
   end

@@ -404,6 +404,7 @@ task automatic resets_finish();
   check_fail_log();
   check_models();
   report_measures();
+  los_finish();
   if (key_leaks != 0) fail($sformatf("key slice seen %0d times on a port", key_leaks));
   if (resets_port_errors != 0)
     $display("resets: %0d port errors during the reset", resets_port_errors);

@@ -558,6 +558,7 @@ task automatic inrun_check_latency(input int unsigned run);
   p = session_patterns[domain_sessions[d][0]];
 
   scan = (s > 1 ? s : 1) + longint'(p + 1) * l + longint'(p) * (2 + 2 * s) + s;
+  scan = los_scan_cycles(d, scan);
   iso_lo = u_device.iso_delay[d] + 1 + 6;
   iso_hi = iso_lo + 1;
   edge_lo = u_device.rst_delay[d] + 1 + 3;
