@@ -61,6 +61,8 @@ CELL_PINS = {"jlb_cell_mux2": 3, "jlb_cell_buf": 1, "jlb_cell_inv": 1}
 
 MAX_SIMS = 64
 FRAME_CACHE = 8
+SHIFT_CHECK_SEED = 12
+SHIFT_CHECK_SIMS = 512
 
 NET_CONST0 = 0
 NET_CONST1 = 1
@@ -93,6 +95,9 @@ class GatePlant:
         self.transition_sites = [net for net in self.fault_sites if net not in fanout]
         self.sim = None
         self._frame_cache = {}
+        self._exposed = {}
+        self._shift_sim = None
+        self._shift_states = None
         self.logic_sim = logic_sim
         s_index = {n.name: i for i, n in enumerate(self.sim_circuit.s_nodes)
                    if n.kind in ("input", "output")}
@@ -266,9 +271,53 @@ class GatePlant:
                     break
         return faults
 
+    def shift_exposed(self, net):
+        """True when flipping the net changes a shift cycle for random states.
+
+        Synthesis merges most scan multiplexers into the functional gates, and
+        some of those gates read a functional net whose value the scan path
+        only masks logically. A delayed value of such a net at a shift edge
+        corrupts the shift, so the net is not sampled.
+        """
+        if net in self._exposed:
+            return self._exposed[net]
+        if self._shift_sim is None:
+            self._shift_sim = self.logic_sim.LogicSim(self.sim_circuit, sims=SHIFT_CHECK_SIMS, m=2)
+            nbytes = self._shift_sim.s.shape[-1]
+            rng = np.random.default_rng(SHIFT_CHECK_SEED)
+            state = rng.integers(0, 256, size=(len(self.s_flop), nbytes), dtype=np.uint8)
+            inputs = rng.integers(0, 256, size=(len(self.s_inputs), nbytes), dtype=np.uint8)
+            inputs[0, :] = 255
+            self._shift_states = (state, inputs, self._shift_frame(state, inputs))
+        state, inputs, expect = self._shift_states
+        exposed = bool(np.any(self._shift_frame(state, inputs, self._fault_line(net)) != expect))
+        self._exposed[net] = exposed
+        return exposed
+
+    def _shift_frame(self, state, inputs, line=-1):
+        sim = self._shift_sim
+        sim.s[...] = 0
+        sim.s[0, self.s_flop, 0, :] = state
+        sim.s[0, self.s_inputs, 0, :] = inputs
+        sim.s_to_c()
+        if line >= 0:
+            sim.c_prop(fault_line=line, fault_mask=np.full(sim.s.shape[-1], 255, dtype=np.uint8),
+                       fault_model=2)
+        else:
+            sim.c_prop()
+        sim.c_to_s()
+        return sim.s[1, self.s_flop, 0, :].copy()
+
     def sample_transition_faults(self, rng, count):
         """Transition faults (net, direction), half slow-to-rise (0), half slow-to-fall (1)."""
-        nets = rng.sample(self.transition_sites, count)
+        nets = []
+        for net in rng.sample(self.transition_sites, len(self.transition_sites)):
+            if not self.shift_exposed(net):
+                nets.append(net)
+                if len(nets) == count:
+                    break
+        if len(nets) < count:
+            raise ValueError(f"only {len(nets)} transition sites leave shifting intact")
         directions = [0] * (count // 2) + [1] * (count - count // 2)
         rng.shuffle(directions)
         return list(zip(nets, directions))
