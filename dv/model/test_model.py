@@ -4,6 +4,7 @@
 # Self-checks of the datapath reference model
 # ============================================================================
 
+import argparse
 import os
 import random
 import sys
@@ -514,7 +515,18 @@ SMALL_GATES = [
     ("n_t", "and2", ("n_s", "q4_2")),
     ("n_u", "xor2", ("scan_in[5]", "q4_2")),
     ("n_v", "nand2", ("n_u", "q0_1")),
+    ("n_w", "or2", ("q6_1", "q6_0")),
+    ("n_x1", "or2", ("q6_0", "scan_en")),
+    ("n_x2", "and2", ("q6_1", "n_x1")),
+    ("n_x3", "nand2", ("q6_0", "scan_en")),
+    ("n_x4", "nand2", ("n_x2", "n_x3")),
+    ("n_x5", "and2", ("n_w", "n_x4")),
 ]
+
+# Flop f[1] of chain 6 has its scan multiplexer merged into the gates, as
+# synthesis does: n_x5 is f[0] in shift and f[0] ^ f[1] in function, and n_w
+# is masked in shift only by the values of the other gates.
+SMALL_MERGED = {"q6_1": "n_x5"}
 SMALL_NEXT = {
     "q0_0": "n_d", "q0_1": "n_b", "q0_2": "n_h",
     "q1_0": "n_e", "q1_1": "n_a", "q1_2": "n_m",
@@ -522,7 +534,8 @@ SMALL_NEXT = {
     "q4_0": "n_r", "q4_1": "n_t", "q4_2": "n_u", "q5_0": "n_v",
 }
 SMALL_FUNCTIONAL = ["n_a", "n_b", "n_c", "n_d", "n_e", "n_g", "n_h", "n_k", "n_m"]
-SMALL_INPUT_FANOUT = ["n_r", "n_s", "n_t", "n_u", "n_v"]
+SMALL_INPUT_FANOUT = ["n_r", "n_s", "n_t", "n_u", "n_v", "n_x1", "n_x2", "n_x3", "n_x4"]
+SMALL_SHIFT_EXPOSED = "n_w"
 
 CELL_FUNCTION = {
     "buf": lambda a: a,
@@ -569,10 +582,14 @@ def small_netlist():
     for chain in range(512):
         for index in range(length):
             k = chain * length + index
-            functional = net(SMALL_NEXT.get(small_flop(chain, index), small_flop(chain, index)))
-            shifted = f"scan_in[{chain}]" if index == 0 else f"state_q[{k - 1}]"
-            cell("mux2", f"m_{k}", [("A", functional), ("B", shifted), ("S", "scan_en"),
-                                    ("Y", f"state_d[{k}]")])
+            flop = small_flop(chain, index)
+            if flop in SMALL_MERGED:
+                cell("buf", f"m_{k}", [("A", SMALL_MERGED[flop]), ("Y", f"state_d[{k}]")])
+            else:
+                functional = net(SMALL_NEXT.get(flop, flop))
+                shifted = f"scan_in[{chain}]" if index == 0 else f"state_q[{k - 1}]"
+                cell("mux2", f"m_{k}", [("A", functional), ("B", shifted), ("S", "scan_en"),
+                                        ("Y", f"state_d[{k}]")])
             cell("dff", f"f_{k}", [("CK", "clk"), ("D", f"state_d[{k}]"), ("Q", f"state_q[{k}]")])
         lines.append(f"  assign scan_out[{chain}] = state_q[{chain * length + length - 1}];")
     lines.append("endmodule")
@@ -636,7 +653,9 @@ def reference_transition(cfg, loaded, init, fault=None):
         for c in range(512):
             for i in range(length):
                 flop = small_flop(c, i)
-                if scan_en:
+                if flop in SMALL_MERGED:
+                    state[flop] = values[SMALL_MERGED[flop]]
+                elif scan_en:
                     state[flop] = values[f"scan_in[{c}]"] if i == 0 \
                         else values[small_flop(c, i - 1)]
                 else:
@@ -764,13 +783,123 @@ def transition_previous_pattern():
 def transition_sampling():
     plant = small_plant()
     names = {plant.net_names[n] for n in plant.transition_sites}
-    assert names == set(SMALL_FUNCTIONAL), sorted(names)
+    assert names == set(SMALL_FUNCTIONAL) | {SMALL_SHIFT_EXPOSED}, sorted(names)
     stuck_at = {plant.net_names[n] for n in plant.fault_sites}
     assert set(SMALL_INPUT_FANOUT) <= stuck_at, sorted(stuck_at)
-    sample = plant.sample_transition_faults(random.Random(3), 8)
-    assert len({net for net, _ in sample}) == 8
+    exposed = {plant.net_names[n] for n in plant.transition_sites if plant.shift_exposed(n)}
+    assert exposed == {SMALL_SHIFT_EXPOSED}, sorted(exposed)
+
+    # every site that leaves shifting intact, half of each direction
+    sample = plant.sample_transition_faults(random.Random(3), len(SMALL_FUNCTIONAL) - 1)
+    assert len({net for net, _ in sample}) == len(sample)
     assert sorted(direction for _, direction in sample) == [0] * 4 + [1] * 4
-    assert all(net in plant.transition_sites for net, _ in sample)
+    assert {plant.net_names[net] for net, _ in sample} < set(SMALL_FUNCTIONAL)
+
+
+@plant_check
+def transition_shift_exposed():
+    # The delayed n_w corrupts a shift, which the model does not simulate, so
+    # it must never be sampled.
+    plant = small_plant()
+    rng = np.random.default_rng(12)
+    cfg = m.SessionCfg(patterns=6, chain_len=SMALL_LEN, launch_shift=True)
+    loaded, init = small_patterns(rng, cfg.patterns)
+    disturbed = 0
+    for direction in (0, 1):
+        try:
+            reference_transition(cfg, loaded, init, (SMALL_SHIFT_EXPOSED, direction))
+        except AssertionError:
+            disturbed += 1
+    assert disturbed == 2, disturbed
+
+
+# ============================================================================
+# Synthesized plant through its gate table
+# ============================================================================
+
+GATE_FUNCTION = {
+    0: lambda a, b, select: a,
+    1: lambda a, b, select: 1 - a,
+    2: lambda a, b, select: a & b,
+    3: lambda a, b, select: 1 - (a & b),
+    4: lambda a, b, select: a | b,
+    5: lambda a, b, select: 1 - (a | b),
+    6: lambda a, b, select: a ^ b,
+    7: lambda a, b, select: 1 - (a ^ b),
+    8: lambda a, b, select: np.where(select == 1, b, a),
+}
+
+
+def reference_gate_table(plant, cfg, loaded, init, faults):
+    """Captures (F, P, 512, L) of the gate table, one column per fault, cycle by cycle."""
+    length = cfg.chain_len
+    columns = len(faults)
+    flop_d = np.array([d for d, _ in plant.flop_rows])
+    flop_q = np.array([q for _, q in plant.flop_rows])
+    scan_in_nets = np.arange(3, 3 + 512)
+    faulty = {}
+    for column, (net, direction) in enumerate(faults):
+        faulty.setdefault(net, []).append((column, direction))
+    previous_driver = np.zeros(columns, dtype=np.uint8)
+    previous_edge = None
+
+    state = np.repeat(init.reshape(-1, 1), columns, axis=1).astype(np.uint8)
+    captured = np.zeros((columns, cfg.patterns, 512, length), dtype=np.uint8)
+    values = np.zeros((len(plant.net_names), columns), dtype=np.uint8)
+    pattern = 0
+    for cycle, (clk_en, scan_en, pulse, capture) in enumerate(session_cycles(cfg)):
+        if not clk_en:
+            continue
+        values[:] = 0
+        values[1] = 1
+        values[2] = scan_en
+        if pulse is not None:
+            values[scan_in_nets] = loaded[pattern, :, length - 1 - pulse][:, None]
+        values[flop_q] = state
+        for op, a, b, select, y in plant.gate_rows:
+            values[y] = GATE_FUNCTION[op](values[a], values[b], values[select])
+            for column, direction in faulty.get(y, ()):
+                driver = values[y, column]
+                if previous_edge == cycle - 1:
+                    if direction == 0:
+                        values[y, column] = driver & previous_driver[column]
+                    else:
+                        values[y, column] = driver | previous_driver[column]
+                previous_driver[column] = driver
+        previous_edge = cycle
+        state = values[flop_d].copy()
+        if pulse == length - 1:
+            shifted = state.T.reshape(columns, 512, length)
+            for column in range(columns):
+                assert (shifted[column] == loaded[pattern]).all(), \
+                    ("shift disturbed", faults[column], pattern)
+        if capture is not None:
+            captured[:, capture] = state.T.reshape(columns, 512, length)
+            pattern += 1
+    return captured
+
+
+def gate_table_checks(netlist, chain_len):
+    plant = gen.GatePlant(netlist, chain_len)
+    rng = np.random.default_rng(31)
+    faults = plant.sample_transition_faults(random.Random(4), 24)
+    for launch_shift, divider, settle in ((True, 1, 0), (True, 2, 1), (False, 1, 0),
+                                          (False, 1, 2)):
+        cfg = m.SessionCfg(patterns=4, chain_len=chain_len, divider=divider, settle=settle,
+                           launch_shift=launch_shift)
+        loaded = rng.integers(0, 2, size=(cfg.patterns, 512, chain_len), dtype=np.uint8)
+        init = rng.integers(0, 2, size=(512, chain_len), dtype=np.uint8)
+        good = plant.capture(loaded, launch_shift=launch_shift)
+        expect = reference_gate_table(plant, cfg, loaded, init, faults + [(0, 0)])
+        assert (expect[-1] == good).all(), ("fault-free", cfg)
+        detected = 0
+        for column, fault in enumerate(faults):
+            seen = plant.transition_capture(loaded, fault, cfg, init, good)
+            assert (seen == expect[column]).all(), (cfg, fault)
+            detected += int((seen != good).any())
+        print(f"gate table: {cfg.launch_shift and 'LOS' or 'LOC'} D={divider} S={settle}: "
+              f"{len(faults)} faults agree, {detected} change a capture")
+        assert detected > 0, cfg
 
 
 # ============================================================================
@@ -779,6 +908,11 @@ def transition_sampling():
 
 
 def main():
+    parser = argparse.ArgumentParser(description="reference model checks")
+    parser.add_argument("--netlist", help="synthesized plant, for the gate-table checks")
+    parser.add_argument("--chain-len", type=int, default=8)
+    args = parser.parse_args()
+
     table_sets = [("stand-in", fake_tables())]
     if os.path.exists(m.TABLES_FILE):
         table_sets.append(("generated", m.load_tables()))
@@ -791,6 +925,14 @@ def main():
         except AssertionError as error:
             failed += 1
             print(f"FAIL plant {func.__name__}: {error}")
+    if args.netlist:
+        try:
+            gate_table_checks(args.netlist, args.chain_len)
+        except AssertionError as error:
+            failed += 1
+            print(f"FAIL plant gate_table_checks: {error}")
+    else:
+        print("note: no plant netlist given, gate-table transition checks not run")
     for label, tables in table_sets:
         for func in CHECKS:
             try:
