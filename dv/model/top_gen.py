@@ -357,7 +357,6 @@ class GatePlant:
                                bitorder="little")[:, :patterns]
         return np.ascontiguousarray(result.T.reshape(patterns, NUM_CHAINS, self.chain_len))
 
-
     # ------------------------------------------------------------------
     # Transition faults
     # ------------------------------------------------------------------
