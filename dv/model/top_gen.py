@@ -698,24 +698,9 @@ class Case:
             if any(key == "channel_check" for key, _, _ in self.settings):
                 for s in self.sessions:
                     f.write(line("tables", [s.domain, s.cfg.num_seeds, s.cfg.num_windows]))
-            per_domain = [0] * NUM_DOMAINS
-            init_files = 0
-            for s in self.sessions:
-                index = per_domain[s.domain]
-                if s.fault is not None:
-                    net, value = s.fault
-                    f.write(line("fault", [s.domain, index, net, value],
-                                 f"u_plant{s.domain}.{self.plant.net_names[net]}"))
-                if s.tfault is not None:
-                    net, direction = s.tfault
-                    f.write(line("tfault", [s.domain, index, net, direction],
-                                 f"u_plant{s.domain}.{self.plant.net_names[net]}"))
-                if s.init is not None:
-                    f.write(line("init", [s.domain, index, init_files]))
-                    write_init(os.path.join(directory, f"{self.name}_init{init_files}.hex"),
-                               s.init)
-                    init_files += 1
-                per_domain[s.domain] += 1
+            for key, values, label in plant_lines(self.name, self.plant, self.sessions,
+                                                  directory):
+                f.write(line(key, values, label))
             f.write(line("end", []))
 
         with open(os.path.join(directory, f"{self.name}.exp"), "w") as f:
@@ -736,6 +721,29 @@ class Case:
             f.write(line("alarm", [int(alarm)]))
             f.write(line("result", [PROG_RESULT[result]], result))
             f.write(line("end", []))
+
+
+def plant_lines(name, plant, sessions, directory):
+    """fault, tfault and init lines of a case, with its initial state files."""
+    lines = []
+    per_domain = [0] * NUM_DOMAINS
+    init_files = 0
+    for s in sessions:
+        index = per_domain[s.domain]
+        if s.fault is not None:
+            net, value = s.fault
+            lines.append(("fault", [s.domain, index, net, value],
+                          f"u_plant{s.domain}.{plant.net_names[net]}"))
+        if s.tfault is not None:
+            net, direction = s.tfault
+            lines.append(("tfault", [s.domain, index, net, direction],
+                          f"u_plant{s.domain}.{plant.net_names[net]}"))
+        if s.init is not None:
+            lines.append(("init", [s.domain, index, init_files], "-"))
+            write_init(os.path.join(directory, f"{name}_init{init_files}.hex"), s.init)
+            init_files += 1
+        per_domain[s.domain] += 1
+    return lines
 
 
 def write_init(path, state):
