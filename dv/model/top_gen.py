@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import hashlib
 import os
 import random
 import re
@@ -59,6 +60,9 @@ CELL_OPCODE = {
 CELL_PINS = {"jlb_cell_mux2": 3, "jlb_cell_buf": 1, "jlb_cell_inv": 1}
 
 MAX_SIMS = 64
+FRAME_CACHE = 8
+SHIFT_CHECK_SEED = 12
+SHIFT_CHECK_SIMS = 512
 
 NET_CONST0 = 0
 NET_CONST1 = 1
@@ -90,6 +94,10 @@ class GatePlant:
         fanout = self.input_fanout()
         self.transition_sites = [net for net in self.fault_sites if net not in fanout]
         self.sim = None
+        self._frame_cache = {}
+        self._exposed = {}
+        self._shift_sim = None
+        self._shift_states = None
         self.logic_sim = logic_sim
         s_index = {n.name: i for i, n in enumerate(self.sim_circuit.s_nodes)
                    if n.kind in ("input", "output")}
@@ -263,9 +271,53 @@ class GatePlant:
                     break
         return faults
 
+    def shift_exposed(self, net):
+        """True when flipping the net changes a shift cycle for random states.
+
+        Synthesis merges most scan multiplexers into the functional gates, and
+        some of those gates read a functional net whose value the scan path
+        only masks logically. A delayed value of such a net at a shift edge
+        corrupts the shift, so the net is not sampled.
+        """
+        if net in self._exposed:
+            return self._exposed[net]
+        if self._shift_sim is None:
+            self._shift_sim = self.logic_sim.LogicSim(self.sim_circuit, sims=SHIFT_CHECK_SIMS, m=2)
+            nbytes = self._shift_sim.s.shape[-1]
+            rng = np.random.default_rng(SHIFT_CHECK_SEED)
+            state = rng.integers(0, 256, size=(len(self.s_flop), nbytes), dtype=np.uint8)
+            inputs = rng.integers(0, 256, size=(len(self.s_inputs), nbytes), dtype=np.uint8)
+            inputs[0, :] = 255
+            self._shift_states = (state, inputs, self._shift_frame(state, inputs))
+        state, inputs, expect = self._shift_states
+        exposed = bool(np.any(self._shift_frame(state, inputs, self._fault_line(net)) != expect))
+        self._exposed[net] = exposed
+        return exposed
+
+    def _shift_frame(self, state, inputs, line=-1):
+        sim = self._shift_sim
+        sim.s[...] = 0
+        sim.s[0, self.s_flop, 0, :] = state
+        sim.s[0, self.s_inputs, 0, :] = inputs
+        sim.s_to_c()
+        if line >= 0:
+            sim.c_prop(fault_line=line, fault_mask=np.full(sim.s.shape[-1], 255, dtype=np.uint8),
+                       fault_model=2)
+        else:
+            sim.c_prop()
+        sim.c_to_s()
+        return sim.s[1, self.s_flop, 0, :].copy()
+
     def sample_transition_faults(self, rng, count):
         """Transition faults (net, direction), half slow-to-rise (0), half slow-to-fall (1)."""
-        nets = rng.sample(self.transition_sites, count)
+        nets = []
+        for net in rng.sample(self.transition_sites, len(self.transition_sites)):
+            if not self.shift_exposed(net):
+                nets.append(net)
+                if len(nets) == count:
+                    break
+        if len(nets) < count:
+            raise ValueError(f"only {len(nets)} transition sites leave shifting intact")
         directions = [0] * (count // 2) + [1] * (count - count // 2)
         rng.shuffle(directions)
         return list(zip(nets, directions))
@@ -305,7 +357,6 @@ class GatePlant:
                                bitorder="little")[:, :patterns]
         return np.ascontiguousarray(result.T.reshape(patterns, NUM_CHAINS, self.chain_len))
 
-
     # ------------------------------------------------------------------
     # Transition faults
     # ------------------------------------------------------------------
@@ -316,14 +367,13 @@ class GatePlant:
         return self.sim
 
     def _frame(self, state, scan_en, scan_in=None, line=-1, delay=None):
-        """One clk cycle from packed flops, (num_flops, nbytes) -> next flops, driver.
+        """One clk cycle from packed flops (num_flops, nbytes) to the next flops.
 
-        delay is (direction, previous driver values): the faulty line shows
-        the AND (slow-to-rise) or OR (slow-to-fall) of its driver with them.
-        The driver of the line is returned from a fault-free evaluation only.
+        Without a delay the values of every line are returned too. With delay
+        (direction, previous driver values) the line shows the AND
+        (slow-to-rise) or OR (slow-to-fall) of its driver and those values.
         """
         sim = self._simulator()
-        nbytes = sim.s.shape[-1]
         sim.s[...] = 0
         sim.s[0, self.s_flop, 0, :] = state
         sim.s[0, self.s_inputs[0], 0, :] = 255 if scan_en else 0
@@ -339,10 +389,13 @@ class GatePlant:
         sim.s_to_c()
         sim.c_prop(**kwargs)
         sim.c_to_s()
-        driver = None
-        if line >= 0 and delay is None:
-            driver = sim.c[sim.c_locs[line], 0, :nbytes].copy()
-        return sim.s[1, self.s_flop, 0, :].copy(), driver
+        following = sim.s[1, self.s_flop, 0, :].copy()
+        if delay is not None:
+            return following, None
+        return following, sim.c[:, 0, :].copy()
+
+    def _driver(self, lines, line):
+        return lines[self.sim.c_locs[line]]
 
     def _pack(self, states):
         """(n, 512, L) flops -> (num_flops, nbytes) slots."""
@@ -387,8 +440,9 @@ class GatePlant:
             assumed = good[start:start + count, :, 0].copy()
             for _ in range(count + 1):
                 scan_out = np.concatenate([previous[None, :], assumed[:-1]])
-                captured = self._transition_block(block, scan_out, line, direction, cfg,
-                                                  shifted)
+                frames = self._free_frames(block, scan_out, cfg.launch_shift, shifted)
+                captured = self._transition_block(frames, line, direction, cfg.launch_shift,
+                                                  shifted, count)
                 if not shifted or np.array_equal(captured[:-1, :, 0], assumed[:-1]):
                     break
                 assumed = captured[:, :, 0].copy()
@@ -398,23 +452,42 @@ class GatePlant:
             previous = captured[-1, :, 0]
         return np.concatenate(result)
 
-    def _transition_block(self, block, scan_out, line, direction, cfg, shifted):
-        count = block.shape[0]
-        loaded = self._pack(block)
-        before = np.concatenate([block[:, :, 1:], scan_out[:, :, None]], axis=2)
+    def _free_frames(self, block, scan_out, launch_shift, shifted):
+        """Fault-free frames of a block, kept for the next faults of the same session."""
+        digest = hashlib.sha1(block.tobytes())
+        if shifted:
+            digest.update(scan_out.tobytes())
+        key = (digest.hexdigest(), block.shape, bool(launch_shift), shifted)
+        if key in self._frame_cache:
+            return self._frame_cache[key]
+
+        frames = {"loaded": self._pack(block)}
 
         # state before the last shift edge, with its scan-in bits
         if shifted:
-            _, shift_driver = self._frame(self._pack(before), 1,
-                                          self._pack_chains(block[:, :, 0]), line)
+            before = np.concatenate([block[:, :, 1:], scan_out[:, :, None]], axis=2)
+            _, frames["shift"] = self._frame(self._pack(before), 1,
+                                             self._pack_chains(block[:, :, 0]))
+        if not launch_shift:
+            frames["launched"], frames["launch"] = self._frame(frames["loaded"], 0)
 
-        if cfg.launch_shift:
-            captured, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
+        if len(self._frame_cache) >= FRAME_CACHE:
+            self._frame_cache.pop(next(iter(self._frame_cache)))
+        self._frame_cache[key] = frames
+        return frames
+
+    def _transition_block(self, frames, line, direction, launch_shift, shifted, count):
+        loaded = frames["loaded"]
+        if launch_shift:
+            delay = (direction, self._driver(frames["shift"], line))
+            captured, _ = self._frame(loaded, 0, line=line, delay=delay)
         else:
-            launched, launch_driver = self._frame(loaded, 0, line=line)
+            launched = frames["launched"]
             if shifted:
-                launched, _ = self._frame(loaded, 0, line=line, delay=(direction, shift_driver))
-            captured, _ = self._frame(launched, 0, line=line, delay=(direction, launch_driver))
+                delay = (direction, self._driver(frames["shift"], line))
+                launched, _ = self._frame(loaded, 0, line=line, delay=delay)
+            delay = (direction, self._driver(frames["launch"], line))
+            captured, _ = self._frame(launched, 0, line=line, delay=delay)
         return self._unpack(captured, count)
 
 
@@ -428,6 +501,9 @@ class ChainPlant:
 
     def __init__(self, chain_len):
         self.chain_len = chain_len
+
+    def transition_capture(self, states, tfault, cfg, init, good=None):
+        raise ValueError("the chain plant takes no fault")
 
     def capture(self, states, fault=None, launch_shift=False):
         if fault is not None:
@@ -622,24 +698,9 @@ class Case:
             if any(key == "channel_check" for key, _, _ in self.settings):
                 for s in self.sessions:
                     f.write(line("tables", [s.domain, s.cfg.num_seeds, s.cfg.num_windows]))
-            per_domain = [0] * NUM_DOMAINS
-            init_files = 0
-            for s in self.sessions:
-                index = per_domain[s.domain]
-                if s.fault is not None:
-                    net, value = s.fault
-                    f.write(line("fault", [s.domain, index, net, value],
-                                 f"u_plant{s.domain}.{self.plant.net_names[net]}"))
-                if s.tfault is not None:
-                    net, direction = s.tfault
-                    f.write(line("tfault", [s.domain, index, net, direction],
-                                 f"u_plant{s.domain}.{self.plant.net_names[net]}"))
-                if s.init is not None:
-                    f.write(line("init", [s.domain, index, init_files]))
-                    write_init(os.path.join(directory, f"{self.name}_init{init_files}.hex"),
-                               s.init)
-                    init_files += 1
-                per_domain[s.domain] += 1
+            for key, values, label in plant_lines(self.name, self.plant, self.sessions,
+                                                  directory):
+                f.write(line(key, values, label))
             f.write(line("end", []))
 
         with open(os.path.join(directory, f"{self.name}.exp"), "w") as f:
@@ -660,6 +721,29 @@ class Case:
             f.write(line("alarm", [int(alarm)]))
             f.write(line("result", [PROG_RESULT[result]], result))
             f.write(line("end", []))
+
+
+def plant_lines(name, plant, sessions, directory):
+    """fault, tfault and init lines of a case, with its initial state files."""
+    lines = []
+    per_domain = [0] * NUM_DOMAINS
+    init_files = 0
+    for s in sessions:
+        index = per_domain[s.domain]
+        if s.fault is not None:
+            net, value = s.fault
+            lines.append(("fault", [s.domain, index, net, value],
+                          f"u_plant{s.domain}.{plant.net_names[net]}"))
+        if s.tfault is not None:
+            net, direction = s.tfault
+            lines.append(("tfault", [s.domain, index, net, direction],
+                          f"u_plant{s.domain}.{plant.net_names[net]}"))
+        if s.init is not None:
+            lines.append(("init", [s.domain, index, init_files], "-"))
+            write_init(os.path.join(directory, f"{name}_init{init_files}.hex"), s.init)
+            init_files += 1
+        per_domain[s.domain] += 1
+    return lines
 
 
 def write_init(path, state):
