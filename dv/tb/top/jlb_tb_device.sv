@@ -148,6 +148,7 @@ module jlb_tb_device
   int unsigned                                 stall_max        [NumDomains];
   int unsigned                                 stall_pattern    [NumDomains];
   int unsigned                                 short_intervals  [NumDomains];
+  int unsigned                                 delay_hits       [NumDomains];
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
     jlb_tb_clock_gate u_gate (
@@ -256,6 +257,7 @@ module jlb_tb_device
     assign stall_max[d]        = u_monitor.max_extra;
     assign stall_pattern[d]    = u_monitor.max_extra_pattern;
     assign short_intervals[d]  = u_monitor.short_intervals;
+    assign delay_hits[d]       = u_plant.delay_hits;
 
     initial begin
       wait (plants_loaded);

@@ -70,6 +70,7 @@ module jlb_tb_plant_gates #(
   int unsigned        last_net;
   longint             last_cycle;
   bit                 last_driver;
+  int unsigned        delay_hits;
 
   // ==========================================================================
   // Loading
@@ -138,6 +139,7 @@ module jlb_tb_plant_gates #(
     shown = value;
     if (last_valid && last_net == index && last_cycle + 1 == edge_cycle)
       shown = fault_value ? (value | last_driver) : (value & last_driver);
+    if (shown != value && !net[NetScanEn]) delay_hits++;
     last_valid  = 1'b1;
     last_net    = index;
     last_cycle  = edge_cycle;

@@ -430,6 +430,7 @@ module tb_top #(
   int unsigned                  init_count;
   int unsigned                  init_edges_min = '1;
   int unsigned                  init_edges_max;
+  bit                           init_before_shift[NumDomains];
 
   // Random source of the X-prone chains. With an X window the source of
   // that domain reads zero except in the capture of one pattern, and never
@@ -498,6 +499,11 @@ module tb_top #(
   // Edges counted before it show how far the isolation delays moved it.
   always @(negedge clk) begin
     for (int d = 0; d < NumDomains; d++) begin
+      if (init_before_shift[d] && u_device.dom_clk_en[d]) begin
+        if (!u_device.dom_scan_en[d])
+          fail($sformatf("domain %0d: capture edge between the plant state and the first shift", d));
+        init_before_shift[d] = 1'b0;
+      end
       if (init_pending[d] && u_device.dom_iso_req[d]) begin
         if (u_device.dom_clk_en[d]) begin
           init_edges[d]++;
@@ -505,6 +511,7 @@ module tb_top #(
           u_device.set_plant_state(d, $sformatf("%s/%s_init%0d.hex", casedir, case_name,
                                                 init_file[d]));
           init_pending[d] = 1'b0;
+          init_before_shift[d] = 1'b1;
           init_count++;
           if (init_edges[d] < init_edges_min) init_edges_min = init_edges[d];
           if (init_edges[d] > init_edges_max) init_edges_max = init_edges[d];
@@ -1581,8 +1588,10 @@ module tb_top #(
     longint patterns;
 
     if (init_file_of.size() != 0) begin
-      $display("MEASURE plant_states_set=%0d of %0d functional_edges_before=%0d..%0d", init_count,
-               init_file_of.size(), init_edges_min, init_edges_max);
+      $display("MEASURE plant_states_set=%0d of %0d functional_edges_before=%0d..%0d %s",
+               init_count, init_file_of.size(), init_edges_min, init_edges_max, $sformatf(
+               "delayed_values_scan_en_low=%0d %0d %0d %0d", u_device.delay_hits[0],
+               u_device.delay_hits[1], u_device.delay_hits[2], u_device.delay_hits[3]));
       if (init_count != init_file_of.size())
         fail($sformatf("%0d plant states set, the case gives %0d", init_count,
                        init_file_of.size()));
