@@ -109,7 +109,12 @@ module tb_top #(
   // Device and models
   // ==========================================================================
 
+  // A file list can build the device with domains whose scan enable needs
+  // more than one cycle
   jlb_tb_device #(
+`ifdef JLB_TB_SCAN_EN_ONE_CYCLE
+      .ScanEnOneCycle (`JLB_TB_SCAN_EN_ONE_CYCLE),
+`endif
       .RepairBaseReset(BootRepairBase),
       .RepairAutoReset(BootRepairAuto)
   ) u_device (.*);
@@ -183,6 +188,9 @@ module tb_top #(
   int unsigned        fault_net_of       [int unsigned];
   int unsigned        fault_value_of     [int unsigned];
   string              fault_name_of      [int unsigned];
+  bit                 transition_of      [int unsigned];
+  int unsigned        init_file_of       [int unsigned];
+  int unsigned        iso_delay_of       [int unsigned];
 
   int unsigned        errors;
   string              first_error;
@@ -338,10 +346,19 @@ module tb_top #(
           fault_value_of[field[0]*65536+field[1]] = field[3];
           fault_name_of[field[0]*65536+field[1]]  = label;
         end
+        "tfault": begin
+          fault_net_of[field[0]*65536+field[1]]   = field[2];
+          fault_value_of[field[0]*65536+field[1]] = field[3];
+          fault_name_of[field[0]*65536+field[1]]  = label;
+          transition_of[field[0]*65536+field[1]]  = 1'b1;
+        end
+        "init":              init_file_of[field[0]*65536+field[1]] = field[2];
+        "iso_delay_session": iso_delay_of[field[0]*65536+field[1]] = field[2];
         "trigger", "end", "unlock_table": ;
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
-              !repair_setting(key, field) && !group_err_setting(key, field))
+              !repair_setting(key, field) && !group_err_setting(key, field) &&
+              !los_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -412,6 +429,15 @@ module tb_top #(
   int unsigned                  clock_off_cycles[NumDomains];
   logic        [NumDomains-1:0] iso_req_q;
 
+  // Plant state before a transition session
+  bit                           init_pending    [NumDomains];
+  int unsigned                  init_file       [NumDomains];
+  int unsigned                  init_edges      [NumDomains];
+  int unsigned                  init_count;
+  int unsigned                  init_edges_min = '1;
+  int unsigned                  init_edges_max;
+  bit                           init_before_shift[NumDomains];
+
   // Random source of the X-prone chains. With an X window the source of
   // that domain reads zero except in the capture of one pattern, and never
   // reads zero there, so the unmasked chain is sure to disturb the signature.
@@ -448,6 +474,12 @@ module tb_top #(
     end else begin
       u_device.fault_enable[d] = 1'b0;
     end
+    u_device.fault_transition[d] = transition_of.exists(key);
+    if (transition_of.exists(key) && !init_file_of.exists(key))
+      fail($sformatf("domain %0d session %0d: transition fault without a plant state", d, index));
+    init_pending[d] = init_file_of.exists(key);
+    if (init_pending[d]) init_file[d] = init_file_of[key];
+    if (iso_delay_of.exists(key)) u_device.iso_delay[d] = iso_delay_of[key];
     if (count > 0) begin
       u_device.monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
       u_device.monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
@@ -458,7 +490,40 @@ module tb_top #(
     iso_req_q <= u_device.dom_iso_req;
     for (int d = 0; d < NumDomains; d++) begin
       if (u_device.dom_iso_req[d] && !iso_req_q[d]) begin_session(d);
+      if (!u_device.dom_iso_req[d] && iso_req_q[d] && init_pending[d])
+        fail($sformatf("domain %0d: session ended before its plant state was set", d));
       if (por_n && !u_device.dom_clk_en[d]) clock_off_cycles[d]++;
+    end
+  end
+
+  // ==========================================================================
+  // Plant state before a session
+  // ==========================================================================
+
+  // The plant clocks in function through isolation and the wait for GO, so
+  // the case's state is set in the first cycle with the clock enable low.
+  // Edges counted before it show how far the isolation delays moved it.
+  always @(negedge clk) begin
+    for (int d = 0; d < NumDomains; d++) begin
+      if (init_before_shift[d] && u_device.dom_clk_en[d]) begin
+        if (!u_device.dom_scan_en[d])
+          fail($sformatf("domain %0d: capture edge between the plant state and the first shift", d));
+        init_before_shift[d] = 1'b0;
+      end
+      if (init_pending[d] && u_device.dom_iso_req[d]) begin
+        if (u_device.dom_clk_en[d]) begin
+          init_edges[d]++;
+        end else begin
+          u_device.set_plant_state(d, $sformatf("%s/%s_init%0d.hex", casedir, case_name,
+                                                init_file[d]));
+          init_pending[d] = 1'b0;
+          init_before_shift[d] = 1'b1;
+          init_count++;
+          if (init_edges[d] < init_edges_min) init_edges_min = init_edges[d];
+          if (init_edges[d] > init_edges_max) init_edges_max = init_edges[d];
+          init_edges[d] = 0;
+        end
+      end
     end
   end
 
@@ -1272,12 +1337,13 @@ module tb_top #(
     pulse_key_off();
   endtask
 
+  // The LOS monitor counts the patterns of a LOS session
   function automatic int unsigned gen_domain_patterns(input int unsigned d);
     case (d)
-      0: return u_device.gen_domain[0].u_monitor.patterns;
-      1: return u_device.gen_domain[1].u_monitor.patterns;
-      2: return u_device.gen_domain[2].u_monitor.patterns;
-      default: return u_device.gen_domain[3].u_monitor.patterns;
+      0: return los_pattern_count(0, u_device.gen_domain[0].u_monitor.patterns);
+      1: return los_pattern_count(1, u_device.gen_domain[1].u_monitor.patterns);
+      2: return los_pattern_count(2, u_device.gen_domain[2].u_monitor.patterns);
+      default: return los_pattern_count(3, u_device.gen_domain[3].u_monitor.patterns);
     endcase
   endfunction
 
@@ -1528,6 +1594,16 @@ module tb_top #(
     longint stalls;
     longint patterns;
 
+    if (init_file_of.size() != 0) begin
+      $display("MEASURE plant_states_set=%0d of %0d functional_edges_before=%0d..%0d %s",
+               init_count, init_file_of.size(), init_edges_min, init_edges_max, $sformatf(
+               "delayed_values_scan_en_low=%0d %0d %0d %0d", u_device.delay_hits[0],
+               u_device.delay_hits[1], u_device.delay_hits[2], u_device.delay_hits[3]));
+      if (init_count != init_file_of.size())
+        fail($sformatf("%0d plant states set, the case gives %0d", init_count,
+                       init_file_of.size()));
+    end
+
     stalls   = 0;
     patterns = 0;
     for (int d = 0; d < NumDomains; d++) begin
@@ -1567,6 +1643,7 @@ module tb_top #(
   `include "tb_top_repair.svh"
   `include "tb_top_group.svh"
   `include "tb_top_group_err.svh"
+  `include "tb_top_los.svh"
 
   // ==========================================================================
   // Sequence
@@ -1618,6 +1695,7 @@ module tb_top #(
       if (auth_mode == 1) auth_during_program();
       if (race_enable) run_budget_race();
     join_none
+    if (los_kind == LosAbortLaunch || los_kind == LosAbortCapture) los_abort_case();
     if (trig_mode != 0) trig_sequence();
     else start_program();
     if (rst_mid_enable) reset_mid_program();
@@ -1635,6 +1713,7 @@ module tb_top #(
     check_channels();
     report_links();
     report_measures();
+    los_finish();
     if (auth_mode == 1) auth_after_program();
     if (auth_mode == 2 && session_index[0] < 2)
       fail("tester: session of the tester never isolated domain 0");
