@@ -1774,9 +1774,14 @@ every wait cycle. The next shift phase starts only when both conditions below ho
 * Snapshot. When the phase completes a window, no older window signature is waiting for its
   golden entry, or exactly one is and ``ep_cmp_golden_valid`` is high.
 
-A window signature counts as waiting from the last unload pulse of its window until its golden
-entry is popped. The golden entry shown to the datapath is only removed by its own pop, so the
-one waiting signature is compared before the new window can take the snapshot register. A seed
+Both conditions are decided ahead of the phase. For the snapshot condition a window signature
+counts as waiting from one cycle before the last unload pulse of its window to one cycle after its
+golden pop. The golden entry shown to the datapath is
+only removed by its own pop, so the one waiting signature is compared before the new window can
+take the snapshot register. Short LOS patterns with windows of one pattern therefore wait at some
+boundaries even with every golden entry present: with ``(L-1)*D + 2*S`` below 2 (``L`` of 1 or 2
+at ``D`` of 1 and ``S`` of 0), a window-ending phase can find two signatures waiting. LOC patterns
+and longer LOS patterns never wait for this reason when the golden entries are present. A seed
 that arrives during a wait is popped in the cycle after ``ep_dp_seed_valid`` rises, and the first
 shift pulse comes two cycles after the pop.
 
@@ -4605,7 +4610,8 @@ Group Descriptor
 Byte 7 bits 3:0 of a LOGIC or MEMORY descriptor give the member mask. A mask of zero keeps the
 descriptor a session of its one domain. A mask with two to four members makes it a group
 descriptor, and its domain field is ignored. A mask with one member is skipped with ERROR for
-that member. The other fields and tables are those of the descriptor's kind.
+that member, and its domain field is ignored too, so the launch rule of `Scan Enable Timing`_ is
+checked on that member only. The other fields and tables are those of the descriptor's kind.
 
 Group Admission
 ---------------
