@@ -4962,8 +4962,14 @@ Transition faults are sampled among the gate output nets of the plant netlist th
 D or Q nets (the chain path) and are not in the transitive fan-out of a primary input
 (``scan_en``, every ``scan_in`` and every ``random_in``). This leaves out the scan multiplexers
 and the scan path, the whole fan-out of scan enable, because synthesis can merge a scan
-multiplexer into other gates, and the logic fed by the random inputs of the X-prone slices. A
-sample of ``2N`` faults has ``N`` of each direction.
+multiplexer into other gates, and the logic fed by the random inputs of the X-prone slices.
+
+Because synthesis merges most scan multiplexers of the plant into its logic, a functional net can
+still reach a flop's next state in a shift cycle through a merged gate. Its delay would then
+change the shifted data, which the fault frames above leave out. Such nets are left out too: a
+net is dropped when inverting it changes the next state of any flop with ``scan_en`` high, for any
+of 512 random plant states and inputs. The test is a simulation, so a net that disturbs only
+rarer states can remain in the sample. A sample of ``2N`` faults has ``N`` of each direction.
 
 Requests that Meet
 ==================
