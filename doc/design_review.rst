@@ -490,7 +490,8 @@ Admission and in its chapter Transition Faults. The findings are listed below.
      - The plant state before the session is its state in the first cycle with ``dom_clk_en``
        low, and the testbench sets the plant to the state of the case in that cycle. The model
        simulates the patterns of each fault in order on the faulty machine, with the inputs of
-       each cycle, and the whole fan-out of scan enable is left out of the fault sample.
+       each cycle, and the whole fan-out of scan enable and the nets that reach a shift through a
+       merged scan multiplexer are left out of the fault sample.
      - ``top_los_diag``: a LOS diagnosis campaign with transition faults whose launch depends on
        the scan-out bit of V1, run with isolation acknowledgements of different delays.
        ``top_los_diag_group``: the same campaign in a group session. In both the fail logs equal
@@ -505,11 +506,11 @@ Admission and in its chapter Transition Faults. The findings are listed below.
        in one ``clk`` period. The scheduler skips with ERROR a LOS or settle 0 descriptor for a
        domain without it and counts the skip in ``LAUNCH_SKIPS``, and the endpoint refuses such
        a START with ``RESP_SCAN_EN`` by whatever route it comes.
-     - The launch-rule skip cases of ``tb_sched``. ``top_los_skips``: LOS and settle 0
+     - ``sched_launch_skips`` and ``sched_launch_mode`` of ``tb_sched``. ``top_los_skips``: LOS and settle 0
        descriptors on a domain without the property, each skipped with ERROR and followed by a
        descriptor that runs, then the same configuration and START over JTAG refused with
-       ``RESP_SCAN_EN``. ``cluster_los_refused``: the refusal at the endpoint of one domain
-       cluster.
+       ``RESP_SCAN_EN``. ``cluster_scan_en_slow`` and ``cluster_scan_en_slow_group``: the
+       refusal at the endpoint of one domain cluster, from WRITE and GWRITE.
 
 The budgets of the plan were recomputed and hold. At L = 32 and D = 1 a LOS pattern takes 33
 cycles with a settle of 0 and 35 with a settle of 2, against 34 and 38 in LOC. With four domains
