@@ -25,6 +25,7 @@ module jlb_sched_chk
     input logic                                       axi_rlast,
     input logic         [PendingW-1:0]                fetch_pending_beats,
     input logic         [NumRequesters-1:0]           req_fetch_valid,
+    input logic                                       admit_prog_last_p,
     input logic         [NumDomains-1:0]              chan_host_req_valid,
     input logic         [NumDomains-1:0]              chan_host_req_last,
     input logic         [NumDomains-1:0][  RingW-1:0] chan_host_req_data,
@@ -161,13 +162,16 @@ module jlb_sched_chk
      (admit_ctx_start_p == admit_ctx_desc.word0.members)));
 
   // ==========================================================================
-  // Read requests
+  // Requests and pulses in reset
   // ==========================================================================
 
-  // Checked in reset too, because a request flop that leaves reset high is
-  // cleared a cycle later and no port would show it
+  // Checked in reset too, because a request or pulse flop that leaves reset
+  // high is cleared a cycle later and no port would show it
   a_fetch_req_reset :
   assert property (@(posedge clk) !rst_n |-> (req_fetch_valid == '0));
+
+  a_admit_pulses_reset :
+  assert property (@(posedge clk) !rst_n |-> ((admit_ctx_start_p == '0) && !admit_prog_last_p));
 
   // ==========================================================================
   // AXI read address channel
