@@ -501,7 +501,8 @@ module tb_top #(
     for (int d = 0; d < NumDomains; d++) begin
       if (init_before_shift[d] && u_device.dom_clk_en[d]) begin
         if (!u_device.dom_scan_en[d])
-          fail($sformatf("domain %0d: capture edge between the plant state and the first shift", d));
+          fail($sformatf("domain %0d: capture edge between the plant state and the first shift",
+                         d));
         init_before_shift[d] = 1'b0;
       end
       if (init_pending[d] && u_device.dom_iso_req[d]) begin
