@@ -26,3 +26,6 @@ python3 "$root/dv/model/top_gen_group.py" "$out" \
   --chain-len "$chain_length" \
   --long-chain-len 32
 python3 "$root/dv/model/top_gen_group_err.py" "$out"
+python3 "$root/dv/model/top_gen_los.py" "$out" \
+  --netlist "$out/jlb_plant_netlist.v" \
+  --chain-len "$chain_length"
