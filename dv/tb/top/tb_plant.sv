@@ -11,7 +11,8 @@ module tb_plant;
   localparam int unsigned NumRandom = 32;
   localparam int unsigned MaxPatterns = 16;
   localparam int unsigned MaxLen = 32;
-  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned WatchdogCycles = 60000;
+  localparam int unsigned MaxRuns = 8;
 
   logic                        clk;
   logic                        gclk;
@@ -31,6 +32,17 @@ module tb_plant;
   int unsigned                 errors;
   string                       casedir;
   string                       first_error;
+
+  // Transition runs: launch mode, divider, settle and fault of each
+  int unsigned                 tdf_runs;
+  int unsigned                 tdf_shift     [MaxRuns];
+  int unsigned                 tdf_divider   [MaxRuns];
+  int unsigned                 tdf_settle    [MaxRuns];
+  int unsigned                 tdf_patterns  [MaxRuns];
+  int unsigned                 tdf_net       [MaxRuns];
+  int unsigned                 tdf_direction [MaxRuns];
+  logic        [   MaxLen-1:0] tdf_loaded    [MaxRuns][MaxPatterns][NumChains];
+  logic        [   MaxLen-1:0] tdf_expected  [MaxRuns][2][MaxPatterns][NumChains];
 
   initial begin
     clk = 1'b0;
@@ -137,6 +149,115 @@ module tb_plant;
   endtask
 
   // ==========================================================================
+  // Transition faults
+  // ==========================================================================
+
+  task automatic read_transition_file();
+    int    fd;
+    int    count;
+    string path;
+
+    path = {casedir, "/plant_tdf_check.txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+    count = $fscanf(fd, "%d", tdf_runs);
+    if (count != 1 || tdf_runs == 0 || tdf_runs > MaxRuns)
+      $fatal(1, "TEST FAILED: bad run count in %s", path);
+    for (int r = 0; r < tdf_runs; r++) begin
+      count = $fscanf(fd, "%d %d %d %d %h %h", tdf_shift[r], tdf_divider[r], tdf_settle[r],
+                      tdf_patterns[r], tdf_net[r], tdf_direction[r]);
+      if (count != 6 || tdf_patterns[r] > MaxPatterns || tdf_divider[r] == 0)
+        $fatal(1, "TEST FAILED: bad header of run %0d in %s", r, path);
+      for (int p = 0; p < tdf_patterns[r]; p++) begin
+        for (int c = 0; c < NumChains; c++) count = $fscanf(fd, "%h", tdf_loaded[r][p][c]);
+        for (int run = 0; run < 2; run++) begin
+          for (int c = 0; c < NumChains; c++)
+            count = $fscanf(fd, "%h", tdf_expected[r][run][p][c]);
+        end
+      end
+      if (count != 1) $fatal(1, "TEST FAILED: %s ends inside run %0d", path, r);
+    end
+    $fclose(fd);
+  endtask
+
+  // One cycle: clock enable, scan enable and scan-in for the edge that ends it
+  task automatic cycle_drive(input bit enable, input bit shift, input int r, input int p,
+                             input int k);
+    @(negedge clk);
+    clk_en  = enable;
+    scan_en = shift;
+    for (int c = 0; c < NumChains; c++)
+      scan_in[c] = (p < tdf_patterns[r] && k < chain_len) ?
+          tdf_loaded[r][p][c][chain_len-1-k] : 1'b0;
+  endtask
+
+  // Unloaded bit k of the response of pattern p - 1, before shift pulse k
+  task automatic unload_check(input int r, input int run, input int p, input int k);
+    logic expected_bit;
+
+    if (p == 0) return;
+    for (int c = 0; c < NumChains; c++) begin
+      expected_bit = tdf_expected[r][run][p-1][c][chain_len-1-k];
+      if (scan_out[c] !== expected_bit)
+        fail($sformatf("transition run %0d.%0d pattern %0d chain %0d bit %0d: got %b, model %b", r,
+                       run, p - 1, c, chain_len - 1 - k, scan_out[c], expected_bit));
+    end
+  endtask
+
+  // The session sequence of the launch mode, from the lead-in to the end of
+  // the last unload
+  task automatic run_transition(input int r, input int run);
+    int unsigned divider;
+    int unsigned settle;
+
+    divider = tdf_divider[r];
+    settle  = tdf_settle[r];
+    u_plant.set_state($sformatf("%s/plant_tdf_init%0d.hex", casedir, r));
+    repeat (settle > 1 ? settle : 1) cycle_drive(1'b0, 1'b1, r, 0, chain_len);
+    for (int p = 0; p <= tdf_patterns[r]; p++) begin
+      for (int k = 0; k < chain_len; k++) begin
+        cycle_drive(1'b1, 1'b1, r, p, k);
+        unload_check(r, run, p, k);
+        if (k < chain_len - 1 || !tdf_shift[r])
+          repeat (divider - 1) cycle_drive(1'b0, 1'b1, r, p, chain_len);
+      end
+      if (p < tdf_patterns[r]) begin
+        if (!tdf_shift[r]) begin
+          repeat (settle) cycle_drive(1'b0, 1'b0, r, p, chain_len);
+          cycle_drive(1'b1, 1'b0, r, p, chain_len);
+        end
+        cycle_drive(1'b1, 1'b0, r, p, chain_len);
+      end
+      repeat (settle) cycle_drive(1'b0, 1'b1, r, p, chain_len);
+    end
+    repeat (4) cycle_drive(1'b0, 1'b0, r, 0, chain_len);
+  endtask
+
+  task automatic run_transitions();
+    int unsigned differing;
+
+    for (int r = 0; r < tdf_runs; r++) begin
+      differing = 0;
+      for (int p = 0; p < tdf_patterns[r]; p++) begin
+        for (int c = 0; c < NumChains; c++)
+          if (tdf_expected[r][0][p][c] != tdf_expected[r][1][p][c]) differing++;
+      end
+      if (differing == 0)
+        fail($sformatf("transition run %0d: the model's fault changes no chain", r));
+      $display("transition run %0d: %s D=%0d S=%0d %0d patterns, net %0d %s, %0d words differ",
+               r, tdf_shift[r] ? "LOS" : "LOC", tdf_divider[r], tdf_settle[r], tdf_patterns[r],
+               tdf_net[r], tdf_direction[r] ? "slow-to-fall" : "slow-to-rise", differing);
+      fault_net        = tdf_net[r];
+      fault_value      = tdf_direction[r][0];
+      fault_transition = 1'b1;
+      for (int run = 0; run < 2; run++) begin
+        fault_enable = run == 1;
+        run_transition(r, run);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -149,11 +270,14 @@ module tb_plant;
     fault_transition = 1'b0;
     if (!$value$plusargs("casedir=%s", casedir)) casedir = ".";
     read_check_file();
+    read_transition_file();
     u_plant.load(casedir);
 
     run_session(0);
     fault_enable = 1'b1;
     run_session(1);
+    fault_enable = 1'b0;
+    run_transitions();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches, first: %s", errors, first_error);
