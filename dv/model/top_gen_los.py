@@ -83,32 +83,6 @@ def session_cfg(length, patterns, timing, launch_shift, window, reseed, window_r
 
 
 # ============================================================================
-# Fault sample
-# ============================================================================
-
-def on_scan_path(plant, net, rng):
-    """True when a stuck value on the net changes a shift cycle. Such a net
-    sits between a flop and a merged scan multiplexer, so its delay breaks
-    the chain at shift edges, which the frames of the model leave out."""
-    return plant.disturbs_shift((net, 0), rng) or plant.disturbs_shift((net, 1), rng)
-
-
-def sample_tfaults(plant, rng, count):
-    """count sampled transition faults off the scan path, half of each direction."""
-    drawn = plant.sample_transition_faults(rng, 2 * count + 16)
-    kept = {0: [], 1: []}
-    for net, direction in drawn:
-        if not on_scan_path(plant, net, rng):
-            kept[direction].append((net, direction))
-    rise, fall = kept[0][:count // 2], kept[1][:count - count // 2]
-    if len(rise) + len(fall) < count:
-        raise RuntimeError("top_gen_los: too few transition faults off the scan path")
-    faults = rise + fall
-    rng.shuffle(faults)
-    return faults
-
-
-# ============================================================================
 # Transition responses
 # ============================================================================
 
@@ -186,7 +160,7 @@ def write_plant_check(plant, tables, rng, directory):
         for net in rng.sample(sites, len(sites)):
             tfault = (net, direction)
             bad = plant.transition_capture(states, tfault, cfg, init, good)
-            if np.array_equal(bad, good) or on_scan_path(plant, net, rng):
+            if np.array_equal(bad, good) or plant.shift_exposed(net):
                 continue
             if launch_shift:
                 flipped = init.copy()
@@ -241,7 +215,7 @@ def campaign_case(name, plant, tables, rng, count, launch_shift, timing):
         cfg = session_cfg(length, CAMPAIGN_PATTERNS, timing[d], launch_shift, CAMPAIGN_PATTERNS,
                           CAMPAIGN_RESEED)
         configs.append((cfg, gen.random_seeds(rng, cfg.num_seeds), object()))
-    for k, tfault in enumerate(sample_tfaults(plant, rng, count)):
+    for k, tfault in enumerate(plant.sample_transition_faults(rng, count)):
         d = k % NUM_DOMAINS
         cfg, seeds, shared = configs[d]
         case.add(gen.Session(d, cfg, seeds, gen.xprone_mask(), shared=shared, tfault=tfault,
@@ -270,7 +244,7 @@ def diag_candidates(plant, tables, cfg, seeds, rng, wanted):
         init = gen.random_init(rng, plant.chain_len)
         bad = plant.transition_capture(states, tfault, cfg, init, good)
         windows = windows_of(plant, tables, cfg, seeds, static_mask, states, good, bad)
-        if not windows or on_scan_path(plant, tfault[0], rng):
+        if not windows:
             continue
         kinds = scan_out_dependence(plant, tables, cfg, seeds, static_mask, states, good, bad,
                                     tfault, init, windows)
@@ -345,15 +319,8 @@ class LosDiagGroupCase(group_gen.GroupCase):
         path = os.path.join(directory, f"{self.name}.cfg")
         with open(path) as f:
             lines = [text for text in f if not text.startswith("end ")]
-        per_domain = [0] * NUM_DOMAINS
-        for n, s in enumerate(self.sessions):
-            index = per_domain[s.domain]
-            net, direction = s.tfault
-            lines.append(line("tfault", [s.domain, index, net, direction],
-                              f"u_plant{s.domain}.{self.plant.net_names[net]}"))
-            lines.append(line("init", [s.domain, index, n]))
-            gen.write_init(os.path.join(directory, f"{self.name}_init{n}.hex"), s.init)
-            per_domain[s.domain] += 1
+        for key, values, label in gen.plant_lines(self.name, self.plant, self.sessions, directory):
+            lines.append(line(key, values, label))
         lines.append(line("end"))
         with open(path, "w") as f:
             f.writelines(lines)
@@ -426,7 +393,7 @@ def failing_under(plant, tables, cfg, seeds, rng, count):
         init = gen.random_init(rng, plant.chain_len)
         bad = plant.transition_capture(states, tfault, cfg, init, good)
         windows = windows_of(plant, tables, cfg, seeds, gen.xprone_mask(), states, good, bad)
-        if windows and not on_scan_path(plant, tfault[0], rng):
+        if windows:
             kinds = scan_out_dependence(plant, tables, cfg, seeds, gen.xprone_mask(), states,
                                         good, bad, tfault, init, windows)
             found.append((tfault, init, windows, kinds))
