@@ -10,7 +10,8 @@ and against independent implementations inside the testbenches (the ring referen
 register map of the register testbench). No testbench contains a cipher, and every unlock
 response comes from the PRESENT-80 part of the model. The model and the tests
 are written from the interface specification, and no expected value is taken from the RTL.
-Plant responses come from kyupy logic simulation of a synthesized plant netlist. Bound checker
+Plant responses come from kyupy logic simulation of a synthesized plant netlist, with or without
+a stuck-at or transition fault. Bound checker
 modules in ``rtl/chk`` hold the concurrent assertions and cover points. The top-level testbench
 binds every checker, and each unit testbench binds those of its own unit.
 
@@ -41,13 +42,13 @@ measured it.
    * - ``make formal``
      - SymbiYosys proofs of the FIFO, ring node, ring delivery, group delivery, endpoint
        buffers, isolation handshakes, power-budget admission, compactor, MISR, handshake
-       crossing, unlock engine and request lengths, and of the March engine, repair chain
-       controller and fail count (`Formal Proofs`_).
+       crossing, unlock engine and request lengths, of the March engine, repair chain
+       controller and fail count, and of the LOS sequence (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers and testbenches (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 49 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 57 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi checks of the ring replay protocol and of the group stream, outside CI
        (`Protocol Model Check`_).
@@ -144,8 +145,10 @@ The functions used by the testbenches are listed below.
      - Result
    * - ``load_tables()``
      - Ring generator feedback, phase shifter taps, compactor columns and mask expander taps
-   * - ``SessionCfg(patterns, chain_len, divider, settle, window, reseed, window_reset)``
-     - Session configuration (``P``, ``L``, ``D``, ``S``, ``W``, ``R``, window mode)
+   * - ``SessionCfg(patterns, chain_len, divider, settle, window, reseed, window_reset,
+       launch_shift)``
+     - Session configuration (``P``, ``L``, ``D``, ``S``, ``W``, ``R``, window mode, launch
+       mode)
    * - ``scan_in_bits(t, cfg, seeds)``
      - Scan-in bit of every chain at every shift pulse, shape ``(P+1, L, 512)``
    * - ``loaded_state(bits, L)``
@@ -157,14 +160,33 @@ The functions used by the testbenches are listed below.
    * - ``crc16(words, trailer_hi)``
      - Ring CRC-16 over the header, payload and the upper half of the trailer
    * - ``pattern_cycles(cfg)``
-     - Pattern time ``L*D + 2 + 2*S``
+     - Pattern time, ``L*D + 2 + 2*S`` in LOC and ``(L-1)*D + 2 + S`` in LOS
+   * - ``launch_delayed(cfg)``
+     - True for LOC with ``D + S`` of 1, where the launch edge follows the last shift edge by
+       one cycle
+
+The plant part of the top-level generator (``dv/model/top_gen.py``) gives the responses. The
+gate-level plant (``GatePlant``) simulates the synthesized netlist in kyupy, and the chain model
+(``ChainPlant``) the behavioral plant of chains longer than 8. ``capture(states, fault,
+launch_shift)`` gives one functional capture per pattern in LOS and two in LOC.
+``transition_capture(states, tfault, cfg, init)`` simulates the patterns of one transition
+fault in order on the faulty machine, in the frames ``V0``, ``V1`` and ``V2`` of the interface
+specification (Transition Faults), with kyupy and a stuck mask per time slot. ``init`` is the
+plant state before the session. The transition sites are the stuck-at sites that pass the
+fan-out rule of the specification's fault sample and the shift exposure filter. At L = 8,
+14,068 of the 16,245 stuck-at sites pass the fan-out rule and 13,995 remain after the filter.
+The 73 dropped nets change a next state with scan enable high through a merged scan
+multiplexer, found on 512 random states. Only 96 of the 4,096 plant flops keep a separate scan
+multiplexer after synthesis.
 
 Model Checks
 ------------
 
 ``dv/model/test_model.py`` checks the model on its own and prints ``MODEL CHECKS PASSED``. It
-runs in ``make test`` as ``cluster_model_checks``. Every check runs on a small stand-in table
-set and again on the generated tables. The checks are listed below.
+runs in ``make test`` as ``cluster_model_checks``. Every datapath check runs on a small
+stand-in table set and again on the generated tables. The transition checks run on a small
+hand-written plant with chains of three flops, whose gates the test evaluates cycle by
+cycle on its own, apart from kyupy and the plant classes. The checks are listed below.
 
 .. list-table:: Model checks
    :header-rows: 1
@@ -230,8 +252,34 @@ set and again on the generated tables. The checks are listed below.
      - ``"123456789"`` gives ``0x29B1``, and word-wise CRC equals a byte-wise routine
      - 50 random packets
    * - Pattern time
-     - ``L*D + 2 + 2*S`` and never above ``L*D + 6``
-     - Every ``L``, ``D``, ``S`` of the test plan
+     - ``L*D + 2 + 2*S`` in LOC, ``(L-1)*D + 2 + S`` in LOS, and never above ``L*D + 6``
+     - Every ``L``, ``D``, ``S`` of the test plan in both modes
+   * - Descriptor launch bit
+     - Bit 46 of descriptor word 0 carries the launch mode and changes no other bit
+     - Both modes
+   * - Transition model
+     - ``transition_capture`` equals the cycle-by-cycle evaluation of the small plant, and the
+       fault-free captures equal it too
+     - 18 faults (both directions on 9 functional nets) in 7 mode, ``D`` and ``S`` settings,
+       6 patterns each
+   * - Launch from the scan-out bit
+     - The launch value of pattern 0 depends on ``V1[L-1]``, taken from the plant state before
+       the session
+     - A net that reads the scan-out flops, in LOS and in LOC with ``D + S`` of 1
+   * - Previous pattern
+     - The faulty capture of pattern ``p`` changes ``V1`` of pattern ``p+1``, and the model
+       follows the faulty machine
+     - Every functional net, 8 patterns, in LOS and in LOC with ``D + S`` of 1
+   * - Transition sampling
+     - Only functional nets are sampled, the fan-out of the inputs is excluded, the shift
+       exposed net is found, and a sample has half of each direction
+     - Small plant
+   * - Shift exposure
+     - Delaying the shift exposed net corrupts a shift, so it must never be sampled
+     - Both directions in LOS
+   * - Gate table
+     - ``transition_capture`` equals an evaluation of the synthesized plant's gate table
+     - 24 sampled faults in 4 settings, only with ``--netlist`` (not run in ``make test``)
 
 PRESENT-80 Reference
 --------------------
@@ -550,6 +598,43 @@ the interface specification. The tests are listed below.
      - A passing or aborted repair raises nothing. FAIL and ERROR set REPAIR_FAIL and the REPAIR
        alarm, ``irq`` follows the enable, a clear in the cycle of the event keeps the bit, and a
        power return of any domain sets POWER_RETURN.
+   * - ``regs_launch_regs``
+     - SCAN_EN_ONE_CYCLE shows the ``ScanEnOneCycle`` parameter of two instances with
+       different values, LAUNCH_SKIPS counts single and back-to-back skip pulses without an
+       interrupt or alarm, saturates at 0xFFFF and holds there, both answer a write with
+       PSLVERR, and ``rst_n`` clears the count.
+
+Launch Rule in the Scheduler
+----------------------------
+
+``tb_sched`` runs ``jlb_sched`` with its checker against a memory and an idealized ring and
+endpoint. ``tb_sched_scan_en`` is the same bench with ``ScanEnOneCycle`` 4'b1010, so domains 0
+and 2 lack a one-cycle scan enable. The scheduler checker asserts that an admitted LOGIC
+descriptor never breaks the launch rule, that an admitted MEMORY descriptor never has the
+launch bit, that a launch-rule skip reports ERROR, and that the skip pulse to the register block
+comes once per skipped descriptor. It also asserts that no read request (``a_fetch_req_reset``)
+and no admission pulse (``a_admit_pulses_reset``) is raised in reset, and these two are checked
+during the reset as well. The tests are listed below.
+
+.. list-table:: Scheduler launch rule tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``sched_launch_mode``
+     - Every domain with a one-cycle scan enable. LOS with settle 0 and 2 and LOC with settle
+       0 run, and the ``EP_CFG0`` write of each carries its launch bit and settle. A MEMORY
+       descriptor with the launch bit is skipped with ERROR, sends nothing to the ring and
+       gives one skip pulse.
+   * - ``sched_launch_skips``
+     - ``tb_sched_scan_en``. A LOS descriptor on domain 0 and a settle 0 descriptor on domain
+       2, each followed by one that runs, a group {1,2,3} skipped once per member before the
+       running session of domain 2 ends, a LOS descriptor on domain 1 that runs, a MEMORY
+       descriptor with the bit, a LOS descriptor too heavy for the budget (counted once), a
+       descriptor only too heavy (not counted) and a LOS descriptor on domain 3 that runs. The
+       ERROR reports come in program order, every domain gets exactly one configuration write,
+       and five skip pulses are given.
 
 Group Sessions
 --------------
@@ -958,7 +1043,7 @@ under the names given in the table below.
      - READ, WRITE and READ of the same words with the RDATA lost. WRITE, READ, WRITE with the
        STATUS lost. A refused WRITE followed by a corrupted one under passing traffic. Eight
        bad packets at one endpoint. SYNC lost and then its STATUS lost.
-     - All ring checks
+     - All ring checks, with the WRITE codes of the WRITE completion rule
    * - ``ring_bad_dst_1``
      - Channel 4 requests to a node that does not exist
      - Under random traffic on all channels, 24 channel 4 requests name a node from 4 to 15
@@ -976,21 +1061,25 @@ under the names given in the table below.
        for every delivered copy that finds room in the queue and never for one that finds it
        full.
      - READs of 4 words, each at its own address, with a short response timeout so that the
-       host sends duplicates. ``ring_queue_full_1`` sends 40 READs to destination 3 with a
-       timeout of 24 cycles while channels 0 to 2 send READs of 4 words without gaps, so their
-       RDATA fills the link into node 3. ``ring_queue_full_2`` sends 120 READs to destination 0
-       with a timeout of 56 cycles while channels 1 to 3 send WRITEs of 1 to 16 words without
-       gaps (``+write_load``), which pass node 0 on the host link. Then the load is removed,
-       the timeout returns to 400 cycles and one WRITE is sent.
+       host sends duplicates, while the other domain channels load the link into the node.
+       The testbench holds the endpoint's packets off the ring, so the queue fills behind the
+       hold, and keeps it full for three response timeouts. It then lets one RDATA out, keeps
+       it on the return link until a resent READ has taken the freed slot, and releases it.
+       ``ring_queue_full_1`` sends 40 READs to destination 3 with a timeout of 24 cycles
+       beside READs of 4 words on channels 0 to 2. ``ring_queue_full_2`` sends 120 READs to
+       destination 0 with a timeout of 56 cycles beside WRITEs of 1 to 16 words on channels 1
+       to 3 (``+write_load``). Then the hold and the load are removed, the timeout returns to
+       400 cycles and one WRITE is sent.
      - The testbench's count of the destination's queue (a slot for each read at the register
-       port, freed when its RDATA header leaves) never above 4 and at 4 in at least one cycle.
-       RDATA in execution order with the ``seq`` of its READ. Every read claimed by a delivered
-       copy of its READ, and no executed ``seq`` ahead of the expected sequence number of the
-       specification. At least one in-sequence copy that arrives while the queue is full for
-       all 8 cycles after its trailer and that no read claims. For every READ, its runs at the
-       register port are at least one, at most its copies less those that found the queue
-       full, and at least its copies that found room. Every READ completes without
-       ``link_error``, the queue ends empty and the final WRITE is applied once.
+       port, freed when its RDATA header leaves) never above 4 and at 4 behind the hold. The
+       kept RDATA captured once and released, and its slot taken again before the release.
+       RDATA in execution order with the ``seq`` of its READ. Every read claimed by a
+       delivered copy of its READ, and no executed ``seq`` ahead of the expected sequence
+       number of the specification. At least one in-sequence copy that arrives while the held
+       queue is full for all 8 cycles after its trailer and that no read claims. For every
+       READ, its runs at the register port are at least one, at most its copies less those
+       that found the queue full, and at least its copies that found room. Every READ completes
+       without ``link_error``, the queue ends empty and the final WRITE is applied once.
    * - ``ring_power_report_1``, ``_2``
      - Every request failed by a power loss is counted by its own
        ``host_regs_power_fail_p`` pulse, and no other failure is.
@@ -1009,34 +1098,52 @@ The endpoint link checker is added to the ring build only by ``make coverage``, 
 
 A node starts an insertion only with its insertion FIFO empty, and the FIFO drains only in cycles
 in which nothing passes the node. Every request delivered to the node gives the FIFO two free
-cycles, so corrupted requests and their NACKs alone never fill the queue. The queue tests fill it
-with duplicate READs instead. Each answer is six words of RDATA, so with a short timeout the
-copies add slots faster than the node can insert them once the link into the node is busy.
-
-With READ load the link into a node carries the RDATA of the domains upstream of it and the
-2-word READs for those downstream. Only the link into node 3 carries the RDATA of all three
-other domains. While the READs of ``ring_queue_full_1`` ran, that link carried a word in 0.997
-of the cycles and the host link in 0.393. The same stimulus aimed at destinations 0 and 1 never
-counted their queue full, and at destination 2 it filled the queue but no in-sequence copy
-arrived into it. Node 0 has no domain upstream, so ``ring_queue_full_2`` loads the host link
-with WRITEs, which carried a word in 0.955 of the cycles while its READs ran. Node 0 then drains
-its FIFO only in the idle cycle that the host leaves after each run of 16 words and in the
-cycles of the READ copies delivered to it. A copy that arrives at an empty FIFO lets the node
-start an insertion at once, so the oldest slot can be leaving while the copy is decided. With a
-24-cycle timeout, runs of 120 READs on eight seeds gave 0 to 3 in-sequence copies that found the
-queue full for all 8 cycles, and with 56 cycles they gave 6 to 12 on ten seeds. Timeouts of 8
-and 16 cycles made the background READs of ``ring_queue_full_1`` run out of attempts, so 24 is
-used there.
+cycles, so corrupted requests and their NACKs alone never fill the queue. Whether duplicate
+READs under load fill it depends on the insertion timing of the node, so the queue tests fill it
+by construction. The testbench closes the link from the endpoint to its node at a packet
+boundary (``tx_hold``), and the RDATA of the first READs and of their resent copies fill the
+queue behind it. Every copy that arrives later meets a full queue for as long as the hold lasts.
+The host sends nothing younger than a READ before its RDATA, so the copies under the hold are
+copies of the oldest READs. To bring an in-sequence READ to the full queue, the testbench lets
+one RDATA out and keeps it in a hold stage of the return link until a resent copy has taken the
+freed slot. Once that RDATA is released the host sends the next READ, which meets the queue full
+again. The load on the other channels keeps the link into the node busy, as in traffic. A
+timeout of 24 cycles is used in ``ring_queue_full_1`` because timeouts of 8 and 16 cycles made
+the background READs run out of attempts.
 
 The runs of each READ are counted at the register port, where its address names it. The
 specification does not give the cycle in which a slot frees, so the testbench also counts each
 slot until its RDATA trailer leaves. A copy is taken to have found room when that count, plus
 the copies that arrived in the 8 cycles before it, is below 4, because a copy is decided within
 8 cycles of its trailer. Copies that found neither room nor a full queue arrived while a slot
-was leaving or close behind another copy, and for them only one run at most is checked. In
-``make test`` they were 149 of 458 copies in ``ring_queue_full_1`` and 141 of 628 in
-``ring_queue_full_2``. In both tests every READ ran exactly as often as it had copies that found
-room.
+was leaving or close behind another copy, and for them only one run at most is checked. The
+counts printed by the two tests in ``make test`` are listed below.
+
+.. list-table:: Queue full counts (make test)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Count
+     - ``ring_queue_full_1``
+     - ``ring_queue_full_2``
+   * - READ copies delivered to the endpoint
+     - 486
+     - 665
+   * - Reads at the register port
+     - 169
+     - 498
+   * - Copies that found room, found the queue full, found neither
+     - 169, 160, 157
+     - 498, 14, 153
+   * - Copies dropped on a full queue and claimed by no read (in sequence)
+     - 159 (11)
+     - 14 (12)
+   * - In-sequence copies dropped while the held queue was full
+     - 2
+     - 3
+   * - Cycles with the queue at 4, peak count
+     - 7,593, 4
+     - 14,982, 4
 
 Link Load
 ---------
@@ -1413,7 +1520,7 @@ cycles.
 
 In a capture pulse every flop takes its functional value, given below for flop ``i`` of chain
 ``c`` with chain indices taken modulo 512. ``K[c][i]`` is set when ``(5c + 3i) mod 7`` is zero.
-The model applies the same function twice per pattern.
+The model applies the same function twice per pattern in LOC and once in LOS.
 
 ``f'[c][i] = f[c][i] ^ (f[c+1][i] & ~f[c+3][i]) ^ f[c+2][i-1] ^ K[c][i]`` (with
 ``f[c+2][-1] = 0``)
@@ -1434,19 +1541,28 @@ A tagged status word must show the verdict NONE in every state but ENDED, and be
 ``dom_clk_en`` must be high and ``dom_scan_en`` low. The STATUS that reports ENDED must reach the
 host within 300 cycles of the fall of ``dom_iso_ack`` at the release, without a READ.
 
-A scan monitor checks every pattern cycle by cycle: shift pulses exactly ``D`` cycles apart with
-scan enable high, scan enable low for the ``S`` settle cycles, exactly two capture pulses at
-``D + S`` and ``D + S + 1`` cycles after the last shift pulse, scan enable high for the ``S``
-cycles after capture, shifting only while the domain is isolated, and ``(P+1)*L`` shift pulses in
-all. It also checks that isolation is never released before a completed reset and that
-``dom_clk_en`` is high during the reset.
+A scan monitor (``tb_cluster_scan_monitor.sv``) follows ``dom_clk_en`` and ``dom_scan_en``
+cycle by cycle in both launch modes. In LOC it checks shift pulses exactly ``D`` cycles apart
+with scan enable high, scan enable low for the ``S`` settle cycles, exactly two capture pulses at
+``D + S`` and ``D + S + 1`` cycles after the last shift pulse, and scan enable high for the ``S``
+cycles after capture. In LOS it checks the shift pulses ``D`` cycles apart, the launch as the
+last shift pulse of its phase with no divider cycles after it, a single capture pulse in the next
+cycle as the only cycle of the pattern with scan enable low, and the ``S`` trailing settle
+cycles, with waits only after them. In both modes it checks the lead-in, the session length
+from the accepted START to the last busy cycle against the specification's formula when no wait
+occurred, each seed pop inside its window, ``(P+1)*L`` shift pulses in all, shifting only while
+the domain is isolated, and the outside-test values from the second cycle after the abort line
+rises. It also checks that isolation is never released before a completed reset and that
+``dom_clk_en`` is high during the reset. It prints the session length and the pattern times of
+every session (``SESSION_TIME`` and ``PATTERN_TIME`` lines).
 
 Cases are written by ``dv/tb/cluster/gen.sh`` through ``gen_cases.py``, which runs the model and
 writes one hex file per test with the sessions, seeds, goldens and the expected results.
 
 The cluster file list holds no checker. ``make coverage`` adds the checkers of the endpoint,
 the datapath, the isolation controller and the common blocks to the cluster build, and in
-``make test`` they run in the top-level tests. The datapath checkers are listed below.
+``make test`` they run in the top-level tests. The datapath checkers and the launch rule checks
+of the endpoint and domain checkers are listed below.
 
 .. list-table:: Datapath checkers
    :header-rows: 1
@@ -1455,11 +1571,16 @@ the datapath, the isolation controller and the common blocks to the cluster buil
    * - Checker
      - Properties
    * - ``jlb_seq_chk``
-     - Pattern time equals ``L*D + 2 + 2*S`` between phases without a wait. No clock-enable
-       pulse while waiting. With ``S`` above 0, scan enable changes only with clock enable low.
-       Outside-test values while not busy. PRPG loads only at reseed points with a seed
-       present, and ``ceil(P/R)`` loads per completed session. PRPG steps and unload slots fall
-       on shift pulses.
+     - Pattern time of the session's mode between phases without a wait, ``L*D + 2 + 2*S`` in
+       LOC and ``(L-1)*D + 2 + S`` in LOS. No clock-enable pulse while waiting. In LOC with
+       ``S`` above 0, scan enable changes only with clock enable low. Outside-test values while
+       not busy, and in the cycle after an abort in both modes. PRPG loads only at reseed
+       points with a seed present, and ``ceil(P/R)`` loads per completed session. PRPG steps
+       and unload slots fall on shift pulses. In LOS a capture pulse in the cycle after every
+       launch (``a_los_capture_after_launch``) and never without one
+       (``a_los_capture_follows_launch``), scan enable low only in the capture cycle and after
+       the last unload (``a_los_scan_en_low_at_capture``), and a wait only right after the
+       trailing settle (``a_los_wait_after_settle``).
    * - ``jlb_prpg_chk``
      - Load and step never in one cycle. The state holds without either.
    * - ``jlb_cmp_chk``
@@ -1469,6 +1590,12 @@ the datapath, the isolation controller and the common blocks to the cluster buil
    * - ``jlb_cmp_fail_fifo_chk``
      - Count within depth and equal to the index distance, no pop when empty, empty after
        START.
+   * - ``jlb_ep_regs_chk``
+     - A START refused for the launch rule gives no start pulse, ``RESP_SCAN_EN`` only for such
+       a START when no earlier refusal applies, and ``EP_CFG0`` stable during a session
+   * - ``jlb_domain_chk``
+     - On a domain without a one-cycle scan enable the sequencer never starts in LOS or with
+       a settle of 0
 
 Group Sessions in the Cluster
 -----------------------------
@@ -1510,7 +1637,7 @@ Every test runs several sessions back to back on the same domain. The tests are 
      - Fixed and random vectors
      - Independent loops in the test
    * - ``cluster_timing_l1``, ``_l2``, ``_l31``, ``_l32``, ``_l256``
-     - Pattern time exactly ``L*D + 2 + 2*S``, never above ``L*D + 6``, reseed with no lost
+     - LOC pattern time exactly ``L*D + 2 + 2*S``, never above ``L*D + 6``, reseed with no lost
        cycle, signatures
      - ``L`` as named, every ``D`` from 1 to 8 and ``S`` from 0 to 2, seeds and goldens loaded
        before START so that no wait is allowed
@@ -1650,6 +1777,78 @@ Every test runs several sessions back to back on the same domain. The tests are 
      - ``random1`` cut at shift pulse 60, ``reseed`` cut at pulse 200 with 10% corrupted group
        packets
      - Model goldens, scan monitor
+   * - ``cluster_los_timing_l1``, ``_l2``, ``_l31``, ``_l32``, ``_l256``,
+       ``cluster_group_los_timing_l32``
+     - LOS pattern time exactly ``(L-1)*D + 2 + S`` and session length by the specification's
+       formula, signatures
+     - ``L`` as named, every ``D`` from 1 to 8 and ``S`` from 0 to 2, seeds and goldens loaded
+       before START
+     - Scan monitor, model goldens
+   * - ``cluster_los_reseed``, ``cluster_group_los_reseed``
+     - Reseed every pattern with no lost cycle at ``S`` of 0, exact pattern time
+     - ``R`` of 1 at ``L`` of 8 and 32, ``D`` of 1, 2 and 4 and ``S`` of 0 to 2, then
+       sessions with ``R`` of 3 and 7
+     - Scan monitor, model goldens, counts
+   * - ``cluster_los_late_seed``
+     - A withheld seed or golden entry makes a wait after the trailing settle only, with the
+       signatures unchanged
+     - Seven sessions at ``L`` of 1 to 32 and ``S`` of 0 to 2
+     - Scan monitor, model goldens
+   * - ``cluster_los_abort``, ``cluster_group_los_abort``
+     - An abort seen in the launch cycle or in the capture cycle gives the outside-test
+       values in the next cycle, ABORT, reset and release, and the next session is clean
+     - Aborts placed on the launch and on the capture cycle in LOS at ``D`` of 1 and 2 and
+       ``S`` of 0 to 2, and on the launch and capture pulses in LOC
+     - Scan monitor, verdicts
+   * - ``cluster_los_abort_states``
+     - ABORT and the domain back in function for an abort in every sequencer state of a LOS
+       session
+     - 80 sessions, aborted 0 to 39 cycles after the isolation acknowledge, at ``S`` of 0 and
+       2
+     - Scan monitor, verdicts
+   * - ``cluster_los_windows``
+     - Windows of one pattern at ``L`` of 1 and 2, a window ending on the last pattern, and
+       fail logs
+     - Eleven sessions with ``W`` of 1, 3 and 100, three of them failing
+     - Model goldens and fail log
+   * - ``cluster_los_fault``
+     - Fail FIFO overflow and draining while the session runs in LOS
+     - Failing sessions at ``L`` of 8, 31 and 64, then a clean session
+     - Model fail log
+   * - ``cluster_los_loc``
+     - LOC, LOS and LOC again on one domain, each session in the mode of its START
+     - Ten sessions alternating the modes at ``D`` of 1 to 3 and ``S`` of 0 to 2, one failing
+       pair
+     - Scan monitor, model goldens
+   * - ``cluster_los_codes``
+     - An ``EP_CFG0`` write that changes the mode during a session is answered
+       ``RESP_BUSY``, and the session runs on in its mode
+     - Mode changes written at shift pulse 23 of one session and 85 of two others
+     - Completion codes, scan monitor, model goldens
+   * - ``cluster_los_single``
+     - ``P = 1`` in LOS
+     - ``L`` of 1, 2, 32 and 256
+     - Model goldens, pulse count
+   * - ``cluster_los_random0``, ``_random1``
+     - Mixed LOS and LOC configurations
+     - Random ``P``, ``L``, ``D``, ``S``, ``W``, ``R``, modes and masks
+     - Model goldens, scan monitor
+   * - ``cluster_group_los_reset_1``, ``_2``
+     - Controller reset in mid LOS group session, GSYNC in the first cycle after it, then the
+       session again
+     - ``los_reseed`` cut at shift pulse 150, ``los_windows`` cut at pulse 20 with 10%
+       corrupted group packets
+     - Model goldens, scan monitor
+   * - ``cluster_scan_en_slow``
+     - On a domain built with ``ScanEnOneCycle`` 0, LOS and LOC ``S = 0`` STARTs are refused
+       with ``RESP_SCAN_EN`` and change nothing, under the abort line and with ``P = 0`` the
+       code is ``RESP_REFUSED``, and LOC with ``S`` of 1 and 2 runs and passes
+     - ``tb_cluster_scan_en_slow``, directed STARTs between passing sessions
+     - Completion and STATUS codes, state, model goldens
+   * - ``cluster_scan_en_slow_group``
+     - The same for a START from a GWRITE
+     - ``tb_cluster_scan_en_slow`` with ``+group``
+     - STATUS codes, state
 
 Pattern Time
 ------------
@@ -1657,7 +1856,7 @@ Pattern Time
 The pattern time is measured by the scan monitor as the number of cycles between the first shift
 pulses of consecutive shift phases, taken from ``dom_clk_en`` and ``dom_scan_en`` at the domain
 ports. In the timing tests every seed and golden entry is written before START, so no wait is
-allowed and every pattern of every session must take exactly ``L*D + 2 + 2*S`` cycles. Every
+allowed and every LOC pattern of every session must take exactly ``L*D + 2 + 2*S`` cycles. Every
 measured pattern did, the minimum and maximum of each session being equal, and none exceeded the
 target of ``L*D + 6``. The results are given in the table below, where ``L`` names the test
 (``cluster_timing_l1`` to ``cluster_timing_l256``).
@@ -1689,6 +1888,39 @@ In ``cluster_late_seed`` a withheld seed stretched the pattern before the reseed
 window boundary to between 235 and 367 cycles. The signatures and window verdicts equalled the
 model in both cases.
 
+The LOS timing tests measure the same way, and every pattern of every session took exactly
+``(L-1)*D + 2 + S`` cycles, at most ``L*D + 6``. The session length from the cycle of the
+accepted START to the last busy cycle equalled ``2 + max(S,1) + P*((L-1)*D + 2 + S) + (L-1)*D +
+S`` in all 120 sessions. The results are given in the table below (``cluster_los_timing_l1`` to
+``cluster_los_timing_l256``). ``cluster_group_los_timing_l32`` gave the same 24 figures of
+``L = 32`` in group sessions.
+
+.. table:: LOS pattern time in cycles (make test, cluster_los_timing_l<L>)
+
+   ===  =  ====  ====  ====  ====  ====  ====  ====  ====
+     L  S   D=1   D=2   D=3   D=4   D=5   D=6   D=7   D=8
+   ===  =  ====  ====  ====  ====  ====  ====  ====  ====
+     1  0     2     2     2     2     2     2     2     2
+     1  1     3     3     3     3     3     3     3     3
+     1  2     4     4     4     4     4     4     4     4
+     2  0     3     4     5     6     7     8     9    10
+     2  1     4     5     6     7     8     9    10    11
+     2  2     5     6     7     8     9    10    11    12
+    31  0    32    62    92   122   152   182   212   242
+    31  1    33    63    93   123   153   183   213   243
+    31  2    34    64    94   124   154   184   214   244
+    32  0    33    64    95   126   157   188   219   250
+    32  1    34    65    96   127   158   189   220   251
+    32  2    35    66    97   128   159   190   221   252
+   256  0   257   512   767  1022  1277  1532  1787  2042
+   256  1   258   513   768  1023  1278  1533  1788  2043
+   256  2   259   514   769  1024  1279  1534  1789  2044
+   ===  =  ====  ====  ====  ====  ====  ====  ====  ====
+
+In ``cluster_los_late_seed`` the longest pattern of each of the seven sessions took 120 to 291
+cycles, every wait coming after the trailing settle, and the signatures and window verdicts
+equalled the model.
+
 Top-Level Testbench
 ===================
 
@@ -1699,8 +1931,10 @@ The top-level testbench ``tb_top`` contains ``jlb_top`` and models of everything
 of the four domains has a latch-based clock gate driven by ``dom_clk_en``, an isolation and reset
 responder, a functional traffic model and a plant. The plant is the synthesized netlist of
 ``jlb_plant`` (``dv/plant``), evaluated from its gate table at every rising edge of the gated
-clock while the domain is isolated, or a behavioral chain model for chains longer than 8. The
-models are listed below.
+clock while the domain is isolated, or a behavioral chain model for chains longer than 8. With a
+transition fault the gate-table plant applies the delay rule of the interface specification
+(Transition Faults) at every active edge, and a case can set its flop state before a session
+(`Transition Fault Plant`_). The models are listed below.
 
 The device and these models are held by one harness module, ``jlb_tb_device``, which the
 secrecy and gate-level benches share with ``tb_top``. The ports of ``jlb_top`` other than clocks
@@ -1756,7 +1990,9 @@ Each domain of the harness also holds a memory domain model with its collars and
    * - Domain monitor
      - Finds each pattern boundary from ``dom_clk_en`` and ``dom_scan_en`` (the second capture
        pulse after a shift pulse) and adds every cycle between two boundaries above
-       ``L*D + 2 + 2S`` to the stall count. A shorter interval is an error.
+       ``L*D + 2 + 2S`` to the stall count. A shorter interval is an error. It knows the LOC
+       sequence only, so its pattern and stall figures have no meaning in LOS sessions, which
+       the LOS monitor checks instead (`LOS Checks`_).
    * - OTP and TRNG
      - In a case with an unlock table the key and the TRNG words come from that table, and a
        new word is offered whenever ``trng_ready`` is high. Elsewhere the key and the words are
@@ -1810,7 +2046,7 @@ The generator ``dv/model/top_gen.py``, run by ``dv/tb/top/gen.sh``, synthesizes 
 a chain length of 8, writes its gate table, and writes one memory image, one settings file and
 one expectation file per case. Scan-in bits and signatures come from the reference model, and
 plant responses from kyupy logic simulation of the netlist (two capture cycles from each loaded
-state). The goldens are the model's fault-free signatures. Seeds are random with a fixed seed of
+state in LOC, one in LOS). The goldens are the model's fault-free signatures. Seeds are random with a fixed seed of
 the generator, and every session uses its own seed, golden and mask tables unless the case
 shares them. The X-prone chains are masked in the static mask of every session except where
 stated.
@@ -1862,9 +2098,12 @@ never isolated and carried traffic throughout.
      - Stimulus
      - Checker
    * - ``top_plant_check``
-     - Gate table evaluation equals kyupy, fault-free and with one fault
-     - Four random states shifted in with divider 2, captured and unloaded, no design under test
-     - Every unloaded bit against kyupy
+     - Gate table evaluation equals kyupy, fault-free and with one stuck-at fault, and with a
+       transition fault equals the model in both launch modes
+     - Four random states shifted in with divider 2, captured and unloaded, then 7 transition
+       runs of 4 patterns (LOS at three ``D`` and ``S`` settings, LOC at four, both
+       directions), each from the model's plant state, no design under test
+     - Every unloaded bit against kyupy or the model, and each run's fault changes a chain
    * - ``top_keyoff_one``
      - Key-off program on one domain, untested domains undisturbed
      - Domain 0, P = 8, L = 8, S = 1, W = 4 cumulative, R = 2, random mask seeds
@@ -3267,6 +3506,207 @@ Group Limits
   NACK and a resend, so its skew is only reported. A MEMORY group session has no shift cycle, so
   its start is not checked.
 
+Launch-on-Shift Transition Test
+===============================
+
+LOS sessions are tested at every level. The model checks its LOS timing and transition frames
+against cycle-by-cycle evaluations (`Model Checks`_), the scheduler and register tests cover the
+launch rule (`Launch Rule in the Scheduler`_, `Register Block`_), and the cluster tests check
+the sequence, reseeds, waits, aborts, windows and mode changes of one domain (`Cluster Tests`_,
+`Pattern Time`_). The top-level tests of this chapter run LOS sessions on the whole block. The
+directed tests follow every LOS session at the ports and measure the acceptance figures, and the
+transition fault tests compare verdicts and fail logs with the reference model.
+
+LOS Cases
+---------
+
+``dv/model/top_gen_los_dir.py`` writes the directed LOS cases and ``dv/model/top_gen_los.py``
+the transition fault cases and the plant check, both called by ``dv/tb/top/gen.sh``. A session
+of a LOS case has a ``los_session`` line with its domain, isolation count, ``L``, ``D``, ``S``
+and ``P``, which the LOS monitor reads. A transition case adds three lines per session:
+``tfault`` (net and direction), ``init`` (a file with the plant state before the session) and,
+where it is set per session, ``iso_delay_session`` (domain, session index and isolation
+acknowledge delay). The expected signatures, verdicts and fail logs come from
+``transition_capture`` of the model (`Model Interface`_). Transition faults are drawn from the
+sample of the interface specification (Transition Faults, Fault Sample), half of each direction.
+
+The campaign cases spread their faults over the four domains in turn, one fault and one random
+plant state per session. Each session has 16 patterns, one window and a reseed every 4 patterns.
+The divider and settle are set per domain, and so is the isolation acknowledge delay (2, 9, 31
+and 70 cycles), so that the plant clocks in function for a different number of edges before
+each session. The diagnosis cases take one-pattern windows in reset mode at ``D`` of 1 and ``S``
+of 0, where the scan-out bit of ``V1`` decides the launch of the pattern after. Their faults are
+picked from the failing-window classes of the model (one window, every window, more windows than
+the fail FIFO holds, and a few), with the faults whose log depends on that bit taken first. A
+few sessions have seeds drawn pattern by pattern until the fault fails every window, or more
+than eight, because few sampled faults do so under random patterns.
+
+Transition Fault Plant
+----------------------
+
+``jlb_tb_plant_gates`` applies the delay rule of the interface specification (Transition
+Faults, Fault Model) to the faulty net at every active edge. It keeps the driver value of the
+net's previous evaluation and the ``clk`` cycle of that evaluation, and shows the AND (STR) or
+OR (STF) of the old and new driver values when the previous active edge was exactly one cycle
+earlier. A file gives the flop state before a session. The testbench loads it in the first
+cycle of the session with ``dom_clk_en`` low, the first lead-in cycle, which for a group member
+comes after GO, and prints the number of states set (``plant_states_set``). A run fails when a
+transition session has no state, when a session ends before its state was set, and when a
+capture edge falls between setting the state and the first shift.
+
+The rule and the state loading were each broken in a copy of the testbench to show that the
+checks see it. Plants without the delay, with AND and OR swapped, with the delay at any gap
+between active edges, and storing the shown value instead of the driver value each failed
+``top_plant_check``. A bench that never set the plant state failed ``top_los_diag`` with 14
+mismatches, and one that set it at the start of isolation failed with 16. The copies are not
+committed.
+
+LOS Checks
+----------
+
+The LOS monitor (``tb_top_los.svh``) follows every LOS session of a case at the ports, cycle by
+cycle, from the ``los_session`` lines. It checks a lead-in of at least ``max(S,1)`` cycles, the
+shift pulses every ``D`` cycles with scan enable high, the launch as the last shift pulse, the
+capture pulse one cycle later as the only cycle of the pattern with scan enable low, the ``S``
+trailing settle cycles, waits only after the trailing settle, and the end of the unload phase.
+Each pattern time less its wait cycles must equal the model's ``pattern_cycles``. After an abort
+the first cycle that leaves the schedule must have ``dom_clk_en`` high and ``dom_scan_en`` low,
+and so must every later cycle until the domain is released. Isolation released in mid-session is
+an error. At the end the monitor prints a ``MEASURE los`` line per domain with the patterns, the
+pattern time, the model's figure and the wait cycles, and, where the case sets them, the link
+loads beside the budgets of the design review results (Launch-on-Shift Transition Test) and the
+registers ``SCAN_EN_ONE_CYCLE`` and ``LAUNCH_SKIPS``. The checks of every top-level test (`Top-Level Tests`_) also apply, except the
+pattern and stall figures of the domain monitor, which count LOC patterns only.
+
+The testbench cover include holds four LOS cover points of these tests: a wait in a LOS session
+(``c_top_los_wait``), a LOS pattern at ``S`` of 0 (``c_top_los_settle0``), a LOS capture at a
+divider above 1 (``c_top_los_divider``) and an abort in a LOS session (``c_top_los_abort``).
+
+LOS Tests
+---------
+
+The directed LOS tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in
+``make test``.
+
+.. list-table:: LOS tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_los_group``
+     - A LOS group session gives each member the model's verdict and fail log.
+     - Group {0,1,3} in LOS, P = 8, L = 8, S = 1, W = 1 in reset mode, R = 2, a stuck-at fault
+       in member 1 only, then the descriptor alone on member 1
+     - Member 1 FAIL with the model's fail log, members 0 and 3 PASS, the group checks, member
+       against alone, LOS monitor
+   * - ``top_los_inrun``
+     - The periodic in-run test of each domain in LOS
+     - ``TIMER_PERIOD`` 4, one program per domain with one LOS session (P = 64, L = 32, D = 1,
+       S = 1, W = 8, R = 4, chain model), each run on two consecutive expiries, memory latency
+       8
+     - Every report a PASS of the tested domain, zero LOS wait cycles, the in-run monitor as in
+       ``top_inrun_periodic``, LOS monitor
+   * - ``top_los_abort_launch``, ``top_los_abort_capture``
+     - An abort that the endpoint sees in the launch cycle or in the capture cycle
+     - Domain 1, P = 12, L = 32 (chain model), D = 1, S = 1, W = 4, R = 4. A first run aborted
+       in mid-shift gives the latency from ``abort_req`` to the ports. The second run is aborted
+       so that the abort meets the launch or the capture of pattern 5, and the third runs to
+       its end.
+     - The first abort cycle at the predicted cycle, ``dom_clk_en`` high and ``dom_scan_en``
+       low from then on, ABORT, ABORT and PASS, the domain reset before its release
+   * - ``top_los_late_seed``
+     - A late seed in LOS waits after the trailing settle only.
+     - Domain 2, P = 24, L = 8, S = 2, W = 4, R = 1, the seed table reads from entry 8 held for
+       1,500 cycles
+     - At least one wait, every wait after the trailing settle, PASS on the model's goldens
+   * - ``top_los_after_loc``
+     - LOC and LOS in turn on one domain, each in the mode of its own START
+     - Seven sessions on domain 0 (P = 8, L = 8), dividers 1 to 3, settles 0 to 2, a stuck-at
+       fault in one session of each mode with W = 1 in reset mode
+     - Verdicts and fail logs as the model, LOS monitor on the LOS sessions
+   * - ``top_los_stall_s0``, ``top_los_stall_s2``
+     - Reseed stalls and link loads in LOS
+     - Four domains, P = 48, L = 32 (chain model), D = 1, R = 1, W = 1 in reset mode, S = 0 or
+       2
+     - Zero LOS wait cycles, every link below 85%, the node 3 to host load at most the
+       review's 72.7% (S = 0) or 68.6% (S = 2), and the host link load reported against the
+       review's 84.8% or 80.0%
+   * - ``top_los_rst_por``, ``top_los_rst_rst``, ``top_los_rst_trst``, ``top_los_pwr``
+     - Each reset alone in mid LOS session, and an access in the first cycle after it
+     - Four LOS sessions (P = 96, L = 8, S = 0, 1, 2 and 0 by domain, W = 16, R = 8) and a
+       CHALLENGE scan. ``por_n``, ``rst_n``, ``trst_n`` or the power of domain 3 low for 400
+       cycles at pattern 12 of domain 0, 1, 2 or 3, then the program again
+     - The port checks and first-cycle accesses of the reset tests (`Top-Level Tests`_), LOS
+       monitor on every session
+   * - ``top_los_skips``
+     - The launch rule at the top level, from the scheduler and over JTAG
+     - ``tb_slow_se.f``, ``ScanEnOneCycle`` 4'b1011. A MEMORY descriptor with the launch bit,
+       LOS on domain 2, settle 0 on domain 2 and a LOS group {1,2}, each skipped, between
+       descriptors that run (LOS at settle 0 on domain 3, LOC on domains 0, 1 and 2). Then,
+       after an unlock, ``EP_CFG0`` and START over JTAG to domain 2 in LOS and at settle 0, and
+       LOC at settle 1.
+     - ERROR for the skipped descriptors (the group once per member), ``LAUNCH_SKIPS`` 4,
+       ``SCAN_EN_ONE_CYCLE`` 0xB, both JTAG STARTs answered 0x0006 with the domain not
+       isolated, the LOC START accepted
+
+Transition Fault Tests
+----------------------
+
+The transition fault tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in
+``make test``.
+
+.. list-table:: Transition fault tests
+   :header-rows: 1
+   :widths: 16 28 32 24
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_los_tfaults300``
+     - Verdicts agree with the model for 300 sampled transition faults in LOS.
+     - 300 sessions over the four domains, one fault each (150 STR and 150 STF), P = 16,
+       L = 8, W = 16, R = 4, ``D`` and ``S`` of (1, 0), (1, 2), (2, 0) and (1, 1) by domain,
+       a plant state per session, isolation delays 2, 9, 31 and 70 cycles by domain
+     - At least 99% agreement, every disagreement printed, no pattern waits more than 1,000
+       cycles, every plant state set
+   * - ``top_loc_tfaults100``
+     - The same in LOC, where the launch edge can follow the last shift edge
+     - 100 sessions as above, 50 at ``D + S`` of 1 (domains 0 and 3) and 50 at ``D + S`` of 2
+       (domains 1 and 2)
+     - As above
+   * - ``top_los_diag``
+     - Diagnosis: the fail log of each of 40 transition faults equals the model's first
+       failing windows.
+     - 40 sessions of P = 16, L = 8, D = 1, S = 0, W = 1 in reset mode, R = 4, one at a time,
+       each with its own isolation delay of 1 to 120 cycles. Faults whose log depends on the
+       scan-out bit of ``V1`` are taken first.
+     - Every entry against the model as in ``top_diag_faults``
+   * - ``top_los_diag_group``
+     - The same in group sessions, where the plant clocks in function until GO
+     - 8 groups of all four members with the diagnosis settings, one fault per member,
+       member isolation delays of 3, 41, 12 and 77 cycles, the plant state set after GO
+     - As above, per member
+
+LOS Limits
+----------
+
+* Transition faults are sampled among functional nets only, as the interface specification
+  gives (Transition Faults, Fault Sample), so the scan path, the fan-out of scan enable and the
+  nets found by the shift exposure filter are never given a transition fault.
+* The transition campaigns run on the gate-level plant at ``L`` of 8. The sessions at ``L`` of
+  32 use the behavioral chain model, which holds no transition fault.
+* The host-to-node 0 load of the stall tests is checked against the 85% limit of every link and
+  printed beside the estimate of the design review, not checked against the estimate.
+* The abort tests place the abort from the latency of a first abort in the same test, and fail
+  when the abort does not meet the launch or the capture cycle.
+* The diagnosis tests check a session with more than eight failing windows by the rule of the
+  interface specification (Register Fail Log), as ``top_diag_faults`` does.
+* No LOS test runs on the synthesized netlist.
+
 Protocol Model Check
 ====================
 
@@ -3656,11 +4096,11 @@ Formal Proofs
 Proof Method
 ------------
 
-Twelve blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
+Thirteen blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
 of host, nodes and endpoint link layers, the endpoint register block with its buffers, the
 isolation controller, the admission stage of the scheduler, the compactor and MISR of the
-compare unit, the handshake clock crossing, the unlock engine, the March engine, its fail log
-and the repair chain controller. Four more proofs show that
+compare unit, the handshake clock crossing, the unlock engine, the March engine, its fail log,
+the repair chain controller and the sequencer in LOS. Four more proofs show that
 every request reaches the ring with a length that an endpoint serves. Each proof reads the RTL
 unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
@@ -3673,10 +4113,10 @@ it exits non-zero unless every proof passed. A proof passes only when the engine
 so a failed, unknown or unfinished proof is counted as failed. A proof still running after
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
-Every proof is unbounded except the five ring delivery proofs, the crossing's progress proof
-and the March engine's address order proof, which are bounded model checks to the depth given in
-`Ring Delivery`_, `Group Delivery`_, `Handshake Crossing`_ and `March Engine and Repair Chain
-Proofs`_. The FIFO,
+Every proof is unbounded except the five ring delivery proofs, the crossing's progress proof,
+the March engine's address order proof and the LOS sequence proof, which are bounded model
+checks to the depth given in `Ring Delivery`_, `Group Delivery`_, `Handshake Crossing`_,
+`March Engine and Repair Chain Proofs`_ and `LOS Sequence`_. The FIFO,
 node, endpoint buffer, isolation, crossing, request length, repair update and fail count proofs use
 ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
 depth applies. The admission, compaction, MISR and unlock proofs use
@@ -3688,8 +4128,11 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 28 proofs and their results, measured by ``make formal``, are listed below. All 28 passed in
-462 s, four at a time beside the other targets of ``bash .ci/run``.
+The 29 proofs are listed below. In the release runs of release 1.2, ``make formal`` passed the
+28 proofs it then held in 462 s, four at a time beside the other targets of ``bash .ci/run``.
+``seq_los`` and the launch rule properties of ``sched_admit`` are new in this release, and
+``make formal`` has not yet been run on it, so their results are those of the proofs run alone
+by their writers.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -3784,12 +4227,13 @@ The 28 proofs and their results, measured by ``make formal``, are listed below. 
      - Descriptors are admitted or skipped in program order, every admission, repairs
        included, fits under the ``BUDGET`` of its decision cycle, a repair goes only to an
        idle, powered domain that wants one, a MEMORY descriptor is skipped with ERROR only for
-       an unrepaired domain, and a waiting one that fits is admitted within five cycles
+       an unrepaired domain, a descriptor that breaks the launch rule is never admitted and
+       gives one skip pulse, and a waiting one that fits is admitted within five cycles
        (`Power-Budget Admission`_).
      - Pass
      - ``a_admit_budget_in_force``, ``a_admit_in_program_order``, ``a_skip_in_program_order``,
-       ``a_admit_in_time`` and the repair and MEMORY admission checks of ``jlb_sched_chk``, in
-       the top-level tests and ``sched_*``
+       ``a_admit_in_time``, the repair and MEMORY admission checks and the launch rule checks
+       of ``jlb_sched_chk``, in the top-level tests and ``sched_*``
    * - ``jlb_cmp_compactor``
      - ``cmp_compactor``
      - An error on one or two unmasked chains changes the compactor output, with an all-zero
@@ -3881,6 +4325,18 @@ The 28 proofs and their results, measured by ``make formal``, are listed below. 
      - Pass
      - ``a_reads_saturate``, ``a_reads_count``, ``a_reads_hold`` of ``jlb_mbist_chk``, in
        ``mbist_count_saturate`` and ``mbist_stuck_overflow``
+   * - ``jlb_seq``
+     - ``seq_los``
+     - In LOS the capture pulse follows every launch in the next cycle and never comes without
+       one, scan enable is low only in the capture cycle and after the last unload, a wait
+       comes only right after the trailing settle, the pattern time without a wait is
+       ``(L-1)*D + 2 + S``, and an abort gives the outside-test values in the next cycle
+       (`LOS Sequence`_). Bounded, depth 30.
+     - Pass, bounded (run alone)
+     - ``a_los_capture_after_launch``, ``a_los_capture_follows_launch``,
+       ``a_los_scan_en_low_at_capture``, ``a_los_wait_after_settle``, ``a_pattern_time``,
+       ``a_abort_next_cycle`` of ``jlb_seq_chk``, in the top-level tests (and the cluster
+       tests of ``make coverage``)
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
 
@@ -3921,8 +4377,9 @@ pulse until the session ends at any time, and returns to idle at any later time.
 ``dom_pwr_on``, the endpoint and host idle flags and the report handshake are free in every
 cycle, and so are the repair inputs: the repair wants and pending flags, the repair-loaded flags,
 the automatic repair enables, the repair weight and the program's repair block. A descriptor is a
-LOGIC or a MEMORY descriptor with any member mask, and a group session runs from its start pulse
-until a free input ends it. Every descriptor carries its number in the program in the low bits of its mask table
+LOGIC or a MEMORY descriptor with any member mask, launch bit and settle, and a group session runs
+from its start pulse until a free input ends it. The harness sets ``ScanEnOneCycle`` to 4'b0110,
+so domains 0 and 3 lack a one-cycle scan enable. Every descriptor carries its number in the program in the low bits of its mask table
 address, and the harness keeps its own copy of the descriptors of the running program. The
 properties are listed below.
 
@@ -3961,6 +4418,13 @@ properties are listed below.
      - A group is admitted only while no group session runs, and every member gets the start
        pulse. Its weight in ``a_admit_within_budget`` is the descriptor weight times the members,
        and ``a_skip_head`` names the lowest member.
+   * - ``a_admit_launch_rule``
+     - No descriptor that breaks the launch rule is admitted: a LOGIC descriptor in LOS or with
+       a settle of 0 naming a domain without a one-cycle scan enable, or a MEMORY descriptor
+       with the launch bit. Such a descriptor counts as refused in ``a_skip_error``.
+   * - ``a_launch_skip_pulse``
+     - The launch skip pulse is high exactly in the cycle of the first report of a skipped
+       descriptor that breaks the launch rule, so a group is counted once.
 
 Because ``BUDGET`` is read in every decision cycle, a budget lowered below the running total
 stops no session and admits nothing until the held weight plus the head's weight fits the new
@@ -4449,6 +4913,22 @@ are not committed.
      - no result, stopped
      - 300 s
 
+LOS Sequence
+------------
+
+``seq_los`` proves ``jlb_seq`` alone in LOS with a harness in ``dv/formal/seq``. The
+configuration is free within ``L`` of 1 to 3, ``D`` of 1 or 2, ``S`` of 0 to 2, up to three
+patterns, windows of up to two patterns and a reseed every one or two patterns. Seeds, goldens,
+pops, START and abort are free in every cycle, so waits fall wherever the sequencer allows them.
+Reset is asserted in the first cycle only. The harness follows the domain ports as the
+sequencer checker does and holds its properties, listed in `Proof Results`_, as immediate
+assertions. The proof is a bounded model check with ``smtbmc`` and bitwuzla to depth 30, which
+covers the reset cycle, START, the lead-in and three whole patterns at the longest setting
+(``L`` of 3, ``D`` of 2, ``S`` of 2), so the pattern time is checked at least twice at every
+setting. Four faults planted in copies of the sequencer each failed the proof: a capture two
+cycles after the launch, a launch pulse followed by its ``D-1`` divider cycles, scan enable low
+in the last settle cycle, and one extra settle cycle. The copies are not committed.
+
 Properties in Simulation
 ------------------------
 
@@ -4465,8 +4945,13 @@ The checkers below hold the proofs' properties in concurrent form, in a section 
        ``a_held_after_start``, ``a_start_when_idle`` and ``a_held_not_idle`` (the context model
        of the proof), ``a_admit_in_program_order`` and ``a_skip_in_program_order`` against a
        copy of the fetched descriptors, ``a_admit_in_time`` (five cycles under an unchanged
-       budget), and ``a_req_served`` and ``a_req_last`` for every domain channel (the request
-       lengths)
+       budget), ``a_req_served`` and ``a_req_last`` for every domain channel (the request
+       lengths), and ``a_admit_launch_rule``, ``a_admit_memory_launch_clear``,
+       ``a_launch_skip_error`` and ``a_launch_skip_pulse`` (the launch rule)
+   * - ``jlb_seq_chk``
+     - ``a_los_capture_after_launch``, ``a_los_capture_follows_launch``,
+       ``a_los_scan_en_low_at_capture``, ``a_los_wait_after_settle``, ``a_pattern_time`` and
+       ``a_abort_next_cycle`` for the LOS sequence
    * - ``jlb_cmp_chk``
      - ``a_chain_error_seen``: a second compactor sees the sample with one or two chains
        inverted, walking over every chain and distance, and must differ when those chains are
@@ -4534,7 +5019,8 @@ completion within a bound after corruption stops is not proved. The standing for
 rule was not decided (`Power-Budget Admission`_). The compactor is proved with an all-zero good
 response only (`Compaction and MISR`_). The request length proofs leave out a request cut by the
 unlock unit's reset and rest on the window room and ring payload checks of simulation
-(`Request Lengths`_).
+(`Request Lengths`_). The LOS sequence is proved only to depth 30 and only for ``L`` up to 3,
+``D`` up to 2 and three patterns (`LOS Sequence`_).
 
 
 RTL Coverage
@@ -4707,7 +5193,9 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` in ``bash .ci/run``, over every test list
+The figures below are those of release 1.2. ``make coverage`` has not yet run on this release,
+so the coverage of the RTL that it changed and of its cover points is not measured. The figures
+below were measured by ``make coverage`` in ``bash .ci/run``, over every test list
 named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
 passed, and the target took 1,492 s. The testbench tasks of the coverage builds are compiled as
 functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The
@@ -4785,14 +5273,15 @@ Cover Points
 ------------
 
 The test plan's cover points are the labelled ``cover property`` statements in the Cover points
-section of each checker. There are 228, one for each feature, mode and corner case of the
+section of each checker. There are 244, one for each feature, mode and corner case of the
 requirements and the interface specification that a checker can observe. The 101 of logic BIST,
 the ring, the scheduler and the unlock unit are listed first, the 62 of memory BIST and repair
-loading follow in `Memory BIST Cover Points`_ and the 65 of group sessions and of the first
-SYNC and quiet time in `Broadcast Cover Points`_. The testbenches hold no covergroup.
-``make coverage`` also counts one cover property of the top-level testbench's in-run monitor
-(``c_release_after_reset``) and the five group cover points of its cover include
-(`Group Tests`_), 234 points in all. The points are listed below with tests that hit them. The
+loading follow in `Memory BIST Cover Points`_, the 65 of group sessions and of the first
+SYNC and quiet time in `Broadcast Cover Points`_ and the 16 of launch-on-shift in `LOS Cover
+Points`_. The testbenches hold no covergroup. ``make coverage`` also counts one cover property
+of the top-level testbench's in-run monitor (``c_release_after_reset``) and the nine cover
+points of its cover include, five of group sessions (`Group Tests`_) and four of LOS sessions
+(`LOS Checks`_), 254 points in all. The points are listed below with tests that hit them. The
 hit counts of a run are printed by ``make coverage``.
 
 .. list-table:: Cover points
@@ -5132,6 +5621,55 @@ checker. All of them are hit in ``make coverage``.
      - ``c_group_link_saturated``
      - A group link failure with ``GROUP_LINK_ERRORS`` saturated
 
+LOS Cover Points
+~~~~~~~~~~~~~~~~
+
+The cover points of the launch modes and the launch rule are listed below by checker, with the
+tests written to hit them. ``make coverage`` has not yet run on this release, so no hit of
+these points has been measured.
+
+.. list-table:: LOS cover points
+   :header-rows: 1
+   :widths: 18 30 30 22
+
+   * - Checker
+     - Points
+     - Covers
+     - Tests written to hit them
+   * - ``jlb_seq_chk``
+     - ``c_loc_settle_0``, ``c_loc_settle_2``, ``c_loc_divider_1``, ``c_loc_divider_above_1``
+     - LOC sessions started with a settle of 0 and 2, a divider of 1 and above 1
+     - ``cluster_timing_*``
+   * - ``jlb_seq_chk``
+     - ``c_los_settle_0``, ``c_los_settle_2``, ``c_los_divider_1``, ``c_los_divider_above_1``
+     - The same in LOS
+     - ``cluster_los_timing_*``
+   * - ``jlb_seq_chk``
+     - ``c_los_abort_launch``, ``c_los_abort_capture``
+     - Abort first seen in a LOS launch cycle and in a LOS capture cycle
+     - ``cluster_los_abort``, ``top_los_abort_launch``, ``top_los_abort_capture``
+   * - ``jlb_ep_regs_chk``
+     - ``c_start_scan_en_refused``
+     - A START answered ``RESP_SCAN_EN``
+     - ``cluster_scan_en_slow``, ``top_los_skips``
+   * - ``jlb_sched_chk``
+     - ``c_launch_skip_los``, ``c_launch_skip_settle_zero``, ``c_launch_skip_group_member``,
+       ``c_launch_skip_memory``
+     - A descriptor skipped for the launch rule: LOS on one domain, a settle of 0 on one
+       domain, a group with one member lacking the property, and a MEMORY descriptor with the
+       launch bit
+     - ``sched_launch_skips``, ``top_los_skips``
+   * - ``jlb_regs_chk``
+     - ``c_launch_skip_saturated``
+     - A launch skip with ``LAUNCH_SKIPS`` at 0xFFFF
+     - ``regs_launch_regs``
+   * - Cover include of ``tb_top``
+     - ``c_top_los_wait``, ``c_top_los_settle0``, ``c_top_los_divider``, ``c_top_los_abort``
+     - A LOS wait, a LOS pattern at settle 0, a LOS capture at a divider above 1, and an abort
+       in a LOS session
+     - ``top_los_late_seed``, ``top_los_stall_s0``, ``top_los_after_loc``,
+       ``top_los_abort_launch``
+
 Mutation Tests
 ==============
 
@@ -5230,9 +5768,9 @@ The table follows these rules:
 * A survivor gets a test that kills it (a new test, or an existing one named in the test
   column), or is proved equivalent to the design.
 * At most two rows in the whole table may be waived. A waiver is a line ``<id> <reason>`` in
-  ``dv/mutants_waived.txt``. M08 is the only waived row.
+  ``dv/mutants_waived.txt``. No row is waived.
 
-The table holds 49 rows from four draws, all with the same seed and operators. Each draw
+The table holds 57 rows from five draws, all with the same seed and operators. Each draw
 skipped the lines already in the table, and its rows were committed with their tests before any
 of them was run. The draws are listed below.
 
@@ -5263,6 +5801,11 @@ of them was run. The draws are listed below.
        leaves the group in the cycle its ENDED or an error completion of its own channel
        arrives, with ``--since``
      - Two control and two data lines
+   * - M53 to M60
+     - The lines of the unit folders that the launch mode change adds or changes, with
+       ``--since``
+     - Four control and four data lines, one in the endpoint, six in the admission stage of
+       the scheduler and one in the sequencer
 
 ``--since`` takes the line numbers from ``git diff -U0`` against a given revision, in the unit
 folders, which hold neither the bound checkers nor ``jlb_top``. The rows that have left the
@@ -5295,7 +5838,7 @@ Mutant Runs
 -----------
 
 ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` of the Makefile
-(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 49
+(``snet``, ``ep``, ``dp``, ``iso``, ``common``, ``auth``, ``sched`` and ``mbist``, so all 57
 rows), ``MUTANT_JOBS`` of them at a time (the number of cores by default), against
 the test lists of ``make test``. The test inputs are generated once for all rows, or taken from
 the shared folder of ``make test``. The rows with an equivalence proof need no test inputs and
@@ -5402,6 +5945,25 @@ specification, never from the RTL.
      - The request last flag of the beat sender is set in the cycles with no request valid.
      - Proved equivalent
      - See `Equivalence Proofs`_.
+   * - M08
+     - The read request flag of a session context's fetch block is set in reset instead of
+       cleared. It falls in the first cycle after the release, before any grant can take it.
+     - Killed by ``top_short_preload``
+     - Waived in release 1.2 because no port can observe it. The scheduler checker now asserts
+       that no read request is raised while ``rst_n`` is low (``a_fetch_req_reset``), and the
+       assertion is checked in reset as well. The waiver is removed.
+   * - M54
+     - The program-last pulse of the admission stage is set in reset instead of cleared.
+     - Killed by ``sched_launch_skips``
+     - The row survived its test at first, because the pulse is cleared before the program
+       sequencer can take it. The scheduler checker now asserts that no admission pulse is
+       high in reset (``a_admit_pulses_reset``).
+   * - M57
+     - A queued descriptor counts as a group only with more than two members, so a group of two
+       runs as an ordinary descriptor.
+     - Killed by ``sched_group_stream2``
+     - The row survived ``sched_launch_skips``, whose only group has three members. The test
+       column names ``sched_group_stream2``, which runs a group of two.
 
 Equivalence Proofs
 ------------------
@@ -5416,8 +5978,6 @@ A proof must finish within 240 s of wall-clock time on two cores, because ``make
 beside other targets in CI. The proof of M52 holds the beat senders and the host only, because
 over the whole scheduler with the ring host the induction on the CRC registers of the read
 manager's session fetch runs for more than 7 minutes.
-A proof of M08 would need the scheduler's reset sampler, the session context and the read
-manager in one wrapper. It has not been tried.
 
 eqy cuts the design at every net it can match by name and compares the partitions between the
 cuts from any state. M17 and M24 differ only in state that a reset or the TAP sequence makes
@@ -5500,13 +6060,9 @@ Three rows in the register block are killed by the register block tests of `Regi
    * - M08
      - ``jlb_sched_ctx_fetch.sv`` request valid
      - ``top_short_preload``
-     - Survives and is waived in ``dv/mutants_waived.txt``. With the fault the request is high
-       only while the controller is in reset and falls in the first cycle after the release,
-       because the context is idle. The read manager grants nothing before its count of
-       outstanding read beats has been seen at zero, at the earliest in the second cycle, so no
-       port can change. The request word and its entry count load only while the flag is low,
-       so they load one cycle later than in the design, still before any grant can take them.
-       Argued from the RTL, not proved, and no proof has been tried (`Equivalence Proofs`_).
+     - Killed by ``a_fetch_req_reset`` of the scheduler checker, a read request while
+       ``rst_n`` is low. With the fault the request is high only in reset and falls in the
+       first cycle after the release, so no port changes. Waived in release 1.2.
    * - M12
      - ``jlb_sched_ctx.sv`` poll completion
      - ``top_poll_single``
@@ -5562,9 +6118,10 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-``make mutants`` over all 49 rows passed in ``bash .ci/run``, in 517 s after the tests: 45 rows
-killed, M17, M24 and M52 proved equivalent and M08 waived. No row failed to build or reached
-the wall-clock limit.
+In the release runs of release 1.2, ``make mutants`` over the 49 rows of that release passed in
+``bash .ci/run``, in 517 s after the tests: 45 rows killed, M17, M24 and M52 proved equivalent
+and M08 waived. No row failed to build or reached the wall-clock limit. ``make mutants`` has not
+yet run over the 57 rows of this release.
 
 The equivalence setups were also shown to fail on observable faults, each on a copy. The runs
 are listed below, and none of the copies is committed.
@@ -5707,6 +6264,48 @@ unmodified design.
      - Proved equivalent
      - None, see `Survivors`_
 
+The rows of the fifth draw and the tests named for them are listed below. Each named test passes
+on the unmodified design in ``make test``. M54 and M57 survived their first runs and were
+resolved as `Survivors`_ gives.
+
+.. list-table:: Launch mode draw
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Id
+     - Fault
+     - Test
+   * - M53
+     - The endpoint refuses a START for the launch rule only when it is not a LOGIC START
+       (``jlb_ep_regs.sv``, control)
+     - ``cluster_scan_en_slow``
+   * - M54
+     - The program-last pulse of the admission stage is set in reset (``jlb_sched_admit.sv``,
+       control)
+     - ``sched_launch_skips``
+   * - M55
+     - The launch skip pulse is set in reset (``jlb_sched_admit.sv``, control)
+     - ``sched_launch_skips``
+   * - M56
+     - The launch skip pulse is given for every skip and for every head that breaks the launch
+       rule, not for a skip of such a head (``jlb_sched_admit.sv``, control)
+     - ``sched_launch_skips``
+   * - M57
+     - A queued descriptor is a group only with more than two members
+       (``jlb_sched_admit.sv``, data)
+     - ``sched_group_stream2``
+   * - M58
+     - The launch rule is checked against the member mask of an ordinary descriptor and
+       against the domain field of a group (``jlb_sched_admit.sv``, data)
+     - ``sched_launch_skips``
+   * - M59
+     - Every descriptor whose member mask does not hold exactly one member, an ordinary
+       descriptor included, is taken as a group of one member (``jlb_sched_admit.sv``, data)
+     - ``sched_launch_skips``
+   * - M60
+     - The LOC capture phase ends one step early (``jlb_seq.sv``, data)
+     - ``cluster_timing_l32``
+
 
 Known Issues
 ============
@@ -5807,8 +6406,8 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * ``ring_queue_full_1`` and ``_2`` count the runs of each READ at the register port, not
   which of its copies ran. The runs must be at least the copies that found room and at most the
   copies less those that found the queue full. A copy that arrives while a slot is leaving or
-  within 8 cycles of another copy counts toward neither bound. These were 149 of 458 and 141 of
-  628 copies in the two tests.
+  within 8 cycles of another copy counts toward neither bound. These were 157 of 486 and 153 of
+  665 copies in the two tests.
 * ``top_unlock_pulse`` places its pulses by the specification's timing, with about ten cycles of
   margin, and cannot see a counted success because ``rst_n`` relocks access.
 * The port list of the device harness is kept in step with ``jlb_top`` by hand. A missing port
@@ -5845,8 +6444,6 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-* Mutant M08 is waived because no port can observe it (argued, not proved). M17, M24 and M52 are
-  proved equivalent.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The lowest member's domain is not admitted again until the group context is idle, because its
@@ -5857,3 +6454,22 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
+* The domain monitor of the top-level testbench counts patterns by the two capture pulses of
+  LOC, so its pattern and stall figures have no meaning in LOS sessions, which the LOS monitor
+  checks instead.
+* Short LOS patterns with windows of one pattern (``L`` of 1 or 2 at ``D`` of 1 and ``S`` of 0)
+  wait at some window boundaries by the snapshot rule even with every golden entry present, as
+  the specification gives.
+* The shift exposure filter of the transition fault sample is a simulation on 512 random plant
+  states, so a net that disturbs a shift only in rarer states can remain in the sample.
+* The rule that no unload slot is passed on from the cycle of an abort cannot be seen at the
+  ports of the cluster testbench, which checks only the domain ports after the abort.
+* The netlist of the gate-level runs is synthesized with the default ``ScanEnOneCycle``, so the
+  testbenches built with another value (``top_los_skips``, ``cluster_scan_en_slow``) cannot run
+  at gate level.
+* ``tb_top`` reads the ``VERDICTn`` registers only at the end of each program, not after each
+  launch-rule skip.
+* The model's check of transition faults against the synthesized plant's gate table needs the
+  plant netlist, and ``cluster_model_checks`` runs without it, so ``make test`` does not run it.
+* The LOS sequence proof is bounded at depth 30 and small: ``L`` up to 3, ``D`` up to 2 and up
+  to three patterns.
