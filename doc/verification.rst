@@ -83,12 +83,14 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results of the targets come from the final runs of the release. ``make lint``,
-``make test``, ``make elab``, ``make mutants``, ``make formal`` and ``make coverage`` ran through
-``bash .ci/run`` on a clean clone with an empty ``HOME``, on eight cores, side by side, and
-``make model`` ran on the release's models. The result of each target is listed below. The
-chapters that follow give the figures of each area, each with the test or target that measures
-it.
+The results of the targets come from the final runs of the release. For this release
+``make test`` ran on its own on the final revision of the RTL and tests, on an eight-core machine
+shared with other jobs, and its row and every figure of ``make test`` in the chapters that follow
+come from that run. The rows of ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
+``make coverage``, ``bash .ci/run`` and ``make model`` are those of release 1.2, which ran
+through ``bash .ci/run`` on a clean clone with an empty ``HOME``, on eight cores, side by side.
+They have not been run on this release. The result of each target is listed below. The chapters
+that follow give the figures of each area, each with the test or target that measures it.
 
 .. list-table:: Results of the release runs
    :header-rows: 1
@@ -101,8 +103,8 @@ it.
      - 20 of 20 lint runs pass
      - 232 s
    * - ``make test``
-     - 424 of 424 tests pass, none listed as known failing
-     - 950 s
+     - 467 of 467 tests pass, none listed as known failing
+     - 996 s, alone
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
      - 5 s
@@ -173,11 +175,10 @@ launch_shift)`` gives one functional capture per pattern in LOS and two in LOC.
 fault in order on the faulty machine, in the frames ``V0``, ``V1`` and ``V2`` of the interface
 specification (Transition Faults), with kyupy and a stuck mask per time slot. ``init`` is the
 plant state before the session. The transition sites are the stuck-at sites that pass the
-fan-out rule of the specification's fault sample and the shift exposure filter. At L = 8,
-14,068 of the 16,245 stuck-at sites pass the fan-out rule and 13,995 remain after the filter.
-The 73 dropped nets change a next state with scan enable high through a merged scan
-multiplexer, found on 512 random states. Only 96 of the 4,096 plant flops keep a separate scan
-multiplexer after synthesis.
+fan-out rule of the specification's fault sample, and the sample also leaves out the nets that
+the shift exposure filter finds on 512 random states. At L = 8 the generation step of
+``make test`` reported 16,245 stuck-at sites and 14,068 transition sites. It does not report
+how many sites the shift exposure filter drops.
 
 Model Checks
 ------------
@@ -2498,8 +2499,8 @@ Top-Level Results
 -----------------
 
 The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
-times of the simulator in one run of the tests named, two at a time on an eight-core machine
-shared with other jobs, and do not include the generation step. They are given as a guide only.
+times of the simulator in the run of ``make test``, on an eight-core machine shared with other
+jobs, and do not include the generation step. They are given as a guide only.
 
 .. list-table:: Top-level results (make test)
    :header-rows: 1
@@ -2518,7 +2519,7 @@ shared with other jobs, and do not include the generation step. They are given a
      - 300 of 300
      - ``top_faults300``
    * - Length and run time of the 300-fault test
-     - 30,946 cycles, 106 s
+     - 30,946 cycles, 156 s
      - ``top_faults300``
    * - Longest wait of one pattern with fail drains on every domain (limit 1,000 cycles)
      - 0 cycles, 48 of 48 verdicts agree
@@ -2550,8 +2551,8 @@ shared with other jobs, and do not include the generation step. They are given a
    * - ENDED STATUS packets dropped and status polls after them
      - 2 dropped, 1 poll
      - ``top_status_flip``
-   * - Run time of the JTAG unlock test (55 scans)
-     - 16 s
+   * - Run time of the JTAG unlock test (57 scans)
+     - 24 s
      - ``top_auth_unlock``
    * - Trigger to release of the tested domain, L = 32, D = 1, S = 1, P = 64, memory latency
        8
@@ -2567,9 +2568,9 @@ shared with other jobs, and do not include the generation step. They are given a
        phase ends 2 cycles before it. Later ones lose to the timer.
      - ``top_trig_collide``
    * - Run times of the trigger tests
-     - ``top_keyon_base`` 4 s, ``top_keyon_abort`` 3 s, ``top_timer_overrun`` 10 s,
-       ``top_sw_refused`` 4 s, ``top_trig_disabled`` 6 s, ``top_trig_collide`` 19 s,
-       ``top_inrun_periodic`` 34 s (35,406 cycles), ``top_inrun_unlock`` 18 s (15,039 cycles)
+     - ``top_keyon_base`` 3 s, ``top_keyon_abort`` 5 s, ``top_timer_overrun`` 12 s,
+       ``top_sw_refused`` 5 s, ``top_trig_disabled`` 9 s, ``top_trig_collide`` 18 s,
+       ``top_inrun_periodic`` 28 s (35,406 cycles), ``top_inrun_unlock`` 21 s (15,039 cycles)
      - Trigger tests
    * - Fail log entries of 40 diagnosis sessions
      - 273 entries, no mismatch
@@ -2578,7 +2579,7 @@ shared with other jobs, and do not include the generation step. They are given a
      - 39,012 with no difference, then 35,191 with 15,618 differing only in lock state bits
      - ``top_secrecy``
    * - Run times of the diagnosis and key secrecy tests
-     - 27 s and 24 s
+     - 35 s and 30 s
      - ``top_diag_faults``, ``top_secrecy``
    * - Read beats owed at ``rst_n`` during the memory pause
      - 26
@@ -2590,17 +2591,14 @@ shared with other jobs, and do not include the generation step. They are given a
      - 30
      - ``top_relock_trst``
    * - Run times of the reset tests
-     - 23 to 49 s
+     - 24 to 30 s
      - ``top_reset_por``, ``top_reset_rst``, ``top_reset_trst``, ``top_reset_pwr``
    * - Run times of the relock tests
-     - 32 s each
+     - 13 s each
      - ``top_relock_trst``, ``top_relock_wrong``
    * - Run times of the early end tests
-     - 12 s and 8 s
+     - 6 s each
      - ``top_early_slverr``, ``top_early_link``
-   * - Case generation (synthesis, gate table, kyupy, 300 faults, diagnosis case)
-     - About 7 min 40 s on the same shared machine
-     - ``dv/tb/top/gen.sh``
 
 The link loads are averages over the cycles in which every domain is between its third and its
 last two patterns. With one-pattern windows nearly every seed leaves with its golden entry in one
@@ -2969,7 +2967,7 @@ Memory Results
 --------------
 
 The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
-times of the simulator with two jobs on a shared eight-core machine.
+times of the simulator in the run of ``make test``, on a shared eight-core machine.
 
 .. list-table:: Memory results
    :header-rows: 1
@@ -2988,10 +2986,10 @@ times of the simulator with two jobs on a shared eight-core machine.
      - 56 (14 per class), 186, 56
      - ``top_mem_campaign``
    * - Length and run time of the 65,536-word test
-     - 656,245 cycles, 214 s
+     - 656,245 cycles, 147 s
      - ``top_mem_big``
    * - Length and run time of the geometry test
-     - 54,407 cycles, 68 s
+     - 54,407 cycles, 48 s
      - ``top_mem_geometries``
 
 The unit tests of ``dv/tb/mbist`` alone cover every line and branch of ``jlb_mbist``,
@@ -3325,8 +3323,8 @@ Group Results
 -------------
 
 The figures below were measured by ``make test`` in the tests named. Run times are wall-clock
-times of the simulator in one run of the tests named, two at a time on an eight-core machine
-shared with other jobs.
+times of the simulator in the run of ``make test``, on an eight-core machine shared with other
+jobs.
 
 .. list-table:: Group results
    :header-rows: 1
@@ -3370,7 +3368,7 @@ shared with other jobs.
        MEMORY case
      - ``top_group_*``
    * - Run times of the seven tests
-     - 6.9 s, 6.1 s, 5.8 s, 7.6 s, 6.2 s, 29.2 s and 18.8 s
+     - 3.1 s, 5.3 s, 5.0 s, 5.9 s, 4.8 s, 21.3 s and 18.8 s
      - ``top_group_two`` to ``top_group_load_s2`` in list order
 
 Group Cases on the Netlist
@@ -3691,6 +3689,91 @@ The transition fault tests are listed below. They are in ``dv/tb/top/tests.txt``
        member isolation delays of 3, 41, 12 and 77 cycles, the plant state set after GO
      - As above, per member
 
+LOS Results
+-----------
+
+The figures below were measured by ``make test`` in the tests named, or printed by its
+generation step (``dv/tb/top/gen.sh``). Run times are wall-clock times of the simulator in the
+same run, on a machine shared with other jobs, and are given as a guide only.
+
+.. list-table:: LOS results (make test)
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Quantity
+     - Value
+     - Test
+   * - LOS pattern time, every ``L``, ``D``, ``S`` of the test plan (target at most
+       ``L*D + 6``)
+     - Exactly ``(L-1)*D + 2 + S`` in 120 of 120 settings (`Pattern Time`_)
+     - ``cluster_los_timing_*``
+   * - LOS wait cycles, four domains reseeding every pattern, L = 32, D = 1, R = 1, W = 1
+       (target 0)
+     - 0 over 48 patterns per domain at S = 0 and at S = 2, pattern time 33 and 35 cycles
+     - ``top_los_stall_s0``, ``top_los_stall_s2``
+   * - Host link load in the same runs, against the design review's 84.8% (S = 0) and 80.0%
+       (S = 2)
+     - 84.8% and 79.9%. The links from node 0 to the host carry 74.0%, 63.4%, 60.3% and
+       56.7% at S = 0, and 77.1%, 74.6%, 68.7% and 65.5% at S = 2.
+     - ``top_los_stall_s0``, ``top_los_stall_s2``
+   * - Node 3 to host load (bound 72.7% at S = 0, 68.6% at S = 2)
+     - 56.7% and 65.5%
+     - ``top_los_stall_s0``, ``top_los_stall_s2``
+   * - Verdict agreement with the model, 300 sampled transition faults in LOS (target 99%)
+     - 300 of 300, of which the model detects 226
+     - ``top_los_tfaults300``
+   * - Verdict agreement with the model, 100 sampled transition faults in LOC
+     - 100 of 100, of which the model detects 72
+     - ``top_loc_tfaults100``
+   * - Plant states set, and functional edges of the plant before the state was set
+     - 300 of 300 and 100 of 100, 8 to 76 edges
+     - ``top_los_tfaults300``, ``top_loc_tfaults100``
+   * - Fail log of 40 LOS diagnosis sessions with one transition fault each, against the
+       model's first failing windows
+     - 126 entries, no mismatch. 24 sessions fail one window, 3 every window and 6 more than
+       eight. 13 logs depend on the scan-out bit of ``V1``, 7 by the plant state before the
+       session and 6 by the faulty capture before.
+     - ``top_los_diag``
+   * - Fail logs of 8 LOS groups of four members, one transition fault per member
+     - 32 sessions, 144 entries, no mismatch, start skew 3 cycles in every group. 16 logs
+       depend on the scan-out bit of ``V1``.
+     - ``top_los_diag_group``
+   * - Functional edges before the plant state was set in the diagnosis tests
+     - 7 to 126 (own isolation delays), 103 to 107 (group members after GO)
+     - ``top_los_diag``, ``top_los_diag_group``
+   * - Trigger to release of the tested domain in a periodic in-run LOS test, L = 32, D = 1,
+       S = 1, P = 64
+     - 2,337 to 2,357 cycles over eight runs, within the in-run test time of each domain
+       (2,305 to 4,096 cycles on domain 0). Scan 2,210 cycles in every run, as the formula
+       gives.
+     - ``top_los_inrun``
+   * - Latency from ``abort_req`` to the endpoint in the abort tests, and the first cycle with
+       the abort values
+     - 7 cycles. The ports show the launch pulse and, from the next cycle, ``dom_clk_en``
+       high and ``dom_scan_en`` low to the end of the session, in both tests.
+     - ``top_los_abort_launch``, ``top_los_abort_capture``
+   * - LOS wait cycles with the seed table held for 1,500 cycles
+     - 1,512 over 24 patterns, the longest wait 1,468 cycles
+     - ``top_los_late_seed``
+   * - ``LAUNCH_SKIPS``, ``SCAN_EN_ONE_CYCLE``, and the code of a START over JTAG that breaks
+       the launch rule
+     - 4, 0x0000000B and 0x0006
+     - ``top_los_skips``
+   * - Plant check without the design, 7 transition runs of 4 patterns
+     - Every unloaded bit equal to the model, 1 to 15 words changed by each run's fault
+     - ``top_plant_check``
+   * - Run times of the transition fault tests
+     - 54.3 s, 24.3 s, 15.4 s and 12.4 s
+     - ``top_los_tfaults300``, ``top_loc_tfaults100``, ``top_los_diag``,
+       ``top_los_diag_group``
+   * - Run times of the directed LOS tests
+     - 4.3 s to 28.8 s, the longest ``top_los_inrun``
+     - ``top_los_*``
+
+The link loads are averages over the cycles in which every domain is between its third and its
+last two patterns, as in `Top-Level Results`_. The host link load at S = 0 reached the 84.8% of
+the design review's estimate, close to the 85% limit of every link.
+
 LOS Limits
 ----------
 
@@ -3706,6 +3789,8 @@ LOS Limits
 * The diagnosis tests check a session with more than eight failing windows by the rule of the
   interface specification (Register Fail Log), as ``top_diag_faults`` does.
 * No LOS test runs on the synthesized netlist.
+* The host link load of ``top_los_stall_s0`` (84.8%) lies 0.2 points under the 85% limit that the
+  test checks, and the load changes with the simulator seed through the random memory latency.
 
 Protocol Model Check
 ====================
@@ -4419,9 +4504,10 @@ properties are listed below.
        pulse. Its weight in ``a_admit_within_budget`` is the descriptor weight times the members,
        and ``a_skip_head`` names the lowest member.
    * - ``a_admit_launch_rule``
-     - No descriptor that breaks the launch rule is admitted: a LOGIC descriptor in LOS or with
-       a settle of 0 naming a domain without a one-cycle scan enable, or a MEMORY descriptor
-       with the launch bit. Such a descriptor counts as refused in ``a_skip_error``.
+     - No descriptor that breaks the launch rule is admitted. It breaks the rule when it is a
+       LOGIC descriptor in LOS or with a settle of 0 that names a domain without a one-cycle
+       scan enable, or a MEMORY descriptor with the launch bit. Such a descriptor counts as
+       refused in ``a_skip_error``.
    * - ``a_launch_skip_pulse``
      - The launch skip pulse is high exactly in the cycle of the first report of a skipped
        descriptor that breaks the launch rule, so a group is counted once.
@@ -6473,3 +6559,5 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   plant netlist, and ``cluster_model_checks`` runs without it, so ``make test`` does not run it.
 * The LOS sequence proof is bounded at depth 30 and small: ``L`` up to 3, ``D`` up to 2 and up
   to three patterns.
+* ``top_los_stall_s0`` measures a host link load of 84.8%, 0.2 points under the 85% limit that
+  it checks, so another simulator seed or memory latency can make it fail.
