@@ -84,9 +84,11 @@ Release Runs
 ------------
 
 The results of the targets come from the final runs of the release. For this release
-``make test`` ran on its own on the final revision of the RTL and tests, on an eight-core machine
-shared with other jobs, and its row and every figure of ``make test`` in the chapters that follow
-come from that run. The rows of ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
+``make test`` ran on its own on the release candidate, on an eight-core machine shared with
+other jobs. Its row, the LOS figures, the ring queue counts and the run times of the chapters
+that follow come from that run. The other figures of ``make test`` were measured in release
+1.2. Those that were checked against this run were unchanged, except the scan count of
+``top_auth_unlock``, which is given from this run. The rows of ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
 ``make coverage``, ``bash .ci/run`` and ``make model`` are those of release 1.2, which ran
 through ``bash .ci/run`` on a clean clone with an empty ``HOME``, on eight cores, side by side.
 They have not been run on this release. The result of each target is listed below. The chapters
@@ -2047,9 +2049,9 @@ The generator ``dv/model/top_gen.py``, run by ``dv/tb/top/gen.sh``, synthesizes 
 a chain length of 8, writes its gate table, and writes one memory image, one settings file and
 one expectation file per case. Scan-in bits and signatures come from the reference model, and
 plant responses from kyupy logic simulation of the netlist (two capture cycles from each loaded
-state in LOC, one in LOS). The goldens are the model's fault-free signatures. Seeds are random with a fixed seed of
-the generator, and every session uses its own seed, golden and mask tables unless the case
-shares them. The X-prone chains are masked in the static mask of every session except where
+state in LOC, one in LOS). The goldens are the model's fault-free signatures. Seeds are random
+with a fixed seed of the generator, and every session uses its own seed, golden and mask tables
+unless the case shares them. The X-prone chains are masked in the static mask of every session except where
 stated.
 
 A stuck-at fault is a netlist net held at 0 or 1. kyupy simulates the capture cycles with the
@@ -3555,9 +3557,8 @@ capture edge falls between setting the state and the first shift.
 The rule and the state loading were each broken in a copy of the testbench to show that the
 checks see it. Plants without the delay, with AND and OR swapped, with the delay at any gap
 between active edges, and storing the shown value instead of the driver value each failed
-``top_plant_check``. A bench that never set the plant state failed ``top_los_diag`` with 14
-mismatches, and one that set it at the start of isolation failed with 16. The copies are not
-committed.
+``top_plant_check``. A bench that never set the plant state failed ``top_los_diag``, and so did
+one that set it at the start of isolation. The copies are not committed.
 
 LOS Checks
 ----------
@@ -3573,8 +3574,9 @@ and so must every later cycle until the domain is released. Isolation released i
 an error. At the end the monitor prints a ``MEASURE los`` line per domain with the patterns, the
 pattern time, the model's figure and the wait cycles, and, where the case sets them, the link
 loads beside the budgets of the design review results (Launch-on-Shift Transition Test) and the
-registers ``SCAN_EN_ONE_CYCLE`` and ``LAUNCH_SKIPS``. The checks of every top-level test (`Top-Level Tests`_) also apply, except the
-pattern and stall figures of the domain monitor, which count LOC patterns only.
+registers ``SCAN_EN_ONE_CYCLE`` and ``LAUNCH_SKIPS``. The checks of every top-level test
+(`Top-Level Tests`_) also apply, except the pattern and stall figures of the domain monitor,
+which count LOC patterns only.
 
 The testbench cover include holds four LOS cover points of these tests: a wait in a LOS session
 (``c_top_los_wait``), a LOS pattern at ``S`` of 0 (``c_top_los_settle0``), a LOS capture at a
@@ -4464,9 +4466,9 @@ cycle, and so are the repair inputs: the repair wants and pending flags, the rep
 the automatic repair enables, the repair weight and the program's repair block. A descriptor is a
 LOGIC or a MEMORY descriptor with any member mask, launch bit and settle, and a group session runs
 from its start pulse until a free input ends it. The harness sets ``ScanEnOneCycle`` to 4'b0110,
-so domains 0 and 3 lack a one-cycle scan enable. Every descriptor carries its number in the program in the low bits of its mask table
-address, and the harness keeps its own copy of the descriptors of the running program. The
-properties are listed below.
+so domains 0 and 3 lack a one-cycle scan enable. Every descriptor carries its number in the
+program in the low bits of its mask table address, and the harness keeps its own copy of the
+descriptors of the running program. The properties are listed below.
 
 .. list-table:: Admission properties
    :header-rows: 1
@@ -5977,6 +5979,13 @@ specification, never from the RTL.
      - The cluster testbench requires the STATUS that reports ENDED to reach the host
        within 300 cycles of the fall of ``dom_iso_ack`` at the release, without a READ. The
        bound is the one the ring testbench uses from an applied WRITE to its STATUS.
+   * - M08
+     - The read request flag of a session context's fetch block is set in reset instead of
+       cleared. It falls in the first cycle after the release, before any grant can take it.
+     - Killed by ``top_short_preload``
+     - Waived in release 1.2 because no port can observe it. The scheduler checker now asserts
+       that no read request is raised while ``rst_n`` is low (``a_fetch_req_reset``), and the
+       assertion is checked in reset as well. The waiver is removed.
    * - M17
      - The fill bit above the longest TAP data register is 1 instead of 0.
      - Proved equivalent
@@ -6031,22 +6040,15 @@ specification, never from the RTL.
      - The request last flag of the beat sender is set in the cycles with no request valid.
      - Proved equivalent
      - See `Equivalence Proofs`_.
-   * - M08
-     - The read request flag of a session context's fetch block is set in reset instead of
-       cleared. It falls in the first cycle after the release, before any grant can take it.
-     - Killed by ``top_short_preload``
-     - Waived in release 1.2 because no port can observe it. The scheduler checker now asserts
-       that no read request is raised while ``rst_n`` is low (``a_fetch_req_reset``), and the
-       assertion is checked in reset as well. The waiver is removed.
    * - M54
      - The program-last pulse of the admission stage is set in reset instead of cleared.
      - Killed by ``sched_launch_skips``
-     - The row survived its test at first, because the pulse is cleared before the program
-       sequencer can take it. The scheduler checker now asserts that no admission pulse is
-       high in reset (``a_admit_pulses_reset``).
+     - The row survived its test at first, because no check looked at the pulse while
+       ``rst_n`` is low. The scheduler checker now asserts that no admission pulse is high in
+       reset (``a_admit_pulses_reset``), and the assertion is checked in reset as well.
    * - M57
      - A queued descriptor counts as a group only with more than two members, so a group of two
-       runs as an ordinary descriptor.
+       is not taken as a group.
      - Killed by ``sched_group_stream2``
      - The row survived ``sched_launch_skips``, whose only group has three members. The test
        column names ``sched_group_stream2``, which runs a group of two.
