@@ -216,17 +216,19 @@ class GatePlant:
         return reached
 
     def write_tables(self, directory):
-        with open(os.path.join(directory, "plant_gates.hex"), "w") as f:
-            for op, a, b, s, y in self.gate_rows:
-                f.write(f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}\n")
-        with open(os.path.join(directory, "plant_flops.hex"), "w") as f:
-            for d, q in self.flop_rows:
-                f.write(f"{d:05x}{q:05x}\n")
-        with open(os.path.join(directory, "plant_nets.txt"), "w") as f:
-            for k, name in enumerate(self.net_names):
-                f.write(f"{k} {name}\n")
-        with open(os.path.join(directory, "plant_size.txt"), "w") as f:
-            f.write(f"{len(self.gate_rows)} {len(self.net_names)} {self.chain_len}\n")
+        # Other generators compare the gate table while they run beside this
+        # one, so each file appears whole, by a rename
+        def put(name, lines):
+            path = os.path.join(directory, name)
+            with open(path + ".part", "w") as f:
+                f.writelines(lines)
+            os.replace(path + ".part", path)
+
+        put("plant_gates.hex", (f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}\n"
+                                for op, a, b, s, y in self.gate_rows))
+        put("plant_flops.hex", (f"{d:05x}{q:05x}\n" for d, q in self.flop_rows))
+        put("plant_nets.txt", (f"{k} {name}\n" for k, name in enumerate(self.net_names)))
+        put("plant_size.txt", [f"{len(self.gate_rows)} {len(self.net_names)} {self.chain_len}\n"])
 
     # ------------------------------------------------------------------
     # kyupy simulation of the two capture cycles
