@@ -143,11 +143,13 @@ Both constraint files use the figures below, which hold at the fast corner.
      - Source
    * - Insertion delay, ``clk``
      - 180 ps
-     - Clock latency at the leaves of the routed ``jlb_top`` at the fast corner, about 195 to
-       217 ps, less a margin for skew between the far flop and the block's flops
+     - Clock latency at the leaves of the routed ``jlb_top`` at the fast corner, less a margin
+       for skew between the far flop and the block's flops. The final report of ``make pnr``
+       shows 186.5 to 210.9 ps on its paths.
    * - Insertion delay, ``tck``
      - 50 ps
-     - Clock latency at the leaves of the ``tck`` tree at the fast corner, about 53 ps
+     - Clock latency at the leaves of the ``tck`` tree at the fast corner, 52.1 to 58.1 ps on the
+       paths of the same report
    * - Clock to output
      - 32 ps
      - Smallest clock to QN delay of the library's flops at the fast corner
@@ -155,9 +157,9 @@ Both constraint files use the figures below, which hold at the fast corner.
      - 32 ps
      - Largest hold time of the library's flops at the fast corner
 
-The minimum delays apply at both corners. The clock latency of ``clk`` at the slow corner is 392
-to 402 ps, so the real launch is later there, and hold repair at that corner still pads input
-paths by the difference.
+The minimum delays apply at both corners. On the paths and in the clock skew of the same report,
+the clock latency of ``clk`` at the slow corner is 301.5 to 348.3 ps, so the real launch is later
+there, and hold repair at that corner still pads input paths by the difference.
 
 Timing Exceptions
 -----------------
@@ -216,8 +218,10 @@ are given for ``clk``. The estimate is the slack that synthesis predicts for the
 wires, the clock tree and port buffers. The ideal figure is timed with ideal clocks and wires by
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under their bound, and is given for the two tops that hold the JTAG clock. A unit built
-alone has 30% of the period as delay on every port. Hold is not timed in synthesis. The run used
-two threads and took 146 s for the 12 tops.
+alone has 30% of the period as delay on every port. Hold is not timed in synthesis. Every top is
+built with the default values of its parameters, so every domain is taken to settle scan enable
+in one clock period (``ScanEnOneCycle``). The synthesis of the 12 tops took 97.7 s in all, by the
+run times of the summary. The thread count of the run was not recorded.
 
 The results of every top are listed below.
 
@@ -233,32 +237,32 @@ The results of every top are listed below.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 258,661
-     - 60,823
-     - 39,441.6
-     - +9
-     - +64.5
-     - +1,936.3
+     - 258,378
+     - 60,863
+     - 39,479.9
+     - +17
+     - +190.6
+     - +1,936.2
    * - ``jlb_domain``
-     - 37,899
-     - 8,969
-     - 5,905.4
-     - +9
-     - +122.0
+     - 37,674
+     - 8,972
+     - 5,902.0
+     - +29
+     - +206.8
      -
    * - ``jlb_sched``
-     - 56,530
-     - 12,757
-     - 8,231.6
-     - +73
-     - -27.1
+     - 56,457
+     - 12,769
+     - 8,226.9
+     - +33
+     - +47.0
      -
    * - ``jlb_regs``
-     - 9,051
-     - 2,242
-     - 1,369.6
-     - +287
-     - +202.7
+     - 9,176
+     - 2,258
+     - 1,384.1
+     - +317
+     - +246.8
      -
    * - ``jlb_snet_host``
      - 32,206
@@ -275,18 +279,18 @@ The results of every top are listed below.
      - +643.7
      -
    * - ``jlb_ep``
-     - 19,045
-     - 4,171
-     - 2,918.1
-     - 0
-     - -12.5
+     - 19,057
+     - 4,172
+     - 2,921.6
+     - +33
+     - +84.3
      -
    * - ``jlb_dp``
-     - 12,933
-     - 2,951
-     - 1,967.6
-     - +456
-     - +296.5
+     - 12,932
+     - 2,954
+     - 1,969.3
+     - +461
+     - +356.7
      -
    * - ``jlb_mbist``
      - 5,354
@@ -317,10 +321,10 @@ The results of every top are listed below.
      - +404.0
      - +1,971.5
 
-Three units built alone miss the ideal-clock figure, each on a path that starts at an input
-port delayed by 30% of the period. The paths are listed below.
+The ring host built alone misses the ideal-clock figure on a path that starts at an input port
+delayed by 30% of the period. The path is listed below.
 
-.. list-table:: Units that miss the ideal clock alone (make synth)
+.. list-table:: Unit that misses the ideal clock alone (make synth)
    :header-rows: 1
    :widths: 18 14 14 54
 
@@ -328,25 +332,17 @@ port delayed by 30% of the period. The paths are listed below.
      - WNS ideal (ps)
      - WNS estimate (ps)
      - Worst path
-   * - ``jlb_sched``
-     - -27.1
-     - +73
-     - From the group completion port through the decision that a member leaves and the request
-       condition of the group context into the data register of the beat sender
-       (``jlb_sched_beat_tx``)
    * - ``jlb_snet_host``
      - -23.9
      - +11
      - From a command beat of a request channel port through the channel select into the
        trailer CRC
-   * - ``jlb_ep``
-     - -12.5
-     - 0
-     - From the receive flit port through the receive CRC of its link
 
-In ``jlb_top`` each of these paths starts at a flop, and the block meets both figures and meets
-timing after routing (`Layout Results`_). The slack of these paths moves by up to 90 ps over
-edits that do not touch them. The misses are listed among the known issues.
+In ``jlb_top`` this path starts at a flop, and the block meets both figures and meets timing
+after routing (`Layout Results`_). The worst ideal paths of the scheduler and the endpoint built
+alone also start at input ports (the group completion port and the receive flit port), and meet
+the clock with +47.0 ps and +84.3 ps. The miss of the ring host is listed among the known
+issues.
 
 The session fetch checks the CRC-32 of each repair entry. Its steps over a beat, over a word,
 over a beat of zeros and over the image length are linear, so each is a constant 32 by 32
@@ -397,7 +393,7 @@ every register input back through logic to registers and ports. It writes
 Results
 -------
 
-``make resets`` passes on a netlist of 258,661 cells and 60,823 flops, with no refused pin or
+``make resets`` passes on a netlist of 258,378 cells and 60,863 flops, with no refused pin or
 source besides the waived TAP. The reset and set pins of ``jlb_top`` are listed below by kind of
 driver.
 
@@ -410,7 +406,7 @@ driver.
    * - Reset port
      - 232
    * - Last flop of a reset synchronizer
-     - 21,518
+     - 21,547
    * - Logic ahead of a synchronizer's own flops
      - 6
    * - ``trst_n`` with the ``tck`` synchronizer output of ``por_n`` at the TAP, waived
@@ -418,7 +414,7 @@ driver.
    * - Refused
      - 0
    * - All pins
-     - 21,835
+     - 21,864
 
 The unlock engine reset and the ``tck`` reset behind the TAP come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``). The cluster reset of each domain is a
@@ -457,18 +453,16 @@ accepted because the cluster reset samples ``rst_n`` and so does not clear those
 Layout Results
 ==============
 
-The figures below come from one ``make pnr`` run on four cores, with the gate-level list of 17
-tests. It passed from start to end in 1,371 s: 96 s for synthesis, 583 s for the layout and 71 s
-for its GDS merge, 129 s for the equivalence proof and about 500 s for the gate-level step with
-the generation of its test inputs, on a machine shared with other jobs. ``make pnr`` ran on
-the RTL before two source edits of the repair entry CRC (the unit vector of its matrices built in
-a variable, and the shift over the image length taken from the same matrix function). After each
-edit ``make synth SYNTH_ONLY=jlb_top`` wrote a netlist byte for byte equal to the one that it
-used.
+The figures below come from one ``make pnr`` run on four cores, on the RTL of the release, with
+the gate-level list of 17 tests. It passed from start to end in 1,378 s: 108.5 s for synthesis,
+507 s for the layout with 49 s of it for the GDS merge, and 161 s for the equivalence proof. The
+time of the gate-level step as a whole was not measured on this release, and the times of its
+tests are listed in their table. Its synthesis of ``jlb_top`` gave the same cells, flops, area
+and slacks as ``make synth`` (`Synthesis Results`_).
 
 The timing of both corners in the sign-off report is listed below. The report gives a total
-negative slack of 0, and the constrained clock periods are 2,222.0 ps for ``clk`` and
-20,000.0 ps for ``tck``.
+negative slack of 0 and no failing end, and the constrained clock periods are 2,222.0 ps for
+``clk`` and 20,000.0 ps for ``tck``.
 
 .. list-table:: Timing of the routed jlb_top (make pnr)
    :header-rows: 1
@@ -480,10 +474,10 @@ negative slack of 0, and the constrained clock periods are 2,222.0 ps for ``clk`
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +620.1
-     - +50.8
-     - +1,124.6
-     - +22.4
+     - +644.8
+     - +31.4
+     - +1,109.1
+     - +19.8
 
 The hold buffers inserted by hold repair, by the router's log, are listed below.
 
@@ -496,9 +490,9 @@ The hold buffers inserted by hold repair, by the router's log, are listed below.
      - After global routing
      - Total
    * - Minimum port delays of `Minimum Port Delays`_
-     - 18,270
-     - 3,191
-     - 21,461
+     - 17,073
+     - 3,163
+     - 20,236
 
 The size and checks of the run are listed below.
 
@@ -509,52 +503,151 @@ The size and checks of the run are listed below.
    * - Figure
      - Value
    * - Die
-     - 284.9 um square
+     - 285.0 um square
    * - Instances, fill included
-     - 620,633
+     - 614,519
+   * - Routed signal nets
+     - 305,035
    * - Unrouted nets
      - 0
    * - Router DRC violations
      - 0
    * - ``6_final.gds``
-     - 361,344,052 bytes, 111 structures, 6,450,331 elements in the top structure
+     - 363,105,930 bytes, 111 structures, 6,477,828 elements in the top structure
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
 
-The gate-level step of the run is listed below.
+The reset check of the synthesized netlist passed in 4 s, with every control output known for
+200 cycles after the release. The top-level tests of the gate-level step are listed below. Each
+passed on the RTL and on the netlist, and the verdicts and measures of the two runs were equal.
 
 .. list-table:: Gate-level runs of jlb_top (make pnr)
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 12 12 18 18
 
-   * - Run
-     - Result
-   * - Reset check of the synthesized netlist
-     - every control output known for 200 cycles after the release, 2 s
+   * - Test
+     - Verdicts
+     - Measures
+     - RTL (s)
+     - Netlist (s)
    * - ``top_keyoff_one``
-     - passed on both, 1 verdict and 5 measures equal, 1 s on the RTL and 5 s on the netlist
-   * - 16 group cases
-     - passed on both, 88 verdicts and 287 measures equal, 39 s on the RTL and 114 s on the
-       netlist in all
+     - 1
+     - 5
+     - 1
+     - 4
+   * - ``top_group_two``
+     - 3
+     - 23
+     - 1
+     - 5
+   * - ``top_group_three``
+     - 6
+     - 38
+     - 3
+     - 6
+   * - ``top_group_four``
+     - 4
+     - 18
+     - 1
+     - 6
+   * - ``top_group_beside``
+     - 6
+     - 28
+     - 2
+     - 6
+   * - ``top_group_memory``
+     - 4
+     - 19
+     - 3
+     - 7
+   * - ``top_group_load_s0``
+     - 8
+     - 46
+     - 7
+     - 13
+   * - ``top_group_load_s2``
+     - 8
+     - 46
+     - 8
+     - 13
+   * - ``top_group_g3_two_members``
+     - 3
+     - 6
+     - 1
+     - 5
+   * - ``top_group_error_attempt_limit``
+     - 7
+     - 8
+     - 1
+     - 8
+   * - ``top_group_error_power_loss``
+     - 8
+     - 8
+     - 2
+     - 7
+   * - ``top_group_error_reset_por``
+     - 4
+     - 9
+     - 1
+     - 7
+   * - ``top_group_error_reset_rst``
+     - 4
+     - 9
+     - 1
+     - 8
+   * - ``top_group_error_reset_trst``
+     - 7
+     - 9
+     - 2
+     - 7
+   * - ``top_group_br3_iso_timeout``
+     - 5
+     - 7
+     - 1
+     - 4
+   * - ``top_group_br4_over_budget``
+     - 7
+     - 7
+     - 1
+     - 4
+   * - ``top_group_br4_powered_down``
+     - 4
+     - 6
+     - 1
+     - 3
+   * - 16 group cases in all
+     - 88
+     - 287
+     - 36
+     - 109
+   * - All 17 tests
+     - 89
+     - 292
+     - 37
+     - 113
 
 Limits
 ======
 
 The limits of synthesis, layout and sign-off are listed below.
 
-* Three units built alone miss the ideal clock (`Synthesis Results`_).
+* The ring host built alone misses the ideal clock by 23.9 ps (`Synthesis Results`_).
+* Only the default ``ScanEnOneCycle`` of ``jlb_top``, with every domain settling scan enable in
+  one clock period, was synthesized and laid out. A build with a domain that takes longer, for
+  which the scheduler skips and the endpoint refuses launch-on-shift and settle 0 sessions, was
+  not run.
 * The minimum port delays take one clock latency for both corners, so hold repair at the slow
   corner still pads input paths.
-* The insertion delays of `Minimum Port Delays`_ were read from a layout of ``jlb_top`` at the
-  fast corner, and the clock latency of the layout of `Layout Results`_ was not compared with
-  them.
+* The insertion delays of `Minimum Port Delays`_ were compared only with the clock latencies on
+  the paths of the final report of `Layout Results`_, not with every leaf of the clock trees.
 * The equivalence proof runs with the checker's control rule off because of the two clocks, so
   it does not look for glitches on clocks and resets or at the clock crossings. These are left to
   the constraints and to the simulation checkers of the synchronizers.
 * Only ``top_keyoff_one`` and 16 group cases run on the netlist, and they run without timing. A
   force on a probe of the netlist wrapper does not reach the netlist, and its channel, scheduler
   and endpoint abort probes are idle, so cases that force a ring link or the scheduler, or watch
-  those probes, cannot run at gate level. No other top-level test has been tried there.
+  those probes, cannot run at gate level. No launch-on-shift test and no other top-level test
+  has run there.
 * The reset check releases the resets in one order only (power-on, controller, TAP) with every
   input idle. It catches only control flops that keep an unknown value through the reset. A copy
   with the reset of the ``irq`` flop removed still passed, because that flop reloads a known value
