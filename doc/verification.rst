@@ -6522,13 +6522,10 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top
   level shows only the power loss that starts the case (``top_group_error_power_loss``).
-* Three units built alone miss the ideal-clock figure of ``make synth``, each on a path from
-  an input port with an input delay of 30% of the period: the scheduler by 27.1 ps (group
-  completion port into the beat sender's data), the ring host by 23.9 ps (channel command port
-  into the trailer CRC) and the endpoint by 12.5 ps (receive flit port into the receive CRC).
-  By the layout estimate they are at +73 ps, +11 ps and 0 ps. In ``jlb_top`` these paths start
-  at flops, and the block meets 450 MHz in synthesis (+64.5 ps) and after routing. Their slack
-  moved by up to 90 ps over edits that did not touch them.
+* The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps, on a path
+  from the channel command port into the trailer CRC with an input delay of 30% of the period,
+  and is at +11 ps by the layout estimate. In ``jlb_top`` this path starts at flops, and the
+  block meets 450 MHz in synthesis (+190.6 ps) and after routing.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
@@ -6542,6 +6539,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
+* Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
 * The domain monitor of the top-level testbench counts patterns by the two capture pulses of
   LOC, so its pattern and stall figures have no meaning in LOS sessions, which the LOS monitor
   checks instead.

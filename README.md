@@ -9,10 +9,12 @@ responses, compares signatures per window and returns the domain to function thr
 Each domain also has a March engine for its embedded SRAMs and a controller that loads their
 repair registers from a fuse image. Domains built from one netlist, such as the two cores of a
 lockstep pair, can be tested as a group. The scheduler then reads the tables once and sends them
-once over the ring, and every member applies them and runs its own session. External
-scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
+once over the ring, and every member applies them and runs its own session. A logic session
+launches its at-speed transitions either on capture or on the last shift pulse (launch on shift),
+for transition test. External scan-network access is locked behind a PRESENT-80
+challenge-response unlock over JTAG.
 
-This is release 1.2, which adds broadcast of packets to identical domains to release 1.1.
+This is release 1.3, which adds launch-on-shift transition test to release 1.2.
 Measured results and Known issues say which targets have run on it.
 
 ```
@@ -62,9 +64,18 @@ Measured results and Known issues say which targets have run on it.
   powered-down member is skipped as not run, so neither blocks the program. `GROUP_STATUS` and
   `GROUP_LINK_ERRORS` show the group context and the group channel to software.
 - Per domain: 64-bit ring-generator PRPG with a 512-chain phase shifter, reseeding at pattern
-  boundaries with no lost cycle; shift divider 1 to 8; two at-speed capture pulses; static chain
-  mask and per-pattern X-mask from a 32-bit mask PRPG; weight-3 space compactor; 64-bit MISR;
-  cumulative or per-window compare; 8-entry fail FIFO for diagnosis.
+  boundaries with no lost cycle; shift divider 1 to 8; static chain mask and per-pattern X-mask
+  from a 32-bit mask PRPG; weight-3 space compactor; 64-bit MISR; cumulative or per-window
+  compare; 8-entry fail FIFO for diagnosis.
+- Two launch modes per logic session, chosen in the descriptor: launch on capture, with two
+  at-speed pulses after the shift (pattern time `L*D + 2 + 2*S`), and launch on shift, where the
+  last shift pulse launches and a single capture pulse with scan enable low follows exactly one
+  cycle later at every divider (pattern time `(L-1)*D + 2 + S`). Reseeding costs no cycle in
+  either mode, also with a settle of 0.
+- The `jlb_top` parameter `ScanEnOneCycle` names the domains whose scan enable settles in one
+  clock period. For any other domain the scheduler skips a launch-on-shift or settle 0
+  descriptor with ERROR, counted in `LAUNCH_SKIPS`, and the endpoint refuses such a START with
+  `RESP_SCAN_EN` by any route, JTAG included. `SCAN_EN_ONE_CYCLE` shows the parameter.
 - Isolation, reset and release handshakes with timeouts; isolation survives the controller reset
   and a power-down of the domain.
 - IEEE 1149.1 TAP with a PRESENT-80 challenge-response unlock, lockout after three failures until
@@ -107,8 +118,7 @@ targets run side by side on the cores that `nproc` reports: coverage, the proofs
 cores), the tests, lint and the design read start at once, and the mutants start when the tests
 have ended. Each target's log is shown when it has ended. The generated test inputs are shared
 by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
-listed in `dv/known_failing.txt` run and are reported but not counted (none on this
-revision).
+listed in `dv/known_failing.txt` run and are reported but not counted (none at present).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
 each step.
 
@@ -118,7 +128,7 @@ each step.
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (49 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget and the repair and MEMORY rules, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule and the saturating fail count, side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget, the repair and MEMORY rules and the launch rule, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule, the saturating fail count and the launch-on-shift sequence of the sequencer (bounded), side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
@@ -138,9 +148,15 @@ of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Pattern time, every L, D, S of the test plan | exactly `L*D + 2 + 2*S` (120 of 120 settings) | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
+| Pattern time, every L, D, S of the test plan, launch on capture | exactly `L*D + 2 + 2*S` (120 of 120 settings) | at most `L*D + 6` | `make test` (`cluster_timing_*`) |
+| Pattern time, every L, D, S of the test plan, launch on shift | exactly `(L-1)*D + 2 + S` (120 of 120 settings) | at most `L*D + 6` | `make test` (`cluster_los_timing_*`) |
 | Reseed stalls, four domains, L = 32, D = 1, R = 1, memory latency 100 | 0 | 0 | `make test` (`top_reseed_stall`) |
 | Verdict agreement with kyupy fault simulation, 300 sampled stuck-at faults | 300 of 300 | at least 99% | `make test` (`top_faults300`) |
+| Verdict agreement with the model's kyupy simulation, 300 sampled transition faults (150 slow-to-rise, 150 slow-to-fall) in launch-on-shift sessions | 300 of 300 (226 detected) | at least 99% | `make test` (`top_los_tfaults300`) |
+| Verdict agreement with the model's kyupy simulation, 100 sampled transition faults in launch-on-capture sessions (50 with D + S of 1, 50 of 2) | 100 of 100 (72 detected) | at least 99% | `make test` (`top_loc_tfaults100`) |
+| Fail logs of launch-on-shift diagnosis sessions with one transition fault each, windows of one pattern, against the model's first failing windows | 40 sessions alone (126 entries) and 32 group members (144 entries), no mismatch | equal | `make test` (`top_los_diag`, `top_los_diag_group`) |
+| Reseed stalls, four domains, L = 32, D = 1, R = 1, launch on shift, windows of 1, settle 0 and 2 | 0 (pattern time 33 and 35 cycles) | 0 | `make test` (`top_los_stall_s0`, `top_los_stall_s2`) |
+| Host link and node 3 to host link load in the same runs | 84.8% and 56.7% at settle 0, 79.9% and 65.5% at settle 2 | 84.8% and 72.7%, 80.0% and 68.6% by the architecture's budget | `make test` (`top_los_stall_s0`, `top_los_stall_s2`) |
 | Host link load with back-to-back 3-word WRITEs | 0.952 words per cycle, no idle cycle between words | 20 words per 38 cycles needed | `make test` (`ring_throughput_1`) |
 | Host link load, four domains reseeding every pattern, L = 32, D = 1, windows of 1, settle 0 and 2 | 82.4% and 73.4% | below 85% and 75% | `make test` (`top_link_s0_w1`, `top_link_s2_w1`) |
 | Reseed stalls of each member, group of four, L = 32, D = 1, R = 1, windows of 1, settle 0 and 2 | 0 | 0 | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
@@ -156,13 +172,13 @@ of the other targets.
 | Mutants, all rows | 49 of 49 (45 killed, 3 proved equivalent, 1 waived) | all pass | `make mutants` |
 | RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.2% of branches in all, over 398 of 398 runs | 90% per unit | `make coverage` |
 | Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 398 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +64.5 ps on `clk` (+9 ps by the layout estimate) and +1,936.3 ps on `tck`. Every unit alone at least +122.0 ps ideal and +9 ps by the estimate, except three built alone on paths from an input port: the scheduler -27.1 ps, the ring host -23.9 ps and the endpoint -12.5 ps ideal, +73 ps, +11 ps and 0 ps by the estimate (Known issues) | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 258,661 cells, 60,823 flops (release 1.1: 265,435 and 63,984) | none | `make synth` |
-| Reset structure query of `jlb_top` | 21,835 reset and set pins (release 1.1: 24,658) and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +620.1 ps and +50.8 ps, BC +1,124.6 ps and +22.4 ps | no negative slack | `make pnr` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +190.6 ps on `clk` (+17 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +47.0 ps ideal and +29 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 258,378 cells, 60,863 flops | none | `make synth` |
+| Reset structure query of `jlb_top` | 21,864 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +644.8 ps and +31.4 ps, BC +1,109.1 ps and +19.8 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays (release 1.0, with a minimum delay of 0: 36,667) | 21,461 | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 284.9 um square, 620,633 instances, GDS of 361,344,052 bytes | GDS written, not empty | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays | 20,236 | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 285.0 um square, 614,519 instances, GDS of 363,105,930 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores | 1,371 s, from start to end, with the gate-level step | none | `make pnr` |
@@ -266,8 +282,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - `ring_queue_full_1` and `_2` count the runs of each READ at the register port, not
   which of its copies ran. The runs must be at least the copies that found room and at most the
   copies less those that found the queue full. A copy that arrives while a slot is leaving or
-  within 8 cycles of another copy counts toward neither bound. These were 149 of 458 and 141 of
-  628 copies in the two tests.
+  within 8 cycles of another copy counts toward neither bound. These were 157 of 486 and 153 of
+  665 copies in the two tests.
 - `top_unlock_pulse` places its pulses by the specification's timing, with about ten cycles of
   margin, and cannot see a counted success because `rst_n` relocks access.
 - The port list of the device harness is kept in step with `jlb_top` by hand. A missing port
@@ -294,18 +310,14 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by `ring_host_group_g2_1`. The ring of `jlb_top` has no such stage, so the top
   level shows only the power loss that starts the case (`top_group_error_power_loss`).
-- Three units built alone miss the ideal-clock figure of `make synth`, each on a path from
-  an input port with an input delay of 30% of the period: the scheduler by 27.1 ps (group
-  completion port into the beat sender's data), the ring host by 23.9 ps (channel command port
-  into the trailer CRC) and the endpoint by 12.5 ps (receive flit port into the receive CRC).
-  By the layout estimate they are at +73 ps, +11 ps and 0 ps. In `jlb_top` these paths start
-  at flops, and the block meets 450 MHz in synthesis (+64.5 ps) and after routing. Their slack
-  moved by up to 90 ps over edits that did not touch them.
+- The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps, on a path
+  from the channel command port into the trailer CRC with an input delay of 30% of the period,
+  and is at +11 ps by the layout estimate. In `jlb_top` this path starts at flops, and the block
+  meets 450 MHz in synthesis (+190.6 ps) and after routing.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-- Mutant M08 is waived because no port can observe it (argued, not proved). M17, M24 and M52 are
-  proved equivalent.
+- Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 - The lowest member's domain is not admitted again until the group context is idle, because its
@@ -316,3 +328,24 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   `top_group_error_status_lost` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 - The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
+- The domain monitor of the top-level testbench counts patterns by the two capture pulses of
+  LOC, so its pattern and stall figures have no meaning in LOS sessions, which the LOS monitor
+  checks instead.
+- Short LOS patterns with windows of one pattern (`L` of 1 or 2 at `D` of 1 and `S` of 0)
+  wait at some window boundaries by the snapshot rule even with every golden entry present, as
+  the specification gives.
+- The shift exposure filter of the transition fault sample is a simulation on 512 random plant
+  states, so a net that disturbs a shift only in rarer states can remain in the sample.
+- The rule that no unload slot is passed on from the cycle of an abort cannot be seen at the
+  ports of the cluster testbench, which checks only the domain ports after the abort.
+- The netlist of the gate-level runs is synthesized with the default `ScanEnOneCycle`, so the
+  testbenches built with another value (`top_los_skips`, `cluster_scan_en_slow`) cannot run
+  at gate level.
+- `tb_top` reads the `VERDICTn` registers only at the end of each program, not after each
+  launch-rule skip.
+- The model's check of transition faults against the synthesized plant's gate table needs the
+  plant netlist, and `cluster_model_checks` runs without it, so `make test` does not run it.
+- The LOS sequence proof is bounded at depth 30 and small: `L` up to 3, `D` up to 2 and up
+  to three patterns.
+- `top_los_stall_s0` measures a host link load of 84.8%, 0.2 points under the 85% limit that
+  it checks, so another simulator seed or memory latency can make it fail.
