@@ -28,6 +28,12 @@ NUM_FIELDS = 6
 VERDICT = {"NONE": 0, "PASS": 1, "FAIL": 2, "ABORT": 3, "ERROR": 4, "NOT_RUN": 5}
 PROG_RESULT = {"NONE": 0, "PASS": 1, "FAIL": 2, "ABORTED": 3, "DESC_ERROR": 4}
 
+
+def line(key, values=(), label="-"):
+    fields = list(values) + [0] * (NUM_FIELDS - len(values))
+    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
+
+
 # ============================================================================
 # Plant netlist
 # ============================================================================
@@ -682,10 +688,6 @@ class Case:
             for w in range(5, 8):
                 image.put64(d + 8 * w, 0)
         image.write(os.path.join(directory, f"{self.name}.mem"))
-
-        def line(key, values, label="-"):
-            fields = list(values) + [0] * (NUM_FIELDS - len(values))
-            return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
         labels = {label: (low, high) for low, high, label in image.regions}
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:

@@ -18,10 +18,10 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402,F401
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_mem as tgm  # noqa: E402
 
 NUM_DOMAINS = 4
-NUM_FIELDS = 6
 HS_TIMEOUT = 0x80
 
 KIND_LOGIC = 0
@@ -32,11 +32,6 @@ TABLE_SEEDS = 1
 TABLE_GOLDENS = 2
 TABLE_MASK = 3
 TABLE_SETUP = 4
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def members_of(mask):

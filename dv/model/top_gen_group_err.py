@@ -15,6 +15,7 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402,F401
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 
 NUM_DOMAINS = 4
 CHAIN_LEN = 8
@@ -156,10 +157,6 @@ class GroupCase(gen.Case):
                 for w in range(5, 8):
                     image.put64(d + 8 * w, 0)
         image.write(os.path.join(directory, f"{self.name}.mem"))
-
-        def line(key, values, label="-"):
-            fields = list(values) + [0] * (gen.NUM_FIELDS - len(values))
-            return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
             f.write(line("program_base", [bases[0]]))

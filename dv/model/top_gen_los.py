@@ -18,6 +18,7 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_group as group_gen  # noqa: E402
 
 NUM_DOMAINS = 4
@@ -68,11 +69,6 @@ PLANT_CHECK_RUNS = (
     (False, 1, 1, 0),
     (False, 2, 0, 1),
 )
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (gen.NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def session_cfg(length, patterns, timing, launch_shift, window, reseed, window_reset=False):

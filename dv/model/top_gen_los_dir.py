@@ -18,13 +18,13 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_group as tgg  # noqa: E402
 import top_gen_mem as tgm  # noqa: E402
 import top_gen_triggers as tgt  # noqa: E402
 from top_resets import RESET_CYCLES, RESET_KINDS, RESET_PATTERN  # noqa: E402
 
 NUM_DOMAINS = 4
-NUM_FIELDS = 6
 
 # Case kinds of tb_top_los.svh
 LOS_ABORT_LAUNCH, LOS_ABORT_CAPTURE, LOS_SKIPS = 1, 2, 3
@@ -46,11 +46,6 @@ RERUNS = 3
 CASE_NAMES = ("los_group", "los_inrun", "los_abort_launch", "los_abort_capture",
               "los_late_seed", "los_after_loc", "los_skips", "los_stall_s0", "los_stall_s2",
               "los_rst_por", "los_rst_rst", "los_rst_trst", "los_pwr")
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def model_has_los():

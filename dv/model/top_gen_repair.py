@@ -19,10 +19,10 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 from memmodel_gen import Domain, fault_fields, register_value  # noqa: E402
 
 NUM_DOMAINS = 4
-NUM_FIELDS = 6
 
 PASS = 1 << gen.VERDICT["PASS"]
 FAIL = 1 << gen.VERDICT["FAIL"]
@@ -56,11 +56,6 @@ PLAN = [
 
 # Eight small memories for the stuck read data bit
 WIDE = [mb.MemConfig(16, 4 + 7 * m, m % 4, 1 + m % 4) for m in range(8)]
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def stuck_faults(rng, configs):

@@ -9,6 +9,7 @@ import numpy as np
 
 import jlb_model as model
 import top_gen as gen
+from top_gen import line
 
 # Start trigger encodings of STATUS.TRIGGER
 TRIGGER = {"sw": 0, "key_on": 1, "key_off": 2, "timer": 3}
@@ -73,10 +74,6 @@ class ProgramsCase(gen.Case):
                 for w in range(5, 8):
                     image.put64(d + 8 * w, 0)
         image.write(os.path.join(directory, f"{self.name}.mem"))
-
-        def line(key, values, label="-"):
-            fields = list(values) + [0] * (gen.NUM_FIELDS - len(values))
-            return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
             f.write(line("program_base", [bases[0]]))
