@@ -551,6 +551,38 @@ class Image:
                 f.write(f"{self.words[word]:016x}\n")
                 last = word
 
+    def put_tables(self, session, label):
+        """Seed, golden and static mask tables of a session, by address."""
+        cfg = session.cfg
+        seed_addr = self.alloc(16 * cfg.num_seeds, f"seeds {label}")
+        for e, (prpg, mask) in enumerate(session.seeds[:cfg.num_seeds]):
+            self.put64(seed_addr + 16 * e, prpg)
+            self.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
+        golden_addr = self.alloc(8 * cfg.num_windows, f"goldens {label}")
+        for e, golden in enumerate(session.goldens):
+            self.put64(golden_addr + 8 * e, golden)
+        mask_addr = self.alloc(64, f"mask {label}")
+        for w in range(8):
+            self.put64(mask_addr + 8 * w,
+                       model.bits_to_int(session.static_mask[64 * w:64 * (w + 1)]))
+        return seed_addr, golden_addr, mask_addr
+
+    def put_descriptor(self, address, word0, cfg, table_addrs):
+        seed_addr, golden_addr, mask_addr = table_addrs
+        self.put64(address, word0)
+        self.put64(address + 8, cfg.window & 0xFFFF)
+        self.put64(address + 16, seed_addr)
+        self.put64(address + 24, golden_addr)
+        self.put64(address + 32, mask_addr)
+        for w in range(5, 8):
+            self.put64(address + 8 * w, 0)
+
+    def program_lines(self, desc_base):
+        """program_base and region lines that open a case's settings."""
+        return [line("program_base", [desc_base])] + [
+            line("region", [low, high], label.replace(" ", "_"))
+            for low, high, label in self.regions]
+
 
 def desc_word0(domain, cfg, weight, last):
     word = 0
@@ -666,34 +698,15 @@ class Case:
             cfg = s.cfg
             key = id(s.shared) if s.shared is not None else id(s)
             if key not in tables_of:
-                seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-                for e, (prpg, mask) in enumerate(s.seeds[:cfg.num_seeds]):
-                    image.put64(seed_addr + 16 * e, prpg)
-                    image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-                golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-                for e, golden in enumerate(s.goldens):
-                    image.put64(golden_addr + 8 * e, golden)
-                mask_addr = image.alloc(64, f"mask {k}")
-                for w in range(8):
-                    bits = s.static_mask[64 * w:64 * (w + 1)]
-                    image.put64(mask_addr + 8 * w, model.bits_to_int(bits))
-                tables_of[key] = (seed_addr, golden_addr, mask_addr)
-            seed_addr, golden_addr, mask_addr = tables_of[key]
-            d = desc_base + 64 * k
-            image.put64(d, desc_word0(s.domain, cfg, s.weight, k == count - 1))
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+                tables_of[key] = image.put_tables(s, k)
+            image.put_descriptor(desc_base + 64 * k,
+                                 desc_word0(s.domain, cfg, s.weight, k == count - 1),
+                                 cfg, tables_of[key])
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         labels = {label: (low, high) for low, high, label in image.regions}
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             for key, fields, label in self.settings:
                 if key == "slverr":
                     f.write(line("slverr", labels[label], label.replace(" ", "_")))

@@ -171,17 +171,8 @@ class GroupCase(gen.Case):
         for k, (kind, entry) in enumerate(self.entries):
             first = entry.sessions[0] if kind == "group" else entry
             cfg = first.cfg
-            seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-            for e, (prpg, mask) in enumerate(first.seeds[:cfg.num_seeds]):
-                image.put64(seed_addr + 16 * e, prpg)
-                image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-            golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-            for e, golden in enumerate(first.goldens):
-                image.put64(golden_addr + 8 * e, golden)
-            mask_addr = image.alloc(64, f"mask {k}")
-            for w in range(8):
-                image.put64(mask_addr + 8 * w,
-                            model.bits_to_int(first.static_mask[64 * w:64 * (w + 1)]))
+            table_addrs = image.put_tables(first, k)
+            seed_addr, golden_addr, mask_addr = table_addrs
             tables += [(k, TABLE_SEEDS, seed_addr, 16 * cfg.num_seeds),
                        (k, TABLE_GOLDENS, golden_addr, 8 * cfg.num_windows),
                        (k, TABLE_MASK, mask_addr, 64)]
@@ -195,20 +186,11 @@ class GroupCase(gen.Case):
                                      mask_words(first.static_mask),
                                      first.seeds[:cfg.num_seeds], first.goldens)
                 group_lines += writes.lines()
-            d = desc_base + 64 * k
-            image.put64(d, word0)
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+            image.put_descriptor(desc_base + 64 * k, word0, cfg, table_addrs)
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             f.write(line("hs_timeout", [HS_TIMEOUT]))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))

@@ -123,45 +123,22 @@ class GroupCase(gen.Case):
         tables_of = {}
         for k, item in enumerate(self.sessions):
             key = id(item.shared) if item.shared is not None else id(item)
-            if key in tables_of:
-                continue
-            cfg = item.cfg
-            seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-            for e, (prpg, mask) in enumerate(item.seeds[:cfg.num_seeds]):
-                image.put64(seed_addr + 16 * e, prpg)
-                image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-            golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-            for e, golden in enumerate(item.goldens):
-                image.put64(golden_addr + 8 * e, golden)
-            mask_addr = image.alloc(64, f"mask {k}")
-            for w in range(8):
-                image.put64(mask_addr + 8 * w,
-                            model.bits_to_int(item.static_mask[64 * w:64 * (w + 1)]))
-            tables_of[key] = (seed_addr, golden_addr, mask_addr)
+            if key not in tables_of:
+                tables_of[key] = image.put_tables(item, k)
 
         # Byte 7 bits 3:0 of a group descriptor hold the member mask
         for p, program in enumerate(self.programs):
             for k, item in enumerate(program):
                 key = id(item.shared) if item.shared is not None else id(item)
-                seed_addr, golden_addr, mask_addr = tables_of[key]
                 word0 = gen.desc_word0(item.members[0], item.cfg, item.weight,
                                        k == len(program) - 1)
                 if item.grouped:
                     word0 |= mask_of(item.members) << 56
-                d = bases[p] + 64 * k
-                image.put64(d, word0)
-                image.put64(d + 8, item.cfg.window & 0xFFFF)
-                image.put64(d + 16, seed_addr)
-                image.put64(d + 24, golden_addr)
-                image.put64(d + 32, mask_addr)
-                for w in range(5, 8):
-                    image.put64(d + 8 * w, 0)
+                image.put_descriptor(bases[p] + 64 * k, word0, item.cfg, tables_of[key])
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [bases[0]]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(bases[0]))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))
             for p, program in enumerate(self.programs):

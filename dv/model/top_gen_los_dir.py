@@ -170,18 +170,7 @@ class LosSkipCase(LosCase):
         count = len(self.sessions)
         desc_base = image.alloc(64 * count, "descriptors")
         for k, s in enumerate(self.sessions):
-            cfg = s.cfg
-            seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-            for e, (prpg, mask) in enumerate(s.seeds[:cfg.num_seeds]):
-                image.put64(seed_addr + 16 * e, prpg)
-                image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-            golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-            for e, golden in enumerate(s.goldens):
-                image.put64(golden_addr + 8 * e, golden)
-            mask_addr = image.alloc(64, f"mask {k}")
-            for w in range(8):
-                image.put64(mask_addr + 8 * w,
-                            model.bits_to_int(s.static_mask[64 * w:64 * (w + 1)]))
+            table_addrs = image.put_tables(s, k)
             d = desc_base + 64 * k
             if getattr(s, "memory", False):
                 setup_addr = image.alloc(64, f"setup {k}")
@@ -190,22 +179,14 @@ class LosSkipCase(LosCase):
                 for w in range(1, 8):
                     image.put64(d + 8 * w, setup_addr if w == 2 else 0)
                 continue
-            word0 = gen.desc_word0(s.domain, cfg, s.weight, k == count - 1)
+            word0 = gen.desc_word0(s.domain, s.cfg, s.weight, k == count - 1)
             if getattr(s, "mask", 0):
                 word0 |= (s.mask & 0xF) << 56
-            image.put64(d, word0)
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+            image.put_descriptor(d, word0, s.cfg, table_addrs)
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))
             f.writelines(self.los_lines())

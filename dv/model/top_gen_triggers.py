@@ -50,35 +50,15 @@ class ProgramsCase(gen.Case):
                 cfg = s.cfg
                 key = id(s.shared) if s.shared is not None else id(s)
                 if key not in tables_of:
-                    label = f"{index}.{k}"
-                    seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {label}")
-                    for e, (prpg, mask) in enumerate(s.seeds[:cfg.num_seeds]):
-                        image.put64(seed_addr + 16 * e, prpg)
-                        image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-                    golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {label}")
-                    for e, golden in enumerate(s.goldens):
-                        image.put64(golden_addr + 8 * e, golden)
-                    mask_addr = image.alloc(64, f"mask {label}")
-                    for w in range(8):
-                        bits = s.static_mask[64 * w:64 * (w + 1)]
-                        image.put64(mask_addr + 8 * w, model.bits_to_int(bits))
-                    tables_of[key] = (seed_addr, golden_addr, mask_addr)
-                seed_addr, golden_addr, mask_addr = tables_of[key]
-                d = desc_base + 64 * k
+                    tables_of[key] = image.put_tables(s, f"{index}.{k}")
                 last = k == len(sessions) - 1
-                image.put64(d, gen.desc_word0(s.domain, cfg, s.weight, last))
-                image.put64(d + 8, cfg.window & 0xFFFF)
-                image.put64(d + 16, seed_addr)
-                image.put64(d + 24, golden_addr)
-                image.put64(d + 32, mask_addr)
-                for w in range(5, 8):
-                    image.put64(d + 8 * w, 0)
+                image.put_descriptor(desc_base + 64 * k,
+                                     gen.desc_word0(s.domain, cfg, s.weight, last),
+                                     cfg, tables_of[key])
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [bases[0]]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(bases[0]))
             for index, (trigger, _) in enumerate(self.programs):
                 f.write(line("trig_program", [index, bases[index], TRIGGER[trigger]], trigger))
             for key, fields, label in self.settings:
