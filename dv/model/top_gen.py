@@ -221,6 +221,18 @@ class GatePlant:
                 reached.add(y)
         return reached
 
+    def gate_hex(self):
+        return [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in self.gate_rows]
+
+    def check_gate_table(self, directory, program):
+        """Stops the generator when the gate table already in directory is
+        not this plant's, because its fault nets would not match it."""
+        path = os.path.join(directory, "plant_gates.hex")
+        if os.path.exists(path):
+            with open(path) as f:
+                if f.read().split() != self.gate_hex():
+                    sys.exit(f"{program}: gate table differs from the one the testbench loads")
+
     def write_tables(self, directory):
         # Other generators compare the gate table while they run beside this
         # one, so each file appears whole, by a rename
@@ -230,8 +242,7 @@ class GatePlant:
                 f.writelines(lines)
             os.replace(path + ".part", path)
 
-        put("plant_gates.hex", (f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}\n"
-                                for op, a, b, s, y in self.gate_rows))
+        put("plant_gates.hex", (row + "\n" for row in self.gate_hex()))
         put("plant_flops.hex", (f"{d:05x}{q:05x}\n" for d, q in self.flop_rows))
         put("plant_nets.txt", (f"{k} {name}\n" for k, name in enumerate(self.net_names)))
         put("plant_size.txt", [f"{len(self.gate_rows)} {len(self.net_names)} {self.chain_len}\n"])
@@ -1227,17 +1238,27 @@ def write_plant_check(plant, rng, directory, patterns=4):
                 f.write("\n".join(word(run[p, c]) for c in range(NUM_CHAINS)) + "\n")
 
 
-def main():
+def fix_hash_seed():
     # kyupy orders some nets through hashed sets, so the gate table and the
     # sampled faults only repeat from run to run with a fixed hash seed.
     if os.environ.get("PYTHONHASHSEED") != "0":
         os.environ["PYTHONHASHSEED"] = "0"
         os.execv(sys.executable, [sys.executable] + sys.argv)
 
-    parser = argparse.ArgumentParser(description="top-level test programs")
+
+def plant_parser(description):
+    """Arguments shared by the generators that build the gate plant."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("outdir")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--chain-len", type=int, default=8)
+    return parser
+
+
+def main():
+    fix_hash_seed()
+
+    parser = plant_parser("top-level test programs")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--tables", default=None)
     parser.add_argument("--faults", type=int, default=300)

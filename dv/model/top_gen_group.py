@@ -4,7 +4,6 @@
 # Group session cases and per-member expectations
 # ============================================================================
 
-import argparse
 import os
 import random
 import sys
@@ -402,28 +401,16 @@ def write_memory_group(case, directory):
 # ============================================================================
 
 def main():
-    # The gate table and the sampled faults repeat only with a fixed hash
-    # seed, and the fault nets must match the table written by top_gen.
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="group session cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("group session cases")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
 
     tables = model.load_tables(None)
     gate_plant = gen.GatePlant(args.netlist, args.chain_len)
-    shared = os.path.join(args.outdir, "plant_gates.hex")
-    if os.path.exists(shared):
-        rows = [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in gate_plant.gate_rows]
-        with open(shared) as f:
-            if f.read().split() != rows:
-                sys.exit("top_gen_group: gate table differs from the one the testbench loads")
+    gate_plant.check_gate_table(args.outdir, "top_gen_group")
     chain_plant = gen.ChainPlant(args.long_chain_len)
 
     rng = random.Random(args.seed)

@@ -4,7 +4,6 @@
 # Transition fault campaigns and plant check, LOS and LOC
 # ============================================================================
 
-import argparse
 import os
 import random
 import sys
@@ -511,27 +510,15 @@ def report_diag(case):
 # ============================================================================
 
 def main():
-    # The gate table and the sampled faults repeat only with a fixed hash
-    # seed, and the fault nets must match the table written by top_gen.
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="transition fault cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("transition fault cases")
     parser.add_argument("--seed", type=int, default=21)
     args = parser.parse_args()
 
     tables = model.load_tables(None)
     plant = gen.GatePlant(args.netlist, args.chain_len)
-    shared = os.path.join(args.outdir, "plant_gates.hex")
-    if os.path.exists(shared):
-        rows = [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in plant.gate_rows]
-        with open(shared) as f:
-            if f.read().split() != rows:
-                sys.exit("top_gen_los: gate table differs from the one the testbench loads")
+    plant.check_gate_table(args.outdir, "top_gen_los")
 
     write_plant_check(plant, tables, random.Random(args.seed), args.outdir)
 

@@ -4,7 +4,6 @@
 # Directed launch-on-shift cases for the top-level bench
 # ============================================================================
 
-import argparse
 import dataclasses
 import os
 import random
@@ -392,15 +391,9 @@ def write_unavailable(directory, reason):
 
 
 def main():
-    # The sampled faults repeat only with a fixed hash seed, as in top_gen
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="directed launch-on-shift cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("directed launch-on-shift cases")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--tables", default=None)
     parser.add_argument("--seed", type=int, default=12)
