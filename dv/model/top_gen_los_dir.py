@@ -206,18 +206,6 @@ class LosSkipCase(LosCase):
 # Cases
 # ============================================================================
 
-def failing_fault(case, domain, cfg, seeds, static_mask, rng, max_windows=8):
-    """A sampled stuck-at fault that fails the LOS session in 1 to
-    max_windows windows, so its log fits the fail FIFO."""
-    probe = LosCase("probe", case.plant, case.tables)
-    for candidate in case.plant.sample_faults(rng, 200):
-        trial = probe.add(gen.Session(domain, cfg, seeds, static_mask, fault=candidate))
-        probe.evaluate(trial)
-        if trial.verdict == "FAIL" and 1 <= len(trial.fail_entries) <= max_windows:
-            return candidate
-    raise RuntimeError("no stuck-at fault with a short LOS fail log")
-
-
 def make_cases(gate_plant, chain_plant, tables, rng):
     cases = []
     length = gate_plant.chain_len
@@ -247,7 +235,7 @@ def make_cases(gate_plant, chain_plant, tables, rng):
     cfg = los_cfg(patterns=8, chain_len=length, settle=1, window=1, reseed=2,
                   window_reset=True)
     seeds = seeds_of(cfg, False)
-    fault = failing_fault(case, 1, cfg, seeds, gen.xprone_mask(), rng)
+    fault = tgg.failing_fault(case.plant, case.tables, cfg, seeds, gen.xprone_mask(), rng)
     group = case.group(tgg.Group(0b1011, cfg, seeds, gen.xprone_mask(), faults={1: fault}))
     case.alone(group, 1)
     cases.append(case)
@@ -304,7 +292,7 @@ def make_cases(gate_plant, chain_plant, tables, rng):
         seeds = seeds_of(cfg, not faulty)
         fault = None
         if faulty:
-            fault = failing_fault(case, 0, cfg, seeds, gen.xprone_mask(), rng)
+            fault = tgg.failing_fault(case.plant, case.tables, cfg, seeds, gen.xprone_mask(), rng)
         case.add(gen.Session(0, cfg, seeds, gen.xprone_mask(), fault=fault))
     cases.append(case)
 
