@@ -28,6 +28,12 @@ NUM_FIELDS = 6
 VERDICT = {"NONE": 0, "PASS": 1, "FAIL": 2, "ABORT": 3, "ERROR": 4, "NOT_RUN": 5}
 PROG_RESULT = {"NONE": 0, "PASS": 1, "FAIL": 2, "ABORTED": 3, "DESC_ERROR": 4}
 
+
+def line(key, values=(), label="-"):
+    fields = list(values) + [0] * (NUM_FIELDS - len(values))
+    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
+
+
 # ============================================================================
 # Plant netlist
 # ============================================================================
@@ -215,6 +221,18 @@ class GatePlant:
                 reached.add(y)
         return reached
 
+    def gate_hex(self):
+        return [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in self.gate_rows]
+
+    def check_gate_table(self, directory, program):
+        """Stops the generator when the gate table already in directory is
+        not this plant's, because its fault nets would not match it."""
+        path = os.path.join(directory, "plant_gates.hex")
+        if os.path.exists(path):
+            with open(path) as f:
+                if f.read().split() != self.gate_hex():
+                    sys.exit(f"{program}: gate table differs from the one the testbench loads")
+
     def write_tables(self, directory):
         # Other generators compare the gate table while they run beside this
         # one, so each file appears whole, by a rename
@@ -224,8 +242,7 @@ class GatePlant:
                 f.writelines(lines)
             os.replace(path + ".part", path)
 
-        put("plant_gates.hex", (f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}\n"
-                                for op, a, b, s, y in self.gate_rows))
+        put("plant_gates.hex", (row + "\n" for row in self.gate_hex()))
         put("plant_flops.hex", (f"{d:05x}{q:05x}\n" for d, q in self.flop_rows))
         put("plant_nets.txt", (f"{k} {name}\n" for k, name in enumerate(self.net_names)))
         put("plant_size.txt", [f"{len(self.gate_rows)} {len(self.net_names)} {self.chain_len}\n"])
@@ -545,6 +562,38 @@ class Image:
                 f.write(f"{self.words[word]:016x}\n")
                 last = word
 
+    def put_tables(self, session, label):
+        """Seed, golden and static mask tables of a session, by address."""
+        cfg = session.cfg
+        seed_addr = self.alloc(16 * cfg.num_seeds, f"seeds {label}")
+        for e, (prpg, mask) in enumerate(session.seeds[:cfg.num_seeds]):
+            self.put64(seed_addr + 16 * e, prpg)
+            self.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
+        golden_addr = self.alloc(8 * cfg.num_windows, f"goldens {label}")
+        for e, golden in enumerate(session.goldens):
+            self.put64(golden_addr + 8 * e, golden)
+        mask_addr = self.alloc(64, f"mask {label}")
+        for w in range(8):
+            self.put64(mask_addr + 8 * w,
+                       model.bits_to_int(session.static_mask[64 * w:64 * (w + 1)]))
+        return seed_addr, golden_addr, mask_addr
+
+    def put_descriptor(self, address, word0, cfg, table_addrs):
+        seed_addr, golden_addr, mask_addr = table_addrs
+        self.put64(address, word0)
+        self.put64(address + 8, cfg.window & 0xFFFF)
+        self.put64(address + 16, seed_addr)
+        self.put64(address + 24, golden_addr)
+        self.put64(address + 32, mask_addr)
+        for w in range(5, 8):
+            self.put64(address + 8 * w, 0)
+
+    def program_lines(self, desc_base):
+        """program_base and region lines that open a case's settings."""
+        return [line("program_base", [desc_base])] + [
+            line("region", [low, high], label.replace(" ", "_"))
+            for low, high, label in self.regions]
+
 
 def desc_word0(domain, cfg, weight, last):
     word = 0
@@ -660,38 +709,15 @@ class Case:
             cfg = s.cfg
             key = id(s.shared) if s.shared is not None else id(s)
             if key not in tables_of:
-                seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-                for e, (prpg, mask) in enumerate(s.seeds[:cfg.num_seeds]):
-                    image.put64(seed_addr + 16 * e, prpg)
-                    image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-                golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-                for e, golden in enumerate(s.goldens):
-                    image.put64(golden_addr + 8 * e, golden)
-                mask_addr = image.alloc(64, f"mask {k}")
-                for w in range(8):
-                    bits = s.static_mask[64 * w:64 * (w + 1)]
-                    image.put64(mask_addr + 8 * w, model.bits_to_int(bits))
-                tables_of[key] = (seed_addr, golden_addr, mask_addr)
-            seed_addr, golden_addr, mask_addr = tables_of[key]
-            d = desc_base + 64 * k
-            image.put64(d, desc_word0(s.domain, cfg, s.weight, k == count - 1))
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+                tables_of[key] = image.put_tables(s, k)
+            image.put_descriptor(desc_base + 64 * k,
+                                 desc_word0(s.domain, cfg, s.weight, k == count - 1),
+                                 cfg, tables_of[key])
         image.write(os.path.join(directory, f"{self.name}.mem"))
-
-        def line(key, values, label="-"):
-            fields = list(values) + [0] * (NUM_FIELDS - len(values))
-            return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
         labels = {label: (low, high) for low, high, label in image.regions}
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             for key, fields, label in self.settings:
                 if key == "slverr":
                     f.write(line("slverr", labels[label], label.replace(" ", "_")))
@@ -1212,17 +1238,27 @@ def write_plant_check(plant, rng, directory, patterns=4):
                 f.write("\n".join(word(run[p, c]) for c in range(NUM_CHAINS)) + "\n")
 
 
-def main():
+def fix_hash_seed():
     # kyupy orders some nets through hashed sets, so the gate table and the
     # sampled faults only repeat from run to run with a fixed hash seed.
     if os.environ.get("PYTHONHASHSEED") != "0":
         os.environ["PYTHONHASHSEED"] = "0"
         os.execv(sys.executable, [sys.executable] + sys.argv)
 
-    parser = argparse.ArgumentParser(description="top-level test programs")
+
+def plant_parser(description):
+    """Arguments shared by the generators that build the gate plant."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("outdir")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--chain-len", type=int, default=8)
+    return parser
+
+
+def main():
+    fix_hash_seed()
+
+    parser = plant_parser("top-level test programs")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--tables", default=None)
     parser.add_argument("--faults", type=int, default=300)

@@ -4,7 +4,6 @@
 # Group session cases and per-member expectations
 # ============================================================================
 
-import argparse
 import os
 import random
 import sys
@@ -18,10 +17,10 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402,F401
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_mem as tgm  # noqa: E402
 
 NUM_DOMAINS = 4
-NUM_FIELDS = 6
 HS_TIMEOUT = 0x80
 
 KIND_LOGIC = 0
@@ -32,11 +31,6 @@ TABLE_SEEDS = 1
 TABLE_GOLDENS = 2
 TABLE_MASK = 3
 TABLE_SETUP = 4
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def members_of(mask):
@@ -176,17 +170,8 @@ class GroupCase(gen.Case):
         for k, (kind, entry) in enumerate(self.entries):
             first = entry.sessions[0] if kind == "group" else entry
             cfg = first.cfg
-            seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-            for e, (prpg, mask) in enumerate(first.seeds[:cfg.num_seeds]):
-                image.put64(seed_addr + 16 * e, prpg)
-                image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-            golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-            for e, golden in enumerate(first.goldens):
-                image.put64(golden_addr + 8 * e, golden)
-            mask_addr = image.alloc(64, f"mask {k}")
-            for w in range(8):
-                image.put64(mask_addr + 8 * w,
-                            model.bits_to_int(first.static_mask[64 * w:64 * (w + 1)]))
+            table_addrs = image.put_tables(first, k)
+            seed_addr, golden_addr, mask_addr = table_addrs
             tables += [(k, TABLE_SEEDS, seed_addr, 16 * cfg.num_seeds),
                        (k, TABLE_GOLDENS, golden_addr, 8 * cfg.num_windows),
                        (k, TABLE_MASK, mask_addr, 64)]
@@ -200,20 +185,11 @@ class GroupCase(gen.Case):
                                      mask_words(first.static_mask),
                                      first.seeds[:cfg.num_seeds], first.goldens)
                 group_lines += writes.lines()
-            d = desc_base + 64 * k
-            image.put64(d, word0)
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+            image.put_descriptor(desc_base + 64 * k, word0, cfg, table_addrs)
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             f.write(line("hs_timeout", [HS_TIMEOUT]))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))
@@ -425,28 +401,16 @@ def write_memory_group(case, directory):
 # ============================================================================
 
 def main():
-    # The gate table and the sampled faults repeat only with a fixed hash
-    # seed, and the fault nets must match the table written by top_gen.
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="group session cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("group session cases")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
 
     tables = model.load_tables(None)
     gate_plant = gen.GatePlant(args.netlist, args.chain_len)
-    shared = os.path.join(args.outdir, "plant_gates.hex")
-    if os.path.exists(shared):
-        rows = [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in gate_plant.gate_rows]
-        with open(shared) as f:
-            if f.read().split() != rows:
-                sys.exit("top_gen_group: gate table differs from the one the testbench loads")
+    gate_plant.check_gate_table(args.outdir, "top_gen_group")
     chain_plant = gen.ChainPlant(args.long_chain_len)
 
     rng = random.Random(args.seed)

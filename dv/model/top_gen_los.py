@@ -4,7 +4,6 @@
 # Transition fault campaigns and plant check, LOS and LOC
 # ============================================================================
 
-import argparse
 import os
 import random
 import sys
@@ -18,6 +17,7 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_group as group_gen  # noqa: E402
 
 NUM_DOMAINS = 4
@@ -68,11 +68,6 @@ PLANT_CHECK_RUNS = (
     (False, 1, 1, 0),
     (False, 2, 0, 1),
 )
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (gen.NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def session_cfg(length, patterns, timing, launch_shift, window, reseed, window_reset=False):
@@ -515,27 +510,15 @@ def report_diag(case):
 # ============================================================================
 
 def main():
-    # The gate table and the sampled faults repeat only with a fixed hash
-    # seed, and the fault nets must match the table written by top_gen.
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="transition fault cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("transition fault cases")
     parser.add_argument("--seed", type=int, default=21)
     args = parser.parse_args()
 
     tables = model.load_tables(None)
     plant = gen.GatePlant(args.netlist, args.chain_len)
-    shared = os.path.join(args.outdir, "plant_gates.hex")
-    if os.path.exists(shared):
-        rows = [f"{op:01x}{a:05x}{b:05x}{s:05x}{y:05x}" for op, a, b, s, y in plant.gate_rows]
-        with open(shared) as f:
-            if f.read().split() != rows:
-                sys.exit("top_gen_los: gate table differs from the one the testbench loads")
+    plant.check_gate_table(args.outdir, "top_gen_los")
 
     write_plant_check(plant, tables, random.Random(args.seed), args.outdir)
 

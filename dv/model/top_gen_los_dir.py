@@ -4,7 +4,6 @@
 # Directed launch-on-shift cases for the top-level bench
 # ============================================================================
 
-import argparse
 import dataclasses
 import os
 import random
@@ -18,13 +17,13 @@ import jlb_model as model  # noqa: E402
 # top_gen and top_diag import each other, which works only from top_diag's side
 import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
+from top_gen import line  # noqa: E402
 import top_gen_group as tgg  # noqa: E402
 import top_gen_mem as tgm  # noqa: E402
 import top_gen_triggers as tgt  # noqa: E402
 from top_resets import RESET_CYCLES, RESET_KINDS, RESET_PATTERN  # noqa: E402
 
 NUM_DOMAINS = 4
-NUM_FIELDS = 6
 
 # Case kinds of tb_top_los.svh
 LOS_ABORT_LAUNCH, LOS_ABORT_CAPTURE, LOS_SKIPS = 1, 2, 3
@@ -46,11 +45,6 @@ RERUNS = 3
 CASE_NAMES = ("los_group", "los_inrun", "los_abort_launch", "los_abort_capture",
               "los_late_seed", "los_after_loc", "los_skips", "los_stall_s0", "los_stall_s2",
               "los_rst_por", "los_rst_rst", "los_rst_trst", "los_pwr")
-
-
-def line(key, values=(), label="-"):
-    fields = list(values) + [0] * (NUM_FIELDS - len(values))
-    return f"{key} " + " ".join(f"{int(v):x}" for v in fields) + f" {label}\n"
 
 
 def model_has_los():
@@ -175,18 +169,7 @@ class LosSkipCase(LosCase):
         count = len(self.sessions)
         desc_base = image.alloc(64 * count, "descriptors")
         for k, s in enumerate(self.sessions):
-            cfg = s.cfg
-            seed_addr = image.alloc(16 * cfg.num_seeds, f"seeds {k}")
-            for e, (prpg, mask) in enumerate(s.seeds[:cfg.num_seeds]):
-                image.put64(seed_addr + 16 * e, prpg)
-                image.put64(seed_addr + 16 * e + 8, mask & 0xFFFF_FFFF)
-            golden_addr = image.alloc(8 * cfg.num_windows, f"goldens {k}")
-            for e, golden in enumerate(s.goldens):
-                image.put64(golden_addr + 8 * e, golden)
-            mask_addr = image.alloc(64, f"mask {k}")
-            for w in range(8):
-                image.put64(mask_addr + 8 * w,
-                            model.bits_to_int(s.static_mask[64 * w:64 * (w + 1)]))
+            table_addrs = image.put_tables(s, k)
             d = desc_base + 64 * k
             if getattr(s, "memory", False):
                 setup_addr = image.alloc(64, f"setup {k}")
@@ -195,22 +178,14 @@ class LosSkipCase(LosCase):
                 for w in range(1, 8):
                     image.put64(d + 8 * w, setup_addr if w == 2 else 0)
                 continue
-            word0 = gen.desc_word0(s.domain, cfg, s.weight, k == count - 1)
+            word0 = gen.desc_word0(s.domain, s.cfg, s.weight, k == count - 1)
             if getattr(s, "mask", 0):
                 word0 |= (s.mask & 0xF) << 56
-            image.put64(d, word0)
-            image.put64(d + 8, cfg.window & 0xFFFF)
-            image.put64(d + 16, seed_addr)
-            image.put64(d + 24, golden_addr)
-            image.put64(d + 32, mask_addr)
-            for w in range(5, 8):
-                image.put64(d + 8 * w, 0)
+            image.put_descriptor(d, word0, s.cfg, table_addrs)
         image.write(os.path.join(directory, f"{self.name}.mem"))
 
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
-            f.write(line("program_base", [desc_base]))
-            for low, high, label in image.regions:
-                f.write(line("region", [low, high], label.replace(" ", "_")))
+            f.writelines(image.program_lines(desc_base))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))
             f.writelines(self.los_lines())
@@ -230,18 +205,6 @@ class LosSkipCase(LosCase):
 # ============================================================================
 # Cases
 # ============================================================================
-
-def failing_fault(case, domain, cfg, seeds, static_mask, rng, max_windows=8):
-    """A sampled stuck-at fault that fails the LOS session in 1 to
-    max_windows windows, so its log fits the fail FIFO."""
-    probe = LosCase("probe", case.plant, case.tables)
-    for candidate in case.plant.sample_faults(rng, 200):
-        trial = probe.add(gen.Session(domain, cfg, seeds, static_mask, fault=candidate))
-        probe.evaluate(trial)
-        if trial.verdict == "FAIL" and 1 <= len(trial.fail_entries) <= max_windows:
-            return candidate
-    raise RuntimeError("no stuck-at fault with a short LOS fail log")
-
 
 def make_cases(gate_plant, chain_plant, tables, rng):
     cases = []
@@ -272,7 +235,7 @@ def make_cases(gate_plant, chain_plant, tables, rng):
     cfg = los_cfg(patterns=8, chain_len=length, settle=1, window=1, reseed=2,
                   window_reset=True)
     seeds = seeds_of(cfg, False)
-    fault = failing_fault(case, 1, cfg, seeds, gen.xprone_mask(), rng)
+    fault = tgg.failing_fault(case.plant, case.tables, cfg, seeds, gen.xprone_mask(), rng)
     group = case.group(tgg.Group(0b1011, cfg, seeds, gen.xprone_mask(), faults={1: fault}))
     case.alone(group, 1)
     cases.append(case)
@@ -329,7 +292,7 @@ def make_cases(gate_plant, chain_plant, tables, rng):
         seeds = seeds_of(cfg, not faulty)
         fault = None
         if faulty:
-            fault = failing_fault(case, 0, cfg, seeds, gen.xprone_mask(), rng)
+            fault = tgg.failing_fault(case.plant, case.tables, cfg, seeds, gen.xprone_mask(), rng)
         case.add(gen.Session(0, cfg, seeds, gen.xprone_mask(), fault=fault))
     cases.append(case)
 
@@ -416,15 +379,9 @@ def write_unavailable(directory, reason):
 
 
 def main():
-    # The sampled faults repeat only with a fixed hash seed, as in top_gen
-    if os.environ.get("PYTHONHASHSEED") != "0":
-        os.environ["PYTHONHASHSEED"] = "0"
-        os.execv(sys.executable, [sys.executable] + sys.argv)
+    gen.fix_hash_seed()
 
-    parser = argparse.ArgumentParser(description="directed launch-on-shift cases")
-    parser.add_argument("outdir")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--chain-len", type=int, default=8)
+    parser = gen.plant_parser("directed launch-on-shift cases")
     parser.add_argument("--long-chain-len", type=int, default=32)
     parser.add_argument("--tables", default=None)
     parser.add_argument("--seed", type=int, default=12)
