@@ -57,11 +57,12 @@ BENCH_MAKE_FLAGS = {
 
 # Checkers bound into testbenches whose own lists leave them out, so that
 # their assertions run and their cover properties are counted
+CLUSTER_CHECKERS = ["rtl/chk/ep_chk.f", "rtl/chk/dp_chk.f", "rtl/chk/iso_chk.f",
+                    "rtl/chk/common_chk.f", "rtl/chk/snet_chk.f", "rtl/chk/mbist_chk.f"]
 EXTRA_CHECKERS = {
     "dv/tb/ring/tb.f": ["rtl/chk/snet_chk.f", "rtl/chk/jlb_ep_link_chk.sv"],
-    "dv/tb/cluster/tb.f": ["rtl/chk/ep_chk.f", "rtl/chk/dp_chk.f",
-                           "rtl/chk/iso_chk.f", "rtl/chk/common_chk.f",
-                           "rtl/chk/snet_chk.f", "rtl/chk/mbist_chk.f"],
+    "dv/tb/cluster/tb.f": CLUSTER_CHECKERS,
+    "dv/tb/cluster/tb_scan_en_slow.f": CLUSTER_CHECKERS,
 }
 
 # Shipped top. Every RTL coverage point must be listed even where no test
@@ -207,7 +208,8 @@ def holds_reference(key):
 
 def compile_bench(key, build, cores, jobs, rank):
     filelist, top = key
-    folder = build / "obj" / Path(filelist).parent / top
+    # Two lists of one folder can build the same top with other parameters
+    folder = build / "obj" / Path(filelist).with_suffix("") / top
     folder.mkdir(parents=True, exist_ok=True)
     sources = bench_sources(filelist)
     start = time.time()
