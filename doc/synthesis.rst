@@ -73,7 +73,8 @@ The synthesized netlist is then run in the simulator. The first run starts every
 holds the resets for 40 cycles with every input at a known idle value, and requires every
 control output to be known from the release of the resets for 200 ``clk`` cycles. Then each
 top-level test of ``GL_TESTS`` runs on the RTL and on the netlist, and the verdicts and measures
-of both runs must be equal. The list holds ``top_keyoff_one`` and 16 group cases. The netlist
+of both runs must be equal. The list holds ``top_keyoff_one``, 16 group cases and 8
+launch-on-shift cases. The netlist
 wrapper drives the probes of the top-level testbench on the ring links, the endpoint receive
 flits, the controller reset and the program end pulse from the registers behind them, which keep
 their RTL names in the netlist. The verification document (Group Cases on the Netlist) lists the
@@ -454,11 +455,11 @@ Layout Results
 ==============
 
 The figures below come from one ``make pnr`` run on four cores, on the RTL of the release, with
-the gate-level list of 17 tests. It passed from start to end in 1,378 s: 108.5 s for synthesis,
-507 s for the layout with 49 s of it for the GDS merge, and 161 s for the equivalence proof. The
-time of the gate-level step as a whole was not measured on this release, and the times of its
-tests are listed in their table. Its synthesis of ``jlb_top`` gave the same cells, flops, area
-and slacks as ``make synth`` (`Synthesis Results`_).
+the gate-level list of 25 tests, on a machine that ran the continuous integration targets at the
+same time. It passed from start to end in 2,409 s: 95.3 s for synthesis, 1,107 s for the layout
+with 50 s of it for the GDS merge, and 112 s for the equivalence proof. The time of the gate-level
+step as a whole was not measured, and the times of its tests are listed in their table. Its
+synthesis of ``jlb_top`` gave the same cells, flops, area and slacks as ``make synth`` (`Synthesis Results`_).
 
 The timing of both corners in the sign-off report is listed below. The report gives a total
 negative slack of 0 and no failing end, and the constrained clock periods are 2,222.0 ps for
@@ -517,7 +518,7 @@ The size and checks of the run are listed below.
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
 
-The reset check of the synthesized netlist passed in 4 s, with every control output known for
+The reset check of the synthesized netlist passed in 1 s, with every control output known for
 200 cycles after the release. The top-level tests of the gate-level step are listed below. Each
 passed on the RTL and on the netlist, and the verdicts and measures of the two runs were equal.
 
@@ -533,43 +534,43 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
    * - ``top_keyoff_one``
      - 1
      - 5
-     - 1
-     - 4
+     - 2
+     - 6
    * - ``top_group_two``
      - 3
      - 23
-     - 1
-     - 5
+     - 2
+     - 10
    * - ``top_group_three``
      - 6
      - 38
-     - 3
-     - 6
+     - 2
+     - 12
    * - ``top_group_four``
      - 4
      - 18
-     - 1
-     - 6
+     - 2
+     - 8
    * - ``top_group_beside``
      - 6
      - 28
-     - 2
-     - 6
+     - 3
+     - 9
    * - ``top_group_memory``
      - 4
      - 19
      - 3
-     - 7
+     - 11
    * - ``top_group_load_s0``
      - 8
      - 46
-     - 7
-     - 13
+     - 10
+     - 14
    * - ``top_group_load_s2``
      - 8
      - 46
-     - 8
-     - 13
+     - 5
+     - 17
    * - ``top_group_g3_two_members``
      - 3
      - 6
@@ -579,7 +580,7 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
      - 7
      - 8
      - 1
-     - 8
+     - 7
    * - ``top_group_error_power_loss``
      - 8
      - 8
@@ -589,17 +590,17 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
      - 4
      - 9
      - 1
-     - 7
+     - 8
    * - ``top_group_error_reset_rst``
      - 4
      - 9
      - 1
-     - 8
+     - 7
    * - ``top_group_error_reset_trst``
      - 7
      - 9
      - 2
-     - 7
+     - 8
    * - ``top_group_br3_iso_timeout``
      - 5
      - 7
@@ -608,23 +609,68 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
    * - ``top_group_br4_over_budget``
      - 7
      - 7
-     - 1
-     - 4
+     - 2
+     - 5
    * - ``top_group_br4_powered_down``
      - 4
      - 6
-     - 1
+     - 0
+     - 5
+   * - ``top_los_after_loc``
+     - 7
+     - 6
      - 3
+     - 7
+   * - ``top_los_group``
+     - 4
+     - 27
+     - 2
+     - 4
+   * - ``top_los_abort_launch``
+     - 3
+     - 6
+     - 2
+     - 6
+   * - ``top_los_abort_capture``
+     - 3
+     - 6
+     - 1
+     - 6
+   * - ``top_los_stall_s0``
+     - 4
+     - 16
+     - 3
+     - 7
+   * - ``top_los_late_seed``
+     - 1
+     - 6
+     - 1
+     - 5
+   * - ``top_los_diag``
+     - 40
+     - 7
+     - 8
+     - 18
+   * - ``top_los_tfaults300``
+     - 300
+     - 7
+     - 167
+     - 174
    * - 16 group cases in all
      - 88
      - 287
-     - 36
-     - 109
-   * - All 17 tests
-     - 89
-     - 292
-     - 37
-     - 113
+     - 38
+     - 137
+   * - 8 launch-on-shift cases in all
+     - 362
+     - 81
+     - 187
+     - 227
+   * - All 25 tests
+     - 451
+     - 373
+     - 227
+     - 370
 
 Limits
 ======
@@ -643,11 +689,11 @@ The limits of synthesis, layout and sign-off are listed below.
 * The equivalence proof runs with the checker's control rule off because of the two clocks, so
   it does not look for glitches on clocks and resets or at the clock crossings. These are left to
   the constraints and to the simulation checkers of the synchronizers.
-* Only ``top_keyoff_one`` and 16 group cases run on the netlist, and they run without timing. A
-  force on a probe of the netlist wrapper does not reach the netlist, and its channel, scheduler
-  and endpoint abort probes are idle, so cases that force a ring link or the scheduler, or watch
-  those probes, cannot run at gate level. No launch-on-shift test and no other top-level test
-  has run there.
+* Only ``top_keyoff_one``, 16 group cases and 8 launch-on-shift cases run on the netlist, and
+  they run without timing. A force on a probe of the netlist wrapper does not reach the netlist,
+  and its channel, scheduler and endpoint abort probes are idle, so cases that force a ring link
+  or the scheduler, or watch those probes, cannot run at gate level. No other top-level test has
+  run there.
 * The reset check releases the resets in one order only (power-on, controller, TAP) with every
   input idle. It catches only control flops that keep an unknown value through the reset. A copy
   with the reset of the ``irq`` flop removed still passed, because that flop reloads a known value

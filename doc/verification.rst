@@ -3388,8 +3388,8 @@ therefore run on the netlist as they do on the RTL. With the probes held idle in
 ``top_group_two`` fails on the netlist because its group checks never run.
 
 The gate-level step of ``make pnr`` is listed below (times in seconds). Every case passed on
-both, with equal verdicts and measures. The step, including the reset check, ``top_keyoff_one``
-and the generation of the test inputs, took about 500 s.
+both, with equal verdicts and measures. The time of the step as a whole was not measured. The
+synthesis document lists every test of the step, the launch-on-shift cases included.
 
 .. list-table:: Group cases on the RTL and on the netlist (make pnr)
    :header-rows: 1
@@ -3402,82 +3402,82 @@ and the generation of the test inputs, took about 500 s.
      - Measures
    * - ``top_group_two``
      - 2
-     - 5
+     - 10
      - 3
      - 23
    * - ``top_group_three``
      - 2
-     - 7
+     - 12
      - 6
      - 38
    * - ``top_group_four``
      - 2
-     - 6
+     - 8
      - 4
      - 18
    * - ``top_group_beside``
-     - 2
-     - 11
+     - 3
+     - 9
      - 6
      - 28
    * - ``top_group_memory``
-     - 2
-     - 5
+     - 3
+     - 11
      - 4
      - 19
    * - ``top_group_load_s0``
-     - 7
-     - 15
+     - 10
+     - 14
      - 8
      - 46
    * - ``top_group_load_s2``
-     - 9
-     - 15
+     - 5
+     - 17
      - 8
      - 46
    * - ``top_group_g3_two_members``
      - 1
-     - 6
+     - 5
      - 3
      - 6
    * - ``top_group_error_attempt_limit``
      - 1
-     - 6
+     - 7
      - 7
      - 8
    * - ``top_group_error_power_loss``
-     - 3
-     - 6
+     - 2
+     - 7
      - 8
      - 8
    * - ``top_group_error_reset_por``
-     - 2
-     - 6
+     - 1
+     - 8
      - 4
      - 9
    * - ``top_group_error_reset_rst``
-     - 2
-     - 6
+     - 1
+     - 7
      - 4
      - 9
    * - ``top_group_error_reset_trst``
-     - 1
+     - 2
      - 8
      - 7
      - 9
    * - ``top_group_br3_iso_timeout``
      - 1
-     - 5
+     - 4
      - 5
      - 7
    * - ``top_group_br4_over_budget``
-     - 1
-     - 4
+     - 2
+     - 5
      - 7
      - 7
    * - ``top_group_br4_powered_down``
-     - 1
-     - 3
+     - 0
+     - 5
      - 4
      - 6
 
@@ -3790,7 +3790,10 @@ LOS Limits
   when the abort does not meet the launch or the capture cycle.
 * The diagnosis tests check a session with more than eight failing windows by the rule of the
   interface specification (Register Fail Log), as ``top_diag_faults`` does.
-* No LOS test runs on the synthesized netlist.
+* Eight LOS cases run on the synthesized netlist in ``make pnr`` (``top_los_after_loc``,
+  ``top_los_group``, ``top_los_abort_launch``, ``top_los_abort_capture``, ``top_los_stall_s0``,
+  ``top_los_late_seed``, ``top_los_diag`` and ``top_los_tfaults300``), with verdicts and measures
+  equal to the RTL. The other LOS tests have not been tried there.
 * The host link load of ``top_los_stall_s0`` (84.8%) lies 0.2 points under the 85% limit that the
   test checks, and the load changes with the simulator seed through the random memory latency.
 
@@ -6409,14 +6412,14 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Only ``top_keyoff_one`` and 16 of the 28 group cases run on the synthesized netlist, without
-  timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+* Only ``top_keyoff_one``, 16 of the 28 group cases and 8 LOS cases run on the synthesized
+  netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
   ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort``,
   ``top_group_leave_before_start`` and ``top_group_leave_after_start`` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,863 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release

@@ -180,8 +180,8 @@ of the other targets.
 | Hold buffers of `jlb_top` with the minimum port delays | 20,236 | none | `make pnr` |
 | Die, instances with fill, merged GDS of `jlb_top` | 285.0 um square, 614,519 instances, GDS of 363,105,930 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one` and 16 group cases on it | all known, the 89 verdicts and 292 measures of the 17 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores | 1,371 s, from start to end, with the gate-level step | none | `make pnr` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases and 8 launch-on-shift cases on it | all known, the 451 verdicts and 373 measures of the 25 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores, beside the continuous integration targets | 2,409 s, from start to end, with the gate-level step | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side, eight cores | 1,492 s (24.9 minutes): lint 232 s, test 950 s, elab 5 s, formal 462 s, mutants 517 s after the tests, coverage 1,492 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
@@ -197,14 +197,14 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Only `top_keyoff_one` and 16 of the 28 group cases run on the synthesized netlist, without
-  timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+- Only `top_keyoff_one`, 16 of the 28 group cases and 8 launch-on-shift cases run on the
+  synthesized netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
   ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort`,
   `top_group_leave_before_start` and `top_group_leave_after_start` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,823 in
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,863 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
