@@ -83,16 +83,16 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results of the targets come from the final runs of the release. For this release
-``make test`` ran on its own on the release candidate, on an eight-core machine shared with
-other jobs. Its row, the LOS figures, the ring queue counts and the run times of the chapters
-that follow come from that run. The other figures of ``make test`` were measured in release
-1.2. Those that were checked against this run were unchanged, except the scan count of
-``top_auth_unlock``, which is given from this run. The rows of ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
-``make coverage``, ``bash .ci/run`` and ``make model`` are those of release 1.2, which ran
-through ``bash .ci/run`` on a clean clone with an empty ``HOME``, on eight cores, side by side.
-They have not been run on this release. The result of each target is listed below. The chapters
-that follow give the figures of each area, each with the test or target that measures it.
+The results of the targets come from the final runs of the release. ``make lint``, ``make test``,
+``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` ran through ``bash
+.ci/run`` on a clean clone of the final revision with an empty ``HOME``, on eight cores, side by
+side. The figures of the chapters that follow come from ``make test`` on the release candidate,
+whose RTL and tests the final revision keeps, on a machine shared with other jobs. The LOS
+figures, the fault agreements, the link loads and the ring queue counts were compared with the
+final run and are equal. ``make model`` did not run on this release, because the ring protocol
+and its models did not change, and its row is that of release 1.2. The result of each target is
+listed below. The chapters that follow give the figures of each area, each with the test or
+target that measures it.
 
 .. list-table:: Results of the release runs
    :header-rows: 1
@@ -103,26 +103,26 @@ that follow give the figures of each area, each with the test or target that mea
      - Run time
    * - ``make lint``
      - 20 of 20 lint runs pass
-     - 232 s
+     - 187 s
    * - ``make test``
      - 467 of 467 tests pass, none listed as known failing
-     - 996 s, alone
+     - 772 s
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
-     - 5 s
+     - 3 s
    * - ``make formal``
-     - 28 of 28 proofs pass (`Proof Results`_)
-     - 462 s
+     - 29 of 29 proofs pass (`Proof Results`_)
+     - 370 s
    * - ``make mutants``
-     - 49 of 49 rows pass: 45 killed, 3 proved equivalent, 1 waived (`Mutant Results`_)
-     - 517 s, after the tests
+     - 57 of 57 rows pass: 54 killed, 3 proved equivalent, none waived (`Mutant Results`_)
+     - 316 s, after the tests
    * - ``make coverage``
-     - Every unit at least 93.2% of lines and branches, 234 of 234 cover points hit, over 398
-       of 398 runs (`Coverage Results`_)
-     - 1,492 s
+     - Every unit at least 93.2% of lines and branches, 254 of 254 cover points hit, over 441
+       of 441 runs (`Coverage Results`_)
+     - 1,329 s
    * - ``bash .ci/run``
-     - Every target above passes
-     - 1,492 s
+     - Every target above passes, 582 passed and 0 failed
+     - 1,329 s
    * - ``make model``
      - 14 of 14 model checks without error (`Models`_)
      - 19 min 33 s, on two threads
@@ -4218,11 +4218,8 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 29 proofs are listed below. In the release runs of release 1.2, ``make formal`` passed the
-28 proofs it then held in 462 s, four at a time beside the other targets of ``bash .ci/run``.
-``seq_los`` and the launch rule properties of ``sched_admit`` are new in this release, and
-``make formal`` has not yet been run on it, so their results are those of the proofs run alone
-by their writers.
+The 29 proofs are listed below. In the release runs, ``make formal`` passed all 29 in 370 s, four
+at a time beside the other targets of ``bash .ci/run``.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -5284,11 +5281,9 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below are those of release 1.2. ``make coverage`` has not yet run on this release,
-so the coverage of the RTL that it changed and of its cover points is not measured. The figures
-below were measured by ``make coverage`` in ``bash .ci/run``, over every test list
-named in `Coverage Measurement`_ and with the exclusions applied. All 398 simulation runs
-passed, and the target took 1,492 s. The testbench tasks of the coverage builds are compiled as
+The figures below were measured by ``make coverage`` in ``bash .ci/run`` on the final revision
+of the release, over every test list named in `Coverage Measurement`_ and with the exclusions
+applied. All 441 simulation runs passed, and the target took 1,329 s. The testbench tasks of the coverage builds are compiled as
 functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The
 coverage of each unit is listed below.
 
@@ -5314,11 +5309,11 @@ coverage of each unit is listed below.
    * - ``dp``
      - Datapath
      - 100% (150/150)
-     - 100% (100/100)
+     - 100% (102/102)
      - pass
    * - ``ep``
      - Domain endpoint
-     - 97.1% (545/561)
+     - 97.2% (548/564)
      - 97.9% (235/240)
      - pass
    * - ``iso``
@@ -5333,8 +5328,8 @@ coverage of each unit is listed below.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 96.6% (737/763)
-     - 98.3% (452/460)
+     - 96.6% (746/772)
+     - 98.3% (456/464)
      - pass
    * - ``snet``
      - Ring host and node
@@ -5343,8 +5338,8 @@ coverage of each unit is listed below.
      - pass
    * - Total
      -
-     - 98.4% (2633/2677)
-     - 98.2% (1332/1356)
+     - 98.4% (2645/2689)
+     - 98.2% (1338/1362)
      -
 
 Every unit meets the 90% target. The group files are counted with their units:
@@ -5352,9 +5347,10 @@ Every unit meets the 90% target. The group files are counted with their units:
 ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 78.0% of
 its lines, because its bit-serial CRC functions run only at elaboration, to build the constant
 matrices of the repair entry check, and the coverage build counts their lines as never run. The
-15 exclusions of `Coverage Exclusions`_ leave out 57 lines. All 234 cover points were hit: the
-228 of the checkers, ``c_release_after_reset`` of the in-run monitor and the five of the
-testbench cover include (`Cover Points`_).
+15 exclusions of `Coverage Exclusions`_ leave out 57 lines. The files of the launch mode change
+are at ``jlb_seq`` 100% and 100%, ``jlb_sched_admit`` 98.8% and 100%, and ``jlb_ep_regs`` 93.4%
+and 98.4%. All 254 cover points were hit: the 244 of the checkers, ``c_release_after_reset`` of
+the in-run monitor and the nine of the testbench cover include (`Cover Points`_).
 
 The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
 of its own and does not appear as a unit. The model checks ``cluster_model_checks`` and
@@ -5716,8 +5712,7 @@ LOS Cover Points
 ~~~~~~~~~~~~~~~~
 
 The cover points of the launch modes and the launch rule are listed below by checker, with the
-tests written to hit them. ``make coverage`` has not yet run on this release, so no hit of
-these points has been measured.
+tests written to hit them. ``make coverage`` hit every one of them (`Coverage Results`_).
 
 .. list-table:: LOS cover points
    :header-rows: 1
@@ -6209,10 +6204,9 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-In the release runs of release 1.2, ``make mutants`` over the 49 rows of that release passed in
-``bash .ci/run``, in 517 s after the tests: 45 rows killed, M17, M24 and M52 proved equivalent
-and M08 waived. No row failed to build or reached the wall-clock limit. ``make mutants`` has not
-yet run over the 57 rows of this release.
+In the release runs, ``make mutants`` over the 57 rows passed in ``bash .ci/run``, in 316 s after
+the tests: 54 rows killed and M17, M24 and M52 proved equivalent. No row is waived, and no row
+failed to build or reached the wall-clock limit.
 
 The equivalence setups were also shown to fail on observable faults, each on a copy. The runs
 are listed below, and none of the copies is committed.

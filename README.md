@@ -137,14 +137,14 @@ each step.
 
 ## Measured results
 
-The figures of release 1.2 are listed below, each with the make target that measured it.
+The figures of release 1.3 are listed below, each with the make target that measured it.
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
 through `bash .ci/run` on a clean clone of the final revision of the release's RTL and tests with
 an empty `HOME`, on eight cores. `make synth`, `make resets` and `make pnr` ran on the same RTL,
-`make pnr` from start to end on four cores, and `make model` on the release's models. Later
-commits changed only documents. The synthesis document gives
-the details of `make synth`, `make resets` and `make pnr`, and the verification document those
-of the other targets.
+`make pnr` from start to end on four cores beside that run. `make model` did not run on this
+release, whose ring protocol and models are those of release 1.2, so its row is release 1.2's.
+Later commits changed only documents. The synthesis document gives the details of `make synth`,
+`make resets` and `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -167,11 +167,11 @@ of the other targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 424 of 424 (no known failures), 28 of 28 | all pass | `make lint`, `make test`, `make formal` |
-| Murphi model checks: destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
-| Mutants, all rows | 49 of 49 (45 killed, 3 proved equivalent, 1 waived) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.2% of branches in all, over 398 of 398 runs | 90% per unit | `make coverage` |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 234 of 234, over the same 398 runs | all | `make coverage` |
+| Lint runs, tests, proofs | 20 of 20, 467 of 467 (no known failures), 29 of 29 | all pass | `make lint`, `make test`, `make formal` |
+| Murphi model checks of release 1.2 (not run on this release, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
+| Mutants, all rows | 57 of 57 (54 killed, 3 proved equivalent, none waived) | all pass | `make mutants` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.2% of branches in all, over 441 of 441 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 254 of 254, over the same 441 runs | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +190.6 ps on `clk` (+17 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +47.0 ps ideal and +29 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 258,378 cells, 60,863 flops | none | `make synth` |
 | Reset structure query of `jlb_top` | 21,864 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -182,7 +182,7 @@ of the other targets.
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases and 8 launch-on-shift cases on it | all known, the 451 verdicts and 373 measures of the 25 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores, beside the continuous integration targets | 2,409 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,492 s (24.9 minutes): lint 232 s, test 950 s, elab 5 s, formal 462 s, mutants 517 s after the tests, coverage 1,492 s | about 30 minutes | `.ci/run` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,329 s (22.2 minutes): lint 187 s, test 772 s, elab 3 s, formal 370 s, mutants 316 s after the tests, coverage 1,329 s | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
