@@ -37,6 +37,9 @@ package jlb_pkg;
   localparam int unsigned FailFifoDepth = 8;
   localparam int unsigned FailIndexW = 8;
   localparam int unsigned FailCountW = 4;
+  localparam int unsigned ChainBufDepth = 2;
+  localparam int unsigned ChainCountW = 2;
+  localparam int unsigned ChainWords = NumChains / 32;
 
   // ==========================================================================
   // Ring link
@@ -178,6 +181,7 @@ package jlb_pkg;
     logic                 window_reset;
     logic [ReseedW-1:0]   reseed_interval;
     logic                 launch_shift;
+    logic                 chain_capture;
   } session_cfg_t;
 
   typedef struct packed {
@@ -297,11 +301,12 @@ package jlb_pkg;
   localparam logic [RegAddrW-1:0] EpRepairLen = 11'h060;
   localparam logic [RegAddrW-1:0] EpMemResult = 11'h061;
   localparam logic [RegAddrW-1:0] EpRepairResult = 11'h062;
+  localparam logic [RegAddrW-1:0] EpChainBase = 11'h070;
 
   // EP_CFG0 and EP_CFG1 fields
   typedef struct packed {
     logic [ReseedW-1:0]   reseed_interval;
-    logic                 reserved1;
+    logic                 chain_capture;
     logic                 launch_shift;
     logic                 window_reset;
     logic [SettleW-1:0]   settle;
@@ -375,6 +380,7 @@ package jlb_pkg;
   localparam int unsigned GoldenEntryBytes = 8;
   localparam int unsigned MaskBytes = 64;
   localparam int unsigned SetupBytes = 64;
+  localparam int unsigned ChainEntryBytes = 64;
 
   typedef enum logic [1:0] {
     DESC_LOGIC  = 2'd0,
@@ -385,7 +391,7 @@ package jlb_pkg;
     logic [3:0]           reserved1;
     logic [NumDomains-1:0] members;
     logic [ReseedW-1:0]   reseed_interval;
-    logic                 reserved0;
+    logic                 chain_capture;
     logic                 launch_shift;
     logic                 window_reset;
     logic [SettleW-1:0]   settle;

@@ -98,7 +98,7 @@ module jlb_ep_regs
 
   localparam ep_cfg0_t Cfg0Reset = '{
       reseed_interval: ReseedW'(1),
-      reserved1: '0,
+      chain_capture: 1'b0,
       launch_shift: 1'b0,
       window_reset: 1'b0,
       settle: '0,
@@ -327,7 +327,6 @@ module jlb_ep_regs
       if (link_ep_wr_addr == EpCfg0) begin
         cfg0_q <= ep_cfg0_t'(link_ep_wr_data);
         cfg0_q.reserved0 <= '0;
-        cfg0_q.reserved1 <= '0;
       end
       if (link_ep_wr_addr == EpCfg1) begin
         cfg1_q <= ep_cfg1_t'(link_ep_wr_data);
@@ -360,6 +359,7 @@ module jlb_ep_regs
     ep_dp_cfg.window_reset = cfg0_q.window_reset;
     ep_dp_cfg.reseed_interval = cfg0_q.reseed_interval;
     ep_dp_cfg.launch_shift = cfg0_q.launch_shift;
+    ep_dp_cfg.chain_capture = cfg0_q.chain_capture;
   end
 
   // ==========================================================================

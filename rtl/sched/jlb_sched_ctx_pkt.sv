@@ -166,7 +166,7 @@ module jlb_sched_ctx_pkt
                            ctx_pkt_desc.mask_addr, ctx_pkt_desc.word0.domain,
                            ctx_pkt_desc.word0.last, ctx_pkt_desc.word0.weight,
                            ctx_pkt_desc.word0.kind, ctx_pkt_desc.word0.members,
-                           ctx_pkt_desc.word0.reserved0, ctx_pkt_desc.word0.reserved1,
+                           ctx_pkt_desc.word0.chain_capture, ctx_pkt_desc.word0.reserved1,
                            ctx_pkt_desc.word0.reserved2, mem_word0.reserved3, mem_word0.members,
                            mem_word0.reserved1, mem_word0.reserved0, mem_word0.weight,
                            mem_word0.last, mem_word0.reserved2, mem_word0.kind,

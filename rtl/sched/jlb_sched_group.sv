@@ -425,7 +425,7 @@ module jlb_sched_group
   logic unused_inputs;
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, desc_q.mask_addr,
                            desc_q.word0.domain, desc_q.word0.last, desc_q.word0.weight,
-                           desc_q.word0.kind, desc_q.word0.members, desc_q.word0.reserved0,
+                           desc_q.word0.kind, desc_q.word0.members, desc_q.word0.chain_capture,
                            desc_q.word0.reserved1, desc_q.word0.reserved2,
                            host_group_cpl.op, host_group_cpl.rdata, unused_cpl_count,
                            admit_group_desc};

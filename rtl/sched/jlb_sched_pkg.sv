@@ -64,6 +64,7 @@ package jlb_sched_pkg;
   typedef struct packed {
     logic [DomIdxW-1:0] domain;
     logic               kind;
+    logic               chain;
     fail_entry_t        entry;
   } fail_log_entry_t;
 
@@ -118,6 +119,7 @@ package jlb_sched_pkg;
     logic [AxiAddrW-1:0] seed_addr;
     logic [AxiAddrW-1:0] golden_addr;
     logic [AxiAddrW-1:0] mask_addr;
+    logic [AxiAddrW-1:0] chain_addr;
   } desc_t;
 
   // ==========================================================================
@@ -132,11 +134,12 @@ package jlb_sched_pkg;
   localparam int unsigned DescBeats = DescBytes / (AxiDataW / 8);
   localparam int unsigned MaskBeats = MaskBytes / (AxiDataW / 8);
 
-  typedef enum logic [1:0] {
-    FETCH_DESC   = 2'd0,
-    FETCH_SEED   = 2'd1,
-    FETCH_GOLDEN = 2'd2,
-    FETCH_MASK   = 2'd3
+  typedef enum logic [2:0] {
+    FETCH_DESC   = 3'd0,
+    FETCH_SEED   = 3'd1,
+    FETCH_GOLDEN = 3'd2,
+    FETCH_MASK   = 3'd3,
+    FETCH_CHAIN  = 3'd4
   } fetch_kind_e;
 
   typedef struct packed {
