@@ -14,7 +14,8 @@ of every compare window, and returns the domain to function through reset. A log
 launches its at-speed transitions either on capture or on the last shift pulse. Verdicts reach the
 registers, the interrupt line and the safety fault collector. Domains built from one netlist can
 run as a group, whose configuration, mask and tables are sent once and applied by every member. A
-tester can reach the ring over JTAG once it has passed a PRESENT-80 challenge-response unlock.
+diagnosis session can also record which chains failed in each failing window. A tester can reach
+the ring over JTAG once it has passed a PRESENT-80 challenge-response unlock.
 
 The units and the ring order are shown below.
 
@@ -1167,8 +1168,9 @@ given in the table below.
    * - 0x001
      - EP_CFG0
      - RW
-     - ``reseed_interval[31:24]``, ``launch_shift[22]`` (0 LOC, 1 LOS), ``window_reset[21]``,
-       ``settle[20:19]``, ``divider_m1[18:16]``, ``chain_len_m1[15:8]``, other bits reserved
+     - ``reseed_interval[31:24]``, ``chain_capture[23]`` (`Chain Capture Configuration`_),
+       ``launch_shift[22]`` (0 LOC, 1 LOS), ``window_reset[21]``, ``settle[20:19]``,
+       ``divider_m1[18:16]``, ``chain_len_m1[15:8]``, other bits reserved
      - ``0x01000000``
      - BUSY while active
    * - 0x002
@@ -1246,14 +1248,15 @@ given in the table below.
    * - 0x034
      - EP_FAIL_REMOVE
      - WO
-     - ``index[7:0]``. Removes the fail FIFO head if its index matches. Reads zero.
+     - ``index[7:0]``. Removes the fail FIFO head, with its chain buffer entry, if its index
+       matches. Reads zero.
      -
      -
    * - 0x035
      - EP_BUFFERS
      - RO
      - ``seed_count[1:0]``, ``golden_count[9:8]``, ``seq_busy[16]``, ``seq_stall[17]``,
-       ``cmp_idle[18]``
+       ``cmp_idle[18]``, ``chain_count[21:20]``
      - 0x40000
      -
    * - 0x036
@@ -1266,7 +1269,8 @@ given in the table below.
    * - 0x038
      - EP_FAIL_HEAD0
      - RO
-     - ``valid[31]``, ``overflow[30]``, ``index[23:16]``, ``window_index[15:0]``
+     - ``valid[31]``, ``overflow[30]``, ``kind[29]`` (`Endpoint Additions`_), ``chain[28]``,
+       ``index[23:16]``, ``window_index[15:0]``
      - 0
      -
    * - 0x039
@@ -1287,10 +1291,18 @@ given in the table below.
      - Last snapshot bits 31:0 and 63:32
      - 0
      -
+   * - 0x070 to 0x07F
+     - EP_CHAIN0 to EP_CHAIN15
+     - RO
+     - Word ``i`` bit ``j`` is bit ``32i + j`` of the chain vector of the fail FIFO head
+       (`Endpoint Chain Registers`_)
+     - 0
+     -
 
 A session is active from an accepted START until ENDED, that is in ISOLATE, WAIT_GO, RUN, DRAIN and
-RESTORE. The fail FIFO fields, ``fail_count`` and ``fail_overflow`` read as zero from an accepted
-START until the sequencer is started, so nothing of the previous session shows under the new tag.
+RESTORE. The fail FIFO fields, the chain fields, ``fail_count`` and ``fail_overflow`` read as zero
+from an accepted START until the sequencer is started, so nothing of the previous session shows
+under the new tag.
 
 Seed and Golden Buffers
 -----------------------
@@ -1533,8 +1545,8 @@ The ports of ``jlb_dp`` are listed below.
    * - ``ep_seq_start_p``
      - in
      - 1
-     - Starts a session. Clears the MISR, the counts and the fail log. Ignored while busy or
-       while ``ep_seq_abort`` is high.
+     - Starts a session. Clears the MISR, the counts, the fail log and the chain buffer. Ignored
+       while busy or while ``ep_seq_abort`` is high.
    * - ``ep_seq_abort``
      - in
      - 1
@@ -1772,7 +1784,8 @@ every wait cycle. The next shift phase starts only when both conditions below ho
 
 * Seed. When the phase starts a reseed point, its seed has been loaded.
 * Snapshot. When the phase completes a window, no older window signature is waiting for its
-  golden entry, or exactly one is and ``ep_cmp_golden_valid`` is high.
+  golden entry, or exactly one is and ``ep_cmp_golden_valid`` is high. In a chain capture session
+  the second case also needs a free chain buffer entry (`Chain Buffer Waits`_).
 
 Both conditions are decided ahead of the phase. For the snapshot condition a window signature
 counts as waiting from one cycle before the last unload pulse of its window to one cycle after its
@@ -2482,8 +2495,8 @@ fields should be zero and are ignored.
      - 0 LOC, 1 LOS (`Launch on Shift`_).
    * - 5
      - 7
-     - reserved
-     -
+     - chain capture
+     - 1 records the failing chains of every failing window (`Failing-Chain Capture`_).
    * - 6
      - 7:0
      - reseed interval R
@@ -2516,12 +2529,17 @@ fields should be zero and are ignored.
      - 31:0
      - static mask address
      - Bits 5:0 are ignored.
-   * - 20 to 23, 28 to 31, 36 to 63
+   * - 40 to 43
+     - 31:0
+     - chain table address
+     - Bits 5:0 are ignored (`Chain Table`_).
+   * - 20 to 23, 28 to 31, 36 to 39, 44 to 63
      -
      - reserved
      -
 
-Bytes 0 to 7 form ``desc_word0_t``, in which the launch mode is bit 46 (``launch_shift``). A
+Bytes 0 to 7 form ``desc_word0_t``, in which the launch mode is bit 46 (``launch_shift``) and the
+chain capture bit is bit 47 (``chain_capture``). A
 descriptor with P, W or R equal to zero, or one that breaks the launch rule, is skipped with ERROR
 (`Admission`_). Program base addresses are 64-byte aligned (bits 5:0 are ignored).
 
@@ -2530,8 +2548,10 @@ Tables
 
 The seed table holds ``ceil(P/R)`` entries of 16 bytes (PRPG seed in bytes 0 to 7, mask seed in
 bytes 8 to 11, bytes 12 to 15 unused). The golden table holds ``ceil(P/W)`` entries of 8 bytes.
-The static mask is 64 bytes, bit c being chain c, 1 meaning masked. The scheduler reads exactly
-these bytes and the descriptors up to the last one, and no other address, unless a session or
+The static mask is 64 bytes, bit c being chain c, 1 meaning masked. The chain table is given in
+`Chain Table`_. The scheduler reads exactly these bytes, the chain table entry of every fail entry
+that it drains with the chain flag (in a group session, once for each member that drains one),
+and the descriptors up to the last one. It reads no other address, unless a session or
 program ends early, when it reads less.
 
 Program Flow
@@ -2666,6 +2686,10 @@ ARPROT 0b010 and ARQOS 0. Its requests are listed below.
    * - Goldens
      - 1 per entry, up to 4
      - As for seeds.
+   * - Chain table entry
+     - 8
+     - One per fail entry drained with the chain flag (`Chain Drain`_). A context's seed and
+       golden requests go ahead of it.
 
 A burst is shortened so that it ends at a 4 KB boundary, so ARLEN is never above 7 and no burst
 crosses 4 KB. Bursts longer than 8 beats are not used. Requesters are served round-robin. At
@@ -2689,9 +2713,10 @@ outstanding is discarded and counted in ``AXI_ERRORS.STRAY``.
 
 A beat with RRESP SLVERR or DECERR is counted in ``AXI_ERRORS.ERROR``. On a seed, golden or mask
 beat it ends the session that needed the data with ERROR through the `Session Abort Path`_. On a
-descriptor beat the descriptor is marked bad, no further descriptor is read, and the program
-ends with DESC_ERROR once the bad descriptor reaches the head of the queue and the sessions
-admitted before it have been reported.
+chain table beat it ends nothing and changes no verdict (`Chain Drain`_). On a descriptor beat
+the descriptor is marked bad, no further descriptor is read, and the program ends with
+DESC_ERROR once the bad descriptor reaches the head of the queue and the sessions admitted before
+it have been reported.
 
 Data Left Over
 ~~~~~~~~~~~~~~
@@ -2797,11 +2822,13 @@ A group descriptor at the head is handled by `Group Admission`_ instead.
 
 A LOGIC descriptor breaks the launch rule when its session would break the rule of `Scan Enable
 Timing`_ on its domain, and a MEMORY descriptor breaks it when its launch mode bit is set. A
-descriptor of kind 2 or 3 is skipped with ERROR for its kind (`Memory Descriptor`_) and never
-counts as breaking the launch rule. The check comes before the power check and the wait for the
-budget, so such a descriptor never waits and blocks nothing. ``sched_regs_launch_skip_p`` pulses
-once for every skipped descriptor that breaks the launch rule, also when another check of its row
-fails, and ``LAUNCH_SKIPS`` counts the pulses.
+MEMORY descriptor with its chain capture bit set is handled as one that breaks the launch rule, so
+it is skipped with ERROR at the same point of the checks and counted in ``LAUNCH_SKIPS``, once
+when both bits are set. A descriptor of kind 2 or 3 is skipped with ERROR for its kind (`Memory
+Descriptor`_) and never counts as breaking the launch rule. The check comes before the power check
+and the wait for the budget, so such a descriptor never waits and blocks nothing.
+``sched_regs_launch_skip_p`` pulses once for every skipped descriptor that breaks the launch rule,
+also when another check of its row fails, and ``LAUNCH_SKIPS`` counts the pulses.
 
 A session holds its weight from admission until a tagged status word shows ENDED, or, on the
 abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission,
@@ -2827,8 +2854,9 @@ in order.
      - Condition
    * - Configuration
      - WRITE 3 words at ``EP_CFG0``
-     - At admission. ``EP_CFG0`` carries the descriptor's launch mode in ``launch_shift``, and
-       ``EP_CFG2`` carries ``HS_TIMEOUT`` as sampled at admission.
+     - At admission. ``EP_CFG0`` carries the descriptor's launch mode in ``launch_shift`` and
+       its chain capture bit in ``chain_capture``, and ``EP_CFG2`` carries ``HS_TIMEOUT`` as
+       sampled at admission.
    * - Mask
      - WRITE 16 words at ``EP_MASK0``
      - All 8 mask beats received.
@@ -2896,7 +2924,8 @@ When a tagged status word shows a fail count other than zero, the context reads 
 by a WRITE of its index to ``EP_FAIL_REMOVE``. The context reads again while the count returned
 with the entry was above 1, and otherwise waits for the next tagged status word. After ENDED the
 context drains the remaining entries before it reports. A READ that returns no valid entry ends
-the drain.
+the drain. A valid entry with the chain flag (``EP_FAIL_HEAD0[28]``) is completed as given in
+`Chain Drain`_ before it is pushed and removed.
 
 A session ends with one report (`Reporting`_). The context then waits until its bursts, its
 requests and its completions are all done before it returns to idle.
@@ -2913,7 +2942,8 @@ drops the queued descriptors without a report, and moves every active session to
 with verdict ABORT. A session whose tagged ENDED has already been seen keeps its verdict and
 stops its fail drain. The program ends with ABORTED when every session of the program has been
 reported, no descriptor read is outstanding and every clean-up abort line has fallen.
-``abort_req`` is a level, and while it is high no program starts.
+``abort_req`` is a level, and while it is high no program starts. While no program runs, an abort
+ends only the sessions that the scheduler did not admit (`Abort while No Program Runs`_).
 
 Session Abort Path
 ~~~~~~~~~~~~~~~~~~
@@ -3138,7 +3168,9 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - FAIL_LOG0
      - RO
      - 0
-     - [31] VALID, [30] OVERFLOW, [25:24] DOMAIN, [15:0] WINDOW index of the head entry.
+     - [31] VALID, [30] OVERFLOW, [29] KIND (`Memory and Repair Registers`_), [28] CHAIN (the
+       head entry's vector is in the chain log), [25:24] DOMAIN, [15:0] WINDOW index of the head
+       entry.
    * - 0x064
      - FAIL_LOG1
      - RO
@@ -3158,23 +3190,24 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - FAIL_POP
      - WO
      - 0
-     - [0] POP removes the head entry.
+     - [0] POP removes the head entry, and its vector from the chain log when CHAIN is set.
    * - 0x080
      - INT_STATUS
      - RO
      - 0
      - [0] PROG_END, [1] PARITY, [2] START_REFUSED, [3] FAIL_LOG, [4] OVERRUN,
-       [5] LINK_ERROR.
+       [5] LINK_ERROR, [6] REPAIR_FAIL and [7] POWER_RETURN (`Memory and Repair Registers`_),
+       [8] CHAIN_OVERFLOW.
    * - 0x084
      - INT_ENABLE
      - RW
      - 0
-     - [5:0] one enable per INT_STATUS bit.
+     - [8:0] one enable per INT_STATUS bit.
    * - 0x088
      - INT_CLEAR
      - WO
      - 0
-     - [5:0] 1 clears the INT_STATUS bit.
+     - [8:0] 1 clears the INT_STATUS bit.
    * - 0x090
      - ALARM_STATUS
      - RO
@@ -3218,9 +3251,22 @@ WO write only (reads as zero). Bits not named read as zero and ignore writes.
      - 0
      - [15:0] descriptors skipped by the launch rule (`Admission`_), saturating. No interrupt,
        no parity.
+   * - 0x100 to 0x13C
+     - CHAIN_LOG0 to CHAIN_LOG15
+     - RO
+     - 0
+     - [31:0] of ``CHAIN_LOGi`` holds bits ``32i+31`` to ``32i`` of the vector of the fail log
+       head, zero when the head has no vector or the log is empty. No parity.
+   * - 0x140
+     - CHAIN_STATUS
+     - RO
+     - 0
+     - [2:0] LEVEL (vectors in the chain log, 0 to 4), [8] OVERFLOW (a vector was dropped, set
+       until the chain log has been emptied). No parity.
 
 The memory and repair registers at 0x0C0 to 0x0D4 are given in `Memory and Repair Registers`_,
-and the group registers at 0x0E0 and 0x0E4 in `Group Registers`_.
+and the group registers at 0x0E0 and 0x0E4 in `Group Registers`_. The chain log behind
+``CHAIN_LOG0`` to ``CHAIN_LOG15`` and ``CHAIN_STATUS`` is described in `Register Chain Log`_.
 
 The protected registers and their REG numbers for ``PARITY_TEST`` and ``PARITY_STATUS`` are
 TRIG_EN 0, BASE_SW 1, BASE_KEY_ON 2, BASE_KEY_OFF 3, BASE_TIMER 4, BUDGET 5, TIMER_PERIOD 6,
@@ -3262,6 +3308,8 @@ registered OR of ``INT_STATUS & INT_ENABLE``. The events are listed below.
      - A timer trigger found a program running.
    * - LINK_ERROR
      - The ring host reported a link error on any domain or on the group channel.
+   * - CHAIN_OVERFLOW
+     - A vector was dropped because the chain log was full (`Register Chain Log`_).
 
 ``ALARM_STATUS.PROGRAM`` is set at the end of a program whose result is not PASS. ``fc_alarm`` is
 the registered OR of ``ALARM_STATUS`` and cannot be masked.
@@ -3280,6 +3328,13 @@ logs at least the first eight. It logs more only as far as the drain has removed
 endpoint before its fail FIFO filled, because the first window that finds that FIFO full ends the
 logging of the session. Entries of different domains can interleave, and every entry of a
 session is in the log before the session's report on ``fc_event_valid``.
+
+The fail FIFO of a chain capture session never overflows, so every failing window of such a
+session reaches the log, and each is kept if the log has room. The vectors of the entries with
+the chain flag are kept in the chain log of `Register Chain Log`_, in the same order, and
+``FAIL_POP`` removes an entry together with its vector. Software reads ``FAIL_LOG0`` to
+``FAIL_LOG3``, then ``CHAIN_LOG0`` to ``CHAIN_LOG15`` when CHAIN is set, and then writes
+``FAIL_POP``.
 
 Authentication and External Access
 ==================================
@@ -4114,8 +4169,8 @@ Memory Descriptor
 
 Byte 0 bits 3:2 of a descriptor give its kind: 0 LOGIC (`Descriptor`_) and 1 MEMORY. A
 descriptor of kind 2 or 3 is skipped with ERROR. A MEMORY descriptor has the layout below, and
-its other bytes are reserved. A MEMORY descriptor with the launch mode bit of a LOGIC descriptor
-(byte 5 bit 6) set is skipped with ERROR (`Admission`_).
+its other bytes are reserved. A MEMORY descriptor with the launch mode bit or the chain capture
+bit of a LOGIC descriptor (byte 5 bit 6 or bit 7) set is skipped with ERROR (`Admission`_).
 
 .. list-table:: MEMORY descriptor
    :header-rows: 1
@@ -4656,7 +4711,7 @@ its data is present.
      - Condition
    * - Configuration
      - GWRITE 3 words at ``EP_CFG0``, or 1 word at ``EP_CFG2`` for MEMORY
-     - At admission. Every member takes the descriptor's launch mode.
+     - At admission. Every member takes the descriptor's launch mode and chain capture bit.
    * - Mask or setup
      - GWRITE 16 words at ``EP_MASK0`` or ``EP_MEM_SETUP0``
      - All 8 beats received.
@@ -4697,18 +4752,20 @@ is made as for a session of one domain.
 
 The group session ends through the abort path of every member that has no verdict yet, with
 ERROR, on any of the following: a group completion with ``link_error`` or a code other than OK, a
-read error on the group's mask, tables or setup block, or ``dom_pwr_on`` low for a member still in
-the group. A program abort stops the group context and every member, with ABORT. On the abort
-path the group context finishes the beat sequence it has started and sends nothing more. It is
+read error on the group's mask, seed or golden table or setup block, or ``dom_pwr_on`` low for a
+member still in the group. A program abort stops the group context and every member, with ABORT.
+On the abort path the group context finishes the beat sequence it has started and sends nothing
+more. It is
 idle once ``host_sched_group_idle`` is high and every group completion has arrived, and no other
 group session is admitted before then. A member's abort line follows `Session Abort Path`_,
 and ``host_sched_idle`` of the member counts the group entries (`Host Group Rules`_).
 
 The group context takes its mask, tables or setup block from the queues of the lowest member's
 session context, which reads nothing for its own session in member mode. The AXI reads of a group
-session are therefore those of one session of the same descriptor. Because those queues serve the
-group, the lowest member's context returns to idle only once the group context is idle, even when
-that member has left earlier. Its weight is released as for any member.
+session are therefore those of one session of the same descriptor, apart from the chain table
+reads of the members' drains. Because those queues serve the group, the lowest member's context
+returns to idle only once the group context is idle, even when that member has left earlier. Its
+weight is released as for any member.
 
 The decisions below complete the rules above. Verification relies on each of them.
 
@@ -4733,8 +4790,8 @@ The decisions below complete the rules above. Verification relies on each of the
   and ignored, because status words are used only from that completion on.
 * A group descriptor waits at the head while any member has a repair request pending, whatever
   its kind, as the admission table gives.
-* An AXI error counts as a group error only on the reads of the group's own mask, tables or
-  setup block.
+* An AXI error counts as a group error only on the reads of the group's own mask, seed and golden
+  tables or setup block, and never on a member's chain table read (`Chain Drain`_).
 
 Group Registers
 ---------------
@@ -4971,14 +5028,449 @@ net is dropped when inverting it changes the next state of any flop with ``scan_
 of 512 random plant states and inputs. The test is a simulation, so a net that disturbs only
 rarer states can remain in the sample. A sample of ``2N`` faults has ``N`` of each direction.
 
+Failing-Chain Capture
+=====================
+
+A diagnosis session names its failing windows, but the compactor hides which chains failed. A
+LOGIC session with chain capture on also gives, for every failing window, a 512-bit failing-chain
+vector in which bit ``c`` is set when the parity of chain ``c`` over the window differs from the
+fault-free one. The compare unit keeps the parity of every chain's observed unload bits per window
+and, when the window fails, places it in a chain buffer beside the fail FIFO. The session context
+reads it with the fail entry, XORs it with the fault-free parity that it reads from a chain table
+in memory, and pushes the vector with the entry to a chain log in the register block, where
+software reads it beside the fail log. The ring protocol does not change, and ``jlb_top`` has no
+new port. With chain capture off, every unit behaves as the chapters before describe.
+
+Chain Capture Ports
+-------------------
+
+The internal ports below are added. ``jlb_domain`` connects the ``cmp_ep_*`` outputs of
+``jlb_dp`` to ``jlb_ep``, and ``jlb_top`` connects ``sched_regs_chain``. The session
+configuration ``ep_dp_cfg`` (``session_cfg_t``) gains ``chain_capture``, which the sequencer and
+the compare unit take at ``ep_seq_start_p`` with the other fields. The existing
+``ep_cmp_fail_remove_p`` and ``ep_cmp_fail_remove_index`` remove the chain buffer entry with its
+fail entry (`Chain Snapshot and Buffer`_).
+
+.. list-table:: Chain capture ports
+   :header-rows: 1
+   :widths: 26 18 10 46
+
+   * - Port
+     - From, to
+     - Width
+     - Meaning
+   * - ``cmp_ep_fail_head_chain``
+     - ``jlb_dp``, ``jlb_ep``
+     - 1
+     - The fail FIFO head is valid and has a chain vector.
+   * - ``cmp_ep_chain_head``
+     - ``jlb_dp``, ``jlb_ep``
+     - 512
+     - Vector of the chain buffer head, zero when the buffer is empty.
+   * - ``cmp_ep_chain_count``
+     - ``jlb_dp``, ``jlb_ep``
+     - 2
+     - Entries in the chain buffer, 0 to 2.
+   * - ``cmp_seq_chain_count``
+     - ``jlb_cmp``, ``jlb_seq``
+     - 2
+     - The same count, inside ``jlb_dp``, for `Chain Buffer Waits`_.
+   * - ``sched_regs_chain``
+     - ``jlb_sched``, ``jlb_regs``
+     - 512
+     - Failing-chain vector of the entry on ``sched_regs_fail``. Valid in the cycle of
+       ``sched_regs_fail_valid_p`` when ``sched_regs_fail.chain`` is 1.
+
+Chain Table
+-----------
+
+Chain capture is turned on by byte 5 bit 7 of a LOGIC descriptor, and bytes 40 to 43 give the
+chain table address (`Descriptor`_). The address is 64-byte aligned, because its bits 5:0 are
+ignored. The table holds one 64-byte entry for each window of the session, ``ceil(P/W)`` entries
+in all, and entry ``w`` is at the table address plus ``64*w``.
+
+Bit ``c`` of an entry is bit ``c mod 8`` of byte ``c/8``, so 64-bit beat ``k`` holds chains
+``64k`` to ``64k+63``. It is the fault-free parity of chain ``c`` in window ``w``, computed by the
+rule of `Chain Parity`_. A chain under the static mask has parity 0. The scheduler reads an entry
+only when it drains a fail entry of that window with the chain flag (`Chain Drain`_), so a session
+whose windows all pass reads nothing of its table.
+
+Chain Capture Configuration
+---------------------------
+
+``EP_CFG0`` bit 23 (``chain_capture``) turns chain capture on for the LOGIC sessions that start
+while it is set. A write of it is refused with ``RESP_BUSY`` while a session is active, like the
+rest of the register, and it has no effect in MEMORY and REPAIR sessions. The session context and
+the group context write it from the descriptor with the rest of ``EP_CFG0`` (`Setup`_, `Group
+Context`_). A START has no check of its own for chain capture.
+
+Chain Parity
+------------
+
+In a LOGIC session with chain capture on, the compare unit keeps a 512-bit chain parity register.
+At every unload pulse, which is every shift pulse of shift phases 1 to ``P`` and in LOS includes
+the launch pulse, bit ``c`` takes the XOR of its value and the scan-out bit of chain ``c`` when the
+chain is observed in that pulse (`Masking`_). A bit under the static mask or the X-mask does not
+enter the parity, so the parity covers exactly the bits that the compactor sees. The register is
+updated in the MISR update slot of the pulse (`Compare Pipeline`_).
+
+The first unload pulse of each window, which is the first of the session and the first after
+every window end, loads the register with the observed bits of that pulse instead. The parity is
+therefore kept per window in both window modes, also when the MISR runs on in cumulative mode.
+The restart needs no added cycle. It holds at every ``L``, ``D`` and ``S``, also in LOS with ``S``
+of 0, where the last unload pulse of one window and the first of the next are two cycles apart.
+
+At the unload pulse that ends a window, the parity including that pulse is copied to the chain
+snapshot, at the edge that writes the signature snapshot (`Windows and Compare`_). The chain
+snapshot is freed with the signature snapshot at the window compare. What the bit of a chain in
+the resulting vector shows is listed below.
+
+.. list-table:: Vector bit of a chain in a failing window
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Chain in the window
+     - Vector bit
+   * - Odd number of error bits among its observed bits
+     - 1
+   * - Even number of error bits, or none
+     - 0. An even number of errors is not seen.
+   * - Static mask set, or X-masked in every unload pulse of the window
+     - 0
+   * - X-prone chain that is observed
+     - Follows its random data
+
+In cumulative mode every window after the first failing one normally fails too, because the MISR
+carries the error on. Each of those windows still gets the vector of its own window, so a later
+vector can be zero while its window fails. A window whose signature compares equal gets no
+vector. With chain capture off, the parity register and the chain snapshot hold their values.
+
+Chain Snapshot and Buffer
+-------------------------
+
+The compare unit holds a 2-entry chain buffer beside the 8-entry fail FIFO. When a window compare
+of a chain capture session fails, the fail entry is pushed with its chain flag set and the chain
+snapshot is pushed to the chain buffer, at the end of the same cycle. Every fail entry of a chain
+capture session has the flag, so the fail FIFO and the chain buffer hold the same windows in the
+same order. In a session with chain capture off the flag is 0 and nothing is pushed to the chain
+buffer.
+
+A fail remove (``EP_FAIL_REMOVE`` naming the head's index) removes the fail FIFO head and, when
+the head's flag is set, the chain buffer head in the same cycle. A remove with any other index
+removes neither. ``cmp_ep_fail_head_chain`` and ``cmp_ep_chain_head`` show the new head from the
+next cycle.
+
+In a chain capture session a window compare (the golden pop) is not made in a cycle in which the
+chain buffer holds 2 entries, whatever its result would be. A remove in the same cycle does not
+count as room, so the compare is made in a later cycle. The fail FIFO therefore holds at most 2
+entries in a chain capture session and never overflows, and ``fail_overflow`` stays 0. While a
+compare waits for room, ``cmp_ep_idle`` is low. The hold of a boundary STATUS ends after its 15
+cycles, as when the golden entry is missing (`Status Word`_).
+
+Chain Buffer Waits
+------------------
+
+The snapshot condition of `Waits`_ lets a window-ending shift phase start while one older window
+waits for its compare, when that window's golden entry is present. In a chain capture session the
+phase also needs the chain buffer to hold fewer than 2 entries, as the sequencer sees them on
+``cmp_seq_chain_count``. Otherwise the phase waits after the trailing settle, with ``dom_clk_en``
+low, ``dom_scan_en`` high and ``seq_ep_stall`` high, as any other wait. No snapshot is therefore
+written while an older one waits, every failing window of the session gets its vector, and the
+signatures, the plant and the verdict are those of the same session without the wait. The rule is
+the same in both launch modes. With chain capture off the waits are those of `Waits`_.
+
+When the compare of the last window waits for room, the endpoint stays in DRAIN until an entry
+has been removed, so the ``T_drain`` term of `In-Run Test Time`_ holds only when the chain buffer
+has room at the end of the session.
+
+The sequencer start (``ep_seq_start_p``) of every LOGIC session empties the chain buffer with the
+fail FIFO, whether or not chain capture is on, so no vector outlives its session. An abort leaves
+the entries in place, and they can be read and removed until the next sequencer start. The chain
+fields of the endpoint read zero from an accepted START until the sequencer is started
+(`Endpoint Chain Registers`_).
+
+Endpoint Chain Registers
+------------------------
+
+The endpoint shows the chain buffer in the fields of `Endpoint Registers`_ listed below. They are
+ordinary registers, so the scheduler and a tester with ring access (`Ring Access`_) read them
+alike, and a read has no side effect. A READ of 4 words at each of 0x070, 0x074, 0x078 and 0x07C
+returns the whole vector in four READs, and a tester reads it one word per ring access. The
+vector of an entry stays in place until the entry is removed, so every READ between the head READ
+and the remove returns the same vector.
+
+.. list-table:: Endpoint chain fields
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - Field
+     - Shows
+     - Reads zero
+   * - ``EP_FAIL_HEAD0.chain``
+     - The fail FIFO head has a chain vector.
+     - For a memory entry, when the fail FIFO is empty, and from an accepted START until the
+       sequencer is started.
+   * - ``EP_CHAIN0`` to ``EP_CHAIN15``
+     - Chain vector of the fail FIFO head.
+     - When the head has none, when the fail FIFO is empty, when the fail read registers serve the
+       memory fail FIFO (`Endpoint Additions`_), and from an accepted START until the sequencer
+       is started.
+   * - ``EP_BUFFERS.chain_count``
+     - Entries in the chain buffer, 0 to 2.
+     - From an accepted START until the sequencer is started.
+
+MEMORY and REPAIR sessions do not start the sequencer, so these fields read zero during and after
+them until a LOGIC session has started its sequencer. A write to ``EP_CHAIN0`` to ``EP_CHAIN15`` is
+answered with ``RESP_BAD_ADDR``, as for every read-only register.
+
+Chain Drain
+-----------
+
+A session context drains a fail entry without the chain flag as `Fail Drain`_ gives. When the head
+READ returns a valid entry with ``EP_FAIL_HEAD0[28]`` set, the context completes the entry in the
+steps below, in every session context and also in member mode. The table read and the chain READs
+overlap, and the order in which the table beats and the RDATA arrive is free.
+
+.. list-table:: Drain of an entry with the chain flag
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Step
+     - Request
+     - Condition and order
+   * - Head READ
+     - READ 4 words at ``EP_FAIL_HEAD0``
+     - As in `Fail Drain`_.
+   * - Table read
+     - One AXI burst of 8 beats at ``{chain address[31:6], 6'b0} + 64 * window_index``, which
+       never crosses 4 KB
+     - After the head READ has completed with the flag set. The context's seed and golden
+       requests go ahead of it, also those it makes for a group.
+   * - Chain READs
+     - Four READs of 4 words, at ``EP_CHAIN0``, ``EP_CHAIN4``, ``EP_CHAIN8`` and ``EP_CHAIN12``
+       in that order
+     - After the head READ has completed with the flag set. Each READ is a barrier at the host
+       (`Host Rules`_), so each follows the RDATA of the one before. Pushes go first, as for
+       every drain request (`Credits`_).
+   * - Push
+     - The entry with ``chain`` 1 on ``sched_regs_fail`` and its vector on ``sched_regs_chain``
+     - All 8 beats and all 4 READ completions are in.
+   * - Remove
+     - WRITE 1 word at ``EP_FAIL_REMOVE`` with the entry's index
+     - After the push.
+
+Bit ``c`` of the vector is bit ``c`` of the table entry XOR bit ``c mod 32`` of chain register
+``c/32``, so it is set when the parity of chain ``c`` differs from the fault-free one. A vector
+can be zero. After the remove the context reads again or waits as in `Fail Drain`_. The context
+builds the vector in its 512-bit mask buffer, which is free once the mask WRITE has been sent. In
+a group session each member's context drains its own member on the member's channel with the
+group descriptor's chain table.
+
+The errors and aborts of a drain are handled as listed below.
+
+.. list-table:: Errors and aborts in a chain drain
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Event
+     - Outcome
+   * - CRC error on a chain READ or its RDATA, or RDATA lost
+     - Resent by the host like any READ (`Host Rules`_). The entry is logged once, with its
+       vector.
+   * - ``link_error`` or a code other than ``RESP_OK`` on a chain READ, before the tagged ENDED
+     - The session takes the abort path with ERROR (`Session Abort Path`_). Nothing is pushed.
+   * - The same after the tagged ENDED
+     - The drain stops with nothing pushed, and the session is reported with the verdict of its
+       ENDED word.
+   * - An error response on any beat of the table read
+     - No verdict changes and no session ends, in a group session neither. Each error beat is
+       counted in ``AXI_ERRORS.ERROR``. Once the 8 beats and the 4 completions are in, the entry
+       is pushed with ``chain`` 0, its vector dropped, and removed, and the drain goes on.
+   * - Program abort or the abort path during the drain
+     - The drain stops with nothing pushed, and the entry stays in the endpoint. Table beats still
+       owed are received and discarded (`Data Left Over`_), so they never reach a later session.
+       A session whose tagged ENDED was taken keeps its verdict (`Program Abort`_).
+   * - Power loss of the domain during the drain
+     - The host fails the outstanding requests with ``link_error`` (`Status, Power and Safety
+       Test`_), and the ``link_error`` rows of this table apply.
+
+Register Chain Log
+------------------
+
+The register block keeps a chain log of 4 vectors of 512 bits beside the 16-entry fail log of
+`Register Fail Log`_, in the order of their entries. One decision in the cycle in which an entry
+arrives takes the entry and its vector, as listed below. Room in the fail log includes a
+``FAIL_POP`` in the same cycle, and room in the chain log includes a ``FAIL_POP`` in the same cycle
+of a head with CHAIN set.
+
+.. list-table:: Entry arriving at the register block
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Entry
+     - Fail log
+     - Chain log
+     - Outcome
+   * - ``chain`` 0
+     - Room
+     - Any
+     - Logged with CHAIN 0.
+   * - ``chain`` 1
+     - Room
+     - Room
+     - Logged with CHAIN 1, and its vector is kept.
+   * - ``chain`` 1
+     - Room
+     - Full
+     - Logged with CHAIN 0, and its vector is dropped. ``CHAIN_STATUS.OVERFLOW`` and
+       ``INT_STATUS.CHAIN_OVERFLOW`` are set.
+   * - Any
+     - Full
+     - Any
+     - The entry and its vector are dropped, and the fail log's OVERFLOW is set.
+       ``CHAIN_STATUS.OVERFLOW`` does not change.
+
+The stored flag records the decision, so a vector never outlives its entry and never moves to
+another entry. ``CHAIN_STATUS.OVERFLOW`` stays set until the chain log has been emptied, as the
+fail log's OVERFLOW does. A session never waits for software, and a dropped vector raises no
+alarm. ``FAIL_LOG0[28]``, ``CHAIN_LOG0`` to ``CHAIN_LOG15``, ``CHAIN_STATUS`` and bit 8 of the
+interrupt registers are given in `Register Map`_. ``INT_ENABLE`` keeps its parity as REG 12, and
+its bit 8 is covered by the parity bit of byte 1 (`Parity`_).
+
+Abort while No Program Runs
+---------------------------
+
+A tester can start a chain capture session through ring access while no program runs. The session
+waits like any other while its chain buffer is full, so a tester that stops removing entries
+would keep its domain isolated with the clocks off. ``abort_req`` high or a write of 1 to
+``CTRL.SW_ABORT`` while no program runs (program state IDLE or END) therefore raises the abort
+line of every endpoint that is busy (``ep_sched_idle`` low) with a session that the scheduler did
+not admit. The line stays high until that endpoint and its channel are idle, as the lines of CLEAN
+do (`Program States`_). The rule holds for every kind of session other than repair, and repair
+sessions keep the rules of `Repair Requests`_.
+
+The endpoint ends the session with the tester's tag and ABORT, and the domain returns to function
+through reset and release. No fault collector event and no ``VERDICT`` update are given, because
+the scheduler did not admit the session, and ``STATUS.BUSY`` and ``STATUS.ABORTING`` stay low.
+While ``abort_req`` stays high, a session that becomes busy later is aborted in the same way. A
+trigger that starts a program while such a line is high finds the endpoint busy in CLEAN, which
+keeps the line until the endpoint and its channel are idle.
+
+Chain Capture Budgets
+---------------------
+
+The cost of chain capture at the ports is listed below.
+
+.. list-table:: Chain capture cost
+   :header-rows: 1
+   :widths: 24 30 18 28
+
+   * - Case
+     - Ring
+     - AXI
+     - Pattern time
+   * - A window that passes
+     - Nothing
+     - Nothing
+     - Nothing
+   * - A window that fails
+     - Four READs added to its drain, 8 request words and 24 response words
+     - One burst of 8 beats
+     - Nothing while the chain buffer has room
+   * - More failing windows than the drain removes
+     - As above, per window
+     - As above, per window
+     - Waits of `Chain Buffer Waits`_
+
+A fault-free session with chain capture on therefore has the ring traffic, AXI reads, pattern
+times and signatures of the same session with chain capture off. Once the chain buffer is full, a
+session runs at the pace of the drain, one failing window for each entry removed. The drain of an
+entry takes the round trip of its head READ, the table read overlapped with the four chain READs,
+and the remove. In cumulative mode every window after the first failing one normally fails, so
+such a session runs at the pace of the drain to its end.
+
+Chain Capture Requests that Meet
+--------------------------------
+
+The cases below meet in chain capture sessions. Every case not listed here is as in a session
+with chain capture off.
+
+.. list-table:: Chain capture requests that meet
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - A fail remove and a window compare in one cycle
+     - Both are applied. The pushed fail entry and chain buffer entry go behind the entries that
+       remain, so the two stay paired. When the chain buffer held 2 entries before the remove, the
+       compare is made in a later cycle (`Chain Snapshot and Buffer`_).
+   * - A fail remove with an index other than the head's
+     - Ignored. The fail FIFO and the chain buffer do not change.
+   * - A push and a pop of the chain log in one cycle
+     - Both are applied. The pop counts as room, so a vector that arrives while the log holds 4
+       is kept, LEVEL stays 4 and OVERFLOW is not set.
+   * - ``FAIL_POP`` of a head with CHAIN set and an arriving entry with ``chain`` 1 in one cycle
+     - Both are applied. The head leaves with its vector, and the arriving entry is logged with
+       CHAIN 1 and its vector, also when both logs were full.
+   * - ``FAIL_POP`` of a head with CHAIN clear and an arriving entry with ``chain`` 1 while the
+       chain log is full
+     - The entry is logged with CHAIN 0, its vector is dropped and ``CHAIN_STATUS.OVERFLOW`` is
+       set.
+   * - An entry with ``chain`` 1 arrives while the fail log is full and nothing is popped
+     - The entry and its vector are dropped and the fail log's OVERFLOW is set. The vectors in the
+       chain log keep their entries.
+   * - Entries with ``chain`` 1 from several domains in one cycle
+     - Passed on one per cycle in domain order (`Reporting`_), each with its own vector.
+   * - An abort and a chain READ in flight
+     - The READ completes or fails at the host, and nothing is pushed for the entry. The entry
+       stays in the endpoint until the next sequencer start. The verdict is ABORT, or ERROR for
+       an error cause (`Session Abort Path`_).
+   * - An abort while the sequencer waits for chain buffer room
+     - As any abort (`Abort and Forced Clock`_). The verdict is ABORT, the domain is reset and
+       released, and the entries stay in the endpoint until the next sequencer start.
+   * - A chain capture session after an aborted one on the same domain
+     - The sequencer start empties the fail FIFO and the chain buffer, so every entry and vector
+       of the new session is its own.
+   * - A reset of one domain (power loss) in mid drain
+     - Before the tagged ENDED, the session takes the abort path with ERROR and nothing is pushed
+       (`Chain Drain`_). After it, the drain stops and the session keeps its verdict. The
+       endpoint's reset empties the fail FIFO and the chain buffer, and table beats still owed
+       are discarded.
+   * - A JTAG read of the chain registers during a drain
+     - Ring access is refused while a program runs, and a domain is admitted only when its
+       channel, external requests included, is idle, so a tester's READ never meets a drain of
+       the scheduler. At any other time the order of a tester's READ and a push or remove at the
+       endpoint is free, and the READ changes nothing.
+   * - ``EP_CFG0`` write of ``chain_capture`` during a session
+     - ``RESP_BUSY``, not applied. The session runs on with the setting its START took.
+   * - MEMORY or REPAIR START while ``EP_CFG0`` has ``chain_capture`` set
+     - Accepted as usual, and the bit is ignored.
+   * - ``rst_n`` in mid chain capture session
+     - As in `Resets`_. No fault collector event is given for the session, and the isolated
+       domain is reset and then released. The fail FIFO, the chain buffer, the fail log, the
+       chain log and ``CHAIN_STATUS`` return to their reset values, and table beats still owed are
+       received and discarded (`Memory Reads after rst_n`_). An APB access in the first cycle
+       after the release is served.
+   * - ``por_n`` in mid chain capture session
+     - As in `Resets`_, and as for ``rst_n`` above. Every output takes its reset value at the
+       assertion, ``dom_iso_req`` included. A table read still outstanding falls under the rule
+       of `Memory Reads after rst_n`_ for reads outstanding at ``por_n``. An APB access in the
+       first cycle after the release is served.
+   * - ``trst_n`` in mid chain capture session
+     - A session started by the scheduler runs on, and its drain is not affected. A session
+       started by the tester is aborted by the relock (`Across Units`_), and its entries stay in
+       the endpoint until the next sequencer start. The tester must unlock again before its next
+       ring access.
+
 Requests that Meet
 ==================
 
 This chapter gives the outcome, or states that the order is free, wherever two requests or
 events meet on one address, buffer, handshake or register. Resets that meet a transfer are
 covered in `Resets`_, `Isolation Resets`_, `Unlock Resets`_ and `Clock Crossing Resets`_. The
-cases of memory, repair and group sessions are given in `Memory and Repair Requests that Meet`_
-and `Group Requests that Meet`_.
+cases of memory, repair, group and chain capture sessions are given in `Memory and Repair Requests
+that Meet`_, `Group Requests that Meet`_ and `Chain Capture Requests that Meet`_.
 
 Across Units
 ------------
@@ -5005,10 +5497,12 @@ The cases below involve more than one unit.
    * - Unlock attempt during a session
      - Processed as at any other time, and a match unlocks access. Every ring request stays
        refused until the program has ended, so the tester cannot disturb the running sessions.
-   * - Tester session found busy at program start, or left busy at relock
+   * - Tester session found busy at program start, or left busy at relock or at an abort while
+       no program runs
      - The scheduler raises the abort line of that endpoint and admits no descriptor for it
        until the endpoint and the host are idle. A relock while no program runs aborts the
-       session the same way. The endpoint ends it with the tester's tag and ABORT, the domain
+       session the same way, and so does an abort (`Abort while No Program Runs`_). The
+       endpoint ends it with the tester's tag and ABORT, the domain
        is reset and released, and nothing is reported to the fault collector.
    * - Channel ``d`` and channel 4 both have a request for domain ``d``
      - Round-robin over the channels decides. Both are applied in the order sent, and each gets
@@ -5124,7 +5618,8 @@ The cases below meet in the scheduler.
        a key trigger while idle
      - No program starts. ``OVERRUN`` is incremented and the ``OVERRUN`` interrupt is set.
    * - Abort while no program runs
-     - No effect.
+     - Ends every session that the scheduler did not admit, other than a repair (`Abort while No
+       Program Runs`_). Nothing is reported.
    * - Abort after a tagged ENDED, during the fail drain
      - The tagged verdict is reported. The drain stops.
    * - Tagged ENDED in the same cycle as a session error or a program abort
