@@ -519,3 +519,91 @@ pattern (84.8% and 80.0%) and the node 3 to host link at most 24 (72.7% and 68.6
 loop keeps two patterns of slack less one cycle, 65 cycles at a settle of 0, because the seed is
 taken in the launch cycle. The loop takes about 53 cycles and the hold of the boundary STATUS
 until its compare about 5 more, so about 7 cycles remain.
+
+Review of the Failing-Chain Capture Plan
+========================================
+
+The plan for failing-chain capture was reviewed against the requirements, the plan and the
+interface specification's rules for the fail drain, the register fail log, the compare unit's
+fail FIFO, the sequencer's waits, group sessions and aborts. Diagnosis sessions with chain capture
+on one and on four domains were worked through it step by step, with full buffers and logs,
+errors, aborts, resets, group sessions and sessions started over JTAG. The added flop count
+(about 10,300), the ring words of a drain (8 request and 24 response words per failing window)
+and the round trip of a drain (about 150 cycles, set by the chain READs, with the table read
+hidden under them) were recomputed and hold. Each fix below was taken into the plan, and the
+interface specification states the resulting rules in its chapter Failing-Chain Capture.
+
+.. list-table:: Failing-chain capture review findings
+   :header-rows: 1
+   :widths: 8 30 7 30 25
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR-1 snapshot overwritten while the compare waits
+     - L = 32, D = 1, S = 2, W = 1, with a fault that fails every window. Windows 0 and 1 fill
+       the chain buffer, and the compare of window 2 waits for room. The held-snapshot rule sees
+       the golden entry of window 2 present and starts the phase that ends window 3, whose
+       snapshot overwrites that of window 2. Window 2 is lost, and every later window is
+       compared with the golden entry of the window before it.
+     - high
+     - In a chain capture session a window-ending phase that starts while an older window waits
+       for its compare also needs a free chain buffer entry, and the sequencer sees the chain
+       buffer's fill. The wait comes after the trailing settle with the clock enable low.
+     - ``top_chain_every_s0`` and ``top_chain_every_s2``: a diagnosis session with chain capture
+       on and a fault that fails every window, at L = 32, D = 1 and a settle of 0 and of 2, with
+       every window's fail entry and vector compared with the model's. ``cluster_chain_full``:
+       the wait with a full chain buffer in one domain cluster. The bounded proof
+       ``chain_pairing`` across the sequencer and the compare unit: the fail FIFO and the chain
+       buffer stay paired and no snapshot is written while an older one waits.
+   * - CR-2 chain entries outlive their session
+     - A chain capture session is aborted with two vectors in the chain buffer and its drain
+       stopped. The next chain capture session on that domain finds the buffer full, its first
+       compare waits for ever with a fail count of 0, nothing is drained and the program hangs.
+       With one stale entry, the first failing window of the next session shows the old vector.
+     - high
+     - The sequencer start of every LOGIC session empties the chain buffer with the fail FIFO,
+       whatever its mode, and the chain fields read zero from an accepted START until then.
+     - ``top_chain_abort_drain``: an abort during a chain drain with both buffer entries full,
+       then a chain capture session with a fault on the same domain, whose verdict, fail log and
+       vectors are compared with the model's. ``top_chain_abort_wait``: an abort while the
+       sequencer waits for chain buffer room. ``cluster_chain_after_abort``: the same order in
+       one domain cluster.
+   * - CR-3 vector kept when its entry is dropped
+     - The register fail log is full when an entry with the chain flag arrives and the chain log
+       has room. The entry is dropped and its vector kept, so every later flagged entry shows the
+       vector of the one before it.
+     - medium
+     - One decision takes an entry and its vector, each with a pop in the same cycle counted as
+       room, and the stored flag records whether the vector was kept.
+     - ``regs_chain_log``: the fail log full with the chain log not full, the chain log full,
+       and a pop in the arrival cycle, checking that every vector belongs to its entry.
+       ``top_chain_log_full``: a full chain log and a full fail log at the top level.
+   * - CR-4 chain table read error ends healthy members
+     - A group member's context gets SLVERR on the group's chain table. The table read rule of
+       group sessions ends every member with ERROR, so a fault-free member that passes alone
+       reports ERROR. After ENDED the same error gives FAIL or ERROR depending on when it is
+       read.
+     - medium
+     - A chain table read serves the log only. An error on it changes no verdict and ends no
+       session, the entry is logged with its chain flag clear and removed, and the error beats
+       are counted in ``AXI_ERRORS``.
+     - ``top_chain_slverr_run`` and ``top_chain_slverr_ended``: SLVERR on a chain table read
+       before and after ENDED in a session of one domain. ``top_chain_slverr_group``: the same
+       in a group session. Each checks the model's verdicts, the entry logged with its flag
+       clear and the error counted. ``sched_chain_*`` in the scheduler testbench: the order of
+       the drain, table errors in single and group sessions, and an abort in a drain.
+   * - CR-5 JTAG chain session cannot be aborted
+     - No program runs. A tester starts a chain capture session over JTAG and stops removing
+       entries. The chain buffer fills, the domain stays isolated with its clocks off for ever,
+       and ``abort_req`` has no effect while no program runs.
+     - medium
+     - ``abort_req`` or the software abort while no program runs raises the abort line of every
+       endpoint busy with a session that the scheduler did not admit, until that endpoint and
+       its channel are idle. Repair sessions keep their rules.
+     - ``top_chain_jtag_abort``: a chain capture session started over JTAG and left undrained,
+       then ``abort_req``. The domain is checked to return to function through reset with
+       ABORT, and a program started afterwards runs. ``sched_abort_idle``: the abort lines of
+       the scheduler for busy endpoints that it did not admit while no program runs.
