@@ -58,6 +58,9 @@ module jlb_ep_regs
     input  logic            [    FailIndexW-1:0]            cmp_ep_fail_head_index,
     input  logic            [    FailCountW-1:0]            cmp_ep_fail_count,
     input  logic                                            cmp_ep_fail_overflow,
+    input  logic                                            cmp_ep_fail_head_chain,
+    input  logic            [     NumChains-1:0]            cmp_ep_chain_head,
+    input  logic            [   ChainCountW-1:0]            cmp_ep_chain_count,
     input  logic            [         MisrW-1:0]            cmp_ep_snapshot,
     output logic                                            ep_cmp_fail_remove_p,
     output logic            [    FailIndexW-1:0]            ep_cmp_fail_remove_index,
@@ -93,6 +96,7 @@ module jlb_ep_regs
   localparam int unsigned MaskIdxW = $clog2(StaticMaskWords);
   localparam int unsigned SetupIdxW = $clog2(SetupWords);
   localparam int unsigned ImageIdxW = $clog2(ImageWords);
+  localparam int unsigned ChainIdxW = $clog2(ChainWords);
   localparam int unsigned ElemWordBase = NumMemories;
   localparam int unsigned ElemCountWord = ElemWordBase + MaxElements / 2;
 
@@ -583,6 +587,8 @@ module jlb_ep_regs
   logic [           3:0][RingW-1:0] fail_head_words;
   logic [     RingW-1:0]            mem_result_word;
   logic [     RingW-1:0]            repair_result_word;
+  logic [ChainWords-1:0][RingW-1:0] chain_words;
+  logic                             chain_visible;
 
   assign fail_visible = sess_regs_dp_started && cmp_ep_fail_valid;
 
@@ -591,6 +597,7 @@ module jlb_ep_regs
     logic_head_words = '0;
     logic_head_words[0][31] = fail_visible;
     logic_head_words[0][30] = sess_regs_dp_started && cmp_ep_fail_overflow;
+    logic_head_words[0][28] = fail_visible && cmp_ep_fail_head_chain;
     logic_head_words[0][23:16] = cmp_ep_fail_head_index;
     logic_head_words[0][15:0] = cmp_ep_fail_head.window_index;
     logic_head_words[1][19:16] = sess_regs_dp_started ? cmp_ep_fail_count : FailCountW'(0);
@@ -617,6 +624,11 @@ module jlb_ep_regs
 
   assign fail_head_words = (ctrl_kind_q == KIND_MEMORY) ? mem_head_words : logic_head_words;
 
+  // The chain flag gates each selected word rather than the whole vector, so
+  // it stays off the 512-bit word select
+  assign chain_words = cmp_ep_chain_head;
+  assign chain_visible = fail_head_words[0][28];
+
   always_comb begin
     mem_result_word = '0;
     mem_result_word[31:8] = mbist_ep_fail_reads;
@@ -634,6 +646,7 @@ module jlb_ep_regs
     buffers_word[16] = seq_ep_busy;
     buffers_word[17] = seq_ep_stall;
     buffers_word[18] = cmp_ep_idle;
+    buffers_word[21:20] = sess_regs_dp_started ? cmp_ep_chain_count : ChainCountW'(0);
   end
 
   for (genvar port = 0; port < MaxReadLen; port++) begin : g_read
@@ -652,6 +665,8 @@ module jlb_ep_regs
         rd_word[port] = setup_words[addr[SetupIdxW-1:0]];
       end else if (addr[RegAddrW-1:ImageIdxW] == EpRepairImageBase[RegAddrW-1:ImageIdxW]) begin
         rd_word[port] = image_q[addr[ImageIdxW-1:0]];
+      end else if (addr[RegAddrW-1:ChainIdxW] == EpChainBase[RegAddrW-1:ChainIdxW]) begin
+        rd_word[port] = chain_visible ? chain_words[addr[ChainIdxW-1:0]] : '0;
       end else begin
         unique case (addr)
           EpId: rd_word[port] = IdValue | RingW'(DomainId);
