@@ -127,6 +127,9 @@ module jlb_domain
   logic            [    FailIndexW-1:0] cmp_ep_fail_head_index;
   logic            [    FailCountW-1:0] cmp_ep_fail_count;
   logic                                 cmp_ep_fail_overflow;
+  logic                                 cmp_ep_fail_head_chain;
+  logic            [     NumChains-1:0] cmp_ep_chain_head;
+  logic            [   ChainCountW-1:0] cmp_ep_chain_count;
   logic            [         MisrW-1:0] cmp_ep_snapshot;
   logic                                 ep_cmp_fail_remove_p;
   logic            [    FailIndexW-1:0] ep_cmp_fail_remove_index;
@@ -205,6 +208,9 @@ module jlb_domain
       .cmp_ep_fail_head_index    (cmp_ep_fail_head_index),
       .cmp_ep_fail_count         (cmp_ep_fail_count),
       .cmp_ep_fail_overflow      (cmp_ep_fail_overflow),
+      .cmp_ep_fail_head_chain    (cmp_ep_fail_head_chain),
+      .cmp_ep_chain_head         (cmp_ep_chain_head),
+      .cmp_ep_chain_count        (cmp_ep_chain_count),
       .cmp_ep_snapshot           (cmp_ep_snapshot),
       .ep_cmp_fail_remove_p      (ep_cmp_fail_remove_p),
       .ep_cmp_fail_remove_index  (ep_cmp_fail_remove_index),
@@ -280,6 +286,9 @@ module jlb_domain
       .cmp_ep_fail_head_index  (cmp_ep_fail_head_index),
       .cmp_ep_fail_count       (cmp_ep_fail_count),
       .cmp_ep_fail_overflow    (cmp_ep_fail_overflow),
+      .cmp_ep_fail_head_chain  (cmp_ep_fail_head_chain),
+      .cmp_ep_chain_head       (cmp_ep_chain_head),
+      .cmp_ep_chain_count      (cmp_ep_chain_count),
       .ep_cmp_fail_remove_p    (ep_cmp_fail_remove_p),
       .ep_cmp_fail_remove_index(ep_cmp_fail_remove_index),
       .ep_dp_static_mask       (ep_dp_static_mask),
