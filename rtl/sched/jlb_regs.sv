@@ -46,6 +46,7 @@ module jlb_regs
     input  verdict_e                         sched_regs_verdict,
     input  logic                             sched_regs_fail_valid_p,
     input  fail_log_entry_t                  sched_regs_fail,
+    input  logic            [ NumChains-1:0] sched_regs_chain,
     input  logic                             sched_regs_axi_error_p,
     input  logic                             sched_regs_axi_stray_p,
     output logic            [NumDomains-1:0] regs_sched_repair_req_p,
@@ -102,6 +103,8 @@ module jlb_regs
   localparam logic [11:0] AddrMemFlags = 12'h0D4;
   localparam logic [11:0] AddrGroupStatus = 12'h0E0;
   localparam logic [11:0] AddrGroupLinkErrors = 12'h0E4;
+  localparam logic [11:0] AddrChainLog0 = 12'h100;
+  localparam logic [11:0] AddrChainStatus = 12'h140;
 
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
@@ -122,7 +125,7 @@ module jlb_regs
   localparam int unsigned CfgRepairAuto = 14;
   localparam int unsigned CfgRepairWeight = 15;
 
-  localparam int unsigned NumInts = 8;
+  localparam int unsigned NumInts = 9;
   localparam int unsigned IntProgEnd = 0;
   localparam int unsigned IntParity = 1;
   localparam int unsigned IntStartRefused = 2;
@@ -131,6 +134,7 @@ module jlb_regs
   localparam int unsigned IntLinkError = 5;
   localparam int unsigned IntRepairFail = 6;
   localparam int unsigned IntPowerReturn = 7;
+  localparam int unsigned IntChainOverflow = 8;
 
   localparam int unsigned NumAlarms = 4;
   localparam int unsigned AlarmProgram = 0;
@@ -141,6 +145,7 @@ module jlb_regs
   localparam int unsigned CountW = 16;
   localparam int unsigned LinkCountW = 8;
   localparam int unsigned FailLogDepth = 16;
+  localparam int unsigned ChainLogDepth = 4;
 
   function automatic logic [11:0] cfg_addr(input int unsigned i);
     if (i >= CfgRepairBase) return 12'h0C0 + 12'(4 * (i - CfgRepairBase));
@@ -159,7 +164,8 @@ module jlb_regs
       CfgRepairBase:                                  return 32'hFFFF_FF80;
       CfgRepairAuto:                                  return 32'h0000_000F;
       CfgRepairWeight:                                return 32'h0000_00FF;
-      default:                                        return 32'h0000_00FF;
+      CfgIntEnable:                                   return 32'h0000_01FF;
+      default:                                        return 32'h0000_0000;
     endcase
   endfunction
 
@@ -395,12 +401,20 @@ module jlb_regs
   // Fail log
   // ==========================================================================
 
-  logic                                     log_valid;
-  logic                                     log_overflow;
-  fail_log_entry_t                          log_head;
-  logic            [$clog2(FailLogDepth):0] log_level;
-  logic                                     log_pop_p;
-  logic                                     log_pop_sel_q;
+  logic                                      log_valid;
+  logic                                      log_overflow;
+  fail_log_entry_t                           log_head;
+  logic            [ $clog2(FailLogDepth):0] log_level;
+  logic                                      log_pop_p;
+  logic                                      log_pop_sel_q;
+  logic                                      log_taken_p;
+  fail_log_entry_t                           log_entry;
+  logic                                      chain_offer_p;
+  logic                                      chain_kept_p;
+  logic                                      chain_pop_p;
+  logic                                      chain_overflow;
+  logic            [        NumChains-1:0]   chain_head;
+  logic            [$clog2(ChainLogDepth):0] chain_level;
 
   // The POP write is decoded in the setup phase, where the APB fields are
   // already stable, so the address port does not reach the log's shift
@@ -415,18 +429,44 @@ module jlb_regs
 
   assign log_pop_p = write_access && log_pop_sel_q;
 
+  // A vector is kept only with its own entry, and the stored flag says whether
+  // it was kept. A vector of a dropped entry would otherwise be shown with the
+  // next flagged entry.
+  assign chain_offer_p = log_taken_p && sched_regs_fail.chain;
+  assign chain_pop_p   = log_pop_p && log_valid && log_head.chain;
+
+  always_comb begin
+    log_entry       = sched_regs_fail;
+    log_entry.chain = chain_kept_p;
+  end
+
   jlb_regs_faillog #(
       .Depth(FailLogDepth)
   ) u_faillog (
       .clk              (clk),
       .rst_n            (rst_n),
       .sched_log_push_p (sched_regs_fail_valid_p),
-      .sched_log_entry  (sched_regs_fail),
+      .sched_log_entry  (log_entry),
       .regs_log_pop_p   (log_pop_p),
+      .log_regs_taken_p (log_taken_p),
       .log_regs_valid   (log_valid),
       .log_regs_overflow(log_overflow),
       .log_regs_head    (log_head),
       .log_regs_level   (log_level)
+  );
+
+  jlb_regs_chainlog #(
+      .Depth(ChainLogDepth)
+  ) u_chainlog (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_chain_offer_p (chain_offer_p),
+      .sched_chain_vector (sched_regs_chain),
+      .regs_chain_pop_p   (chain_pop_p),
+      .chain_regs_kept_p  (chain_kept_p),
+      .chain_regs_overflow(chain_overflow),
+      .chain_regs_head    (chain_head),
+      .chain_regs_level   (chain_level)
   );
 
   // ==========================================================================
@@ -439,6 +479,7 @@ module jlb_regs
   logic [NumAlarms-1:0] alarm_status_q;
   logic [NumAlarms-1:0] alarm_set;
   logic [NumAlarms-1:0] alarm_clear;
+  logic [  NumInts-1:0] int_clear_strobe;
   logic                 repair_failed;
 
   assign repair_failed = sched_regs_repair_p && ((sched_regs_repair_verdict == VERDICT_FAIL) ||
@@ -452,8 +493,11 @@ module jlb_regs
   assign int_set[IntLinkError] = (host_regs_link_error_p != '0) || host_regs_group_link_error_p;
   assign int_set[IntRepairFail] = repair_failed;
   assign int_set[IntPowerReturn] = (sched_regs_power_return_p != '0);
+  assign int_set[IntChainOverflow] = chain_offer_p && !chain_kept_p;
+  assign int_clear_strobe          = {apb_pstrb[1], {(NumInts - 1) {apb_pstrb[0]}}};
   assign int_clear                 = (write_access && (word_addr == AddrIntClear) &&
-                                      apb_pstrb[0]) ? apb_pwdata[NumInts-1:0] : '0;
+                                      (apb_pstrb[1:0] != '0)) ?
+                                     (apb_pwdata[NumInts-1:0] & int_clear_strobe) : '0;
   assign alarm_set[AlarmProgram] = sched_regs_prog_alarm_p;
   assign alarm_set[AlarmParity] = parity_error_q;
   assign alarm_set[AlarmRepair] = repair_failed;
@@ -483,6 +527,12 @@ module jlb_regs
   logic [31:0] read_data;
   logic        read_hit;
   logic        write_ok;
+  logic        chain_word_hit;
+  logic [31:0] chain_word;
+
+  // The vector words sit on a 64-byte boundary, so bits 5:2 pick the word
+  assign chain_word_hit = (word_addr[11:6] == AddrChainLog0[11:6]);
+  assign chain_word     = (log_valid && log_head.chain) ? chain_head[32*word_addr[5:2]+:32] : '0;
 
   always_comb begin
     read_data = '0;
@@ -511,6 +561,7 @@ module jlb_regs
         read_data[31]    = log_valid;
         read_data[30]    = log_overflow;
         read_data[29]    = log_head.kind;
+        read_data[28]    = log_head.chain;
         read_data[25:24] = log_head.domain;
         read_data[15:0]  = log_head.entry.window_index;
         if (!log_valid) read_data[29:0] = '0;
@@ -540,6 +591,10 @@ module jlb_regs
         read_data[23:16] = sched_regs_group_status.tag;
       end
       AddrGroupLinkErrors: read_data[7:0] = group_link_error_count_q;
+      AddrChainStatus: begin
+        read_data[2:0] = chain_level;
+        read_data[8]   = chain_overflow;
+      end
       AddrIntStatus:     read_data[NumInts-1:0] = int_status_q;
       AddrIntClear:      write_ok = 1'b1;
       AddrAlarmStatus:   read_data[NumAlarms-1:0] = alarm_status_q;
@@ -552,7 +607,8 @@ module jlb_regs
         read_data[3:2] = auth_regs_fail_count;
       end
       default: begin
-        read_hit = 1'b0;
+        read_hit = chain_word_hit;
+        if (chain_word_hit) read_data = chain_word;
         for (int unsigned i = 0; i < NumCfg; i++) begin
           if (cfg_hit[i]) begin
             read_data = cfg_q[i];

@@ -14,6 +14,7 @@ module jlb_regs_faillog
     input  logic                              sched_log_push_p,
     input  fail_log_entry_t                   sched_log_entry,
     input  logic                              regs_log_pop_p,
+    output logic                              log_regs_taken_p,
     output logic                              log_regs_valid,
     output logic                              log_regs_overflow,
     output fail_log_entry_t                   log_regs_head,
@@ -57,8 +58,9 @@ module jlb_regs_faillog
     end
   end
 
-  assign log_regs_valid = (level_q != '0);
-  assign log_regs_head  = mem_q[rd_ptr_q];
-  assign log_regs_level = level_q;
+  assign log_regs_taken_p = push;
+  assign log_regs_valid   = (level_q != '0);
+  assign log_regs_head    = mem_q[rd_ptr_q];
+  assign log_regs_level   = level_q;
 
 endmodule

@@ -14,4 +14,5 @@ rtl/sched/jlb_sched_group.sv
 rtl/sched/jlb_sched_prog.sv
 rtl/sched/jlb_sched.sv
 rtl/sched/jlb_regs_faillog.sv
+rtl/sched/jlb_regs_chainlog.sv
 rtl/sched/jlb_regs.sv

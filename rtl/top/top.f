@@ -43,6 +43,7 @@ rtl/sched/jlb_sched_group.sv
 rtl/sched/jlb_sched_prog.sv
 rtl/sched/jlb_sched.sv
 rtl/sched/jlb_regs_faillog.sv
+rtl/sched/jlb_regs_chainlog.sv
 rtl/sched/jlb_regs.sv
 rtl/auth/jlb_auth_pkg.sv
 rtl/auth/jlb_present80.sv
