@@ -154,6 +154,7 @@ module jlb_top
   verdict_e                                     sched_regs_verdict;
   logic                                         sched_regs_fail_valid_p;
   fail_log_entry_t                              sched_regs_fail;
+  logic            [  NumChains-1:0]            sched_regs_chain;
   logic                                         sched_regs_axi_error_p;
   logic                                         sched_regs_axi_stray_p;
 
@@ -234,6 +235,7 @@ module jlb_top
       .sched_regs_verdict          (sched_regs_verdict),
       .sched_regs_fail_valid_p     (sched_regs_fail_valid_p),
       .sched_regs_fail             (sched_regs_fail),
+      .sched_regs_chain            (sched_regs_chain),
       .sched_regs_axi_error_p      (sched_regs_axi_error_p),
       .sched_regs_axi_stray_p      (sched_regs_axi_stray_p),
       .auth_regs_unlocked          (auth_regs_unlocked),
@@ -316,6 +318,7 @@ module jlb_top
       .sched_regs_verdict          (sched_regs_verdict),
       .sched_regs_fail_valid_p     (sched_regs_fail_valid_p),
       .sched_regs_fail             (sched_regs_fail),
+      .sched_regs_chain            (sched_regs_chain),
       .sched_regs_axi_error_p      (sched_regs_axi_error_p),
       .sched_regs_axi_stray_p      (sched_regs_axi_stray_p),
       .dom_repair_done             (dom_repair_done),
