@@ -20,7 +20,7 @@ module jlb_regs_chk
     input logic                   host_regs_inject_done_p,
     input host_cfg_t              regs_host_cfg,
     input logic      [15:0]       cfg_parity_bad,
-    input logic      [ 7:0]       int_status_q,
+    input logic      [ 8:0]       int_status_q,
     input logic      [ 3:0]       alarm_status_q,
     input logic      [15:0][31:0] cfg_q,
     input logic                   sched_regs_repair_p,
@@ -31,6 +31,17 @@ module jlb_regs_chk
     input logic      [ 7:0]       group_link_error_count_q,
     input logic                   sched_regs_launch_skip_p,
     input logic      [15:0]       launch_skip_count_q,
+    input logic                   sched_regs_fail_valid_p,
+    input fail_log_entry_t        sched_regs_fail,
+    input logic                   log_taken_p,
+    input fail_log_entry_t        log_entry,
+    input logic                   log_pop_p,
+    input logic                   log_valid,
+    input fail_log_entry_t        log_head,
+    input logic      [ 4:0]       log_level,
+    input logic                   chain_kept_p,
+    input logic                   chain_overflow,
+    input logic      [ 2:0]       chain_level,
     input logic                   irq,
     input logic                   fc_alarm
 );
@@ -38,6 +49,9 @@ module jlb_regs_chk
   localparam int unsigned CfgInject = 11;
   localparam int unsigned CfgIntEnable = 12;
   localparam logic [11:0] AddrInject = 12'h038;
+  localparam int unsigned IntChainOverflow = 8;
+  localparam int unsigned FailLogDepth = 16;
+  localparam int unsigned ChainLogDepth = 4;
 
   // ==========================================================================
   // APB protocol
@@ -79,7 +93,7 @@ module jlb_regs_chk
 
   a_irq_output :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (irq == $past(
-      (int_status_q & cfg_q[CfgIntEnable][7:0]) != '0
+      (int_status_q & cfg_q[CfgIntEnable][8:0]) != '0
   )));
 
   // A failed repair and a power return each set their interrupt and alarm
@@ -163,6 +177,83 @@ module jlb_regs_chk
   c_launch_skip_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
     sched_regs_launch_skip_p && (launch_skip_count_q == '1));
+
+  // ==========================================================================
+  // Fail log and chain log pairing
+  // ==========================================================================
+
+  logic       fail_pop;
+  logic       head_chain_pop;
+  logic       fail_room;
+  logic       chain_room;
+  logic       expect_taken;
+  logic       expect_kept;
+  logic       vector_dropped;
+  logic [4:0] flagged_q;
+
+  assign fail_pop       = log_pop_p && log_valid;
+  assign head_chain_pop = fail_pop && log_head.chain;
+  assign fail_room      = (log_level != 5'(FailLogDepth)) || fail_pop;
+  assign chain_room     = (chain_level != 3'(ChainLogDepth)) || head_chain_pop;
+  assign expect_taken   = sched_regs_fail_valid_p && fail_room;
+  assign expect_kept    = expect_taken && sched_regs_fail.chain && chain_room;
+  assign vector_dropped = expect_taken && sched_regs_fail.chain && !chain_room;
+
+  // Flagged entries in the fail log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q <= '0;
+    end else begin
+      flagged_q <= flagged_q + 5'(log_taken_p && log_entry.chain) - 5'(head_chain_pop);
+    end
+  end
+
+  a_entry_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) log_taken_p == expect_taken);
+
+  a_vector_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_kept_p == expect_kept);
+
+  a_vector_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chain_kept_p |-> (log_taken_p && sched_regs_fail.chain));
+
+  a_stored_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_taken_p |-> (log_entry.chain == chain_kept_p));
+
+  a_chain_level_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(chain_level) == flagged_q);
+
+  a_chain_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+    (chain_level == ($past(chain_level) + 3'($past(chain_kept_p)) -
+                     3'($past(head_chain_pop)))));
+
+  a_chain_overflow_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vector_dropped |=> (chain_overflow && int_status_q[IntChainOverflow]));
+
+  a_chain_overflow_until_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chain_overflow && !(head_chain_pop && (chain_level == 3'd1) && !chain_kept_p)) |=>
+      chain_overflow);
+
+  c_fail_push_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_taken_p && fail_pop && (log_level == 5'(FailLogDepth)));
+  c_chain_push_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chain_kept_p && head_chain_pop && (chain_level == 3'(ChainLogDepth)));
+  c_vector_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) vector_dropped);
+  c_entry_dropped_with_vector :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_regs_fail_valid_p && sched_regs_fail.chain && !log_taken_p);
+
+  // Only the chain flag of the entries is checked here
+  logic unused_entry_fields;
+  assign unused_entry_fields = ^{sched_regs_fail, log_entry, log_head};
 
 endmodule
 
