@@ -56,6 +56,8 @@
 #define JLB_MEM_FLAGS          0x0D4u
 #define JLB_GROUP_STATUS       0x0E0u
 #define JLB_GROUP_LINK_ERRORS  0x0E4u
+#define JLB_CHAIN_LOG(i)       (0x100u + 4u * (unsigned)(i))
+#define JLB_CHAIN_STATUS       0x140u
 
 #define JLB_ID_VALUE           0x4A4C5301u
 
@@ -152,6 +154,7 @@
 #define JLB_FAIL_LOG0_VALID             (1u << 31)
 #define JLB_FAIL_LOG0_OVERFLOW          (1u << 30)
 #define JLB_FAIL_LOG0_KIND              (1u << 29)    /* 1 memory entry */
+#define JLB_FAIL_LOG0_CHAIN             (1u << 28)    /* vector in CHAIN_LOGn */
 #define JLB_FAIL_LOG0_ADDRESS_MASK      0x0000FFFFu   /* memory entry */
 #define JLB_FAIL_LOG0_DOMAIN_SHIFT      24u
 #define JLB_FAIL_LOG0_DOMAIN_MASK       (0x3u << 24)
@@ -172,6 +175,14 @@
 /* FAIL_POP */
 #define JLB_FAIL_POP_POP                (1u << 0)
 
+/* CHAIN_LOGn, bit j of word i is chain 32i + j */
+#define JLB_CHAIN_LOG_WORDS             16u
+#define JLB_CHAIN_LOG_ENTRIES           4u
+
+/* CHAIN_STATUS */
+#define JLB_CHAIN_STATUS_LEVEL_MASK     0x00000007u
+#define JLB_CHAIN_STATUS_OVERFLOW       (1u << 8)
+
 /* INT_STATUS, INT_ENABLE, INT_CLEAR */
 #define JLB_INT_PROG_END                (1u << 0)
 #define JLB_INT_PARITY                  (1u << 1)
@@ -181,7 +192,8 @@
 #define JLB_INT_LINK_ERROR              (1u << 5)
 #define JLB_INT_REPAIR_FAIL             (1u << 6)
 #define JLB_INT_POWER_RETURN            (1u << 7)
-#define JLB_INT_ALL                     0x000000FFu
+#define JLB_INT_CHAIN_OVERFLOW          (1u << 8)
+#define JLB_INT_ALL                     0x000001FFu
 
 /* ALARM_STATUS, ALARM_CLEAR */
 #define JLB_ALARM_PROGRAM               (1u << 0)
@@ -272,6 +284,7 @@
 #define JLB_DESC_SETTLE_MASK            0x18u   /* byte 5 */
 #define JLB_DESC_WINDOW_RESET           0x20u   /* byte 5 */
 #define JLB_DESC_LAUNCH_SHIFT           0x40u   /* byte 5, 1 for LOS */
+#define JLB_DESC_CHAIN_CAPTURE          0x80u   /* byte 5, LOGIC only */
 #define JLB_DESC_RESEED_BYTE            6u
 #define JLB_DESC_MEMBERS_BYTE           7u
 #define JLB_DESC_MEMBERS_MASK           0x0Fu   /* byte 7, 0 for one domain */
@@ -279,9 +292,11 @@
 #define JLB_DESC_SEED_ADDR_BYTE         16u     /* 32 bits */
 #define JLB_DESC_GOLDEN_ADDR_BYTE       24u     /* 32 bits */
 #define JLB_DESC_MASK_ADDR_BYTE         32u     /* 32 bits */
+#define JLB_DESC_CHAIN_ADDR_BYTE        40u     /* 32 bits, bits 5:0 ignored */
 #define JLB_SEED_ENTRY_BYTES            16u
 #define JLB_GOLDEN_ENTRY_BYTES          8u
 #define JLB_MASK_BYTES                  64u
+#define JLB_CHAIN_ENTRY_BYTES           64u     /* one per window */
 
 /* MEMORY descriptor */
 #define JLB_DESC_MEM_ENABLE_BYTE        2u
