@@ -54,6 +54,8 @@ module tb_regs;
   localparam logic [11:0] RegRepairReq = 12'h0CC;
   localparam logic [11:0] RegRepairStatus = 12'h0D0;
   localparam logic [11:0] RegMemFlags = 12'h0D4;
+  localparam logic [11:0] RegChainLog0 = 12'h100;
+  localparam logic [11:0] RegChainStatus = 12'h140;
   localparam logic [31:0] IdValue = 32'h4A4C_5301;
 
   localparam int unsigned IntProgEnd = 0;
@@ -64,6 +66,7 @@ module tb_regs;
   localparam int unsigned IntLinkError = 5;
   localparam int unsigned IntRepairFail = 6;
   localparam int unsigned IntPowerReturn = 7;
+  localparam int unsigned IntChainOverflow = 8;
   localparam int unsigned AlarmProgram = 0;
   localparam int unsigned AlarmParity = 1;
   localparam int unsigned AlarmRepair = 2;
@@ -71,6 +74,7 @@ module tb_regs;
   localparam int unsigned StatusStartRefused = 8;
   localparam logic [31:0] ParityFlip = 32'h0000_0100;
   localparam int unsigned FailLogEntries = 16;
+  localparam int unsigned ChainLogEntries = 4;
   localparam int unsigned WatchdogCycles = 300000;
   localparam int unsigned IntEnableIndex = 12;
 
@@ -86,7 +90,7 @@ module tb_regs;
     12'h020, 12'h01C, 12'h018, 12'h014, 12'h010, 12'h00C
   };
   localparam logic [NumProtected-1:0][31:0] ProtectedMask = {
-    32'h0000_00FF, 32'h0000_000F, 32'hFFFF_FF80, 32'h0000_00FF, 32'h0000_0FF1, 32'h0000_000F, 32'h0000_FFFF, 32'h0000_FFFF,
+    32'h0000_00FF, 32'h0000_000F, 32'hFFFF_FF80, 32'h0000_01FF, 32'h0000_0FF1, 32'h0000_000F, 32'h0000_FFFF, 32'h0000_FFFF,
     32'h0000_FFFF, 32'h00FF_FFFF, 32'h0000_03FF, 32'hFFFF_FFC0, 32'hFFFF_FFC0,
     32'hFFFF_FFC0, 32'hFFFF_FFC0, 32'h0000_000F
   };
@@ -119,6 +123,7 @@ module tb_regs;
   logic                  sched_regs_prog_end_p;
   logic                  sched_regs_fail_valid_p;
   fail_log_entry_t       sched_regs_fail;
+  logic [ NumChains-1:0] sched_regs_chain;
   logic                  irq;
   logic                  fc_alarm;
   logic                  host_regs_inject_done_p;
@@ -192,6 +197,7 @@ module tb_regs;
       .sched_regs_verdict        (sched_regs_verdict),
       .sched_regs_fail_valid_p   (sched_regs_fail_valid_p),
       .sched_regs_fail           (sched_regs_fail),
+      .sched_regs_chain          (sched_regs_chain),
       .sched_regs_axi_error_p    (sched_regs_axi_error_p),
       .sched_regs_axi_stray_p    (sched_regs_axi_stray_p),
       .regs_sched_repair_req_p   (regs_sched_repair_req_p),
@@ -253,6 +259,7 @@ module tb_regs;
       .sched_regs_verdict        (VERDICT_NONE),
       .sched_regs_fail_valid_p   (1'b0),
       .sched_regs_fail           ('0),
+      .sched_regs_chain          ('0),
       .sched_regs_axi_error_p    (1'b0),
       .sched_regs_axi_stray_p    (1'b0),
       .regs_sched_repair_req_p   (param_repair_req_p),
@@ -474,6 +481,7 @@ module tb_regs;
 
   function automatic fail_log_entry_t make_entry(input int unsigned n);
     fail_log_entry_t entry;
+    entry = '0;
     entry.domain = DomIdxW'(n);
     entry.kind = n[0];
     entry.entry.window_index = WindowW'(16'h1000 + n);
@@ -819,6 +827,7 @@ module tb_regs;
     parity_case(6, 2);
     parity_case(7, 1);
     parity_case(11, 1);
+    parity_case(12, 1);
     parity_case(13, 3);
     parity_case(13, 1);
   endtask
@@ -877,7 +886,7 @@ module tb_regs;
     logic [11:0] write_only[$];
 
     unmapped = '{12'h03C, 12'h074, 12'h078, 12'h07C, 12'h08C, 12'h098, 12'h09C, 12'h0AC,
-                 12'h0B0, 12'h0D8, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
+                 12'h0B0, 12'h0D8, 12'h0FC, 12'h144, 12'h180, 12'h800, 12'hFFC};
     foreach (unmapped[n]) begin
       transfer(1'b0, unmapped[n], '0, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("read of unmapped 0x%03h without PSLVERR", unmapped[n]));
@@ -888,7 +897,8 @@ module tb_regs;
     read_only = '{RegId, RegStatus, RegVerdict0, 12'h044, 12'h048, 12'h04C, RegOverrun,
                   RegLinkErrors, RegUndeliverable, RegAxiErrors, RegFailLog0, RegFailLog1,
                   RegFailLog2, RegFailLog3, RegIntStatus, RegAlarmStatus, RegParityStatus,
-                  RegAuthStatus, RegRepairStatus, RegMemFlags, RegLaunchSkips};
+                  RegAuthStatus, RegRepairStatus, RegMemFlags, RegLaunchSkips, RegChainLog0,
+                  RegChainLog0 + 12'h01C, RegChainLog0 + 12'h03C, RegChainStatus};
     foreach (read_only[n]) begin
       transfer(1'b1, read_only[n], 32'hFFFF_FFFF, data, slverr_seen);
       if (!slverr_seen) fail($sformatf("write of read-only 0x%03h without PSLVERR", read_only[n]));
@@ -1198,10 +1208,373 @@ module tb_regs;
 
     // bits above the interrupt and alarm fields ignore writes
     write_reg(RegIntEnable, 32'hFFFF_FFFF);
-    expect_reg(RegIntEnable, 32'h0000_00FF, "INT_ENABLE all ones");
+    expect_reg(RegIntEnable, 32'h0000_01FF, "INT_ENABLE all ones");
     write_reg(RegIntEnable, 32'h0);
     read_reg(RegAlarmStatus, data);
     if (data != 32'h0) fail("ALARM_STATUS set by INT_ENABLE writes");
+  endtask
+
+  // ==========================================================================
+  // Chain log reference model
+  // ==========================================================================
+
+  // Each logged entry keeps its own vector, and the chain log level is the
+  // number of flagged entries, so a vector cannot move to another entry here
+  fail_log_entry_t      model_entries[$];
+  logic [NumChains-1:0] model_vectors[$];
+  logic                 model_fail_overflow;
+  logic                 model_chain_overflow;
+  logic                 model_chain_int;
+  logic                 model_ready;
+  logic [         31:0] model_rdata;
+  int unsigned          model_pop_arrivals;
+  int unsigned          model_vectors_dropped;
+  int unsigned          model_entries_dropped;
+
+  function automatic int unsigned model_chain_level();
+    int unsigned level;
+    level = 0;
+    foreach (model_entries[i]) if (model_entries[i].chain) level++;
+    return level;
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [11:0] address);
+    fail_log_entry_t head;
+    logic            valid;
+    logic [    31:0] data;
+    valid = (model_entries.size() != 0);
+    head  = valid ? model_entries[0] : '0;
+    data  = '0;
+    if (address[11:6] == RegChainLog0[11:6]) begin
+      if (valid && head.chain) data = model_vectors[0][32*address[5:2]+:32];
+    end else begin
+      case (address)
+        RegFailLog0: begin
+          data[31] = valid;
+          data[30] = model_fail_overflow;
+          if (valid) begin
+            data[29]    = head.kind;
+            data[28]    = head.chain;
+            data[25:24] = head.domain;
+            data[15:0]  = head.entry.window_index;
+          end
+        end
+        RegFailLog1: begin
+          data[20:16] = 5'(model_entries.size());
+          if (valid) data[15:0] = head.entry.last_pattern;
+        end
+        RegFailLog2:    if (valid) data = head.entry.signature[31:0];
+        RegFailLog3:    if (valid) data = head.entry.signature[63:32];
+        RegChainStatus: data = {23'h0, model_chain_overflow, 5'h0, 3'(model_chain_level())};
+        RegIntStatus:   data[IntChainOverflow] = model_chain_int;
+        default:        data = 'x;
+      endcase
+    end
+    return data;
+  endfunction
+
+  // Read data is taken from the state before the edge that ends the setup
+  // phase, and writes act at the edge that ends the access phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_entries.delete();
+      model_vectors.delete();
+      model_fail_overflow  = 1'b0;
+      model_chain_overflow = 1'b0;
+      model_chain_int      = 1'b0;
+      model_ready          = 1'b0;
+    end else begin
+      logic [11:0] address;
+      logic        write_done;
+      logic        pop;
+      logic        head_flagged;
+      logic        fail_room;
+      logic        chain_room;
+      logic        taken;
+      logic        kept;
+      fail_log_entry_t entry;
+
+      address = {apb_paddr[11:2], 2'b00};
+      if (apb_psel && (!apb_penable || !model_ready)) model_rdata = model_read(address);
+
+      write_done   = apb_psel && apb_penable && apb_pwrite && model_ready;
+      pop          = write_done && (address == RegFailPop) && apb_pstrb[0] && apb_pwdata[0] &&
+                     (model_entries.size() != 0);
+      head_flagged = 1'b0;
+      if (pop) head_flagged = model_entries[0].chain;
+
+      fail_room  = (model_entries.size() < FailLogEntries) || pop;
+      chain_room = (model_chain_level() < ChainLogEntries) || head_flagged;
+      taken      = sched_regs_fail_valid_p && fail_room;
+      kept       = taken && sched_regs_fail.chain && chain_room;
+
+      if (pop && sched_regs_fail_valid_p) model_pop_arrivals++;
+      if (sched_regs_fail_valid_p && !taken) begin
+        model_fail_overflow = 1'b1;
+        if (sched_regs_fail.chain) model_entries_dropped++;
+      end
+      if (write_done && (address == RegIntClear) && apb_pstrb[1] && apb_pwdata[IntChainOverflow])
+        model_chain_int = 1'b0;
+      if (taken && sched_regs_fail.chain && !kept) begin
+        model_chain_overflow = 1'b1;
+        model_chain_int      = 1'b1;
+        model_vectors_dropped++;
+      end
+
+      if (pop) begin
+        void'(model_entries.pop_front());
+        void'(model_vectors.pop_front());
+      end
+      if (taken) begin
+        entry       = sched_regs_fail;
+        entry.chain = kept;
+        model_entries.push_back(entry);
+        model_vectors.push_back(kept ? sched_regs_chain : '0);
+      end
+
+      if (model_entries.size() == 0) model_fail_overflow = 1'b0;
+      if (model_chain_level() == 0) model_chain_overflow = 1'b0;
+      model_ready = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Chain log stimulus and checks
+  // ==========================================================================
+
+  function automatic logic [NumChains-1:0] random_vector();
+    logic [NumChains-1:0] vector;
+    for (int w = 0; w < NumChains / 32; w++) vector[32*w+:32] = $urandom;
+    return vector;
+  endfunction
+
+  function automatic fail_log_entry_t chain_entry(input int unsigned n, input logic flagged);
+    fail_log_entry_t entry;
+    entry = fail_log_entry_t'({$urandom, $urandom, $urandom, $urandom});
+    entry.kind = 1'b0;
+    entry.chain = flagged;
+    entry.entry.window_index = WindowW'(16'h2000 + n);
+    return entry;
+  endfunction
+
+  // The vector port carries other data outside the entry's cycle
+  task automatic drive_arrival(input logic valid, input fail_log_entry_t entry,
+                               input logic [NumChains-1:0] vector);
+    sched_regs_fail_valid_p = valid;
+    sched_regs_fail = entry;
+    sched_regs_chain = (valid && entry.chain) ? vector : random_vector();
+  endtask
+
+  task automatic push_chain(input int unsigned n, input logic flagged);
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    drive_arrival(1'b1, chain_entry(n, flagged), random_vector());
+    @(negedge clk);
+    drive_arrival(1'b0, '0, '0);
+  endtask
+
+  // The arrival is sampled at the edge that ends the access phase of the pop
+  task automatic push_chain_with_pop(input int unsigned n, input logic flagged);
+    /*verilator no_inline_task*/
+    int unsigned met;
+    met = model_pop_arrivals;
+    fork
+      write_reg(RegFailPop, 32'h1);
+      begin
+        repeat (2) @(negedge clk);
+        drive_arrival(1'b1, chain_entry(n, flagged), random_vector());
+        @(negedge clk);
+        drive_arrival(1'b0, '0, '0);
+      end
+    join
+    if (model_pop_arrivals != met + 1) fail("FAIL_POP and the arrival did not meet");
+  endtask
+
+  task automatic check_model(input logic [11:0] address, input string what);
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    logic [31:0] mask;
+    read_reg(address, data);
+    mask = (address == RegIntStatus) ? ~(32'h1 << IntFailLog) : '1;
+    if ((data & mask) !== (model_rdata & mask)) begin
+      fail($sformatf("%s: 0x%03h read 0x%08h, model 0x%08h", what, address, data, model_rdata));
+    end
+  endtask
+
+  task automatic check_chain_state(input string what);
+    /*verilator no_inline_task*/
+    check_model(RegFailLog0, what);
+    check_model(RegFailLog1, what);
+    check_model(RegFailLog2, what);
+    check_model(RegFailLog3, what);
+    check_model(RegChainStatus, what);
+    check_model(RegIntStatus, what);
+    for (int w = 0; w < NumChains / 32; w++) begin
+      check_model(RegChainLog0 + 12'(4 * w), $sformatf("%s CHAIN_LOG%0d", what, w));
+    end
+  endtask
+
+  task automatic drain_chain(input string what);
+    /*verilator no_inline_task*/
+    int unsigned n;
+    n = 0;
+    while (model_entries.size() != 0) begin
+      check_chain_state($sformatf("%s entry %0d", what, n));
+      write_reg(RegFailPop, 32'h1);
+      n++;
+    end
+    check_chain_state($sformatf("%s drained", what));
+  endtask
+
+  task automatic fill_fail_log(input int unsigned first, input int unsigned count,
+                               input logic [31:0] flags);
+    /*verilator no_inline_task*/
+    for (int unsigned n = 0; n < count; n++) push_chain(first + n, flags[n]);
+  endtask
+
+  task automatic test_chain_log();
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    int unsigned dropped;
+
+    check_chain_state("empty");
+
+    // flagged entries with unflagged ones between them
+    fill_fail_log(0, 6, 32'b10_1101);
+    repeat (2) @(posedge clk);
+    if (model_chain_level() != 4) fail("stimulus did not give four vectors");
+    drain_chain("mixed");
+
+    // fail log full and chain log not: the flagged arrival goes with its vector
+    fill_fail_log(10, FailLogEntries, 32'h0000_8001);
+    push_chain(30, 1'b1);
+    push_chain(31, 1'b1);
+    if (model_entries_dropped != 2) fail("flagged entries not dropped on a full fail log");
+    check_chain_state("fail log full");
+    write_reg(RegFailPop, 32'h1);
+    push_chain(32, 1'b1);
+    drain_chain("after the full fail log");
+
+    // chain log full and fail log not: the entry is logged without its vector
+    fill_fail_log(40, ChainLogEntries, 32'hF);
+    push_chain(44, 1'b0);
+    push_chain(45, 1'b1);
+    push_chain(46, 1'b1);
+    if (model_vectors_dropped != 2) fail("vectors not dropped on a full chain log");
+    check_chain_state("chain log full");
+    write_reg(RegIntEnable, 32'h1 << IntChainOverflow);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq low with CHAIN_OVERFLOW set and enabled");
+    expect_reg(RegParityStatus, 32'h0, "PARITY_STATUS with CHAIN_OVERFLOW enabled");
+
+    // the clear bit sits in byte 1
+    transfer_strobe(1'b1, RegIntClear, 32'h1 << IntChainOverflow, 4'b0001, data, slverr_seen);
+    if (slverr_seen) fail("INT_CLEAR write answered PSLVERR");
+    check_model(RegIntStatus, "INT_CLEAR with byte 0 strobed");
+    transfer_strobe(1'b1, RegIntClear, 32'h1 << IntChainOverflow, 4'b0010, data, slverr_seen);
+    if (slverr_seen) fail("INT_CLEAR write answered PSLVERR");
+    check_model(RegIntStatus, "INT_CLEAR with byte 1 strobed");
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq high after CHAIN_OVERFLOW was cleared");
+    write_reg(RegIntEnable, 32'h0);
+
+    // a vector kept after one pop, and OVERFLOW held until the chain log is empty
+    write_reg(RegFailPop, 32'h1);
+    push_chain(47, 1'b1);
+    push_chain(48, 1'b0);
+    drain_chain("after the full chain log");
+
+    // registers of the chain log refuse writes
+    transfer(1'b1, RegChainLog0 + 12'h014, 32'hFFFF_FFFF, data, slverr_seen);
+    if (!slverr_seen) fail("write to CHAIN_LOG5 without PSLVERR");
+    transfer(1'b1, RegChainStatus, 32'hFFFF_FFFF, data, slverr_seen);
+    if (!slverr_seen) fail("write to CHAIN_STATUS without PSLVERR");
+
+    // FAIL_POP in the arrival cycle on a full fail log
+    fill_fail_log(50, FailLogEntries, 32'h0000_0006);
+    push_chain_with_pop(66, 1'b1);
+    check_chain_state("pop with an arrival on a full fail log");
+    drain_chain("pop with an arrival on a full fail log");
+
+    // FAIL_POP in the arrival cycle on a full chain log
+    fill_fail_log(70, ChainLogEntries + 2, 32'h0000_000F);
+    push_chain_with_pop(76, 1'b1);
+    check_chain_state("pop with an arrival on a full chain log");
+    drain_chain("pop with an arrival on a full chain log");
+
+    // both logs full, with a flagged head and then with an unflagged one
+    fill_fail_log(80, FailLogEntries, 32'h0000_000F);
+    dropped = model_vectors_dropped;
+    push_chain_with_pop(96, 1'b1);
+    if (model_vectors_dropped != dropped) fail("vector dropped with a flagged head popped");
+    check_chain_state("pop of a flagged head on both full logs");
+    drain_chain("pop of a flagged head on both full logs");
+    fill_fail_log(100, FailLogEntries, 32'h0000_001E);
+    push_chain_with_pop(116, 1'b1);
+    if (model_vectors_dropped != dropped + 1) fail("vector kept with an unflagged head popped");
+    check_chain_state("pop of an unflagged head on both full logs");
+    drain_chain("pop of an unflagged head on both full logs");
+
+    test_chain_reset();
+    test_chain_random();
+  endtask
+
+  // Reset in mid traffic, with an arrival and a read in the first cycle after it
+  task automatic test_chain_reset();
+    /*verilator no_inline_task*/
+    fill_fail_log(200, ChainLogEntries + 1, 32'h1F);
+    fork
+      begin
+        for (int n = 0; n < 12; n++) begin
+          @(negedge clk);
+          drive_arrival(1'b1, chain_entry(210 + n, !n[0]), random_vector());
+        end
+        @(negedge clk);
+        drive_arrival(1'b0, '0, '0);
+      end
+      begin
+        repeat (4) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      begin
+        repeat (6) @(negedge clk);
+        check_model(RegChainStatus, "first cycle after rst_n");
+      end
+    join
+    if (model_entries.size() == 0) fail("no entry taken after rst_n");
+    drain_chain("after rst_n");
+  endtask
+
+  // Random arrivals against random pops and reads
+  task automatic test_chain_random();
+    /*verilator no_inline_task*/
+    logic [11:0] address;
+    fork
+      begin
+        for (int n = 0; n < 600; n++) begin
+          @(negedge clk);
+          drive_arrival(($urandom_range(0, 4) == 0), chain_entry(300 + n, 1'($urandom_range(0, 1))),
+                        random_vector());
+        end
+        @(negedge clk);
+        drive_arrival(1'b0, '0, '0);
+      end
+      for (int n = 0; n < 200; n++) begin
+        if ($urandom_range(0, 9) < 6) begin
+          write_reg(RegFailPop, 32'h1);
+        end else begin
+          unique case ($urandom_range(0, 3))
+            0:       address = RegFailLog0;
+            1:       address = RegChainStatus;
+            default: address = RegChainLog0 + 12'(4 * $urandom_range(0, 15));
+          endcase
+          check_model(address, "random traffic");
+        end
+      end
+    join
+    drain_chain("random traffic");
   endtask
 
   // ==========================================================================
@@ -1225,6 +1598,7 @@ module tb_regs;
     sched_regs_prog_end_p = 1'b0;
     sched_regs_fail_valid_p = 1'b0;
     sched_regs_fail = '0;
+    sched_regs_chain = '0;
     host_regs_undeliverable_p = 1'b0;
     host_regs_link_error_p = '0;
     host_regs_power_fail_p = '0;
@@ -1276,6 +1650,7 @@ module tb_regs;
       "repair_events": test_repair_events();
       "group_regs":    test_group_regs();
       "launch_regs":   test_launch_regs();
+      "chain_log":     test_chain_log();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
