@@ -622,7 +622,15 @@ module jlb_ep_regs
     mem_head_words[3] = mbist_ep_fail_head.fail_bits[63:32];
   end
 
-  assign fail_head_words = (ctrl_kind_q == KIND_MEMORY) ? mem_head_words : logic_head_words;
+  // Nothing of the previous session's log shows between START and the engine start
+  always_comb begin
+    fail_head_words = '0;
+    if (ctrl_kind_q == KIND_MEMORY) begin
+      if (sess_regs_mem_started) fail_head_words = mem_head_words;
+    end else if (sess_regs_dp_started) begin
+      fail_head_words = logic_head_words;
+    end
+  end
 
   // The chain flag gates each selected word rather than the whole vector, so
   // it stays off the 512-bit word select
