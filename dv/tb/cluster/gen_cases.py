@@ -39,6 +39,11 @@ FLAG_LAUNCH_SHIFT = 1 << 13
 FLAG_ABORT_PART = 1 << 14
 FLAG_MODE_CHANGE = 1 << 15
 FLAG_SCAN_EN_REFUSED = 1 << 16
+FLAG_CHAIN = 1 << 17
+FLAG_CHAIN_HOLD = 1 << 18
+FLAG_SCAN_ERRORS = 1 << 19
+FLAG_CHAIN_ZERO = 1 << 20
+FLAG_ISO_HOLD = 1 << 21
 
 ABORT_LAUNCH = 1
 ABORT_CAPTURE = 2
@@ -48,6 +53,10 @@ VERDICT_FAIL = 2
 VERDICT_ABORT = 3
 
 HANDSHAKE_TIMEOUT = 64
+
+# Abort pulse count that is never reached, for sessions aborted by the bench
+# while it withholds the fail removes
+ABORT_IN_HOLD = 0xFFFF_FFFF
 
 # ============================================================================
 # Plant
@@ -94,6 +103,44 @@ def plant_responses(bits, cfg, stuck=None, captures=2):
     return captured, unloaded
 
 
+def with_scan_errors(unloaded, cfg, errors):
+    """Unloaded bits with the bench's scan-out errors. An error (j, k, c)
+    inverts chain c at shift pulse k of phase j, which unloads flop L-1-k of
+    pattern j-1. Phase 0 only loads, so its errors are not seen."""
+    unloaded = unloaded.copy()
+    for phase, pulse, chain in errors:
+        if phase > 0:
+            unloaded[phase - 1, chain, cfg.chain_len - 1 - pulse] ^= 1
+    return unloaded
+
+
+# ============================================================================
+# Chain parity
+# ============================================================================
+
+
+def chain_parities(tables, cfg, seeds, static_mask, responses):
+    """Parity of the observed unload bits of every chain in each window, as
+    (windows, 512) bits. Observed bits are those the compactor sees, after the
+    static mask and the X-mask of each pulse. Parity restarts at every window,
+    in both window modes."""
+    static_mask = np.asarray(static_mask, dtype=np.uint8).reshape(m.NUM_CHAINS)
+    parities = np.zeros((cfg.num_windows, m.NUM_CHAINS), dtype=np.uint8)
+    mask_state = 0
+    for p in range(cfg.patterns):
+        states, mask_state = m.unload_mask_states(cfg, seeds, p, mask_state)
+        xmask = m.expand_mask(tables, m.int_to_bits(states, m.MASK_PRPG_W))
+        unload = responses[p][:, ::-1].T
+        observed = unload & (1 - static_mask)[None, :] & (1 - xmask)
+        parities[p // cfg.window] ^= np.bitwise_xor.reduce(observed, axis=0)
+    return parities
+
+
+def vector_words(bits):
+    value = m.bits_to_int(bits)
+    return [(value >> (32 * n)) & 0xFFFF_FFFF for n in range(m.NUM_CHAINS // 32)]
+
+
 # ============================================================================
 # Sessions
 # ============================================================================
@@ -106,7 +153,9 @@ class Session:
                  late_golden=None, static_masked=0, keep_fails=False,
                  drain=None, abort_at=None, abort_after_ack=False, codes=False,
                  launch_shift=False, abort_part=None, mode_change=False,
-                 scan_en_refused=False):
+                 scan_en_refused=False, chain=False, scan_errors=None,
+                 chain_hold=0, abort_in_hold=False, abort_removes=0,
+                 iso_hold=False, chain_zero=False):
         self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
                                 divider=divider, settle=settle, window=window,
                                 reseed=reseed, window_reset=window_reset,
@@ -125,6 +174,14 @@ class Session:
         self.abort_after_ack = abort_after_ack
         self.codes = codes
         self.xprone = xprone > 0
+        self.chain = chain
+        self.scan_errors = list(scan_errors or [])
+        self.chain_hold = chain_hold
+        self.abort_removes = abort_removes
+        self.iso_hold = iso_hold
+        self.chain_zero = chain_zero
+        if abort_in_hold:
+            self.abort_at = ABORT_IN_HOLD
         self.seeds = [(int(rng.integers(0, 2**63)) << 1 | int(rng.integers(0, 2)),
                        0 if zero_mask_seed else int(rng.integers(1, 2**32)))
                       for _ in range(self.cfg.num_seeds)]
@@ -142,14 +199,27 @@ class Session:
         _, good = plant_responses(bits, cfg, captures=captures)
         self.goldens = m.run_session(tables, cfg, self.seeds, self.static_mask,
                                      good)
+        bad = good
         if self.stuck:
             _, bad = plant_responses(bits, cfg, self.stuck, captures)
+        if self.scan_errors:
+            bad = with_scan_errors(bad, cfg, self.scan_errors)
+        if self.stuck or self.scan_errors:
             self.snapshots = m.run_session(tables, cfg, self.seeds,
                                            self.static_mask, bad)
         else:
             self.snapshots = list(self.goldens)
         self.entries, self.overflow, self.failed = m.fail_log(
             self.snapshots, self.goldens, cfg=cfg)
+        if self.chain:
+            # a chain capture session logs every failing window
+            self.entries, self.overflow, _ = m.fail_log(
+                self.snapshots, self.goldens, depth=len(self.snapshots),
+                cfg=cfg)
+            self.good_parity = chain_parities(tables, cfg, self.seeds,
+                                              self.static_mask, good)
+            self.bad_parity = chain_parities(tables, cfg, self.seeds,
+                                             self.static_mask, bad)
         if self.drain:
             # drained while running: every failing window in order, and the
             # overflow flag as the drain rate intends
@@ -189,9 +259,16 @@ class Session:
         flags |= FLAG_LAUNCH_SHIFT if self.launch_shift else 0
         flags |= FLAG_MODE_CHANGE if self.mode_change else 0
         flags |= FLAG_SCAN_EN_REFUSED if self.scan_en_refused else 0
+        flags |= FLAG_CHAIN if self.chain else 0
+        flags |= FLAG_CHAIN_HOLD if self.chain_hold else 0
+        flags |= FLAG_SCAN_ERRORS if self.scan_errors else 0
+        flags |= FLAG_CHAIN_ZERO if self.chain_zero else 0
+        flags |= FLAG_ISO_HOLD if self.iso_hold else 0
+        # the isolation hold reads registers before the acknowledge
+        timeout = 4 * HANDSHAKE_TIMEOUT if self.iso_hold else HANDSHAKE_TIMEOUT
         out = [SESSION_MAGIC, cfg.patterns, cfg.chain_len, cfg.divider,
                cfg.settle, cfg.window, cfg.reseed, flags, stuck[0], stuck[1],
-               late[0], late[1], HANDSHAKE_TIMEOUT,
+               late[0], late[1], timeout,
                self.drain[0] if self.drain else 0]
         mask_int = m.bits_to_int(self.static_mask)
         out += [(mask_int >> (32 * n)) & 0xFFFF_FFFF for n in range(16)]
@@ -207,6 +284,16 @@ class Session:
         out += [verdict, self.failed, int(self.overflow), len(self.entries)]
         for window, last, sig in self.entries:
             out += [window, last, sig & 0xFFFF_FFFF, sig >> 32]
+        if self.chain:
+            out += [self.chain_hold, self.abort_removes, cfg.num_windows]
+            for w in range(cfg.num_windows):
+                out += vector_words(self.good_parity[w])
+            for window, _, _ in self.entries:
+                out += vector_words(self.bad_parity[window])
+        if self.scan_errors:
+            out.append(len(self.scan_errors))
+            for phase, pulse, chain in self.scan_errors:
+                out += [phase * cfg.chain_len + pulse, chain]
         last = self.snapshots[-1]
         out += [last & 0xFFFF_FFFF, last >> 32]
         return out
@@ -441,6 +528,7 @@ def build_cases():
         cases[name] = [random_session(rng) for _ in range(10)]
 
     los_cases(cases, rng_for)
+    chain_cases(cases, rng_for)
     return cases
 
 
@@ -645,8 +733,234 @@ def los_cases(cases, rng_for):
 
 
 # ============================================================================
+# Failing-chain capture cases
+# ============================================================================
+
+
+def observed_chains(session):
+    return [int(c) for c in np.flatnonzero(session.static_mask == 0)]
+
+
+def error_pulse(rng, length):
+    """First, last or any pulse of a phase. In LOS the last is the launch."""
+    choice = int(rng.integers(0, 3))
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return length - 1
+    return int(rng.integers(0, length))
+
+
+def random_errors(rng, session):
+    """Scan-out errors for windows of one pattern: most patterns get one,
+    some get two on one chain, which the parity does not see. A few land in
+    phase 0 or on a masked chain, where nothing is seen."""
+    cfg = session.cfg
+    length = cfg.chain_len
+    chains = observed_chains(session)
+    masked = [int(c) for c in np.flatnonzero(session.static_mask)]
+    errors = []
+    for phase in range(1, cfg.patterns + 1):
+        draw = rng.random()
+        if draw < 0.6:
+            errors.append((phase, error_pulse(rng, length), int(rng.choice(chains))))
+        elif draw < 0.8 and length >= 2:
+            chain = int(rng.choice(chains))
+            first, second = rng.choice(length, size=2, replace=False)
+            errors += [(phase, int(first), chain), (phase, int(second), chain)]
+            errors.append((phase, error_pulse(rng, length), int(rng.choice(chains))))
+        if masked and rng.random() < 0.2:
+            errors.append((phase, error_pulse(rng, length), int(rng.choice(masked))))
+    if rng.random() < 0.3:
+        errors.append((0, error_pulse(rng, length), int(rng.choice(chains))))
+    return errors
+
+
+def window_errors(rng, session, windows):
+    """Errors in the chosen windows only. A chain hit in the last pattern of
+    one window and the first of the next shows in both, because the parity
+    restarts at each window."""
+    cfg = session.cfg
+    length = cfg.chain_len
+    chains = observed_chains(session)
+    errors = []
+    for w in windows:
+        first = w * cfg.window
+        last = cfg.window_last_pattern(w)
+        pattern = int(rng.integers(first, last + 1))
+        errors.append((pattern + 1, error_pulse(rng, length), int(rng.choice(chains))))
+        if last > first:
+            chain = int(rng.choice(chains))
+            errors += [(first + 1, error_pulse(rng, length), chain),
+                       (last + 1, error_pulse(rng, length), chain)]
+        if w + 1 < cfg.num_windows:
+            chain = int(rng.choice(chains))
+            errors += [(last + 1, length - 1, chain), (last + 2, 0, chain)]
+    return errors
+
+
+def every_pattern_errors(rng, session):
+    """One error in every pattern, on a chain that no mask hides."""
+    cfg = session.cfg
+    chains = observed_chains(session)
+    return [(phase, error_pulse(rng, cfg.chain_len), int(rng.choice(chains)))
+            for phase in range(1, cfg.patterns + 1)]
+
+
+def chain_session(rng, errors="random", windows=(), **shape):
+    session = Session(rng, chain=True, **shape)
+    if errors == "random":
+        session.scan_errors = random_errors(rng, session)
+    elif errors == "windows":
+        session.scan_errors = window_errors(rng, session, windows)
+    elif errors == "every":
+        session.scan_errors = every_pattern_errors(rng, session)
+    return session
+
+
+def held_session(rng, hold, **shape):
+    """Chain session whose first two windows fail, so that the chain buffer
+    fills while the bench withholds the removes."""
+    session = chain_session(rng, errors="every", zero_mask_seed=True,
+                            chain_hold=hold, **shape)
+    session.evaluate(TABLES)
+    if [e[0] for e in session.entries[:2]] != [0, 1]:
+        raise RuntimeError(f"held session: windows 0 and 1 do not both fail: "
+                           f"{[e[0] for e in session.entries]}")
+    return session
+
+
+def chain_timing_case(rng, length, launch_shift):
+    sessions = []
+    for divider in range(1, 9):
+        for settle in range(3):
+            if length > 32:
+                shape = dict(patterns=2, reseed=1)
+            else:
+                shape = dict(patterns=4, reseed=2)
+            sessions.append(chain_session(
+                rng, chain_len=length, divider=divider, settle=settle, window=1,
+                window_reset=bool((divider + settle) & 1),
+                static_masked=int(rng.integers(0, 4)),
+                zero_mask_seed=bool(rng.integers(0, 4) == 0),
+                launch_shift=launch_shift, **shape))
+    return sessions
+
+
+def chain_parity_case(rng, launch_shift):
+    """Every L, D and S of the timing cases with windows of one pattern,
+    between sessions with capture off whose fail entries carry no vector."""
+    mode = dict(launch_shift=launch_shift)
+    sessions = [Session(rng, patterns=4, chain_len=31, window=1, reseed=1,
+                        window_reset=True, chain_zero=True, **mode)]
+    sessions[0].scan_errors = random_errors(rng, sessions[0])
+    for length in (1, 2, 31, 32, 256):
+        sessions += chain_timing_case(rng, length, launch_shift)
+    sessions.append(chain_session(rng, errors=None, patterns=4, chain_len=32,
+                                  window=1, reseed=1, **mode))
+    last = Session(rng, patterns=6, chain_len=8, divider=2, settle=1, window=1,
+                   reseed=2, chain_zero=True, **mode)
+    last.scan_errors = random_errors(rng, last)
+    sessions.append(last)
+    return sessions
+
+
+def chain_cases(cases, rng_for):
+    cases["chain_loc"] = chain_parity_case(rng_for("chain_loc"), False)
+    cases["chain_los"] = chain_parity_case(rng_for("chain_los"), True)
+
+    # Windows of several patterns in both window modes. In cumulative mode
+    # the windows after the first failing one fail with the fault-free parity.
+    rng = rng_for("chain_windows")
+    sessions = []
+    for launch_shift in (False, True):
+        mode = dict(launch_shift=launch_shift)
+        for window_reset in (False, True):
+            sessions += [
+                chain_session(rng, errors="windows", windows=(1,), patterns=7,
+                              chain_len=31, window=3, reseed=2,
+                              window_reset=window_reset, codes=window_reset,
+                              **mode),
+                chain_session(rng, errors="windows", windows=(0, 2), patterns=6,
+                              chain_len=32, divider=2, settle=1, window=2,
+                              reseed=3, window_reset=window_reset, **mode),
+                chain_session(rng, errors="windows", windows=(2,), patterns=9,
+                              chain_len=8, settle=0, window=4, reseed=1,
+                              window_reset=window_reset, **mode),
+                chain_session(rng, errors="windows", windows=(0, 1, 2),
+                              patterns=8, chain_len=1, settle=2, window=3,
+                              reseed=4, window_reset=window_reset, **mode),
+            ]
+        sessions += [
+            chain_session(rng, errors="windows", windows=(0,), patterns=5,
+                          chain_len=2, window=100, reseed=9, **mode),
+            chain_session(rng, errors="random", patterns=6, chain_len=31,
+                          window=2, reseed=2, xprone=12, window_reset=True,
+                          **mode),
+            chain_session(rng, errors="windows", windows=(1, 2), patterns=6,
+                          chain_len=16, window=2, reseed=1, static_masked=40,
+                          zero_mask_seed=True, **mode),
+            fault_session(rng, lambda s: s.failed >= 2, patterns=8,
+                          chain_len=31, window=2, reseed=2, window_reset=True,
+                          chain=True, **mode),
+        ]
+    cases["chain_windows"] = sessions
+
+    # The bench withholds the removes until the chain buffer is full and the
+    # sequencer waits, then drains as software would
+    rng = rng_for("chain_full")
+    cases["chain_full"] = [
+        held_session(rng, 1500, patterns=10, chain_len=31, window=1, reseed=2),
+        held_session(rng, 1500, patterns=10, chain_len=32, settle=0, window=1,
+                     reseed=1, launch_shift=True),
+        held_session(rng, 800, patterns=8, chain_len=8, divider=2, settle=2,
+                     window=1, reseed=1, window_reset=True, launch_shift=True),
+        held_session(rng, 1000, patterns=12, chain_len=16, settle=1, window=2,
+                     reseed=3),
+        held_session(rng, 600, patterns=6, chain_len=2, settle=0, window=1,
+                     reseed=1, window_reset=True, launch_shift=True),
+        chain_session(rng, patterns=6, chain_len=31, window=1, reseed=2),
+    ]
+
+    # Aborts with entries left in the chain buffer, each followed by a
+    # session that must show none of them
+    rng = rng_for("chain_after_abort")
+    aborted = dict(abort_in_hold=True)
+    failing_off = Session(rng, patterns=5, chain_len=31, window=1, reseed=1,
+                          window_reset=True, chain_zero=True, iso_hold=True)
+    failing_off.scan_errors = random_errors(rng, failing_off)
+    cases["chain_after_abort"] = [
+        held_session(rng, 600, patterns=10, chain_len=31, window=1, reseed=2,
+                     abort_removes=1, **aborted),
+        chain_session(rng, errors="windows", windows=(0, 2, 3), patterns=6,
+                      chain_len=31, window=1, reseed=2, iso_hold=True),
+        held_session(rng, 600, patterns=10, chain_len=32, settle=0, window=1,
+                     reseed=1, launch_shift=True, **aborted),
+        chain_session(rng, errors="every", patterns=6, chain_len=32, settle=0,
+                      window=1, reseed=1, launch_shift=True, iso_hold=True),
+        held_session(rng, 600, patterns=8, chain_len=8, window=1, reseed=1,
+                     **aborted),
+        failing_off,
+        held_session(rng, 600, patterns=8, chain_len=8, window=1, reseed=1,
+                     abort_removes=2, **aborted),
+        chain_session(rng, patterns=6, chain_len=31, window=1, reseed=2),
+    ]
+
+
+# ============================================================================
 # Main
 # ============================================================================
+
+
+def chain_summary(session):
+    if not session.chain:
+        return f" errors={len(session.scan_errors)}" if session.scan_errors else ""
+    flagged = []
+    for window, _, _ in session.entries:
+        diff = session.bad_parity[window] ^ session.good_parity[window]
+        flagged.append([int(c) for c in np.flatnonzero(diff)])
+    return (f" chain errors={len(session.scan_errors)} hold={session.chain_hold} "
+            f"flagged={flagged}")
 
 
 def write_case(folder, name, sessions):
@@ -668,7 +982,8 @@ def write_case(folder, name, sessions):
                 f"late={session.late_seed} late_golden={session.late_golden} "
                 f"failed={session.failed} "
                 f"overflow={int(session.overflow)} "
-                f"logged={[e[0] for e in session.entries]}\n")
+                f"logged={[e[0] for e in session.entries]}"
+                f"{chain_summary(session)}\n")
     return len(words)
 
 

@@ -33,6 +33,11 @@ module tb_cluster
   localparam int unsigned FlagAbortPart = 14;
   localparam int unsigned FlagModeChange = 15;
   localparam int unsigned FlagScanEnRefused = 16;
+  localparam int unsigned FlagChain = 17;
+  localparam int unsigned FlagChainHold = 18;
+  localparam int unsigned FlagScanErrors = 19;
+  localparam int unsigned FlagChainZero = 20;
+  localparam int unsigned FlagIsoHold = 21;
   localparam int unsigned AbortLatency = 8;
 
   // The abort line is registered once in the endpoint, and the sequencer
@@ -72,11 +77,15 @@ module tb_cluster
   logic                                 ep_idle;
   logic         [  NumChains-1:0]       dom_scan_in;
   logic         [  NumChains-1:0]       dom_scan_out;
+  logic         [  NumChains-1:0]       plant_scan_out;
+  logic         [  NumChains-1:0]       scan_out_error;
   logic                                 dom_scan_en;
   logic                                 dom_clk_en;
   logic                                 dom_iso_req;
   logic                                 dom_rst_req;
   logic                                 dom_iso_ack;
+  logic                                 responder_iso_ack;
+  logic                                 iso_ack_hold;
   logic                                 dom_rst_ack;
 
   int unsigned                          plant_chain_len;
@@ -207,7 +216,7 @@ module tb_cluster
   tb_cluster_plant u_plant (
       .clk               (clk),
       .dom_scan_in       (dom_scan_in),
-      .dom_scan_out      (dom_scan_out),
+      .dom_scan_out      (plant_scan_out),
       .dom_scan_en       (dom_scan_en),
       .dom_clk_en        (dom_clk_en),
       .chain_len         (plant_chain_len),
@@ -220,11 +229,14 @@ module tb_cluster
       .xprone_chains     (plant_xprone_chains)
   );
 
+  assign dom_scan_out = plant_scan_out ^ scan_out_error;
+  assign dom_iso_ack  = responder_iso_ack && !iso_ack_hold;
+
   tb_cluster_responder u_responder (
       .clk        (clk),
       .dom_iso_req(dom_iso_req),
       .dom_rst_req(dom_rst_req),
-      .dom_iso_ack(dom_iso_ack),
+      .dom_iso_ack(responder_iso_ack),
       .dom_rst_ack(dom_rst_ack)
   );
 
@@ -1111,6 +1123,246 @@ module tb_cluster
   endfunction
 
   // ==========================================================================
+  // Scan-out errors
+  // ==========================================================================
+
+  // An error inverts the scan output of its chains in the cycle of one shift
+  // pulse, numbered from the first pulse of the session. The compare unit
+  // registers the scan outputs at the end of that cycle.
+  logic        [NumChains-1:0] scan_error_map[int unsigned];
+  logic                        scan_error_armed;
+  int unsigned                 scan_error_pulses;
+
+  initial begin
+    scan_error_armed = 1'b0;
+    scan_error_pulses = 0;
+    scan_out_error = '0;
+    iso_ack_hold = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (scan_error_armed && dom_clk_en && dom_scan_en) scan_error_pulses++;
+  end
+
+  always @(negedge clk) begin
+    if (scan_error_armed && dom_clk_en && dom_scan_en && scan_error_map.exists(scan_error_pulses))
+      scan_out_error = scan_error_map[scan_error_pulses];
+    else scan_out_error = '0;
+  end
+
+  // ==========================================================================
+  // Failing-chain capture
+  // ==========================================================================
+
+  localparam int unsigned BufChainLsb = 20;
+  localparam int unsigned BufBusy = 16;
+  localparam int unsigned BufStall = 17;
+  localparam int unsigned BufCmpIdle = 18;
+  localparam int unsigned HeadChainBit = 28;
+
+  localparam int unsigned HoldArmed = 0;
+  localparam int unsigned HoldSettle = 1;
+  localparam int unsigned HoldWait = 2;
+  localparam int unsigned HoldDone = 3;
+
+  logic                 session_chain;
+  logic [NumChains-1:0] chain_table   [$];
+  logic [NumChains-1:0] chain_expected[$];
+  int unsigned          chain_drained;
+  int unsigned          chain_flagged;
+  logic                 chain_hint;
+  int unsigned          status_fail_count;
+  logic                 chain_wait_watch;
+  int unsigned          chain_wait_errors;
+
+  initial begin
+    session_chain = 1'b0;
+    chain_hint = 1'b0;
+    status_fail_count = 0;
+    chain_wait_watch = 1'b0;
+    chain_wait_errors = 0;
+  end
+
+  // Every clock enable stays low while the sequencer waits for the chain buffer
+  always @(posedge clk) begin
+    if (chain_wait_watch && (dom_clk_en || !dom_scan_en)) chain_wait_errors++;
+  end
+
+  function automatic string chain_list(input logic [NumChains-1:0] bits);
+    string text;
+    int unsigned count;
+    text = "";
+    count = 0;
+    for (int c = 0; c < NumChains; c++) begin
+      if (bits[c]) begin
+        if (count < 8) text = {text, $sformatf(" %0d", c)};
+        count++;
+      end
+    end
+    if (count > 8) text = {text, $sformatf(" and %0d more", count - 8)};
+    if (count == 0) text = " none";
+    return text;
+  endfunction
+
+  function automatic logic [NumChains-1:0] next_vector();
+    logic [NumChains-1:0] vector;
+    for (int n = 0; n < ChainWords; n++) vector[32*n+:32] = next_word();
+    return vector;
+  endfunction
+
+  // EP_CHAIN0 to EP_CHAIN15 in four READs of four words
+  task automatic read_chain(output logic [NumChains-1:0] vector);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    for (int q = 0; q < ChainWords / 4; q++) begin
+      read_words(EpChainBase + RegAddrW'(4 * q), 4, data);
+      for (int n = 0; n < 4; n++) vector[128*q+32*n+:32] = data[n];
+    end
+  endtask
+
+  task automatic expect_chain_zero(input string step);
+    /*verilator no_inline_task*/
+    logic [NumChains-1:0] vector;
+    read_chain(vector);
+    if (vector != '0) report($sformatf("%s: chain registers not zero, chains%s", step,
+                                       chain_list(vector)));
+  endtask
+
+  task automatic expect_chain_count(input int unsigned count, input string step);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    read_words(EpBuffers, 1, data);
+    if (data[0][BufChainLsb+:ChainCountW] != ChainCountW'(count))
+      report($sformatf("%s: EP_BUFFERS %08h, chain count %0d, expected %0d", step, data[0],
+                       data[0][BufChainLsb+:ChainCountW], count));
+  endtask
+
+  // Reads the fail FIFO head with its chain vector and checks both against
+  // the model's next failing window; the entry is removed when asked
+  task automatic drain_chain_entry(input logic [31:0] exp_fail[$], input int unsigned exp_entries,
+                                   input logic remove, output logic head_valid);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    logic [NumChains-1:0] vector;
+    logic [NumChains-1:0] table_bits;
+    logic [31:0] words[$];
+    int unsigned n;
+    read_words(EpFailHead, 4, data);
+    head_valid = data[0][31];
+    if (!head_valid) return;
+    n = chain_drained;
+    read_chain(vector);
+    if (!data[0][HeadChainBit]) report($sformatf("fail entry %0d without the chain flag", n));
+    if (n >= exp_entries) begin
+      report($sformatf("fail entry %0d beyond the %0d failing windows", n, exp_entries));
+    end else begin
+      if (data[0][23:16] != 8'(n))
+        report($sformatf("fail entry %0d has index %0d", n, data[0][23:16]));
+      if (data[0][15:0] != exp_fail[4*n][15:0] || data[1][15:0] != exp_fail[4*n+1][15:0] ||
+          data[2] != exp_fail[4*n+2] || data[3] != exp_fail[4*n+3])
+        report($sformatf(
+               "fail entry %0d: window %0d pattern %0d sig %08h%08h, expected %0d %0d %08h%08h",
+               n, data[0][15:0], data[1][15:0], data[3], data[2], exp_fail[4*n],
+               exp_fail[4*n+1], exp_fail[4*n+3], exp_fail[4*n+2]));
+      table_bits = chain_table[exp_fail[4*n]];
+      if (vector != chain_expected[n])
+        report($sformatf("window %0d: failing chains%s, model%s (chain bits%s differ)",
+                         exp_fail[4*n], chain_list(vector ^ table_bits),
+                         chain_list(chain_expected[n] ^ table_bits),
+                         chain_list(vector ^ chain_expected[n])));
+      if (chain_expected[n] != table_bits) chain_flagged++;
+    end
+    if (remove) begin
+      words = {32'(data[0][23:16])};
+      write_words(EpFailRemove, words);
+      chain_drained++;
+    end
+  endtask
+
+  // The chain buffer is full and the sequencer waits at a phase boundary,
+  // with a golden entry present, so the held-snapshot rule alone keeps it
+  task automatic chain_hold_check(input logic [31:0] exp_fail[$], input int unsigned exp_entries);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    status_word_t status;
+    logic head_valid;
+    read_words(EpBuffers, 1, data);
+    $display("[%0d] chain buffer full at shift pulse %0d: EP_BUFFERS %08h", cycle, mon_pulses,
+             data[0]);
+    if (data[0][BufChainLsb+:ChainCountW] != ChainCountW'(ChainBufDepth))
+      report($sformatf("chain buffer wait: chain count %0d, expected %0d",
+                       data[0][BufChainLsb+:ChainCountW], ChainBufDepth));
+    if (!data[0][BufBusy] || !data[0][BufStall] || data[0][BufCmpIdle])
+      report($sformatf("chain buffer wait: EP_BUFFERS %08h, expected busy, stall and compare busy",
+                       data[0]));
+    if (data[0][9:8] == '0) report("chain buffer wait: no golden entry buffered");
+    read_words(EpStatus, 1, data);
+    status = data[0];
+    if (status.state != SESS_RUN || status.fail_count != FailCountW'(ChainBufDepth))
+      report($sformatf("chain buffer wait: EP_STATUS %08h, expected RUN with %0d fail entries",
+                       data[0], ChainBufDepth));
+    if (mon_pulses % mon_length != 0 || mon_pulses >= (mon_patterns + 1) * mon_length)
+      report($sformatf("chain buffer wait at shift pulse %0d, not before a shift phase",
+                       mon_pulses));
+    drain_chain_entry(exp_fail, exp_entries, 1'b0, head_valid);
+    if (!head_valid) report("chain buffer wait: fail FIFO head not valid");
+  endtask
+
+  // From an accepted START until the sequencer starts, the fail and chain
+  // fields read zero. The bench holds the isolation acknowledge to look.
+  task automatic expect_start_fields();
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    status_word_t status;
+    wait_unicast_idle();
+    if (!dom_iso_req) report("START did not isolate the domain");
+    read_words(EpStatus, 1, data);
+    status = data[0];
+    if (status.state != SESS_ISOLATE || status.fail_count != 0 || status.fail_overflow)
+      report($sformatf("after START: EP_STATUS %08h, expected ISOLATE with an empty fail FIFO",
+                       data[0]));
+    read_words(EpFailHead, 4, data);
+    if (data[3:0] != '0)
+      report($sformatf("after START: fail head %08h %08h %08h %08h, expected zero", data[0],
+                       data[1], data[2], data[3]));
+    expect_chain_zero("after START");
+    expect_chain_count(0, "after START");
+    if (scan_started || mon_pulses != 0) report("sequencer started before the isolation acknowledge");
+    if (!dom_iso_req) report("isolation request fell while the acknowledge was held");
+    $display("[%0d] fail and chain fields zero in ISOLATE", cycle);
+    iso_ack_hold = 1'b0;
+  endtask
+
+  // Entries left by an abort stay readable and removable
+  task automatic chain_after_abort(input logic [31:0] exp_fail[$], input int unsigned exp_entries,
+                                   input int unsigned removes, input logic held);
+    /*verilator no_inline_task*/
+    logic [MaxReadLen-1:0][31:0] data;
+    status_word_t status;
+    logic head_valid;
+    int unsigned left;
+    left = held ? ChainBufDepth : 0;
+    read_words(EpStatus, 1, data);
+    status = data[0];
+    if (status.fail_count != FailCountW'(left))
+      report($sformatf("after the abort: fail count %0d, expected %0d", status.fail_count, left));
+    expect_chain_count(left, "after the abort");
+    for (int r = 0; r < removes && r < left; r++) begin
+      drain_chain_entry(exp_fail, exp_entries, 1'b1, head_valid);
+      if (!head_valid) report($sformatf("after the abort: fail entry %0d missing", r));
+    end
+    if (removes < left) begin
+      drain_chain_entry(exp_fail, exp_entries, 1'b0, head_valid);
+      if (!head_valid) report($sformatf("after the abort: fail entry %0d missing", removes));
+    end else begin
+      expect_chain_zero("after the abort and the removes");
+    end
+    expect_chain_count(left > removes ? left - removes : 0, "after the removes");
+    $display("[%0d] session %0d: %0d chain entries after the abort, %0d removed", cycle,
+             session_index, left, removes);
+  endtask
+
+  // ==========================================================================
   // One session
   // ==========================================================================
 
@@ -1124,6 +1376,10 @@ module tb_cluster
       report($sformatf("verdict %s shown in state %s", status.verdict.name(), status.state.name()));
     seeds_used += (int'(status.seeds_used_low) - int'(seeds_used)) & 15;
     goldens_used += (int'(status.goldens_used_low) - int'(goldens_used)) & 15;
+    status_fail_count = status.fail_count;
+    chain_hint = status.fail_count != 0;
+    if (session_chain && status.fail_count > ChainBufDepth)
+      report($sformatf("%0d fail entries in a chain capture session", status.fail_count));
     if (status.state == SESS_ENDED && !ended) begin
       ended = 1'b1;
       final_status = status;
@@ -1140,6 +1396,7 @@ module tb_cluster
     read_words(EpFailHead, 4, data);
     head_valid = data[0][31];
     if (!head_valid) return;
+    if (data[0][HeadChainBit]) report($sformatf("fail entry %0d has the chain flag", drained));
     if (drained >= exp_entries) begin
       report($sformatf("fail entry %0d beyond the %0d failing windows", drained, exp_entries));
     end else begin
@@ -1288,6 +1545,8 @@ module tb_cluster
     chan_cpl_t cpl;
     ep_cfg0_t cfg0_other;
     logic mode_change_sent;
+    int unsigned hold_cycles, abort_removes, hold_state, hold_start, hold_pulses;
+    int unsigned windows, error_count;
 
     // session parameters
     if (next_word() != SessionMagic) abandon("case file out of step");
@@ -1314,6 +1573,28 @@ module tb_cluster
     exp_overflow = next_word();
     exp_entries  = next_word();
     for (int n = 0; n < 4 * exp_entries; n++) exp_fail.push_back(next_word());
+    chain_table.delete();
+    chain_expected.delete();
+    hold_cycles = 0;
+    abort_removes = 0;
+    if (flags[FlagChain]) begin
+      hold_cycles = next_word();
+      abort_removes = next_word();
+      windows = next_word();
+      for (int w = 0; w < windows; w++) chain_table.push_back(next_vector());
+      for (int n = 0; n < exp_entries; n++) chain_expected.push_back(next_vector());
+    end
+    scan_error_map.delete();
+    if (flags[FlagScanErrors]) begin
+      error_count = next_word();
+      for (int n = 0; n < error_count; n++) begin
+        int unsigned pulse, chain;
+        pulse = next_word();
+        chain = next_word();
+        if (!scan_error_map.exists(pulse)) scan_error_map[pulse] = '0;
+        scan_error_map[pulse][chain] = ~scan_error_map[pulse][chain];
+      end
+    end
 
     $display("[%0d] session %0d: P=%0d L=%0d D=%0d S=%0d W=%0d R=%0d flags=%0h", cycle,
              session_index, patterns, length, divider, settle, window, reseed, flags);
@@ -1336,6 +1617,7 @@ module tb_cluster
     cfg0.divider_m1 = DividerW'(divider - 1);
     cfg0.chain_len_m1 = ChainLenW'(length - 1);
     cfg0.launch_shift = flags[FlagLaunchShift];
+    cfg0.chain_capture = flags[FlagChain];
     cfg1 = '0;
     cfg1.window_len = WindowW'(window);
     cfg1.pattern_count = PatternW'(patterns);
@@ -1371,6 +1653,15 @@ module tb_cluster
     session_open = 1'b1;
     status_fresh = 1'b0;
     ended = 1'b0;
+    session_chain = flags[FlagChain];
+    chain_drained = 0;
+    chain_flagged = 0;
+    chain_hint = 1'b0;
+    status_fail_count = 0;
+    hold_state = HoldArmed;
+    chain_wait_errors = 0;
+    scan_error_pulses = 0;
+    scan_error_armed = flags[FlagScanErrors];
 
     // scan monitor
     mon_patterns = patterns;
@@ -1412,13 +1703,21 @@ module tb_cluster
     ctrl.tag = session_tag;
     ctrl.start = 1'b1;
     words = {ctrl};
+    iso_ack_hold = flags[FlagIsoHold];
     session_write(EpCtrl, words);
     end_watch = 1'b1;
     if (group_mode) group_go();
+    if (flags[FlagIsoHold]) expect_start_fields();
 
     // The configuration is locked while the session is active
     if (flags[FlagCodes]) begin
       words = {cfg0};
+      send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
+    end
+    if (flags[FlagCodes] && flags[FlagChain]) begin
+      cfg0_other = cfg0;
+      cfg0_other.chain_capture = 1'b0;
+      words = {cfg0_other};
       send_request(OP_WRITE, EpCfg0, 1, words, RESP_BUSY, index);
     end
 
@@ -1493,6 +1792,52 @@ module tb_cluster
         $display("[%0d] abort raised at shift pulse %0d", cycle, mon_pulses);
       end
 
+      // The bench withholds the removes until the chain buffer is full and
+      // the sequencer waits, then drains or aborts
+      if (flags[FlagChainHold]) begin
+        case (hold_state)
+          HoldArmed: begin
+            if (status_fail_count >= ChainBufDepth) begin
+              hold_state = HoldSettle;
+              hold_start = cycle;
+            end
+          end
+          HoldSettle: begin
+            if (cycle - hold_start >= (2 * window + 1) * pattern_time() + 200) begin
+              chain_hold_check(exp_fail, exp_entries);
+              hold_state = HoldWait;
+              hold_start = cycle;
+              hold_pulses = mon_pulses;
+              chain_wait_watch = 1'b1;
+            end
+          end
+          HoldWait: begin
+            if (cycle - hold_start >= hold_cycles) begin
+              chain_wait_watch = 1'b0;
+              if (mon_pulses != hold_pulses || chain_wait_errors != 0)
+                report($sformatf("sequencer left the chain buffer wait: %0d pulses, %0d cycles %s",
+                                 mon_pulses - hold_pulses, chain_wait_errors,
+                                 "with a clock enable high or scan enable low"));
+              hold_state = HoldDone;
+              $display("[%0d] chain buffer wait held for %0d cycles at shift pulse %0d", cycle,
+                       cycle - hold_start, mon_pulses);
+              if (flags[FlagAbort] && !sched_abort) begin
+                sched_abort = 1'b1;
+                mon_abort_cycle = cycle;
+                mon_aborted = 1'b1;
+                $display("[%0d] abort raised while the chain buffer is full", cycle);
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (flags[FlagChain] && chain_hint && !sched_abort &&
+          (!flags[FlagChainHold] || hold_state == HoldDone)) begin
+        drain_chain_entry(exp_fail, exp_entries, 1'b1, head_valid);
+        if (!head_valid) chain_hint = 1'b0;
+      end
+
       if (flags[FlagDrainLive] && cycle - last_drain >= drain_interval) begin
         last_drain = cycle;
         drain_entry(exp_fail, exp_entries, drained, head_valid);
@@ -1516,6 +1861,11 @@ module tb_cluster
     abort_after_ack = 1'b0;
     mon_armed = 1'b0;
     session_open = 1'b0;
+    scan_error_armed = 1'b0;
+    chain_wait_watch = 1'b0;
+    if (flags[FlagChainHold] && hold_state != HoldDone)
+      report($sformatf("session ended before the chain buffer wait was held (step %0d)",
+                       hold_state));
 
     // verdict and counts
     expected_verdict = verdict_e'(exp_verdict);
@@ -1540,11 +1890,27 @@ module tb_cluster
       repeat (4) @(negedge clk);
       if (dom_iso_req) report("domain still isolated after the abort");
       outside_check = 1'b1;
+      if (flags[FlagChain])
+        chain_after_abort(exp_fail, exp_entries, abort_removes, flags[FlagChainHold]);
+      session_chain = 1'b0;
       $display("[%0d] session %0d ended: verdict %s after abort", cycle, session_index,
                final_status.verdict.name());
       return;
     end
-    if (flags[FlagDrainLive]) begin
+    if (flags[FlagChain]) begin
+      head_valid = 1'b1;
+      while (head_valid) drain_chain_entry(exp_fail, exp_entries, 1'b1, head_valid);
+      if (chain_drained != exp_entries)
+        report($sformatf("drained %0d chain entries, expected %0d", chain_drained, exp_entries));
+      if (final_status.fail_overflow) report("fail overflow in a chain capture session");
+      expect_chain_zero("fail FIFO empty");
+      expect_chain_count(0, "fail FIFO empty");
+      $display("CHAIN_VECTORS %s P=%0d L=%0d D=%0d S=%0d W=%0d reset=%0d windows=%0d vectors=%0d %s",
+               mon_los ? "LOS" : "LOC", patterns, length, divider, settle, window,
+               flags[FlagWindowReset], exp_failed, chain_drained,
+               $sformatf("flagged=%0d", chain_flagged));
+      exp_entries = 0;
+    end else if (flags[FlagDrainLive]) begin
       head_valid = 1'b1;
       while (head_valid) drain_entry(exp_fail, exp_entries, drained, head_valid);
       if (final_status.fail_overflow != exp_overflow[0])
@@ -1563,7 +1929,7 @@ module tb_cluster
     end else if (final_status.fail_overflow != exp_overflow[0])
       report($sformatf("fail overflow %0d, expected %0d", final_status.fail_overflow, exp_overflow
              ));
-    if (!flags[FlagDrainLive] && final_status.fail_count != exp_entries)
+    if (!flags[FlagDrainLive] && !flags[FlagChain] && final_status.fail_count != exp_entries)
       report($sformatf("fail count %0d, expected %0d", final_status.fail_count, exp_entries));
     if (final_status.windows_failed_low != 4'(exp_failed))
       report(
@@ -1615,6 +1981,8 @@ module tb_cluster
                  exp_lo
                  ));
         if (data[0][30] != exp_overflow[0]) report($sformatf("fail entry %0d overflow flag", n));
+        if (data[0][HeadChainBit]) report($sformatf("fail entry %0d has the chain flag", n));
+        if (flags[FlagChainZero]) expect_chain_zero($sformatf("fail entry %0d, capture off", n));
       end
       if (!flags[FlagKeepFails]) begin
         words = {32'(n)};
@@ -1625,6 +1993,11 @@ module tb_cluster
       read_words(EpFailHead, 4, data);
       if (data[0][31]) report("fail FIFO holds more entries than expected");
     end
+    if (flags[FlagChainZero]) begin
+      expect_chain_zero("fail FIFO empty, capture off");
+      expect_chain_count(0, "capture off");
+    end
+    session_chain = 1'b0;
 
     exp_signature[31:0]  = next_word();
     exp_signature[63:32] = next_word();
@@ -1632,6 +2005,11 @@ module tb_cluster
     if ({data[1], data[0]} != exp_signature)
       report($sformatf("signature %08h%08h, expected %016h", data[1], data[0], exp_signature));
 
+    if (flags[FlagCodes] && flags[FlagChain]) begin
+      read_words(EpCfg0, 1, data);
+      if (data[0] != cfg0) report($sformatf("EP_CFG0 %08h after the refused write, expected %08h",
+                                            data[0], cfg0));
+    end
     if (flags[FlagModeChange]) begin
       read_words(EpCfg0, 1, data);
       if (data[0] != cfg0) report($sformatf("EP_CFG0 %08h after the mode changes, expected %08h",
@@ -2042,6 +2420,7 @@ module tb_cluster
         break;
       end
       if (!data[0][29]) report($sformatf("fail entry %0d without the memory kind", n));
+      if (data[0][HeadChainBit]) report($sformatf("memory fail entry %0d has the chain flag", n));
       if (data[0][23:16] != 8'(n)) report($sformatf("fail entry %0d has index %0d", n, data[0][23:16]));
       if (data[0][30] != (fails.size() > MemFailFifoDepth)) report("fail entry overflow flag");
       if (data[1][19:16] != 4'(logged - n)) report($sformatf("fail entry %0d count %0d", n, data[1][19:16]));
