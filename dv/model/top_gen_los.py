@@ -19,6 +19,7 @@ import top_diag  # noqa: E402
 import top_gen as gen  # noqa: E402
 from top_gen import line  # noqa: E402
 import top_gen_group as group_gen  # noqa: E402
+import top_gen_los_dir as los_dir  # noqa: E402
 
 NUM_DOMAINS = 4
 
@@ -194,7 +195,7 @@ def campaign_case(name, plant, tables, rng, count, launch_shift, timing):
     """count sampled transition faults, half of each direction, spread over
     the domains, each session with a plant state of its own."""
     length = plant.chain_len
-    case = gen.Case(name, plant, tables)
+    case = los_dir.LosCase(name, plant, tables)
     case.set("plant", 0, length)
     case.set("trigger", 1)
     case.set("budget", 16)
@@ -297,7 +298,7 @@ def write_diag_table(case, directory):
         f.write(line("end"))
 
 
-class LosDiagCase(gen.Case):
+class LosDiagCase(los_dir.LosCase):
     """Diagnosis case of transition faults: fail logs read while it runs."""
 
     def write(self, directory, program_base=0x1000):
@@ -305,7 +306,7 @@ class LosDiagCase(gen.Case):
         write_diag_table(self, directory)
 
 
-class LosDiagGroupCase(group_gen.GroupCase):
+class LosDiagGroupCase(los_dir.LosGroupCase):
     """Group diagnosis case. The group writer knows no transition fault, so
     the tfault and init lines are added to its settings here."""
 

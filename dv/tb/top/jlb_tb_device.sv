@@ -126,6 +126,8 @@ module jlb_tb_device
   int unsigned                                 rst_delay        [NumDomains] = '{4, 6, 8, 10};
   int unsigned                                 monitor_cycles   [NumDomains] = '{default: 0};
   int unsigned                                 monitor_patterns [NumDomains] = '{default: 0};
+  logic        [NumDomains-1:0]                monitor_launch_shift = '0;
+  int unsigned                                 monitor_length   [NumDomains] = '{default: 0};
   logic        [NumDomains-1:0]                fault_enable     = '0;
   int unsigned                                 fault_net        [NumDomains] = '{default: 0};
   logic        [NumDomains-1:0]                fault_value      = '0;
@@ -148,6 +150,7 @@ module jlb_tb_device
   int unsigned                                 stall_max        [NumDomains];
   int unsigned                                 stall_pattern    [NumDomains];
   int unsigned                                 short_intervals  [NumDomains];
+  int unsigned                                 monitor_errors   [NumDomains];
   int unsigned                                 delay_hits       [NumDomains];
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
@@ -210,6 +213,8 @@ module jlb_tb_device
     jlb_tb_domain_monitor u_monitor (
         .pattern_cycles   (monitor_cycles[d]),
         .patterns_expected(monitor_patterns[d]),
+        .launch_shift     (monitor_launch_shift[d]),
+        .chain_len        (monitor_length[d]),
         .clk              (clk),
         .rst_n            (rst_n),
         .dom_clk_en       (dom_clk_en[d]),
@@ -257,6 +262,7 @@ module jlb_tb_device
     assign stall_max[d]        = u_monitor.max_extra;
     assign stall_pattern[d]    = u_monitor.max_extra_pattern;
     assign short_intervals[d]  = u_monitor.short_intervals;
+    assign monitor_errors[d]   = u_monitor.errors;
     assign delay_hits[d]       = u_plant.delay_hits;
 
     initial begin
@@ -264,6 +270,15 @@ module jlb_tb_device
       if (plant_kind == 0) u_plant.load(plant_dir);
     end
   end
+
+  function automatic string monitor_error(input int unsigned d);
+    case (d)
+      0: return gen_domain[0].u_monitor.first_error;
+      1: return gen_domain[1].u_monitor.first_error;
+      2: return gen_domain[2].u_monitor.first_error;
+      default: return gen_domain[3].u_monitor.first_error;
+    endcase
+  endfunction
 
   // Flop state of one domain's gate plant from a file
   task automatic set_plant_state(input int unsigned d, input string path);

@@ -484,6 +484,8 @@ module tb_top #(
       u_device.monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
       u_device.monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
     end
+    u_device.monitor_length[d] = los_session_length(key);
+    u_device.monitor_launch_shift[d] = u_device.monitor_length[d] != 0;
   endtask
 
   always @(posedge clk) begin
@@ -1634,6 +1636,9 @@ module tb_top #(
       if (u_device.short_intervals[d] != 0)
         fail($sformatf(
              "domain %0d: %0d patterns shorter than L*D+2+2S", d, u_device.short_intervals[d]));
+      if (u_device.monitor_errors[d] != 0)
+        fail($sformatf("domain %0d: %0d LOS sequence deviations, the first at %s", d,
+                       u_device.monitor_errors[d], u_device.monitor_error(d)));
     end
   endtask
 

@@ -141,6 +141,11 @@ function automatic longint los_scan_cycles(input int unsigned d, input longint l
       los_settle_of[key_index];
 endfunction
 
+// Chain length of a LOS session for the domain monitor, 0 for LOC
+function automatic int unsigned los_session_length(input int unsigned key_index);
+  return los_length_of.exists(key_index) ? los_length_of[key_index] : 0;
+endfunction
+
 function automatic int unsigned los_pattern_count(input int unsigned d, input int unsigned count);
   return los_active[d] ? los_captures[d] : count;
 endfunction
