@@ -1711,6 +1711,7 @@ module tb_top #(
     diag_finish();
     check_verdicts();
     check_registers();
+    check_verdict_reads();
     check_fail_log();
     check_models();
     check_flip();
@@ -1736,6 +1737,100 @@ module tb_top #(
     $display("TEST FAILED: watchdog after %0d cycles", cycle);
     $fatal(1, "watchdog");
   end
+
+  // ==========================================================================
+  // Verdict registers after each report
+  // ==========================================================================
+
+  // Each report is followed by a read of the domain's VERDICT register. The
+  // controller reset clears the register, so the reports are counted from
+  // the last reset, and a read that a reset overlaps is not judged. The reads
+  // wait while a boot repair case watches for software on the bus.
+  int unsigned verdict_reports[NumDomains][$];
+  int unsigned verdict_checked[NumDomains];
+  int unsigned verdict_epoch;
+  int unsigned verdict_reads;
+  int unsigned verdict_skipped;
+  int unsigned verdict_lag_max;
+  bit          verdict_busy;
+
+  always @(posedge clk) begin
+    if (!por_n || !rst_n) begin
+      for (int d = 0; d < NumDomains; d++) begin
+        verdict_reports[d].delete();
+        verdict_checked[d] = 0;
+      end
+      verdict_epoch++;
+    end else if (u_device.fc_event_valid) begin
+      verdict_reports[u_device.fc_event_domain].push_back(u_device.fc_event_verdict);
+    end
+  end
+
+  task automatic check_verdict_register(input int unsigned d);
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    int unsigned epoch;
+    int unsigned first;
+    int unsigned last;
+    int unsigned seen;
+
+    epoch = verdict_epoch;
+    first = verdict_reports[d].size();
+    u_device.u_apb.read(RegVerdict0 + 12'(4 * d), data);
+    last = verdict_reports[d].size();
+    if (epoch != verdict_epoch || !por_n || !rst_n) begin
+      verdict_skipped++;
+      return;
+    end
+    verdict_reads++;
+    seen = 0;
+    for (int n = first; n <= last; n++) if (16'(n) == data[31:16]) seen = n;
+    if (seen == 0) begin
+      fail($sformatf("VERDICT%0d 0x%08h after report %0d: session count %0d, expected %0d", d,
+                     data, first, data[31:16], first));
+      verdict_checked[d] = last;
+    end else begin
+      if (data[2:0] != verdict_reports[d][seen-1])
+        fail($sformatf("VERDICT%0d 0x%08h after report %0d: verdict %s, reported %s", d, data,
+                       seen, u_device.u_fc.verdict_name(data[2:0]),
+                       u_device.u_fc.verdict_name(verdict_reports[d][seen-1])));
+      if (seen - verdict_checked[d] > verdict_lag_max) verdict_lag_max = seen - verdict_checked[d];
+      verdict_checked[d] = seen;
+    end
+  endtask
+
+  initial begin
+    verdict_epoch = 0;
+    verdict_reads = 0;
+    verdict_skipped = 0;
+    verdict_lag_max = 0;
+    verdict_busy = 1'b0;
+    for (int d = 0; d < NumDomains; d++) verdict_checked[d] = 0;
+    forever begin
+      @(posedge clk);
+      if (!por_n || !rst_n || rep_watch_software) continue;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (verdict_reports[d].size() > verdict_checked[d]) begin
+          verdict_busy = 1'b1;
+          check_verdict_register(d);
+          verdict_busy = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic check_verdict_reads();
+    /*verilator no_inline_task*/
+    for (int k = 0; k < 200 && verdict_busy; k++) @(posedge clk);
+    for (int d = 0; d < NumDomains; d++) begin
+      if (verdict_checked[d] != verdict_reports[d].size())
+        fail($sformatf("domain %0d: %0d of %0d reports since the last reset not seen in VERDICT%0d",
+                       d, verdict_reports[d].size() - verdict_checked[d],
+                       verdict_reports[d].size(), d));
+    end
+    $display("MEASURE verdict_reads=%0d skipped_by_reset=%0d most_reports_per_read=%0d",
+             verdict_reads, verdict_skipped, verdict_lag_max);
+  endtask
 
   `include "tb_top_cover.svh"
 
