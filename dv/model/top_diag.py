@@ -49,6 +49,15 @@ def write_auth_table(path, keys, rng):
             f.write(line("word", [word] + padded + [wrong]))
 
 
+def write_cases(cases, directory, rng):
+    """Case files, with an unlock table for every case that asks for one."""
+    for case in cases:
+        case.write(directory)
+        if any(key == "unlock_table" for key, _, _ in case.settings):
+            write_auth_table(os.path.join(directory, f"{case.name}.auth"),
+                             [rng.getrandbits(80)], rng)
+
+
 # ============================================================================
 # Diagnosis campaign
 # ============================================================================

@@ -341,15 +341,18 @@ class GatePlant:
         rng.shuffle(directions)
         return list(zip(nets, directions))
 
-    def capture(self, states, fault=None, launch_shift=False):
+    def capture(self, states, fault=None, launch_shift=False, random_in=None):
         """states (P, 512, L) loaded flops -> (P, 512, L) after the capture pulses.
 
         LOC takes the launch and the capture pulse, LOS the capture pulse only.
+        random_in (P, 4L) holds the random inputs of every capture edge, zero if None.
         """
         patterns = states.shape[0]
         if patterns > MAX_SIMS:
-            return np.concatenate([self.capture(states[k:k + MAX_SIMS], fault, launch_shift)
-                                   for k in range(0, patterns, MAX_SIMS)])
+            return np.concatenate([
+                self.capture(states[k:k + MAX_SIMS], fault, launch_shift,
+                             None if random_in is None else random_in[k:k + MAX_SIMS])
+                for k in range(0, patterns, MAX_SIMS)])
         if self.sim is None:
             self.sim = self.logic_sim.LogicSim(self.sim_circuit, sims=MAX_SIMS, m=2)
         sim = self.sim
@@ -360,7 +363,12 @@ class GatePlant:
         packed = np.packbits(flat.T, axis=1, bitorder="little")
         sim.s[0, self.s_flop, 0, :] = packed[:, :nbytes]
 
-        # scan enable, scan-in and random inputs all stay at zero
+        # scan enable and scan-in stay at zero
+        if random_in is not None:
+            flat = np.zeros((MAX_SIMS, len(self.s_inputs) - 1 - NUM_CHAINS), dtype=np.uint8)
+            flat[:patterns] = random_in
+            packed = np.packbits(flat.T, axis=1, bitorder="little")
+            sim.s[0, self.s_inputs[1 + NUM_CHAINS:], 0, :] = packed[:, :nbytes]
         kwargs = {}
         if fault is not None:
             net, value = fault
@@ -634,6 +642,8 @@ class Session:
 
 
 class Case:
+    image_class = Image
+
     def __init__(self, name, plant, tables):
         self.name = name
         self.plant = plant
@@ -664,9 +674,27 @@ class Case:
                 states, launch_shift=cfg.launch_shift))
         return self.golden_cache[key]
 
-    def evaluate(self, session):
+    def responses(self, session):
+        """Loaded states, fault-free responses and faulty responses (None without a fault)."""
         cfg = session.cfg
         states, good = self._good(session)
+        if session.fault is not None and session.tfault is not None:
+            raise ValueError("a session takes one fault")
+        bad = None
+        if session.fault is not None:
+            bad = self.plant.capture(states, session.fault, launch_shift=cfg.launch_shift)
+        if session.tfault is not None:
+            if session.init is None:
+                raise ValueError("a transition fault session needs the plant state before it")
+            bad = self.plant.transition_capture(states, session.tfault, cfg, session.init, good)
+        return states, good, bad
+
+    def evaluate(self, session):
+        _, good, bad = self.responses(session)
+        self.judge(session, good, bad)
+
+    def judge(self, session, good, bad, depth=model.FAIL_FIFO_DEPTH):
+        cfg = session.cfg
         session.goldens = model.run_session(self.tables, cfg, session.seeds,
                                             session.static_mask, good)
         if session.xprone_unmasked:
@@ -682,26 +710,27 @@ class Case:
             # every window fails, with a signature nobody can predict
             session.fail_entries = [(w, cfg.window_last_pattern(w), None)
                                     for w in range(min(cfg.num_windows, 8))]
-        if session.fault is not None and session.tfault is not None:
-            raise ValueError("a session takes one fault")
-        bad = None
-        if session.fault is not None:
-            bad = self.plant.capture(states, session.fault, launch_shift=cfg.launch_shift)
-        if session.tfault is not None:
-            if session.init is None:
-                raise ValueError("a transition fault session needs the plant state before it")
-            bad = self.plant.transition_capture(states, session.tfault, cfg, session.init, good)
         if bad is not None:
             observed = (1 - session.static_mask)[None, :, None]
             session.detected = int(np.any((bad ^ good) & observed))
             snapshots = model.run_session(self.tables, cfg, session.seeds,
                                           session.static_mask, bad)
-            entries, _, failed = model.fail_log(snapshots, session.goldens, cfg=cfg)
+            entries, _, failed = model.fail_log(snapshots, session.goldens, depth=depth, cfg=cfg)
             session.verdict = "FAIL" if failed else "PASS"
             session.fail_entries = entries
 
+    def faillog_lines(self, session):
+        lines = []
+        for window, last, signature in getattr(session, "fail_entries", []):
+            if signature is None:
+                lines.append(line("faillog", [session.domain, window, last, 0, 0, 1], "unknown"))
+            else:
+                lines.append(line("faillog", [session.domain, window, last,
+                                              signature & 0xFFFF_FFFF, signature >> 32]))
+        return lines
+
     def write(self, directory, program_base=0x1000):
-        image = Image(base=program_base)
+        image = self.image_class(base=program_base)
         count = len(self.sessions)
         desc_base = image.alloc(64 * count, "descriptors")
         tables_of = {}
@@ -737,12 +766,7 @@ class Case:
                     continue
                 f.write(line("session", [k, s.domain, VERDICT[s.verdict], s.detected,
                                          s.cfg.patterns, model.pattern_cycles(s.cfg)], s.verdict))
-                for window, last, signature in getattr(s, "fail_entries", []):
-                    if signature is None:
-                        f.write(line("faillog", [s.domain, window, last, 0, 0, 1], "unknown"))
-                    else:
-                        f.write(line("faillog", [s.domain, window, last, signature & 0xFFFF_FFFF,
-                                                 signature >> 32]))
+                f.writelines(self.faillog_lines(s))
             alarm = any(s.verdict != "PASS" for s in self.sessions if s.reported)
             result = self.result or ("FAIL" if alarm else "PASS")
             alarm = alarm or result != "PASS"
@@ -772,6 +796,16 @@ def plant_lines(name, plant, sessions, directory):
             init_files += 1
         per_domain[s.domain] += 1
     return lines
+
+
+def insert_lines(path, lines):
+    """Puts lines ahead of the closing end line of a written case file."""
+    with open(path) as f:
+        text = f.readlines()
+    end = next(k for k in range(len(text) - 1, -1, -1) if text[k].startswith("end "))
+    text[end:end] = lines
+    with open(path, "w") as f:
+        f.writelines(text)
 
 
 def write_init(path, state):
@@ -1244,6 +1278,13 @@ def fix_hash_seed():
     if os.environ.get("PYTHONHASHSEED") != "0":
         os.environ["PYTHONHASHSEED"] = "0"
         os.execv(sys.executable, [sys.executable] + sys.argv)
+
+
+def checked_plant(args, program):
+    """Gate plant of the arguments, stopped if the gate table already written differs."""
+    plant = GatePlant(args.netlist, args.chain_len)
+    plant.check_gate_table(args.outdir, program)
+    return plant
 
 
 def plant_parser(description):

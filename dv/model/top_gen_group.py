@@ -143,6 +143,10 @@ class GroupCase(gen.Case):
         self.axi_pairs.append((entry_of[id(group)], entry_of[id(session)]))
         return session
 
+    def cfg_words(self, session):
+        """EP_CFG0 to EP_CFG2 as the group context writes them."""
+        return [cfg0_word(session.cfg), cfg1_word(session.cfg), HS_TIMEOUT]
+
     def _index_of(self, d, session):
         return [s for s in self.sessions if s.domain == d].index(session)
 
@@ -161,7 +165,7 @@ class GroupCase(gen.Case):
             assert getattr(first, "fail_entries", []) == getattr(second, "fail_entries", [])
 
     def write(self, directory, program_base=0x1000):
-        image = gen.Image(base=program_base)
+        image = self.image_class(base=program_base)
         count = len(self.entries)
         desc_base = image.alloc(64 * count, "descriptors")
         tables = []
@@ -181,7 +185,7 @@ class GroupCase(gen.Case):
             if kind == "group":
                 word0 |= (entry.members & 0xF) << 56
                 writes = GroupWrites(k, entry.members, KIND_LOGIC, start_word(tag, KIND_LOGIC),
-                                     [cfg0_word(cfg), cfg1_word(cfg), HS_TIMEOUT],
+                                     self.cfg_words(first),
                                      mask_words(first.static_mask),
                                      first.seeds[:cfg.num_seeds], first.goldens)
                 group_lines += writes.lines()
@@ -206,9 +210,7 @@ class GroupCase(gen.Case):
             for k, s in enumerate(self.sessions):
                 f.write(line("session", [k, s.domain, gen.VERDICT[s.verdict], s.detected,
                                          s.cfg.patterns, model.pattern_cycles(s.cfg)], s.verdict))
-                for window, last, signature in getattr(s, "fail_entries", []):
-                    f.write(line("faillog", [s.domain, window, last, signature & 0xFFFF_FFFF,
-                                             signature >> 32]))
+                f.writelines(self.faillog_lines(s))
             alarm = any(s.verdict != "PASS" for s in self.sessions)
             result = self.result or ("FAIL" if alarm else "PASS")
             f.write(line("alarm", [int(alarm or result != "PASS")]))
@@ -409,8 +411,7 @@ def main():
     args = parser.parse_args()
 
     tables = model.load_tables(None)
-    gate_plant = gen.GatePlant(args.netlist, args.chain_len)
-    gate_plant.check_gate_table(args.outdir, "top_gen_group")
+    gate_plant = gen.checked_plant(args, "top_gen_group")
     chain_plant = gen.ChainPlant(args.long_chain_len)
 
     rng = random.Random(args.seed)

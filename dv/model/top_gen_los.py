@@ -311,14 +311,9 @@ class LosDiagGroupCase(group_gen.GroupCase):
 
     def write(self, directory, program_base=0x1000):
         super().write(directory, program_base)
-        path = os.path.join(directory, f"{self.name}.cfg")
-        with open(path) as f:
-            lines = [text for text in f if not text.startswith("end ")]
-        for key, values, label in gen.plant_lines(self.name, self.plant, self.sessions, directory):
-            lines.append(line(key, values, label))
-        lines.append(line("end"))
-        with open(path, "w") as f:
-            f.writelines(lines)
+        gen.insert_lines(os.path.join(directory, f"{self.name}.cfg"),
+                         [line(key, values, label) for key, values, label in
+                          gen.plant_lines(self.name, self.plant, self.sessions, directory)])
         write_diag_table(self, directory)
 
 
@@ -517,8 +512,7 @@ def main():
     args = parser.parse_args()
 
     tables = model.load_tables(None)
-    plant = gen.GatePlant(args.netlist, args.chain_len)
-    plant.check_gate_table(args.outdir, "top_gen_los")
+    plant = gen.checked_plant(args, "top_gen_los")
 
     write_plant_check(plant, tables, random.Random(args.seed), args.outdir)
 

@@ -82,13 +82,7 @@ class LosLines:
         return self.sessions
 
     def append_settings(self, directory):
-        path = os.path.join(directory, f"{self.name}.cfg")
-        with open(path) as f:
-            lines = f.readlines()
-        end = next(k for k in range(len(lines) - 1, -1, -1) if lines[k].startswith("end "))
-        lines[end:end] = self.los_lines()
-        with open(path, "w") as f:
-            f.writelines(lines)
+        gen.insert_lines(os.path.join(directory, f"{self.name}.cfg"), self.los_lines())
 
 
 class LosCase(LosLines, gen.Case):
@@ -397,12 +391,7 @@ def main():
     gate_plant = gen.GatePlant(args.netlist, args.chain_len)
     chain_plant = gen.ChainPlant(args.long_chain_len)
     cases = make_cases(gate_plant, chain_plant, tables, rng)
-    auth_rng = random.Random(args.seed + 1)
-    for case in cases:
-        case.write(args.outdir)
-        if any(key == "unlock_table" for key, _, _ in case.settings):
-            top_diag.write_auth_table(os.path.join(args.outdir, f"{case.name}.auth"),
-                                      [auth_rng.getrandbits(80)], auth_rng)
+    top_diag.write_cases(cases, args.outdir, random.Random(args.seed + 1))
 
 
 if __name__ == "__main__":

@@ -39,8 +39,11 @@ class ProgramsCase(gen.Case):
             self.add(s)
         return len(self.programs) - 1
 
+    def program_line(self, index, base, trigger):
+        return line("trig_program", [index, base, TRIGGER[trigger]], trigger)
+
     def write(self, directory, program_base=0x1000):
-        image = gen.Image(base=program_base)
+        image = self.image_class(base=program_base)
         bases = []
         tables_of = {}
         for index, (_, sessions) in enumerate(self.programs):
@@ -60,9 +63,12 @@ class ProgramsCase(gen.Case):
         with open(os.path.join(directory, f"{self.name}.cfg"), "w") as f:
             f.writelines(image.program_lines(bases[0]))
             for index, (trigger, _) in enumerate(self.programs):
-                f.write(line("trig_program", [index, bases[index], TRIGGER[trigger]], trigger))
+                f.write(self.program_line(index, bases[index], trigger))
             for key, fields, label in self.settings:
                 f.write(line(key, fields, label))
+            ordered = [s for index, _ in self.runs for s in self.programs[index][1]]
+            for key, values, label in gen.plant_lines(self.name, self.plant, ordered, directory):
+                f.write(line(key, values, label))
             f.write(line("end", []))
 
         reported = []
@@ -77,6 +83,7 @@ class ProgramsCase(gen.Case):
                     f.write(line("session", [run, s.domain, gen.VERDICT[verdict], 0,
                                              s.cfg.patterns, model.pattern_cycles(s.cfg)],
                                  verdict))
+                    f.writelines(self.faillog_lines(s))
             alarm = any(v != "PASS" for v in reported)
             result = self.result or ("FAIL" if alarm else "PASS")
             alarm = alarm or result != "PASS"
