@@ -265,8 +265,8 @@ def unload_mask_states(cfg, seeds, pattern, state):
     return states, state
 
 
-def compactor_stream(t, cfg, seeds, static_mask, responses):
-    """Compactor output of every unload pulse, (P, L) integers."""
+def observed_unloads(t, cfg, seeds, static_mask, responses):
+    """Scan-out bits the compactor sees, (L, 512) per pattern in unload order."""
     length = cfg.chain_len
     static_mask = np.asarray(static_mask, dtype=np.uint8).reshape(NUM_CHAINS)
     responses = np.asarray(responses, dtype=np.uint8)
@@ -274,14 +274,17 @@ def compactor_stream(t, cfg, seeds, static_mask, responses):
         raise ValueError(f"responses shape {responses.shape}")
 
     mask_state = 0
-    stream = []
     for p in range(cfg.patterns):
         states, mask_state = unload_mask_states(cfg, seeds, p, mask_state)
         expander = expand_mask(t, int_to_bits(states, MASK_PRPG_W))
         unload = responses[p][:, ::-1].T
-        observed = unload & (1 - static_mask)[None, :] & (1 - expander)
-        stream.append(bits_to_ints(compact(t, observed)))
-    return stream
+        yield unload & (1 - static_mask)[None, :] & (1 - expander)
+
+
+def compactor_stream(t, cfg, seeds, static_mask, responses):
+    """Compactor output of every unload pulse, (P, L) integers."""
+    return [bits_to_ints(compact(t, observed))
+            for observed in observed_unloads(t, cfg, seeds, static_mask, responses)]
 
 
 # ============================================================================
@@ -322,6 +325,32 @@ def fail_log(snapshots, goldens, depth=FAIL_FIFO_DEPTH, cfg=None):
             last = cfg.window_last_pattern(w) if cfg is not None else w
             entries.append((w, last, int(snapshot)))
     return entries, failed > depth, failed
+
+
+# ============================================================================
+# Chain parities
+# ============================================================================
+
+def chain_parities(t, cfg, seeds, static_mask, responses):
+    """Parity of every chain's observed unload bits per window, (windows, 512).
+
+    The parity restarts at every window in both window modes.
+    """
+    parities = np.zeros((cfg.num_windows, NUM_CHAINS), dtype=np.uint8)
+    for p, observed in enumerate(observed_unloads(t, cfg, seeds, static_mask, responses)):
+        parities[p // cfg.window] ^= np.bitwise_xor.reduce(observed, axis=0)
+    return parities
+
+
+def chain_words(parity):
+    """512 chain bits to the eight 64-bit beats of a chain table entry."""
+    packed = np.packbits(np.asarray(parity, dtype=np.uint8), bitorder="little")
+    return [int.from_bytes(packed[8 * k:8 * k + 8].tobytes(), "little") for k in range(8)]
+
+
+def failing_chains(good, bad):
+    """Failing-chain vectors of the windows, bit c set where chain c's parity differs."""
+    return np.asarray(good, dtype=np.uint8) ^ np.asarray(bad, dtype=np.uint8)
 
 
 # ============================================================================

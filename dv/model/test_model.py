@@ -438,6 +438,160 @@ def fail_log_overflow(t):
     assert not overflow and failed == 8 and len(entries) == 8
 
 
+def reference_parities(t, cfg, seeds, static_mask, responses):
+    """Chain parities written out bit by bit, apart from the model."""
+    parities = np.zeros((cfg.num_windows, 512), dtype=np.uint8)
+    mask_state = 0
+    for p in range(cfg.patterns):
+        if p % cfg.reseed == 0:
+            mask_state = seeds[p // cfg.reseed][1]
+        window = p // cfg.window
+        for k in range(cfg.chain_len):
+            for c in range(512):
+                a, b, d = t.mask_expander[c]
+                dynamic = ((mask_state >> a) ^ (mask_state >> b) ^ (mask_state >> d)) & 1
+                if not static_mask[c] and not dynamic:
+                    parities[window, c] ^= responses[p, c, cfg.chain_len - 1 - k]
+            mask_state = m.mask_prpg_step(mask_state)
+    return parities
+
+
+PARITY_SETTINGS = [
+    dict(patterns=4, chain_len=3, window=1, reseed=2, window_reset=True),
+    dict(patterns=5, chain_len=4, window=2, reseed=3),
+    dict(patterns=7, chain_len=2, window=3, reseed=1, window_reset=True),
+    dict(patterns=3, chain_len=5, window=9, reseed=9),
+    dict(patterns=4, chain_len=3, window=1, reseed=1, launch_shift=True),
+]
+
+
+def parity_inputs(rng, settings):
+    cfg = m.SessionCfg(**settings)
+    seeds = random_seeds(rng, cfg.num_seeds)
+    mask = (rng.random(512) < 0.1).astype(np.uint8)
+    return cfg, seeds, mask, random_responses(rng, cfg)
+
+
+@check
+def chain_parity_against_reference(t):
+    # Every chain drives three compactor outputs, so the XOR of all outputs
+    # of a shift is the XOR of the observed chain bits. The parities must
+    # cover exactly the bits the MISR takes.
+    rng = np.random.default_rng(41)
+    for settings in PARITY_SETTINGS:
+        cfg, seeds, mask, responses = parity_inputs(rng, settings)
+        got = m.chain_parities(t, cfg, seeds, mask, responses)
+        assert got.shape == (cfg.num_windows, 512), settings
+        assert (got == reference_parities(t, cfg, seeds, mask, responses)).all(), settings
+        assert not got[:, mask == 1].any(), settings
+
+        stream = m.compactor_stream(t, cfg, seeds, mask, responses)
+        for w in range(cfg.num_windows):
+            total = 0
+            for p in range(w * cfg.window, cfg.window_last_pattern(w) + 1):
+                for comp in stream[p]:
+                    total ^= bin(comp).count("1") & 1
+            assert total == int(np.bitwise_xor.reduce(got[w])), (settings, w)
+
+
+@check
+def chain_parity_linearity(t):
+    rng = np.random.default_rng(42)
+    cfg = m.SessionCfg(patterns=6, chain_len=5, window=2, reseed=3)
+    seeds = random_seeds(rng, cfg.num_seeds)
+    mask = (rng.random(512) < 0.05).astype(np.uint8)
+    good = random_responses(rng, cfg)
+    error = (rng.random(good.shape) < 0.02).astype(np.uint8)
+    both = m.chain_parities(t, cfg, seeds, mask, good ^ error)
+    vectors = m.failing_chains(m.chain_parities(t, cfg, seeds, mask, good), both)
+    assert (vectors == m.chain_parities(t, cfg, seeds, mask, error)).all()
+    assert vectors.any()
+
+
+@check
+def chain_parity_even_errors(t):
+    rng = np.random.default_rng(44)
+    cfg = m.SessionCfg(patterns=3, chain_len=6, window=1, reseed=1, window_reset=True)
+    seeds = random_seeds(rng, cfg.num_seeds, zero_mask=True)
+    mask = np.zeros(512, dtype=np.uint8)
+    good = random_responses(rng, cfg)
+    bad = good.copy()
+
+    # two errors in chain 10 and one in chain 11 in window 1, three in chain
+    # 12 spread over windows 1 and 2
+    bad[1, 10, [0, 4]] ^= 1
+    bad[1, 11, 2] ^= 1
+    bad[1, 12, [1, 5]] ^= 1
+    bad[2, 12, 3] ^= 1
+    vectors = m.failing_chains(m.chain_parities(t, cfg, seeds, mask, good),
+                               m.chain_parities(t, cfg, seeds, mask, bad))
+    assert not vectors[0].any()
+    assert list(np.flatnonzero(vectors[1])) == [11]
+    assert list(np.flatnonzero(vectors[2])) == [12]
+
+    # the two errors of chain 10 still change the window's signature
+    only_even = good.copy()
+    only_even[1, 10, [0, 4]] ^= 1
+    assert m.run_session(t, cfg, seeds, mask, only_even)[1] != \
+        m.run_session(t, cfg, seeds, mask, good)[1]
+
+
+@check
+def chain_parity_masked_chains(t):
+    rng = np.random.default_rng(45)
+    cfg = m.SessionCfg(patterns=2, chain_len=4, window=1, reseed=1, window_reset=True)
+    seeds = random_seeds(rng, cfg.num_seeds)
+    static = np.zeros(512, dtype=np.uint8)
+    static[[30, 142]] = 1
+    good = random_responses(rng, cfg)
+    table = m.chain_parities(t, cfg, seeds, static, good)
+    assert not table[:, [30, 142]].any()
+
+    # errors on the static masked chains and at dynamically masked bits only
+    bad = good.copy()
+    bad[:, 30, :] ^= 1
+    bad[0, 142, 1] ^= 1
+    states, _ = m.unload_mask_states(cfg, seeds, 1, 0)
+    expander = m.expand_mask(t, m.int_to_bits(states, 32))
+    for k, c in np.argwhere(expander == 1)[:40]:
+        bad[1, c, cfg.chain_len - 1 - k] ^= 1
+    vectors = m.failing_chains(table, m.chain_parities(t, cfg, seeds, static, bad))
+    assert not vectors.any()
+    assert m.run_session(t, cfg, seeds, static, bad) == m.run_session(t, cfg, seeds, static, good)
+
+
+@check
+def chain_parity_restarts(t):
+    # In cumulative mode the signature of window 1 depends on window 0, its
+    # parities do not
+    rng = np.random.default_rng(46)
+    cfg = m.SessionCfg(patterns=4, chain_len=3, window=2, reseed=2)
+    seeds = random_seeds(rng, cfg.num_seeds, zero_mask=True)
+    mask = np.zeros(512, dtype=np.uint8)
+    good = random_responses(rng, cfg)
+    bad = good.copy()
+    bad[0, 7, 1] ^= 1
+    assert m.run_session(t, cfg, seeds, mask, bad)[1] != m.run_session(t, cfg, seeds, mask,
+                                                                      good)[1]
+    vectors = m.failing_chains(m.chain_parities(t, cfg, seeds, mask, good),
+                               m.chain_parities(t, cfg, seeds, mask, bad))
+    assert list(np.flatnonzero(vectors[0])) == [7] and not vectors[1].any()
+    reset = m.SessionCfg(patterns=4, chain_len=3, window=2, reseed=2, window_reset=True)
+    assert (m.chain_parities(t, reset, seeds, mask, bad)
+            == m.chain_parities(t, cfg, seeds, mask, bad)).all()
+
+
+@check
+def chain_table_layout(t):
+    for chain in (0, 7, 63, 64, 200, 511):
+        bits = np.zeros(512, dtype=np.uint8)
+        bits[chain] = 1
+        words = m.chain_words(bits)
+        assert words == [1 << (chain % 64) if k == chain // 64 else 0 for k in range(8)]
+        data = b"".join(w.to_bytes(8, "little") for w in words)
+        assert data[chain // 8] == 1 << (chain % 8) and sum(data) == data[chain // 8]
+
+
 def crc_bytes_reference(data):
     crc = 0xFFFF
     for byte in data:
@@ -777,6 +931,35 @@ def transition_previous_pattern():
                     found += int((alone[0] != seen[p + 1]).any())
         assert found > 0, cfg
         found = 0
+
+
+@plant_check
+def transition_chain_vectors():
+    # Failing-chain vectors of in-order faulty captures, LOC and LOS, against
+    # the cycle-by-cycle evaluation and the bit-by-bit parity
+    plant = small_plant()
+    tables = fake_tables(2)
+    rng = np.random.default_rng(23)
+    by_name = {plant.net_names[n]: n for n in plant.transition_sites}
+    flagged = 0
+    for launch_shift, divider, settle in ((True, 1, 0), (False, 1, 0), (False, 2, 1)):
+        cfg = m.SessionCfg(patterns=6, chain_len=SMALL_LEN, divider=divider, settle=settle,
+                           window=2, reseed=3, launch_shift=launch_shift)
+        seeds = random_seeds(rng, cfg.num_seeds)
+        mask = np.zeros(512, dtype=np.uint8)
+        loaded, init = small_patterns(rng, cfg.patterns)
+        good = plant.capture(loaded, launch_shift=launch_shift)
+        table = m.chain_parities(tables, cfg, seeds, mask, good)
+        for name in SMALL_FUNCTIONAL:
+            for direction in (0, 1):
+                bad = plant.transition_capture(loaded, (by_name[name], direction), cfg, init)
+                expect = reference_transition(cfg, loaded, init, (name, direction))
+                vectors = m.failing_chains(table, m.chain_parities(tables, cfg, seeds, mask, bad))
+                assert (vectors == reference_parities(tables, cfg, seeds, mask, expect)
+                        ^ reference_parities(tables, cfg, seeds, mask, good)).all(), \
+                    (cfg, name, direction)
+                flagged += int(vectors.any())
+    assert flagged > 0
 
 
 @plant_check
