@@ -592,6 +592,31 @@ def chain_table_layout(t):
         assert data[chain // 8] == 1 << (chain % 8) and sum(data) == data[chain // 8]
 
 
+@check
+def descriptor_chain_fields(t):
+    import top_gen_chain as chain_gen
+    cfg = m.SessionCfg(patterns=3, chain_len=8, window=1, reseed=1)
+    session = gen.Session(2, cfg, [(5, 0)] * 3, np.zeros(512, dtype=np.uint8))
+    session.goldens = [1, 2, 3]
+    session.chain_table = np.zeros((3, 512), dtype=np.uint8)
+    session.chain_table[1, 65] = 1
+    image = chain_gen.ChainImage()
+    addrs = image.put_tables(session, 0)
+    image.put_descriptor(0x800, gen.desc_word0(2, cfg, 1, True), cfg, addrs)
+    word0 = image.words[0x800 // 8]
+    assert word0 >> 47 & 1 and word0 & ~(1 << 47) == gen.desc_word0(2, cfg, 1, True)
+    table = image.words[0x800 // 8 + 5]
+    assert table % 64 == 0 and table >> 32 == 0
+    assert image.words[(table + 64 + 8) // 8] == 2
+    assert (table, table + 3 * 64 - 1, "chains 0") in image.regions
+
+    plain = chain_gen.ChainImage()
+    session.chain_table = None
+    plain.put_descriptor(0x800, gen.desc_word0(2, cfg, 1, True), cfg, plain.put_tables(session, 0))
+    assert plain.words[0x800 // 8] == gen.desc_word0(2, cfg, 1, True)
+    assert plain.words[0x800 // 8 + 5] == 0
+
+
 def crc_bytes_reference(data):
     crc = 0xFFFF
     for byte in data:

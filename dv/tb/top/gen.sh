@@ -42,6 +42,11 @@ python3 "$root/dv/model/top_gen_los.py" "$out" \
   --netlist "$out/jlb_plant_netlist.v" \
   --chain-len "$chain_length" &
 pids+=($!)
+python3 "$root/dv/model/top_gen_chain.py" "$out" \
+  --netlist "$out/jlb_plant_netlist.v" \
+  --chain-len "$chain_length" \
+  --long-chain-len 32 &
+pids+=($!)
 
 status=0
 for pid in "${pids[@]}"; do
