@@ -30,7 +30,12 @@ def read_list(path):
             continue
         words = shlex.split(line)
         if len(words) >= 3 and words[1] == "cmd":
-            tests.append({"name": words[0], "cmd": words[2:], "area": None})
+            # A command that names {cases} runs on the generated inputs of
+            # its list's area, after they have been generated
+            area = None
+            if any("{cases}" in word for word in words[2:]):
+                area = Path(path).resolve().parent.relative_to(ROOT)
+            tests.append({"name": words[0], "cmd": words[2:], "area": area})
             continue
         if len(words) < 4:
             sys.exit(f"{path}:{number}: expected <name> <filelist> <top> <seed> [+args]")
@@ -126,6 +131,9 @@ def run_one(test, build, timeout):
     folder.mkdir(parents=True, exist_ok=True)
     if "cmd" in test:
         command = test["cmd"]
+        if test["area"] is not None:
+            casedir = str(test["cases"] / str(test["area"]))
+            command = [word.replace("{cases}", casedir) for word in command]
     else:
         simulator = shlex.split(os.environ["JLB_SIM"])
         seed_opt = os.environ.get("JLB_SIM_SEED_OPT", "--seed")

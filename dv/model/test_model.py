@@ -1119,7 +1119,22 @@ def main():
     parser = argparse.ArgumentParser(description="reference model checks")
     parser.add_argument("--netlist", help="synthesized plant, for the gate-table checks")
     parser.add_argument("--chain-len", type=int, default=8)
+    parser.add_argument("--gate-table-only", action="store_true",
+                        help="run the gate-table checks alone, on --netlist")
     args = parser.parse_args()
+
+    if args.gate_table_only:
+        if not args.netlist or not os.path.exists(args.netlist):
+            print(f"FAIL plant gate_table_checks: no plant netlist at {args.netlist}")
+            sys.exit(1)
+        try:
+            gate_table_checks(args.netlist, args.chain_len)
+        except AssertionError as error:
+            print(f"FAIL plant gate_table_checks: {error}")
+            print("MODEL CHECKS FAILED (1)")
+            sys.exit(1)
+        print("MODEL CHECKS PASSED")
+        return
 
     table_sets = [("stand-in", fake_tables())]
     if os.path.exists(m.TABLES_FILE):
