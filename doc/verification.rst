@@ -186,7 +186,9 @@ Model Checks
 ------------
 
 ``dv/model/test_model.py`` checks the model on its own and prints ``MODEL CHECKS PASSED``. It
-runs in ``make test`` as ``cluster_model_checks``. Every datapath check runs on a small
+runs in ``make test`` as ``cluster_model_checks``. The gate table check runs there as
+``top_gate_table_check``, once the top-level cases are generated, on the plant netlist in the
+generated cases folder, and it fails when that netlist is missing. Every datapath check runs on a small
 stand-in table set and again on the generated tables. The transition checks run on a small
 hand-written plant with chains of three flops, whose gates the test evaluates cycle by
 cycle on its own, apart from kyupy and the plant classes. The checks are listed below.
@@ -260,6 +262,33 @@ cycle on its own, apart from kyupy and the plant classes. The checks are listed 
    * - Descriptor launch bit
      - Bit 46 of descriptor word 0 carries the launch mode and changes no other bit
      - Both modes
+   * - Chain parity reference
+     - Per-window chain parities equal a bit-by-bit loop over the observed unload bits, masked
+       chains read 0, and the XOR of all parities of a window equals the XOR of every
+       compactor output bit of its shifts
+     - Five configurations, LOC and LOS, windows of 1 to 9 patterns, static and dynamic masks
+   * - Chain parity linearity
+     - The vector of good XOR error responses equals the parity of the error stream
+     - Sparse random errors, ``W = 2``
+   * - Even chain errors
+     - A chain with two errors in a window is not flagged but changes the signature, one with
+       one or three errors is flagged in its own window
+     - Single errors placed by hand
+   * - Masked chains
+     - Errors on statically masked chains and on dynamically masked bits flag no chain and
+       leave the signature unchanged
+     - Two static chains, 40 masked bits
+   * - Parity restart
+     - In cumulative mode a window's parities do not depend on the windows before it, and both
+       window modes give the same parities
+     - One error in window 0 of ``P = 4``, ``W = 2``
+   * - Chain table layout
+     - Bit ``c`` of an entry is byte ``c/8`` bit ``c mod 8``, beat ``c/64`` bit ``c mod 64``
+     - Six single chains
+   * - Descriptor chain fields
+     - A session with a chain table sets bit 47 of word 0, changes no other bit, and puts the
+       64-byte aligned table address in beat 5, whose entries hold the parities
+     - One table of three windows, and a session without one
    * - Transition model
      - ``transition_capture`` equals the cycle-by-cycle evaluation of the small plant, and the
        fault-free captures equal it too
@@ -280,9 +309,13 @@ cycle on its own, apart from kyupy and the plant classes. The checks are listed 
    * - Shift exposure
      - Delaying the shift exposed net corrupts a shift, so it must never be sampled
      - Both directions in LOS
+   * - Transition chain vectors
+     - Failing-chain vectors of the in-order faulty captures equal the bit-by-bit parities of
+       the cycle-by-cycle evaluation
+     - 18 faults in LOS and in LOC with ``D + S`` of 1 and 3, ``W = 2``
    * - Gate table
      - ``transition_capture`` equals an evaluation of the synthesized plant's gate table
-     - 24 sampled faults in 4 settings, only with ``--netlist`` (not run in ``make test``)
+     - 24 sampled faults in 4 settings, with ``--netlist``
 
 PRESENT-80 Reference
 --------------------
