@@ -699,8 +699,8 @@ def evaluate_case(case):
     flagged = sum(len(s.fail_entries) - len(s.chain_dropped)
                   for s in case.sessions if getattr(s, "chain", False))
     even = sum(even_windows(s) for s in case.sessions if getattr(s, "chain", False))
-    print(f"top_gen_chain: {case.name}: {len(case.sessions)} sessions, {flagged} vectors, "
-          f"{even} failing windows with no odd chain, {time.time() - started:.1f} s",
+    print(f"top_gen_chain: {case.name}: {len(case.sessions)} sessions, {flagged} windows with "
+          f"a vector, {even} of them with no odd chain, {time.time() - started:.1f} s",
           flush=True)
 
 
