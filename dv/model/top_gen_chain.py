@@ -479,7 +479,7 @@ def make_xprone(plant, tables, rng):
         if list(flagged) == [X_CHAIN]:
             break
     case.add(session)
-    case.set("chain_xdrive", 1, 0, X_PATTERN, value)
+    case.set("chain_xdrive", 1, X_PATTERN, value)
     case.add(chain_session(1, cfg, seeds, gen.xprone_mask()))
     return case
 
