@@ -462,6 +462,7 @@ module jlb_sched_chk
     logic [SumW-1:0]       total;
     logic                  logic_kind;
     logic                  launch_shift;
+    logic                  chain_capture;
     logic                  settle_zero;
     logic                  launch_bad;
   } program_desc_t;
@@ -514,11 +515,12 @@ module jlb_sched_chk
     desc_new.total = SumW'(desc_word0_q.weight) * SumW'($countones(desc_new.domains));
     desc_new.logic_kind = (desc_word0_q.kind == DESC_LOGIC);
     desc_new.launch_shift = desc_word0_q.launch_shift;
+    desc_new.chain_capture = desc_word0_q.chain_capture;
     desc_new.settle_zero = (desc_word0_q.settle == '0);
     desc_new.launch_bad = desc_new.logic_kind ?
         ((desc_new.launch_shift || desc_new.settle_zero) &&
          ((desc_new.domains & ~ScanEnOneCycle) != '0)) :
-        (desc_new.memory && desc_new.launch_shift);
+        (desc_new.memory && (desc_new.launch_shift || desc_new.chain_capture));
   end
 
   function automatic logic [DomIdxW-1:0] lowest_domain(input logic [NumDomains-1:0] domains);
@@ -597,8 +599,8 @@ module jlb_sched_chk
   a_admit_memory_launch_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
     admit_program && (admit_ctx_desc.word0.kind == DESC_MEMORY) |->
-      !admit_ctx_desc.word0.launch_shift)
-  else $error("MEMORY descriptor admitted with the launch bit set");
+      !admit_ctx_desc.word0.launch_shift && !admit_ctx_desc.word0.chain_capture)
+  else $error("MEMORY descriptor admitted with the launch or chain capture bit set");
 
   a_launch_skip_error :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -626,7 +628,11 @@ module jlb_sched_chk
     ($countones(program_head.domains & ~ScanEnOneCycle) == 1));
   c_launch_skip_memory :
   cover property (@(posedge clk) disable iff (!rst_n)
-    desc_skipped && program_head.memory && program_head.launch_bad);
+    desc_skipped && program_head.memory && program_head.launch_bad && program_head.launch_shift);
+  c_chain_skip_memory :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    desc_skipped && program_head.memory && program_head.launch_bad &&
+    !program_head.launch_shift && program_head.chain_capture);
 
   // Repair requests raised or pending, which hold a MEMORY head of their domain
   // A low power flag counts from the eighth cycle after the reset release

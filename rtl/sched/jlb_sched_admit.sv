@@ -96,6 +96,7 @@ module jlb_sched_admit
         3'd2:    assembly_q.seed_addr <= fetch_admit_beat.data[AxiAddrW-1:0];
         3'd3:    assembly_q.golden_addr <= fetch_admit_beat.data[AxiAddrW-1:0];
         3'd4:    assembly_q.mask_addr <= fetch_admit_beat.data[AxiAddrW-1:0];
+        3'd5:    assembly_q.chain_addr <= fetch_admit_beat.data[AxiAddrW-1:0];
         default: ;
       endcase
     end
@@ -188,7 +189,7 @@ module jlb_sched_admit
 
   // Launch rule, also taken while queued. LOS or a settle of 0 needs every
   // domain of the descriptor to have a one-cycle scan enable, and a MEMORY
-  // descriptor must leave the launch bit clear.
+  // descriptor must leave the launch and chain capture bits clear.
   logic [NumDomains-1:0] assembly_set;
   logic                  assembly_one_cycle;
   logic                  assembly_launch_bad;
@@ -201,7 +202,8 @@ module jlb_sched_admit
     unique case (assembly_q.word0.kind)
       DESC_LOGIC:
       assembly_launch_bad = assembly_one_cycle && ((assembly_set & ~ScanEnOneCycle) != '0);
-      DESC_MEMORY: assembly_launch_bad = assembly_q.word0.launch_shift;
+      DESC_MEMORY:
+      assembly_launch_bad = assembly_q.word0.launch_shift || assembly_q.word0.chain_capture;
       default: assembly_launch_bad = 1'b0;
     endcase
   end

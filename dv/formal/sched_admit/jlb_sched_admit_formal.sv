@@ -270,13 +270,13 @@ module jlb_sched_admit_formal
   end
 
   // LOS or a settle of 0 on a domain without a one-cycle scan enable, or a
-  // MEMORY descriptor with the launch bit
+  // MEMORY descriptor with the launch or chain capture bit
   function automatic logic launch_bad(input desc_word0_t word0,
                                       input logic [NumDomains-1:0] domains);
     unique case (word0.kind)
       DESC_LOGIC:
       return (word0.launch_shift || (word0.settle == '0)) && ((domains & ~ScanEnOneCycle) != '0);
-      DESC_MEMORY: return word0.launch_shift;
+      DESC_MEMORY: return word0.launch_shift || word0.chain_capture;
       default: return 1'b0;
     endcase
   endfunction
@@ -595,6 +595,7 @@ module jlb_sched_admit_formal
                 (u_admit.assembly_q.word0.reseed_interval == shadow_word0_q.reseed_interval) &&
                 (u_admit.assembly_q.word0.kind == shadow_word0_q.kind) &&
                 (u_admit.assembly_q.word0.launch_shift == shadow_word0_q.launch_shift) &&
+                (u_admit.assembly_q.word0.chain_capture == shadow_word0_q.chain_capture) &&
                 (u_admit.assembly_q.word0.settle == shadow_word0_q.settle));
         h_error : assert (u_admit.assembly_error_q == shadow_error_q);
       end
