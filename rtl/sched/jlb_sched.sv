@@ -78,6 +78,7 @@ module jlb_sched
     output verdict_e                                    sched_regs_verdict,
     output logic                                        sched_regs_fail_valid_p,
     output fail_log_entry_t                             sched_regs_fail,
+    output logic            [ NumChains-1:0]            sched_regs_chain,
     output logic                                        sched_regs_axi_error_p,
     output logic                                        sched_regs_axi_stray_p,
     input  logic            [NumDomains-1:0]            regs_sched_repair_req_p,
@@ -140,6 +141,7 @@ module jlb_sched
   logic            [   NumDomains-1:0]              ctx_ep_abort;
   logic            [   NumDomains-1:0]              ctx_regs_fail_valid;
   fail_log_entry_t [   NumDomains-1:0]              ctx_regs_fail;
+  logic            [   NumDomains-1:0][NumChains-1:0] ctx_regs_chain;
   logic            [   NumDomains-1:0]              regs_ctx_fail_ready;
   logic            [   NumDomains-1:0]              ctx_report_valid;
   verdict_e        [   NumDomains-1:0]              ctx_report_verdict;
@@ -458,6 +460,7 @@ module jlb_sched
         .dom_ctx_pwr_on(dom_pwr_on[d]),
         .ctx_regs_fail_valid(ctx_regs_fail_valid[d]),
         .ctx_regs_fail(ctx_regs_fail[d]),
+        .ctx_regs_chain(ctx_regs_chain[d]),
         .regs_ctx_fail_ready(regs_ctx_fail_ready[d]),
         .ctx_report_valid(ctx_report_valid[d]),
         .ctx_report_verdict(ctx_report_verdict[d]),
@@ -646,29 +649,43 @@ module jlb_sched
   // Fail log
   // ==========================================================================
 
-  logic fail_any;
-  fail_log_entry_t fail_entry;
+  logic                fail_any;
+  fail_log_entry_t     fail_entry;
+  logic [DomIdxW-1:0]  fail_domain;
+  logic [DomIdxW-1:0]  fail_domain_q;
 
   always_comb begin
     fail_any            = 1'b0;
     fail_entry          = ctx_regs_fail[0];
+    fail_domain         = '0;
     regs_ctx_fail_ready = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (!fail_any && ctx_regs_fail_valid[d]) begin
         fail_any               = 1'b1;
         fail_entry             = ctx_regs_fail[d];
+        fail_domain            = DomIdxW'(d);
         regs_ctx_fail_ready[d] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sched_regs_fail_valid_p <= 1'b0;
-    else sched_regs_fail_valid_p <= fail_any;
+    if (!rst_n) begin
+      sched_regs_fail_valid_p <= 1'b0;
+      fail_domain_q           <= '0;
+    end else begin
+      sched_regs_fail_valid_p <= fail_any;
+      if (fail_any) fail_domain_q <= fail_domain;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (fail_any) sched_regs_fail <= fail_entry;
   end
+
+  // The vector is selected behind the registered domain rather than
+  // registered whole. A context holds it from its grant until its next drain
+  // starts, which is long after the cycle of the push.
+  assign sched_regs_chain = ctx_regs_chain[fail_domain_q];
 
 endmodule

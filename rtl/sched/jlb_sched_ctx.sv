@@ -52,6 +52,7 @@ module jlb_sched_ctx
     // fail log
     output logic                           ctx_regs_fail_valid,
     output fail_log_entry_t                ctx_regs_fail,
+    output logic            [NumChains-1:0] ctx_regs_chain,
     input  logic                           regs_ctx_fail_ready,
     // session report
     output logic                           ctx_report_valid,
@@ -103,14 +104,6 @@ module jlb_sched_ctx
     CTX_ENTRY   = 4'd10,
     CTX_LEN     = 4'd11
   } ctx_state_e;
-
-  typedef enum logic [2:0] {
-    FD_IDLE        = 3'd0,
-    FD_READ        = 3'd1,
-    FD_LOG         = 3'd2,
-    FD_REMOVE      = 3'd3,
-    FD_REMOVE_WAIT = 3'd4
-  } fail_drain_e;
 
   // ==========================================================================
   // Session state
@@ -183,8 +176,14 @@ module jlb_sched_ctx
   logic                                         entry_ok;
   logic        [                 RepairLenW-1:0] entry_len_m1;
   logic                                         logic_session;
+  logic                                         table_beat_error;
+  chain_control_t                               drain_queue_chain;
+  chain_status_t                                queue_drain_chain;
 
-  assign logic_session = (kind_q == KIND_LOGIC);
+  // A chain table beat serves the fail log only, so its error is no table error
+  assign logic_session    = (kind_q == KIND_LOGIC);
+  assign table_beat_error = fetch_ctx_beat_valid && fetch_ctx_beat.error &&
+                            (fetch_ctx_beat.kind != FETCH_CHAIN);
 
   jlb_sched_ctx_fetch u_fetch (
       .clk                       (clk),
@@ -199,6 +198,9 @@ module jlb_sched_ctx
       .ctx_queue_repair          (kind_q == KIND_REPAIR),
       .ctx_queue_seed_pop        (seed_pop || group_ctx_seed_pop),
       .ctx_queue_golden_pop      (golden_pop || group_ctx_golden_pop),
+      .drain_queue_chain         (drain_queue_chain),
+      .queue_drain_chain         (queue_drain_chain),
+      .host_queue_chain_rdata    (host_ctx_cpl.rdata),
       .queue_fetch_req_valid     (ctx_fetch_req_valid),
       .queue_fetch_req           (ctx_fetch_req),
       .fetch_queue_grant_p       (fetch_ctx_grant_p),
@@ -218,7 +220,6 @@ module jlb_sched_ctx
       .queue_ctx_entry_len_m1    (entry_len_m1)
   );
 
-
   assign ctx_group_seed_count       = seed_count_q;
   assign ctx_group_seed_head        = seed_head;
   assign ctx_group_golden_count     = golden_count_q;
@@ -227,8 +228,7 @@ module jlb_sched_ctx
   assign ctx_group_mask_words       = mask_words_q;
   assign ctx_group_seeds_all_sent   = seeds_all_sent;
   assign ctx_group_goldens_all_sent = goldens_all_sent;
-  assign ctx_group_fetch_error      = fetch_ctx_beat_valid && fetch_ctx_beat.error &&
-                                      group_ctx_fetch_active;
+  assign ctx_group_fetch_error      = table_beat_error && group_ctx_fetch_active;
 
   // ==========================================================================
   // Credits and status
@@ -287,8 +287,6 @@ module jlb_sched_ctx
   logic                      cpl_full;
   logic                      cpl_bad;
   logic                      cpl_poll;
-  logic                      cpl_fail_read;
-  logic                      cpl_fail_remove;
 
   // Completions arrive in request order, one per request
   jlb_fifo #(
@@ -311,8 +309,6 @@ module jlb_sched_ctx
   assign cpl_bad         = host_ctx_cpl_valid &&
                            (host_ctx_cpl.link_error || (host_ctx_cpl.code != RESP_OK));
   assign cpl_poll = host_ctx_cpl_valid && (cpl_kind == PKT_POLL);
-  assign cpl_fail_read = host_ctx_cpl_valid && (cpl_kind == PKT_FAIL_READ);
-  assign cpl_fail_remove = host_ctx_cpl_valid && (cpl_kind == PKT_FAIL_REMOVE);
   assign start_cpl = (host_ctx_cpl_valid && (cpl_kind == PKT_START) && !cpl_bad) ||
                      (member_q && group_ctx_start_cpl_p && (state_q == CTX_RUN));
 
@@ -332,27 +328,17 @@ module jlb_sched_ctx
   // Fail FIFO drain
   // ==========================================================================
 
-  fail_drain_e                  fd_state_q;
-  logic                         fail_more_q;
-  logic        [FailIndexW-1:0] fail_index_q;
-  logic                         fail_pending;
-  logic        [           3:0] fail_count_read_q;
+  logic                  fail_more_q;
+  logic                  fail_pending;
+  logic                  drain_idle;
+  logic                  drain_chain_want;
+  logic [           1:0] drain_chain_index;
+  logic                  drain_remove_want;
+  logic [FailIndexW-1:0] drain_fail_index;
+  logic                  drain_removed_p;
+  logic                  drain_more;
 
   assign fail_pending = dom_ctx_pwr_on && (fail_more_q || (fail_fresh_q && (fail_count_q != '0)));
-
-  assign ctx_regs_fail_valid = (fd_state_q == FD_LOG);
-
-  always_ff @(posedge clk) begin
-    if (cpl_fail_read && !cpl_bad) begin
-      ctx_regs_fail.domain             <= DomainId;
-      ctx_regs_fail.kind               <= host_ctx_cpl.rdata[0][29];
-      ctx_regs_fail.entry.window_index <= host_ctx_cpl.rdata[0][15:0];
-      ctx_regs_fail.entry.last_pattern <= host_ctx_cpl.rdata[1][15:0];
-      ctx_regs_fail.entry.signature    <= {host_ctx_cpl.rdata[3], host_ctx_cpl.rdata[2]};
-      fail_index_q                     <= host_ctx_cpl.rdata[0][23:16];
-      fail_count_read_q                <= host_ctx_cpl.rdata[1][19:16];
-    end
-  end
 
   // ==========================================================================
   // Request sender
@@ -451,10 +437,13 @@ module jlb_sched_ctx
           end else if ((state_q == CTX_RUN) && poll_due) begin
             pkt_start      = 1'b1;
             pkt_start_kind = PKT_POLL;
-          end else if ((fd_state_q == FD_IDLE) && fail_pending) begin
+          end else if (drain_idle && fail_pending) begin
             pkt_start      = 1'b1;
             pkt_start_kind = PKT_FAIL_READ;
-          end else if (fd_state_q == FD_REMOVE) begin
+          end else if (drain_chain_want) begin
+            pkt_start      = 1'b1;
+            pkt_start_kind = PKT_CHAIN_READ;
+          end else if (drain_remove_want) begin
             pkt_start      = 1'b1;
             pkt_start_kind = PKT_FAIL_REMOVE;
           end
@@ -481,7 +470,8 @@ module jlb_sched_ctx
       .ctx_pkt_golden_head    (golden_head),
       .ctx_pkt_mask_words     (mask_words_q),
       .ctx_pkt_entry_len_m1   (entry_len_m1),
-      .ctx_pkt_fail_index     (fail_index_q),
+      .ctx_pkt_fail_index     (drain_fail_index),
+      .ctx_pkt_chain_index    (drain_chain_index),
       .pkt_ctx_start_cmd      (pkt_start_cmd),
       .pkt_ctx_start_payload  (pkt_start_payload),
       .pkt_ctx_beat_data      (beat_data)
@@ -510,7 +500,7 @@ module jlb_sched_ctx
   );
 
   // ==========================================================================
-  // Credit, status and fail drain registers
+  // Credit, status and fail request registers
   // ==========================================================================
 
   logic start_sent;
@@ -529,7 +519,6 @@ module jlb_sched_ctx
       fail_count_q       <= '0;
       fail_fresh_q       <= 1'b0;
       fail_more_q        <= 1'b0;
-      fd_state_q         <= FD_IDLE;
     end else if (admit_ctx_start_p) begin
       seeds_sent_q       <= '0;
       goldens_sent_q     <= '0;
@@ -542,7 +531,6 @@ module jlb_sched_ctx
       fail_count_q       <= '0;
       fail_fresh_q       <= 1'b0;
       fail_more_q        <= 1'b0;
-      fd_state_q         <= FD_IDLE;
     end else begin
       if (seed_pop) seeds_sent_q <= seeds_sent_q + 1'b1;
       if (golden_pop) goldens_sent_q <= goldens_sent_q + 1'b1;
@@ -577,32 +565,50 @@ module jlb_sched_ctx
         fail_count_q <= status_in.fail_count;
       end
 
-      unique case (fd_state_q)
-        FD_IDLE: begin
-          if (pkt_start && (pkt_start_kind == PKT_FAIL_READ)) fd_state_q <= FD_READ;
-        end
-        FD_READ: begin
-          if (cpl_fail_read) begin
-            if (!cpl_bad && host_ctx_cpl.rdata[0][31]) fd_state_q <= FD_LOG;
-            else fd_state_q <= FD_IDLE;
-          end
-        end
-        FD_LOG: begin
-          if (regs_ctx_fail_ready) fd_state_q <= FD_REMOVE;
-        end
-        FD_REMOVE: begin
-          if (pkt_start && (pkt_start_kind == PKT_FAIL_REMOVE)) fd_state_q <= FD_REMOVE_WAIT;
-        end
-        FD_REMOVE_WAIT: begin
-          if (cpl_fail_remove) begin
-            fd_state_q  <= FD_IDLE;
-            fail_more_q <= !cpl_bad && (fail_count_read_q > 4'd1);
-          end
-        end
-        default: fd_state_q <= FD_IDLE;
-      endcase
+      if (drain_removed_p) fail_more_q <= drain_more;
     end
   end
+
+  // ==========================================================================
+  // Fail drain
+  // ==========================================================================
+
+  logic drain_stop;
+
+  // The drain stops on every cause of the abort path, and on a program abort
+  // after ENDED
+  assign drain_stop = prog_ctx_abort || (session_active && session_error) ||
+                      ((state_q != CTX_RUN) && (state_q != CTX_FINISH));
+
+  jlb_sched_drain #(
+      .DomainId(DomainId)
+  ) u_drain (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .admit_drain_start_p  (admit_ctx_start_p),
+      .ctx_drain_table_addr (desc_q.chain_addr),
+      .ctx_drain_stop       (drain_stop),
+      .ctx_drain_sent_p     (pkt_start),
+      .ctx_drain_sent_kind  (pkt_start_kind),
+      .drain_ctx_idle       (drain_idle),
+      .drain_ctx_chain_want (drain_chain_want),
+      .drain_ctx_chain_index(drain_chain_index),
+      .drain_ctx_remove_want(drain_remove_want),
+      .drain_ctx_fail_index (drain_fail_index),
+      .drain_ctx_removed_p  (drain_removed_p),
+      .drain_ctx_more       (drain_more),
+      .host_drain_cpl_valid (host_ctx_cpl_valid),
+      .host_drain_cpl       (host_ctx_cpl),
+      .ctx_drain_cpl_kind   (cpl_kind),
+      .ctx_drain_cpl_bad    (cpl_bad),
+      .drain_queue_chain    (drain_queue_chain),
+      .queue_drain_chain    (queue_drain_chain),
+      .drain_regs_fail_valid(ctx_regs_fail_valid),
+      .drain_regs_fail      (ctx_regs_fail),
+      .regs_drain_fail_ready(regs_ctx_fail_ready)
+  );
+
+  assign ctx_regs_chain = mask_words_q;
 
   // ==========================================================================
   // Session sequence
@@ -613,14 +619,13 @@ module jlb_sched_ctx
   logic settle_done;
   logic finish_done;
 
-  assign session_error = cpl_bad ||
-                         (fetch_ctx_beat_valid && fetch_ctx_beat.error && !member_q) ||
-                         !dom_ctx_pwr_on || (member_q && group_ctx_error);
+  assign session_error = cpl_bad || (table_beat_error && !member_q) || !dom_ctx_pwr_on ||
+                         (member_q && group_ctx_error);
   assign abort_done    = channel_idle && host_ctx_idle && ep_ctx_idle;
   assign preload_done  = ((seeds_sent_q >= UsedW'(SeedBufDepth)) || seeds_all_sent) &&
                          ((goldens_sent_q >= UsedW'(GoldenBufDepth)) || goldens_all_sent);
   assign settle_done = channel_idle && bursts_idle;
-  assign finish_done = (fd_state_q == FD_IDLE) && (!fail_pending || prog_ctx_abort);
+  assign finish_done = drain_idle && (!fail_pending || prog_ctx_abort);
 
   // A member drops out of the group in the cycle its ENDED or own channel
   // error arrives, so the group context forms no request naming it from then

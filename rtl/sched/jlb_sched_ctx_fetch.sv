@@ -19,6 +19,9 @@ module jlb_sched_ctx_fetch
     input  logic                                         ctx_queue_repair,
     input  logic                                         ctx_queue_seed_pop,
     input  logic                                         ctx_queue_golden_pop,
+    input  chain_control_t                               drain_queue_chain,
+    output chain_status_t                                queue_drain_chain,
+    input  logic        [     MaxReadLen-1:0][RingW-1:0] host_queue_chain_rdata,
     output logic                                         queue_fetch_req_valid,
     output fetch_req_t                                   queue_fetch_req,
     input  logic                                         fetch_queue_grant_p,
@@ -46,6 +49,7 @@ module jlb_sched_ctx_fetch
   localparam int unsigned BurstCountW = 5;
   localparam int unsigned EntryBeats = RepairEntryBytes / (AxiDataW / 8);
   localparam int unsigned BlockCountW = 5;
+  localparam int unsigned ChainBeats = ChainEntryBytes / (AxiDataW / 8);
 
   // ==========================================================================
   // Fetch planning
@@ -111,11 +115,14 @@ module jlb_sched_ctx_fetch
   // The request is registered to keep the arbiter path short. After a grant
   // it is withdrawn for one cycle, so the next one sees the updated counts.
   fetch_req_t       request;
+  logic             table_want;
   logic             request_want;
+  logic             request_keep;
   logic       [2:0] request_entries;
   logic       [2:0] req_entries_q;
 
-  assign request_want = mask_req_want || seed_req_want || golden_req_want;
+  assign table_want   = mask_req_want || seed_req_want || golden_req_want;
+  assign request_want = table_want || drain_queue_chain.want;
 
   always_comb begin
     request         = '0;
@@ -129,17 +136,28 @@ module jlb_sched_ctx_fetch
       request.addr     = seed_addr_q;
       request.beats_m1 = BeatsW'({seed_req_entries - 3'd1, 1'b1});
       request_entries  = seed_req_entries;
-    end else begin
+    end else if (golden_req_want) begin
       request.kind     = FETCH_GOLDEN;
       request.addr     = golden_addr_q;
       request.beats_m1 = BeatsW'(golden_req_entries) - BeatsW'(1);
+    end else begin
+      request.kind     = FETCH_CHAIN;
+      request.addr     = drain_queue_chain.addr;
+      request.beats_m1 = BeatsW'(ChainBeats - 1);
     end
   end
+
+  // A chain table request is withdrawn for a table request of the session,
+  // which keeps the priority of seeds and goldens, and when its drain stops.
+  // It is also served in member mode and after ENDED.
+  assign request_keep = (queue_fetch_req.kind == FETCH_CHAIN) ?
+                        (drain_queue_chain.want && !table_want) : ctx_queue_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_fetch_req_valid <= 1'b0;
-    end else if (admit_queue_start_p || fetch_queue_grant_p || !ctx_queue_active) begin
+    end else if (admit_queue_start_p || fetch_queue_grant_p ||
+                 (queue_fetch_req_valid && !request_keep)) begin
       queue_fetch_req_valid <= 1'b0;
     end else if (!queue_fetch_req_valid) begin
       queue_fetch_req_valid <= request_want;
@@ -161,6 +179,8 @@ module jlb_sched_ctx_fetch
   assign seed_granted   = fetch_queue_grant_p && (queue_fetch_req.kind == FETCH_SEED);
   assign golden_granted = fetch_queue_grant_p && (queue_fetch_req.kind == FETCH_GOLDEN);
 
+  assign queue_drain_chain.grant_p = fetch_queue_grant_p && (queue_fetch_req.kind == FETCH_CHAIN);
+
   // Beat arrival
   logic beat_take;
   logic seed_beat;
@@ -174,6 +194,10 @@ module jlb_sched_ctx_fetch
   assign golden_beat     = beat_take && (fetch_queue_beat.kind == FETCH_GOLDEN);
   assign mask_beat       = beat_take && (fetch_queue_beat.kind == FETCH_MASK);
   assign seed_entry_done = seed_beat && seed_half_q;
+
+  // Chain table beats are taken in every state
+  assign queue_drain_chain.beat  = fetch_queue_beat_valid && (fetch_queue_beat.kind == FETCH_CHAIN);
+  assign queue_drain_chain.error = fetch_queue_beat.error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,10 +276,37 @@ module jlb_sched_ctx_fetch
     else if (mask_take) mask_beats_q <= mask_beats_q + 1'b1;
   end
 
+  // Once its WRITE has been sent the buffer collects the failing-chain
+  // vector of a fail drain. Each word takes the XOR of its chain table half
+  // and its chain register word as they come, in either order or together.
+  logic [StaticMaskWords-1:0] word_load;
+  logic [StaticMaskWords-1:0] word_table;
+  logic [StaticMaskWords-1:0] word_rdata;
+  logic                       chain_beat_take;
+
+  assign chain_beat_take = queue_drain_chain.beat && drain_queue_chain.open;
+
+  always_comb begin
+    for (int unsigned w = 0; w < StaticMaskWords; w++) begin
+      word_load[w]  = mask_take && (!ctx_queue_repair || mask_beats_q[3]) &&
+                      (mask_beats_q[2:0] == 3'(w / 2));
+      word_table[w] = chain_beat_take && (drain_queue_chain.beat_index == 3'(w / 2));
+      word_rdata[w] = drain_queue_chain.rdata_take &&
+                      (drain_queue_chain.rdata_index == 2'(w / MaxReadLen));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (mask_take && (!ctx_queue_repair || mask_beats_q[3])) begin
-      mask_words_q[{mask_beats_q[2:0], 1'b0}] <= fetch_queue_beat.data[31:0];
-      mask_words_q[{mask_beats_q[2:0], 1'b1}] <= fetch_queue_beat.data[63:32];
+    for (int unsigned w = 0; w < StaticMaskWords; w++) begin
+      if (word_load[w]) begin
+        mask_words_q[w] <= fetch_queue_beat.data[32*(w%2)+:32];
+      end else if (drain_queue_chain.clear) begin
+        mask_words_q[w] <= '0;
+      end else if (word_table[w] || word_rdata[w]) begin
+        mask_words_q[w] <= mask_words_q[w] ^
+                           (word_table[w] ? fetch_queue_beat.data[32*(w%2)+:32] : '0) ^
+                           (word_rdata[w] ? host_queue_chain_rdata[w%MaxReadLen] : '0);
+      end
     end
   end
 
@@ -468,7 +519,7 @@ module jlb_sched_ctx_fetch
   // Table addresses are used only at the start of a session
   logic unused_inputs;
   assign unused_inputs = ^{admit_queue_desc.word0, admit_queue_desc.window_len,
-                           admit_queue_desc.mask_addr, fetch_queue_beat.requester,
-                           fetch_queue_beat.error, ctx_queue_mask_addr[5:0]};
+                           admit_queue_desc.mask_addr, admit_queue_desc.chain_addr,
+                           fetch_queue_beat.requester, ctx_queue_mask_addr[5:0]};
 
 endmodule

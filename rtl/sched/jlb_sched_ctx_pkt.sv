@@ -21,6 +21,7 @@ module jlb_sched_ctx_pkt
     input  logic        [StaticMaskWords-1:0][RingW-1:0] ctx_pkt_mask_words,
     input  logic        [     RepairLenW-1:0]            ctx_pkt_entry_len_m1,
     input  logic        [     FailIndexW-1:0]            ctx_pkt_fail_index,
+    input  logic        [                1:0]            ctx_pkt_chain_index,
     output chan_cmd_t                                    pkt_ctx_start_cmd,
     output logic        [                4:0]            pkt_ctx_start_payload,
     output logic        [          RingW-1:0]            pkt_ctx_beat_data
@@ -88,6 +89,11 @@ module jlb_sched_ctx_pkt
         pkt_ctx_start_cmd.addr = EpFailRemove;
         pkt_ctx_start_payload  = BeatIndexW'(1);
       end
+      PKT_CHAIN_READ: begin
+        pkt_ctx_start_cmd.op   = OP_READ;
+        pkt_ctx_start_cmd.addr = EpChainBase + RegAddrW'({ctx_pkt_chain_index, 2'b00});
+        pkt_ctx_start_cmd.len  = LenW'(MaxReadLen);
+      end
       PKT_GO: begin
         pkt_ctx_start_cmd.addr = EpGo;
         pkt_ctx_start_payload  = BeatIndexW'(1);
@@ -112,6 +118,7 @@ module jlb_sched_ctx_pkt
     cfg0_word.reseed_interval   = ctx_pkt_desc.word0.reseed_interval;
     cfg0_word.window_reset      = ctx_pkt_desc.word0.window_reset;
     cfg0_word.launch_shift      = ctx_pkt_desc.word0.launch_shift;
+    cfg0_word.chain_capture     = ctx_pkt_desc.word0.chain_capture;
     cfg0_word.settle            = ctx_pkt_desc.word0.settle;
     cfg0_word.divider_m1        = ctx_pkt_desc.word0.divider_m1;
     cfg0_word.chain_len_m1      = ctx_pkt_desc.word0.chain_len_m1;
@@ -163,10 +170,10 @@ module jlb_sched_ctx_pkt
   // Only the fields sent in a request are used
   logic unused_inputs;
   assign unused_inputs = ^{ctx_pkt_desc.seed_addr, ctx_pkt_desc.golden_addr,
-                           ctx_pkt_desc.mask_addr, ctx_pkt_desc.word0.domain,
-                           ctx_pkt_desc.word0.last, ctx_pkt_desc.word0.weight,
-                           ctx_pkt_desc.word0.kind, ctx_pkt_desc.word0.members,
-                           ctx_pkt_desc.word0.chain_capture, ctx_pkt_desc.word0.reserved1,
+                           ctx_pkt_desc.mask_addr, ctx_pkt_desc.chain_addr,
+                           ctx_pkt_desc.word0.domain, ctx_pkt_desc.word0.last,
+                           ctx_pkt_desc.word0.weight, ctx_pkt_desc.word0.kind,
+                           ctx_pkt_desc.word0.members, ctx_pkt_desc.word0.reserved1,
                            ctx_pkt_desc.word0.reserved2, mem_word0.reserved3, mem_word0.members,
                            mem_word0.reserved1, mem_word0.reserved0, mem_word0.weight,
                            mem_word0.last, mem_word0.reserved2, mem_word0.kind,

@@ -320,6 +320,7 @@ module jlb_sched_group
       .ctx_pkt_mask_words   (lead_group_mask_words),
       .ctx_pkt_entry_len_m1 ('0),
       .ctx_pkt_fail_index   ('0),
+      .ctx_pkt_chain_index  ('0),
       .pkt_ctx_start_cmd    (pkt_unit_cmd),
       .pkt_ctx_start_payload(pkt_start_payload),
       .pkt_ctx_beat_data    (beat_data)
@@ -424,8 +425,8 @@ module jlb_sched_group
   // Only the fields of a group session are used
   logic unused_inputs;
   assign unused_inputs = ^{desc_q.seed_addr, desc_q.golden_addr, desc_q.mask_addr,
-                           desc_q.word0.domain, desc_q.word0.last, desc_q.word0.weight,
-                           desc_q.word0.kind, desc_q.word0.members, desc_q.word0.chain_capture,
+                           desc_q.chain_addr, desc_q.word0.domain, desc_q.word0.last,
+                           desc_q.word0.weight, desc_q.word0.kind, desc_q.word0.members,
                            desc_q.word0.reserved1, desc_q.word0.reserved2,
                            host_group_cpl.op, host_group_cpl.rdata, unused_cpl_count,
                            admit_group_desc};

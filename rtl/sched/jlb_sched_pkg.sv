@@ -86,8 +86,31 @@ package jlb_sched_pkg;
     PKT_SETUP       = 4'd10,
     PKT_IMAGE       = 4'd11,
     PKT_LEN         = 4'd12,
-    PKT_GO          = 4'd13
+    PKT_GO          = 4'd13,
+    PKT_CHAIN_READ  = 4'd14
   } pkt_kind_e;
+
+  // ==========================================================================
+  // Fail drain and fetch queue
+  // ==========================================================================
+
+  // Chain table request of a fail drain, and the steering of the table beats
+  // and the chain register words into the vector held in the mask buffer
+  typedef struct packed {
+    logic                want;
+    logic [AxiAddrW-1:0] addr;
+    logic                clear;
+    logic                open;
+    logic [2:0]          beat_index;
+    logic                rdata_take;
+    logic [1:0]          rdata_index;
+  } chain_control_t;
+
+  typedef struct packed {
+    logic grant_p;
+    logic beat;
+    logic error;
+  } chain_status_t;
 
   // ==========================================================================
   // Group session state for the register block

@@ -38,6 +38,7 @@ rtl/sched/jlb_sched_ctx_fetch.sv
 rtl/sched/jlb_sched_pair.sv
 rtl/sched/jlb_sched_ctx_pkt.sv
 rtl/sched/jlb_sched_beat_tx.sv
+rtl/sched/jlb_sched_drain.sv
 rtl/sched/jlb_sched_ctx.sv
 rtl/sched/jlb_sched_group.sv
 rtl/sched/jlb_sched_prog.sv

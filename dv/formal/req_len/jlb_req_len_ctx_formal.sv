@@ -61,6 +61,7 @@ module jlb_req_len_ctx_formal
   logic                            ep_abort;
   logic                            fail_valid;
   fail_log_entry_t                 fail;
+  logic            [NumChains-1:0] chain;
   logic                            report_valid;
   logic                            repair;
   logic                            report_repair;
@@ -103,6 +104,7 @@ module jlb_req_len_ctx_formal
       .dom_ctx_pwr_on            (pwr_on),
       .ctx_regs_fail_valid       (fail_valid),
       .ctx_regs_fail             (fail),
+      .ctx_regs_chain            (chain),
       .regs_ctx_fail_ready       (fail_ready),
       .ctx_report_valid          (report_valid),
       .ctx_report_verdict        (report_verdict),
@@ -148,6 +150,6 @@ module jlb_req_len_ctx_formal
 
   logic unused_outputs;
   assign unused_outputs = ^{repair, report_repair, flags_valid, flags, idle, weight_held, weight, setup_busy, fetch_req_valid, fetch_req,
-                            ep_abort, fail_valid, fail, report_valid, report_verdict};
+                            ep_abort, fail_valid, fail, chain, report_valid, report_verdict};
 
 endmodule
