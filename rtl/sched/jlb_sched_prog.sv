@@ -215,7 +215,33 @@ module jlb_sched_prog
     end
   end
 
-  assign prog_ep_abort      = clean_q;
+  // ==========================================================================
+  // Sessions outside a program
+  // ==========================================================================
+
+  // An abort while no program runs holds the abort line of every endpoint
+  // busy with a session that the scheduler did not admit, such as one started
+  // over JTAG, until it and its channel are idle. Repair sessions are left
+  // alone, and nothing is reported.
+  logic                  program_idle;
+  logic [NumDomains-1:0] idle_abort_q;
+
+  assign program_idle = (state_q == P_IDLE) || (state_q == P_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_abort_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (program_idle && (abort_req || regs_prog_sw_abort_p) && !ep_prog_idle[d] &&
+            ctx_prog_idle[d] && !ctx_prog_repair[d])
+          idle_abort_q[d] <= 1'b1;
+        else if (ep_prog_idle[d] && host_prog_idle[d]) idle_abort_q[d] <= 1'b0;
+      end
+    end
+  end
+
+  assign prog_ep_abort      = clean_q | idle_abort_q;
   assign prog_admit_start_p = (state_q == P_CLEAN) && (state_d == P_RUN);
   assign prog_admit_enable  = (state_q == P_RUN);
   assign prog_admit_flush   = (state_q == P_ABORT) || (state_q == P_DRAIN);
