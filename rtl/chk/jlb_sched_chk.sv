@@ -89,7 +89,20 @@ module jlb_sched_chk
     input logic         [NumDomains-1:0]              ctx_group_go_ready,
     input logic         [NumDomains-1:0]              ctx_group_fetch_error,
     input verdict_e                                   admit_report_verdict,
-    input logic                                       sched_regs_launch_skip_p
+    input logic                                       sched_regs_launch_skip_p,
+    input logic         [NumDomains-1:0]              host_chan_cpl_valid,
+    input chan_cpl_t    [NumDomains-1:0]              host_chan_cpl,
+    input logic                                       sched_regs_fail_valid_p,
+    input fail_log_entry_t                            sched_regs_fail,
+    input logic         [ NumChains-1:0]              sched_regs_chain,
+    input logic         [NumRequesters-1:0]           fetch_req_grant_p,
+    input fetch_req_t   [NumRequesters-1:0]           req_fetch_req,
+    input logic         [NumDomains-1:0]              ctx_session_error,
+    input logic                                       abort_req,
+    input logic                                       regs_sched_sw_abort_p,
+    input logic         [NumDomains-1:0]              ctx_repair,
+    input logic                                       prog_program_idle,
+    input logic         [NumDomains-1:0]              prog_idle_abort
 );
 
   localparam int unsigned SumW = BudgetW + 1;
@@ -996,6 +1009,291 @@ module jlb_sched_chk
   cover property (@(posedge clk) disable iff (!rst_n) admit_examined && admit_head_lone);
 
   // ==========================================================================
+  // Fail drain and chain vectors
+  // ==========================================================================
+
+  // Requests in flight on each domain channel, in request order, so that each
+  // completion is known by its request
+  typedef enum logic [1:0] {
+    FLIGHT_OTHER  = 2'd0,
+    FLIGHT_HEAD   = 2'd1,
+    FLIGHT_CHAIN  = 2'd2,
+    FLIGHT_REMOVE = 2'd3
+  } flight_kind_e;
+
+  typedef struct packed {
+    flight_kind_e kind;
+    logic [1:0]   part;
+  } flight_t;
+
+  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned ChainBeatsChk = ChainEntryBytes / (AxiDataW / 8);
+
+  logic [NumDomains-1:0] chain_push_seen;
+  logic [NumDomains-1:0] chain_error_push_seen;
+  logic [NumDomains-1:0] chain_stop_seen;
+  logic [NumDomains-1:0] chain_rdata_first_seen;
+  logic [NumDomains-1:0] chain_table_first_seen;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_chain
+    flight_t                 flight_q      [FlightDepth];
+    logic    [          2:0] flight_wr_q;
+    logic    [          2:0] flight_rd_q;
+    logic                    first_beat_q;
+    chan_cmd_t               cmd;
+    logic                    cmd_fire;
+    flight_t                 cmd_flight;
+    flight_t                 cpl_flight;
+    logic                    cpl_valid;
+    logic                    cpl_bad;
+    logic                    head_flagged;
+    logic                    grant;
+    logic                    beat;
+    logic                    push;
+    logic                    stop_cause;
+
+    // Entry in drain: its beats, its chain READs and the expected vector
+    logic                    open_q;
+    logic                    dead_q;
+    logic                    granted_q;
+    logic                    error_q;
+    logic                    pushed_q;
+    logic    [          4:0] owed_q;
+    logic    [          4:0] skip_q;
+    logic    [          3:0] beats_q;
+    logic    [          3:0] parts_q;
+    logic    [NumChains-1:0] expected_q;
+    logic    [NumChains-1:0] expected_beat;
+    logic    [NumChains-1:0] expected_part;
+    logic                    entry_beat;
+    logic                    chain_part;
+    logic                    unused_cmd;
+
+    assign cmd        = chan_cmd_t'(chan_host_req_data[d]);
+    assign unused_cmd = ^{cmd.dst, cmd.reserved, cmd.len};
+    assign cmd_fire   = chan_host_req_valid[d] && host_chan_req_ready[d] && first_beat_q;
+    assign cpl_valid  = host_chan_cpl_valid[d];
+    assign cpl_bad    = host_chan_cpl[d].link_error || (host_chan_cpl[d].code != RESP_OK);
+    assign cpl_flight = flight_q[flight_rd_q];
+    assign head_flagged = cpl_valid && (cpl_flight.kind == FLIGHT_HEAD) && !cpl_bad &&
+                          host_chan_cpl[d].rdata[0][31] && host_chan_cpl[d].rdata[0][28];
+    assign grant      = fetch_req_grant_p[d] && (req_fetch_req[d].kind == FETCH_CHAIN);
+    assign beat       = fetch_req_beat_valid_q && (fetch_req_beat_q.requester == RequesterW'(d)) &&
+                        (fetch_req_beat_q.kind == FETCH_CHAIN);
+    assign push       = sched_regs_fail_valid_p && (sched_regs_fail.domain == DomIdxW'(d));
+    assign entry_beat = beat && granted_q && (skip_q == '0) && (beats_q != 4'(ChainBeatsChk));
+    assign chain_part = open_q && cpl_valid && (cpl_flight.kind == FLIGHT_CHAIN) && !cpl_bad;
+    assign expected_beat = entry_beat ?
+        (NumChains'(fetch_req_beat_q.data) << (AxiDataW * beats_q[2:0])) : '0;
+    assign expected_part = chain_part ?
+        (NumChains'(host_chan_cpl[d].rdata) << (MaxReadLen * RingW * cpl_flight.part)) : '0;
+    assign stop_cause = sched_regs_state.aborting || sched_ep_abort[d] ||
+                        (cpl_valid && (cpl_flight.kind == FLIGHT_CHAIN) && cpl_bad);
+
+    always_comb begin
+      cmd_flight      = '0;
+      cmd_flight.part = cmd.addr[3:2];
+      if ((cmd.op == OP_READ) && (cmd.addr == EpFailHead)) cmd_flight.kind = FLIGHT_HEAD;
+      else if ((cmd.op == OP_READ) && (cmd.addr[RegAddrW-1:4] == EpChainBase[RegAddrW-1:4]))
+        cmd_flight.kind = FLIGHT_CHAIN;
+      else if ((cmd.op == OP_WRITE) && (cmd.addr == EpFailRemove)) cmd_flight.kind = FLIGHT_REMOVE;
+      else cmd_flight.kind = FLIGHT_OTHER;
+    end
+
+    always_ff @(posedge clk) begin
+      if (cmd_fire) flight_q[flight_wr_q] <= cmd_flight;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_beat_q <= 1'b1;
+        flight_wr_q  <= '0;
+        flight_rd_q  <= '0;
+      end else begin
+        if (chan_host_req_valid[d] && host_chan_req_ready[d])
+          first_beat_q <= chan_host_req_last[d];
+        if (cmd_fire) flight_wr_q <= flight_wr_q + 1'b1;
+        if (cpl_valid) flight_rd_q <= flight_rd_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q     <= 1'b0;
+        dead_q     <= 1'b0;
+        granted_q  <= 1'b0;
+        error_q    <= 1'b0;
+        pushed_q   <= 1'b0;
+        owed_q     <= '0;
+        skip_q     <= '0;
+        beats_q    <= '0;
+        parts_q    <= '0;
+        expected_q <= '0;
+      end else begin
+        owed_q <= owed_q + (grant ? 5'(ChainBeatsChk) : '0) - 5'(beat);
+
+        if (cpl_valid && (cpl_flight.kind == FLIGHT_HEAD)) begin
+          open_q     <= head_flagged;
+          dead_q     <= 1'b0;
+          granted_q  <= 1'b0;
+          error_q    <= 1'b0;
+          pushed_q   <= 1'b0;
+          beats_q    <= '0;
+          parts_q    <= '0;
+          expected_q <= '0;
+        end else begin
+          if (push) begin
+            open_q   <= 1'b0;
+            pushed_q <= 1'b1;
+          end
+          if (open_q && stop_cause) dead_q <= 1'b1;
+
+          // The entry's burst is the first chain grant after its head, and
+          // its beats follow every beat still owed at that grant
+          if (open_q && !granted_q && grant) begin
+            granted_q <= 1'b1;
+            skip_q    <= owed_q - 5'(beat);
+          end else if (beat && granted_q && (skip_q != '0)) begin
+            skip_q <= skip_q - 1'b1;
+          end
+
+          if (entry_beat) begin
+            beats_q <= beats_q + 1'b1;
+            error_q <= error_q || fetch_req_beat_q.error;
+          end
+          if (chain_part) parts_q[cpl_flight.part] <= 1'b1;
+          expected_q <= expected_q ^ expected_beat ^ expected_part;
+        end
+      end
+    end
+
+    // A flagged entry is pushed only when all its table beats and all four
+    // chain READs are in, with the XOR of both, and never after a stop
+    a_chain_flag_after_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (push && sched_regs_fail.chain) |-> open_q)
+    else $error("fail entry pushed with its chain flag and no flagged head");
+
+    a_chain_push_after_all :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (push && open_q) |-> ((beats_q == 4'(ChainBeatsChk)) && (parts_q == '1)))
+    else $error("chain entry pushed before its table beats and chain READs were in");
+
+    a_chain_vector :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (push && open_q && sched_regs_fail.chain) |-> (sched_regs_chain == expected_q))
+    else $error("chain vector differs from the table entry XOR the chain registers");
+
+    a_chain_error_flag_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (push && open_q) |-> (sched_regs_fail.chain == !error_q))
+    else $error("chain flag of a pushed entry differs from its table read result");
+
+    a_chain_no_push_after_stop :
+    assert property (@(posedge clk) disable iff (!rst_n) (push && open_q) |-> !dead_q)
+    else $error("chain entry pushed after its drain stopped");
+
+    a_remove_after_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_fire && (cmd_flight.kind == FLIGHT_REMOVE)) |-> pushed_q)
+    else $error("fail entry removed before it was pushed");
+
+    // A chain table error leaves the session and the group alone
+    a_chain_error_no_session_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat && fetch_req_beat_q.error && !(cpl_valid && cpl_bad) && dom_pwr_on[d] &&
+       !group_ctx_error) |-> !ctx_session_error[d])
+    else $error("chain table error raised the session error");
+
+    a_chain_error_no_group_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beat && fetch_req_beat_q.error) |-> !ctx_group_fetch_error[d])
+    else $error("chain table error raised the group fetch error");
+
+    assign chain_push_seen[d]        = push && open_q && sched_regs_fail.chain;
+    assign chain_error_push_seen[d]  = push && open_q && error_q;
+    assign chain_stop_seen[d]        = open_q && !dead_q && stop_cause;
+    assign chain_rdata_first_seen[d] = entry_beat && (beats_q == 4'(ChainBeatsChk - 1)) &&
+                                       (parts_q == '1);
+    assign chain_table_first_seen[d] = open_q && cpl_valid && (cpl_flight.kind == FLIGHT_CHAIN) &&
+                                       ($countones(parts_q) == 3) &&
+                                       (beats_q == 4'(ChainBeatsChk));
+  end
+
+  c_chain_push :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_push_seen != '0);
+  c_chain_push_member :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ((chain_push_seen & sched_regs_group_status.in_group) != '0) &&
+    sched_regs_group_status.active);
+  c_chain_table_error_push :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_error_push_seen != '0);
+  c_chain_table_error_push_member :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ((chain_error_push_seen & sched_regs_group_status.in_group) != '0) &&
+    sched_regs_group_status.active);
+  c_chain_stop_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_stop_seen != '0);
+  c_chain_rdata_before_table :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_rdata_first_seen != '0);
+  c_chain_table_before_rdata :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_table_first_seen != '0);
+
+  // ==========================================================================
+  // Abort lines while no program runs
+  // ==========================================================================
+
+  // The line is raised only for an endpoint busy with a session that the
+  // scheduler did not admit, while no program runs, and falls once the
+  // endpoint and its channel are idle
+  logic [NumDomains-1:0] idle_abort_q;
+  logic [NumDomains-1:0] idle_abort_cause_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_abort_q       <= '0;
+      idle_abort_cause_q <= '0;
+    end else begin
+      idle_abort_q       <= prog_idle_abort;
+      idle_abort_cause_q <= {NumDomains{prog_program_idle && (abort_req || regs_sched_sw_abort_p)}} &
+                            ~ep_sched_idle & ctx_admit_idle & ~ctx_repair;
+    end
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_idle_abort
+    logic line_idle_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) line_idle_q <= 1'b0;
+      else line_idle_q <= prog_idle_abort[d] && ep_sched_idle[d] && host_sched_idle[d];
+    end
+
+    a_idle_abort_raise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (prog_idle_abort[d] && !idle_abort_q[d]) |-> idle_abort_cause_q[d])
+    else $error("abort line raised outside an abort while no program runs");
+
+    a_idle_abort_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (idle_abort_q[d] && !line_idle_q) |-> prog_idle_abort[d])
+    else $error("abort line fell before the endpoint and its channel were idle");
+
+    a_idle_abort_fall :
+    assert property (@(posedge clk) disable iff (!rst_n) line_idle_q |-> !prog_idle_abort[d])
+    else $error("abort line held after the endpoint and its channel were idle");
+
+    a_idle_abort_line :
+    assert property (@(posedge clk) disable iff (!rst_n) prog_idle_abort[d] |-> sched_ep_abort[d])
+    else $error("abort line not on the endpoint port");
+  end
+
+  c_idle_abort_line :
+  cover property (@(posedge clk) disable iff (!rst_n) (prog_idle_abort & ~idle_abort_q) != '0);
+  c_idle_abort_software :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ((prog_idle_abort & ~idle_abort_q) != '0) && !abort_req);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -1067,7 +1365,7 @@ module jlb_sched_chk
       !admit_head_unpowered && !admit_head_repair_wait && admit_head_unrepaired);
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc, host_group_cpl};
+  assign unused_inputs = ^{regs_sched_cfg, admit_ctx_desc, host_group_cpl, req_fetch_req};
 
 endmodule
 
@@ -1090,5 +1388,9 @@ bind jlb_sched jlb_sched_chk #(
     .admit_head_repair_wait(u_admit.head_repair_wait),
     .admit_head_unrepaired(u_admit.head_unrepaired),
     .admit_head_group    (u_admit.head_group),
-    .admit_head_lone     (u_admit.head_lone)
+    .admit_head_lone     (u_admit.head_lone),
+    .ctx_session_error   ({g_ctx[3].u_ctx.session_error, g_ctx[2].u_ctx.session_error,
+                           g_ctx[1].u_ctx.session_error, g_ctx[0].u_ctx.session_error}),
+    .prog_program_idle   (u_prog.program_idle),
+    .prog_idle_abort     (u_prog.idle_abort_q)
 );
