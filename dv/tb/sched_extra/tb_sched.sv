@@ -25,6 +25,8 @@ module tb_sched
   localparam logic [31:0] SeedBase = 32'h0004_0000;
   localparam logic [31:0] GoldenBase = 32'h0005_0000;
   localparam logic [31:0] MaskBase = 32'h0006_0000;
+  localparam logic [31:0] ChainBase = 32'h0007_0000;
+  localparam int unsigned AbortCycles = 20;
 
   `include "tb_sched_harness.svh"
 
@@ -46,12 +48,26 @@ module tb_sched
   // Ring host and endpoints
   // ==========================================================================
 
-  // Every request is recorded whole, answered in order after a fixed latency,
-  // and a START brings a tagged ENDED status word after a delay
+  // Every request is recorded whole with the cycle of its last beat and of
+  // its completion, answered in order after a fixed latency, and a START
+  // brings a tagged ENDED status word after a delay
   typedef struct {
     chan_cmd_t   cmd;
     logic [31:0] payload[$];
+    int unsigned at;
+    int unsigned done_at;
+    bit          head_valid;
   } request_t;
+
+  // Fail FIFO of an endpoint, shown at EP_FAIL_HEAD0 to 3 and EP_CHAIN0 to 15
+  typedef struct {
+    int unsigned          window;
+    logic [15:0]          pattern;
+    logic [63:0]          signature;
+    logic [7:0]           index;
+    bit                   chain;
+    logic [NumChains-1:0] vector;
+  } ep_fail_t;
 
   request_t    requests[NumDomains][$];
   chan_cpl_t   cpl_queue[NumDomains][$];
@@ -65,8 +81,20 @@ module tb_sched
   status_word_t last_status[NumDomains];
   request_t    open_request[NumDomains];
   bit          open_valid[NumDomains];
+  int unsigned cpl_request[NumDomains][$];
+  ep_fail_t    ep_fifo[NumDomains][$];
+  logic [7:0]  ep_next_index[NumDomains];
+  logic [TagW-1:0] ep_tag[NumDomains];
+  status_word_t status_queue[NumDomains][$];
+  int unsigned chain_cpl_latency;
+  bit          chain_link_error[NumDomains];
 
-  assign ep_sched_idle = '1;
+  // An endpoint busy with a session that the scheduler did not start ends it
+  // after AbortCycles cycles of its abort line
+  logic [NumDomains-1:0] ep_busy;
+  int unsigned           abort_seen[NumDomains];
+
+  assign ep_sched_idle = ~ep_busy;
 
   // No group channel
   assign host_group_req_ready = 1'b1;
@@ -83,18 +111,46 @@ module tb_sched
   task automatic take_request(input int d, input request_t request);
     /*verilator no_inline_task*/
     chan_cpl_t cpl;
+    int unsigned latency;
     cpl = '0;
     cpl.op = request.cmd.op;
     cpl.code = RESP_OK;
-    requests[d].push_back(request);
+    latency = CplLatency;
+    request.at = cycle;
+    request.done_at = 0;
+    request.head_valid = 1'b0;
     if (request.cmd.op == OP_READ) begin
       if (request.cmd.addr == EpStatus) cpl.rdata[0] = last_status[d];
+      if (request.cmd.addr == EpFailHead && ep_fifo[d].size() != 0) begin
+        ep_fail_t head;
+        head = ep_fifo[d][0];
+        cpl.rdata[0] = {1'b1, 2'b00, head.chain, 4'b0, head.index, 16'(head.window)};
+        cpl.rdata[1] = {12'b0, 4'(ep_fifo[d].size()), head.pattern};
+        cpl.rdata[2] = head.signature[31:0];
+        cpl.rdata[3] = head.signature[63:32];
+        request.head_valid = 1'b1;
+      end
+      if (request.cmd.addr[10:4] == EpChainBase[10:4]) begin
+        latency = chain_cpl_latency;
+        cpl.link_error = chain_link_error[d];
+        if (ep_fifo[d].size() != 0 && ep_fifo[d][0].chain && !chain_link_error[d]) begin
+          for (int w = 0; w < MaxReadLen; w++)
+            cpl.rdata[w] = ep_fifo[d][0].vector[32*(int'(request.cmd.addr[3:0]) + w)+:32];
+        end
+      end
     end
+    if (request.cmd.op == OP_WRITE && request.cmd.addr == EpFailRemove) begin
+      if (ep_fifo[d].size() != 0 && ep_fifo[d][0].index == request.payload[0][7:0])
+        void'(ep_fifo[d].pop_front());
+    end
+    requests[d].push_back(request);
     if (request.cmd.op == OP_WRITE && request.cmd.addr == EpCtrl) begin
       ep_ctrl_t ctrl;
       ctrl = ep_ctrl_t'(request.payload[0]);
       if (ctrl.start) begin
         status_word_t word;
+        ep_tag[d] = ctrl.tag;
+        ep_fifo[d].delete();
         word = '0;
         word.tag = ctrl.tag;
         word.state = SESS_ENDED;
@@ -107,7 +163,8 @@ module tb_sched
       end
     end
     cpl_queue[d].push_back(cpl);
-    cpl_due[d].push_back(cycle + CplLatency);
+    cpl_due[d].push_back(cycle + latency);
+    cpl_request[d].push_back(requests[d].size() - 1);
   endtask
 
   always @(posedge clk) begin
@@ -119,6 +176,8 @@ module tb_sched
         ended_armed[d] = 1'b0;
         cpl_queue[d].delete();
         cpl_due[d].delete();
+        cpl_request[d].delete();
+        status_queue[d].delete();
       end
     end else begin
       host_chan_cpl_valid <= '0;
@@ -141,11 +200,24 @@ module tb_sched
           host_chan_cpl_valid[d] <= 1'b1;
           host_chan_cpl[d] <= cpl_queue[d].pop_front();
           void'(cpl_due[d].pop_front());
+          requests[d][cpl_request[d].pop_front()].done_at = cycle;
+        end else if (status_queue[d].size() != 0) begin
+          last_status[d] = status_queue[d].pop_front();
+          host_sched_status_valid[d] <= 1'b1;
+          host_sched_status[d] <= last_status[d];
         end else if (ended_armed[d] && ended_at[d] <= cycle && !ended_hold[d]) begin
           ended_armed[d] = 1'b0;
           last_status[d] = ended_word[d];
+          last_status[d].fail_count = 4'(ep_fifo[d].size());
           host_sched_status_valid[d] <= 1'b1;
-          host_sched_status[d] <= ended_word[d];
+          host_sched_status[d] <= last_status[d];
+        end
+
+        if (ep_busy[d] && sched_ep_abort[d]) begin
+          abort_seen[d]++;
+          if (abort_seen[d] >= AbortCycles) ep_busy[d] = 1'b0;
+        end else begin
+          abort_seen[d] = 0;
         end
       end
     end
@@ -821,6 +893,660 @@ module tb_sched
   endtask
 
   // ==========================================================================
+  // Chain capture sessions
+  // ==========================================================================
+
+  // Chain table entry w of descriptor n, one 64-byte entry per window
+  function automatic logic [31:0] chain_entry_addr(input logic [31:0] table_addr, input int w);
+    return {table_addr[31:6], 6'b0} + 32'(64 * w);
+  endfunction
+
+  function automatic logic [NumChains-1:0] chain_table_entry(input logic [31:0] table_addr,
+                                                             input int w);
+    logic [NumChains-1:0] entry;
+    for (int k = 0; k < 8; k++) entry[64*k+:64] = mem_read(chain_entry_addr(table_addr, w) + 32'(8 * k));
+    return entry;
+  endfunction
+
+  // LOGIC descriptor n on domain d with chain capture, P patterns in windows
+  // of one pattern, and a chain table of P entries at table_addr
+  task automatic put_chain_desc(input int n, input int d, input logic [3:0] members,
+                                input int patterns, input bit chain_capture,
+                                input logic [31:0] table_addr, input bit last);
+    /*verilator no_inline_task*/
+    desc_word0_t word0;
+    logic [31:0] base;
+    base = ProgramBase + 32'(64 * n);
+    put_logic_desc(n, d, members, 8'd20, 1'b0, 2'd1, last);
+    word0 = desc_word0_t'(mem_words[base]);
+    word0.pattern_count = 16'(patterns);
+    word0.chain_capture = chain_capture;
+    mem_words[base] = word0;
+    mem_words[base + 32'd40] = {$urandom, table_addr};
+    for (int e = 0; e < patterns; e++) begin
+      mem_words[SeedBase + 32'(n * 32'h100 + 16 * e)] = {$urandom, $urandom};
+      mem_words[SeedBase + 32'(n * 32'h100 + 16 * e + 8)] = {$urandom, $urandom};
+      mem_words[GoldenBase + 32'(n * 32'h100 + 8 * e)] = {$urandom, $urandom};
+    end
+    for (int w = 0; w < patterns; w++) begin
+      for (int k = 0; k < 8; k++)
+        mem_words[chain_entry_addr(table_addr, w) + 32'(8 * k)] = {$urandom, $urandom};
+    end
+  endtask
+
+  // A window of domain d fails: its entry enters the fail FIFO, with a random
+  // chain vector when chain is set, and a status word reports the count
+  task automatic post_fail(input int d, input int window, input bit chain, input bit ended);
+    /*verilator no_inline_task*/
+    ep_fail_t     entry;
+    status_word_t word;
+    entry.window = window;
+    entry.pattern = 16'(window);
+    entry.signature = {$urandom, $urandom};
+    entry.index = ep_next_index[d];
+    entry.chain = chain;
+    for (int w = 0; w < 16; w++) entry.vector[32*w+:32] = chain ? $urandom : 32'h0;
+    ep_next_index[d] = ep_next_index[d] + 8'd1;
+    ep_fifo[d].push_back(entry);
+    if (!ended) begin
+      word = '0;
+      word.tag = ep_tag[d];
+      word.state = SESS_RUN;
+      word.fail_count = 4'(ep_fifo[d].size());
+      status_queue[d].push_back(word);
+    end
+  endtask
+
+  // The expected fail log entries of domain d, with the chain flag they
+  // should carry after the table read
+  typedef struct {
+    ep_fail_t entry;
+    bit       flag;
+  } expected_fail_t;
+
+  expected_fail_t expected_fails[NumDomains][$];
+
+  task automatic expect_fail(input int d, input bit table_error);
+    /*verilator no_inline_task*/
+    expected_fail_t expected;
+    expected.entry = ep_fifo[d][ep_fifo[d].size() - 1];
+    expected.flag  = expected.entry.chain && !table_error;
+    expected_fails[d].push_back(expected);
+  endtask
+
+  task automatic wait_requests(input int d, input int count);
+    /*verilator no_inline_task*/
+    int unsigned limit;
+    limit = cycle + 20000;
+    while (requests[d].size() < count && cycle < limit) @(posedge clk);
+    if (requests[d].size() < count) fail($sformatf("domain %0d: %0d requests", d, requests[d].size()));
+  endtask
+
+  // START of a session sent and completed, at request first or later
+  task automatic wait_started(input int d, input int first = 0);
+    /*verilator no_inline_task*/
+    int unsigned limit;
+    bit          started;
+    limit = cycle + 20000;
+    started = 1'b0;
+    while (!started && cycle < limit) begin
+      @(posedge clk);
+      for (int r = first; r < requests[d].size(); r++) begin
+        if (requests[d][r].cmd.addr == EpCtrl && requests[d][r].done_at != 0) started = 1'b1;
+      end
+    end
+    if (!started) fail($sformatf("domain %0d: no START completed", d));
+  endtask
+
+  task automatic wait_fifo_empty(input int d);
+    /*verilator no_inline_task*/
+    int unsigned limit;
+    limit = cycle + 20000;
+    while (ep_fifo[d].size() != 0 && cycle < limit) @(posedge clk);
+    if (ep_fifo[d].size() != 0) fail($sformatf("domain %0d: fail FIFO not drained", d));
+  endtask
+
+  // The drain of domain d against the model: per entry the head READ, four
+  // chain READs at EP_CHAIN0, 4, 8 and 12 for a chain entry, and the remove
+  // WRITE of its index after the push. A flagged entry is pushed with the
+  // table entry XOR the chain registers, only after its table burst and its
+  // four chain READs have completed.
+  task automatic check_drain(input int d, input logic [31:0] table_addr, input string what,
+                             input int first = 0);
+    /*verilator no_inline_task*/
+    int          fails[$];
+    int          r;
+    foreach (fail_log[n]) if (int'(fail_log[n].domain) == d) fails.push_back(n);
+    if (fails.size() != expected_fails[d].size()) begin
+      fail($sformatf("%s: %0d fail log entries of domain %0d, expected %0d", what, fails.size(), d,
+                     expected_fails[d].size()));
+      return;
+    end
+    r = first;
+    for (int e = 0; e < expected_fails[d].size(); e++) begin
+      expected_fail_t  expected;
+      fail_log_entry_t logged_entry;
+      int              reads[4];
+      int              remove_at;
+      expected = expected_fails[d][e];
+      logged_entry = fail_log[fails[e]];
+      if (logged_entry.kind != 1'b0 || logged_entry.chain != expected.flag ||
+          logged_entry.entry.window_index != 16'(expected.entry.window) ||
+          logged_entry.entry.last_pattern != expected.entry.pattern ||
+          logged_entry.entry.signature != expected.entry.signature)
+        fail($sformatf("%s: entry %0d window %0d flag %0d, expected window %0d flag %0d", what, e,
+                       logged_entry.entry.window_index, logged_entry.chain, expected.entry.window,
+                       expected.flag));
+      if (expected.flag && fail_chains[fails[e]] !=
+          (chain_table_entry(table_addr, expected.entry.window) ^ expected.entry.vector))
+        fail($sformatf("%s: entry %0d vector differs from the table XOR the chain registers", what, e));
+
+      // requests of the entry, skipping polls and head READs that found nothing
+      while (r < requests[d].size() && !(requests[d][r].cmd.addr == EpFailHead &&
+                                         requests[d][r].head_valid)) begin
+        if (requests[d][r].cmd.addr == EpFailRemove ||
+            requests[d][r].cmd.addr[10:4] == EpChainBase[10:4])
+          fail($sformatf("%s: request %0d at 0x%03h outside a drain", what, r,
+                         requests[d][r].cmd.addr));
+        r++;
+      end
+      if (r >= requests[d].size()) begin
+        fail($sformatf("%s: no head READ for entry %0d", what, e));
+        return;
+      end
+      r++;
+      if (expected.entry.chain) begin
+        for (int k = 0; k < 4; k++) begin
+          while (r < requests[d].size() && requests[d][r].cmd.addr == EpStatus) r++;
+          if (r >= requests[d].size() || requests[d][r].cmd.op != OP_READ ||
+              requests[d][r].cmd.addr != EpChainBase + 11'(4 * k) ||
+              requests[d][r].cmd.len != LenW'(4)) begin
+            fail($sformatf("%s: entry %0d chain READ %0d missing or out of order", what, e, k));
+            return;
+          end
+          reads[k] = r;
+          r++;
+        end
+      end
+      while (r < requests[d].size() && requests[d][r].cmd.addr == EpStatus) r++;
+      if (r >= requests[d].size() || requests[d][r].cmd.op != OP_WRITE ||
+          requests[d][r].cmd.addr != EpFailRemove ||
+          requests[d][r].payload[0][7:0] != expected.entry.index) begin
+        fail($sformatf("%s: entry %0d not removed after its reads", what, e));
+        return;
+      end
+      remove_at = requests[d][r].at;
+      r++;
+      if (fail_at[fails[e]] >= remove_at)
+        fail($sformatf("%s: entry %0d removed before it was pushed", what, e));
+      if (expected.entry.chain) begin
+        logic [31:0] entry_addr;
+        entry_addr = chain_entry_addr(table_addr, expected.entry.window);
+        for (int k = 0; k < 4; k++) begin
+          if (requests[d][reads[k]].done_at == 0 || requests[d][reads[k]].done_at >= fail_at[fails[e]])
+            fail($sformatf("%s: entry %0d pushed before chain READ %0d completed", what, e, k));
+        end
+        if (!burst_done_at.exists(entry_addr) || burst_done_at[entry_addr] >= fail_at[fails[e]])
+          fail($sformatf("%s: entry %0d pushed before its table burst ended", what, e));
+      end
+    end
+    while (r < requests[d].size()) begin
+      if (requests[d][r].cmd.addr == EpFailRemove ||
+          requests[d][r].cmd.addr[10:4] == EpChainBase[10:4])
+        fail($sformatf("%s: request %0d at 0x%03h after the last entry", what, r,
+                       requests[d][r].cmd.addr));
+      r++;
+    end
+  endtask
+
+  // Each table entry of the drained windows is read once as one 8-beat burst
+  task automatic check_table_reads(input int d, input logic [31:0] table_addr, input string what);
+    /*verilator no_inline_task*/
+    for (int e = 0; e < expected_fails[d].size(); e++) begin
+      logic [31:0] entry_addr;
+      int          count;
+      if (!expected_fails[d][e].entry.chain) continue;
+      entry_addr = chain_entry_addr(table_addr, expected_fails[d][e].entry.window);
+      count = 0;
+      foreach (reads_seen[n]) begin
+        if (reads_seen[n].addr == entry_addr) begin
+          count++;
+          if (reads_seen[n].beats != 8) fail($sformatf("%s: table read of %0d beats", what,
+                                                       reads_seen[n].beats));
+        end
+      end
+      if (count != 1) fail($sformatf("%s: table entry of window %0d read %0d times", what,
+                                     expected_fails[d][e].entry.window, count));
+    end
+  endtask
+
+  task automatic expect_chain_config(input int d, input bit chain_capture, input string what);
+    /*verilator no_inline_task*/
+    bit found;
+    found = 1'b0;
+    for (int r = 0; r < requests[d].size(); r++) begin
+      if (requests[d][r].cmd.addr == EpCfg0 && requests[d][r].payload.size() == 3) begin
+        ep_cfg0_t cfg0;
+        cfg0 = ep_cfg0_t'(requests[d][r].payload[0]);
+        found = 1'b1;
+        if (cfg0.chain_capture != chain_capture)
+          fail($sformatf("%s: EP_CFG0 0x%08h, expected chain capture %0d", what,
+                         requests[d][r].payload[0], chain_capture));
+      end
+    end
+    if (!found) fail($sformatf("%s: no EP_CFG0 write", what));
+  endtask
+
+  // Entries in several windows, drained during the run and after ENDED,
+  // beside a session with chain capture off whose entry has no vector. The
+  // table address carries low bits that are ignored, and the table starts one
+  // entry below a 4 KB boundary.
+  task automatic test_chain_drain();
+    /*verilator no_inline_task*/
+    logic [31:0] table_addr;
+    table_addr = ChainBase + 32'h0FE5;
+    ended_verdict[1] = VERDICT_FAIL;
+    ended_verdict[2] = VERDICT_FAIL;
+    ended_hold[1] = 1'b1;
+    ended_hold[2] = 1'b1;
+    put_chain_desc(0, 1, 4'b0000, 80, 1'b1, table_addr, 1'b0);
+    put_chain_desc(1, 2, 4'b0000, 4, 1'b0, ChainBase + 32'h8000, 1'b1);
+    start_program();
+    wait_started(1);
+    wait_started(2);
+
+    post_fail(1, 0, 1'b1, 1'b0);
+    expect_fail(1, 1'b0);
+    wait_cycles(3);
+    post_fail(1, 3, 1'b1, 1'b0);
+    expect_fail(1, 1'b0);
+    post_fail(2, 2, 1'b0, 1'b0);
+    expect_fail(2, 1'b0);
+    wait_fifo_empty(1);
+    post_fail(1, 65, 1'b1, 1'b0);
+    expect_fail(1, 1'b0);
+    wait_fifo_empty(1);
+
+    // two entries left at ENDED are drained before the report
+    post_fail(1, 70, 1'b1, 1'b1);
+    expect_fail(1, 1'b0);
+    post_fail(1, 79, 1'b1, 1'b1);
+    expect_fail(1, 1'b0);
+    ended_hold[1] = 1'b0;
+    ended_hold[2] = 1'b0;
+    wait_program();
+    wait_cycles(20);
+
+    check_drain(1, table_addr, "chain session");
+    check_drain(2, ChainBase + 32'h8000, "session without chain capture");
+    check_table_reads(1, table_addr, "chain session");
+    expect_chain_config(1, 1'b1, "chain session");
+    expect_chain_config(2, 1'b0, "session without chain capture");
+    foreach (reads_seen[n]) begin
+      if (reads_seen[n].addr >= ChainBase + 32'h8000 && reads_seen[n].addr < ChainBase + 32'h9000)
+        fail("chain table read for a session without chain capture");
+    end
+    if (events.size() != 2 || count_events(1, VERDICT_FAIL) != 1 || count_events(2, VERDICT_FAIL) != 1)
+      fail("verdicts of the two sessions");
+    if (ep_fifo[1].size() != 0 || ep_fifo[2].size() != 0) fail("entries left in a fail FIFO");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // The chain READs complete long before the table burst, or the table burst
+  // long before the chain READs
+  task automatic test_chain_order(input bit rdata_first);
+    /*verilator no_inline_task*/
+    logic [31:0] table_addr;
+    logic [31:0] entry_addr;
+    int unsigned first_read;
+    int unsigned last_read;
+    table_addr = ChainBase + 32'h0200;
+    entry_addr = chain_entry_addr(table_addr, 5);
+    ended_verdict[3] = VERDICT_FAIL;
+    ended_hold[3] = 1'b1;
+    put_chain_desc(0, 3, 4'b0000, 8, 1'b1, table_addr, 1'b1);
+    start_program();
+    wait_started(3);
+    if (rdata_first) mem_latency = 300;
+    else chain_cpl_latency = 300;
+    post_fail(3, 5, 1'b1, 1'b0);
+    expect_fail(3, 1'b0);
+    wait_fifo_empty(3);
+
+    first_read = '1;
+    last_read = 0;
+    for (int r = 0; r < requests[3].size(); r++) begin
+      if (requests[3][r].cmd.addr[10:4] == EpChainBase[10:4]) begin
+        if (requests[3][r].done_at > last_read) last_read = requests[3][r].done_at;
+        if (requests[3][r].done_at < first_read) first_read = requests[3][r].done_at;
+      end
+    end
+    if (!burst_done_at.exists(entry_addr)) fail("no table burst");
+    else if (rdata_first && !(last_read + 100 < burst_done_at[entry_addr]))
+      fail("chain READs did not complete before the table burst");
+    else if (!rdata_first && !(burst_done_at[entry_addr] + 100 < first_read))
+      fail("table burst did not end before the chain READs completed");
+
+    mem_latency = 0;
+    chain_cpl_latency = CplLatency;
+    post_fail(3, 6, 1'b1, 1'b0);
+    expect_fail(3, 1'b0);
+    wait_fifo_empty(3);
+    ended_hold[3] = 1'b0;
+    wait_program();
+    wait_cycles(20);
+
+    check_drain(3, table_addr, rdata_first ? "chain READs first" : "table burst first");
+    check_table_reads(3, table_addr, "chain order");
+    expect_event(0, 3, VERDICT_FAIL, "chain session");
+  endtask
+
+  // An error response on one beat of a chain table entry, during the run or
+  // after ENDED: the entry is logged without its vector and removed, the
+  // drain goes on, the verdict is the endpoint's and the error is counted
+  task automatic test_chain_slverr(input bit after_ended);
+    /*verilator no_inline_task*/
+    logic [31:0] table_addr;
+    table_addr = ChainBase + 32'h0400;
+    ended_verdict[0] = VERDICT_FAIL;
+    ended_hold[0] = 1'b1;
+    put_chain_desc(0, 0, 4'b0000, 10, 1'b1, table_addr, 1'b0);
+    put_chain_desc(1, 2, 4'b0000, 3, 1'b0, ChainBase + 32'h8000, 1'b1);
+    mem_error[chain_entry_addr(table_addr, 2) + 32'd40] = 1'b1;
+    start_program();
+    wait_started(0);
+    post_fail(0, 2, 1'b1, after_ended);
+    expect_fail(0, 1'b1);
+    post_fail(0, 4, 1'b1, after_ended);
+    expect_fail(0, 1'b0);
+    if (!after_ended) begin
+      wait_fifo_empty(0);
+      post_fail(0, 7, 1'b1, 1'b0);
+      expect_fail(0, 1'b0);
+      wait_fifo_empty(0);
+    end
+    ended_hold[0] = 1'b0;
+    wait_program();
+    wait_cycles(20);
+
+    check_drain(0, table_addr, after_ended ? "table error after ENDED" : "table error in the run");
+    if (count_events(0, VERDICT_FAIL) != 1 || events.size() != 2)
+      fail("verdict of the session with a chain table error");
+    if (count_events(2, VERDICT_PASS) != 1) fail("session after the chain table error");
+    if (axi_errors != 1) fail($sformatf("%0d read errors counted, expected 1", axi_errors));
+    if (ep_fifo[0].size() != 0) fail("entries left in the fail FIFO");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // A program abort while a chain table read is outstanding, during the run
+  // or after ENDED. Nothing of the entry is pushed or removed, and a chain
+  // session that follows on the domain gets its own vectors.
+  task automatic test_chain_abort(input bit after_ended);
+    /*verilator no_inline_task*/
+    logic [31:0] table_addr;
+    logic [31:0] stale_addr;
+    int          config_at;
+    table_addr = ChainBase + 32'h0800;
+    stale_addr = chain_entry_addr(table_addr, 3);
+    ended_verdict[2] = VERDICT_FAIL;
+    ended_hold[2] = 1'b1;
+    put_chain_desc(0, 2, 4'b0000, 6, 1'b1, table_addr, 1'b1);
+    start_program();
+    wait_started(2);
+    mem_latency = 400;
+    post_fail(2, 3, 1'b1, after_ended);
+    if (after_ended) ended_hold[2] = 1'b0;
+    begin
+      int unsigned limit;
+      int          done;
+      limit = cycle + 2000;
+      done = 0;
+      while (done < 4 && cycle < limit) begin
+        @(posedge clk);
+        done = 0;
+        for (int r = 0; r < requests[2].size(); r++)
+        if (requests[2][r].cmd.addr[10:4] == EpChainBase[10:4] && requests[2][r].done_at != 0) done++;
+      end
+      if (done != 4) fail("chain READs not completed before the abort");
+    end
+    if (burst_done_at.exists(stale_addr)) fail("table burst ended before the abort");
+    @(negedge clk);
+    sw_abort_p = 1'b1;
+    @(negedge clk);
+    sw_abort_p = 1'b0;
+    wait_program();
+    mem_latency = 0;
+    wait_cycles(20);
+
+    if (fail_log.size() != 0) fail($sformatf("%0d fail log entries after the abort", fail_log.size()));
+    for (int r = 0; r < requests[2].size(); r++) begin
+      if (requests[2][r].cmd.addr == EpFailRemove) fail("entry removed after the abort");
+    end
+    if (ep_fifo[2].size() != 1) fail("entry gone from the fail FIFO after the abort");
+    expect_event(0, 2, after_ended ? VERDICT_FAIL : VERDICT_ABORT, "session aborted in its drain");
+    if (results.size() != 1 || results[0] != PROG_ABORTED) fail("program result after the abort");
+
+    // the next chain session on the domain starts after the stale burst
+    ended_hold[2] = 1'b1;
+    put_chain_desc(1, 2, 4'b0000, 6, 1'b1, table_addr + 32'h0400, 1'b1);
+    cfg.program_base[TRIG_SW] = ProgramBase + 32'd64;
+    config_at = requests[2].size();
+    start_program();
+    wait_started(2, config_at);
+    if (!burst_done_at.exists(stale_addr) ||
+        burst_done_at[stale_addr] >= requests[2][config_at].at)
+      fail("next session admitted before the stale table burst ended");
+    post_fail(2, 3, 1'b1, 1'b0);
+    expect_fail(2, 1'b0);
+    wait_fifo_empty(2);
+    ended_hold[2] = 1'b0;
+    while (results.size() < 2) @(posedge clk);
+    wait_cycles(20);
+    check_drain(2, table_addr + 32'h0400, "chain session after the abort", config_at);
+    expect_event(1, 2, VERDICT_FAIL, "chain session after the abort");
+  endtask
+
+  // A program abort swept over the drain of one chain entry, during the run
+  // or after ENDED, one cycle later in each run. An entry is pushed only whole
+  // and no later than the cycle after the abort was taken, and the sweep sees
+  // both outcomes.
+  task automatic test_chain_abort_sweep(input bit after_ended);
+    /*verilator no_inline_task*/
+    localparam int Runs = 48;
+    logic [31:0] table_addr;
+    int          pushed;
+    table_addr = ChainBase + 32'h0C00;
+    ended_verdict[1] = VERDICT_FAIL;
+    put_chain_desc(0, 1, 4'b0000, 4, 1'b1, table_addr, 1'b1);
+    pushed = 0;
+    for (int offset = 0; offset < Runs; offset++) begin
+      int          first;
+      int          logged;
+      int unsigned abort_at;
+      bit          ended_before;
+      ep_fail_t    entry;
+      first = requests[1].size();
+      logged = fail_log.size();
+      ended_hold[1] = 1'b1;
+      start_program();
+      wait_started(1, first);
+      post_fail(1, 2, 1'b1, after_ended);
+      entry = ep_fifo[1][0];
+      if (after_ended) ended_hold[1] = 1'b0;
+      while (requests[1][requests[1].size() - 1].cmd.addr != EpFailHead) @(posedge clk);
+      wait_cycles(offset);
+      @(negedge clk);
+      abort_at = cycle;
+      ended_before = !u_dut.u_prog.program_running;
+      sw_abort_p = 1'b1;
+      @(negedge clk);
+      sw_abort_p = 1'b0;
+      while (results.size() < offset + 1) @(posedge clk);
+      wait_cycles(5);
+
+      // a program no longer running when the abort is taken has drained its entry
+      if (results[offset] != (ended_before ? PROG_FAIL : PROG_ABORTED) ||
+          events[offset].domain != 1 ||
+          events[offset].verdict != (after_ended ? VERDICT_FAIL : VERDICT_ABORT) ||
+          (ended_before && fail_log.size() != logged + 1))
+        fail($sformatf("run %0d: result %0d verdict %0d", offset, results[offset],
+                       events[offset].verdict));
+      if (fail_log.size() > logged + 1) fail($sformatf("run %0d: entry pushed twice", offset));
+      if (fail_log.size() == logged + 1) begin
+        pushed++;
+        if (!fail_log[logged].chain ||
+            fail_chains[logged] != (chain_table_entry(table_addr, 2) ^ entry.vector))
+          fail($sformatf("run %0d: entry pushed without its whole vector", offset));
+        if (fail_at[logged] > abort_at + 1)
+          fail($sformatf("run %0d: entry pushed %0d cycles after the abort", offset,
+                         fail_at[logged] - abort_at));
+      end
+    end
+    if (pushed == 0 || pushed == Runs)
+      fail($sformatf("%0d of %0d runs pushed the entry, the sweep missed the push", pushed, Runs));
+  endtask
+
+  // A chain READ ends with a link error. During the run the session ends with
+  // ERROR, after ENDED it keeps its verdict, and the entry is neither pushed
+  // nor removed.
+  task automatic test_chain_read_error(input bit after_ended);
+    /*verilator no_inline_task*/
+    logic [31:0] table_addr;
+    table_addr = ChainBase + 32'h0A00;
+    ended_verdict[3] = VERDICT_FAIL;
+    ended_hold[3] = 1'b1;
+    put_chain_desc(0, 3, 4'b0000, 4, 1'b1, table_addr, 1'b1);
+    start_program();
+    wait_started(3);
+    chain_link_error[3] = 1'b1;
+    post_fail(3, 1, 1'b1, after_ended);
+    if (after_ended) ended_hold[3] = 1'b0;
+    wait_program();
+    wait_cycles(20);
+    chain_link_error[3] = 1'b0;
+    if (fail_log.size() != 0) fail($sformatf("%0d fail log entries", fail_log.size()));
+    for (int r = 0; r < requests[3].size(); r++) begin
+      if (requests[3][r].cmd.addr == EpFailRemove) fail("entry removed after a chain READ error");
+    end
+    if (ep_fifo[3].size() != 1) fail("entry gone from the fail FIFO");
+    expect_event(0, 3, after_ended ? VERDICT_FAIL : VERDICT_ERROR, "session with a chain READ error");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // A MEMORY descriptor with the chain capture bit (byte 5 bit 7) is skipped
+  // with ERROR like one with the launch bit, and the next descriptor runs
+  task automatic test_chain_memory_skip();
+    /*verilator no_inline_task*/
+    desc_word0_t word0;
+    put_memory_desc(0, 3, 1, 8'd20, 8'h01, 4'h1, 1'b0);
+    word0 = desc_word0_t'(mem_words[ProgramBase]);
+    word0.chain_capture = 1'b1;
+    mem_words[ProgramBase] = word0;
+    put_chain_desc(1, 3, 4'b0000, 2, 1'b1, ChainBase, 1'b1);
+    fuse_shadow_valid = 1'b1;
+    start_program();
+    wait_program();
+    wait_cycles(20);
+    expect_event(0, 3, VERDICT_ERROR, "MEMORY descriptor with the chain capture bit");
+    expect_event(1, 3, VERDICT_PASS, "LOGIC descriptor after the skip");
+    if (events.size() != 2) fail($sformatf("%0d events", events.size()));
+    if (launch_skips != 1) fail($sformatf("%0d launch skip pulses, expected 1", launch_skips));
+    for (int r = 0; r < requests[3].size(); r++) begin
+      if (requests[3][r].cmd.addr == EpCfg2 || requests[3][r].cmd.addr == EpMemSetupBase)
+        fail("MEMORY descriptor with the chain capture bit sent to the ring");
+    end
+    if (mem_reads.exists(SetupBase)) fail("setup block of the skipped descriptor read");
+    expect_chain_config(3, 1'b1, "LOGIC descriptor after the skip");
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+  endtask
+
+  // ==========================================================================
+  // Abort while no program runs
+  // ==========================================================================
+
+  task automatic expect_abort_lines(input logic [NumDomains-1:0] expected, input string what);
+    /*verilator no_inline_task*/
+    if (sched_ep_abort != expected)
+      fail($sformatf("%s: abort lines 0x%0h, expected 0x%0h", what, sched_ep_abort, expected));
+  endtask
+
+  // Endpoints busy with sessions that the scheduler did not start are aborted
+  // by abort_req and by the software abort while no program runs, each until
+  // it is idle. A repair session outside a program is left alone, nothing is
+  // reported, and a program started afterwards runs.
+  task automatic test_abort_idle();
+    /*verilator no_inline_task*/
+    int unsigned raised_at;
+    fuse_shadow_valid = 1'b1;
+    wait_cycles(50);
+
+    // abort_req while domain 2 is busy, and domain 1 busy while it is still high
+    @(negedge clk);
+    ep_busy[2] = 1'b1;
+    wait_cycles(30);
+    expect_abort_lines('0, "busy endpoint before the abort");
+    @(negedge clk);
+    abort_req = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    expect_abort_lines(4'b0100, "abort_req with domain 2 busy");
+    ep_busy[1] = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    @(negedge clk);
+    expect_abort_lines(4'b0110, "domain 1 busy under abort_req");
+    abort_req = 1'b0;
+    raised_at = cycle;
+    while ((ep_busy[1] || ep_busy[2]) && cycle < raised_at + 200) begin
+      @(negedge clk);
+      if (sched_ep_abort[0] || sched_ep_abort[3]) fail("abort line of an idle endpoint");
+      if (ep_busy[2] && !sched_ep_abort[2]) fail("abort line of domain 2 fell while it was busy");
+      if (ep_busy[1] && !sched_ep_abort[1]) fail("abort line of domain 1 fell while it was busy");
+    end
+    if (ep_busy != '0) fail("busy endpoints not released by their abort lines");
+    @(negedge clk);
+    @(negedge clk);
+    expect_abort_lines('0, "endpoints idle after the abort");
+
+    // the software abort, with a repair running on domain 0 outside a program
+    ended_hold[0] = 1'b1;
+    request_repair(4'b0001);
+    wait_requests(0, 4);
+    @(negedge clk);
+    ep_busy[0] = 1'b1;
+    ep_busy[3] = 1'b1;
+    wait_cycles(5);
+    @(negedge clk);
+    sw_abort_p = 1'b1;
+    @(negedge clk);
+    sw_abort_p = 1'b0;
+    @(negedge clk);
+    expect_abort_lines(4'b1000, "software abort with a repair running");
+    while (ep_busy[3]) begin
+      @(negedge clk);
+      if (sched_ep_abort[0]) fail("abort line of the repair session");
+    end
+    @(negedge clk);
+    @(negedge clk);
+    expect_abort_lines('0, "after the software abort");
+    wait_cycles(20);
+    ended_hold[0] = 1'b0;
+    wait_cycles(EndedDelay + 20);
+    ep_busy[0] = 1'b0;
+    if (repairs.size() != 1 || repairs[0].domain != 0 || repairs[0].verdict != VERDICT_PASS)
+      fail("repair session outside the program");
+    if (events.size() != 1) fail($sformatf("%0d events, expected the repair only", events.size()));
+
+    // a program afterwards runs
+    put_chain_desc(0, 2, 4'b0000, 2, 1'b0, ChainBase, 1'b1);
+    start_program();
+    wait_program();
+    wait_cycles(20);
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program after the aborts");
+    expect_event(1, 2, VERDICT_PASS, "session after the aborts");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -839,7 +1565,13 @@ module tb_sched
     dom_repair_done = '0;
     fuse_shadow_valid = 1'b0;
     launch_skips = 0;
+    ep_busy = '0;
+    chain_cpl_latency = CplLatency;
     for (int d = 0; d < NumDomains; d++) begin
+      ep_next_index[d] = '0;
+      chain_link_error[d] = 1'b0;
+      ep_tag[d] = '0;
+      abort_seen[d] = 0;
       ended_verdict[d] = VERDICT_PASS;
       ended_flags[d] = '0;
       ended_hold[d] = 1'b0;
@@ -901,6 +1633,19 @@ module tb_sched
       "budget_drop_idle":    test_budget_drop_idle();
       "launch_mode":         test_launch_mode();
       "launch_skips":        test_launch_skips();
+      "chain_drain":         test_chain_drain();
+      "chain_rdata_first":   test_chain_order(1'b1);
+      "chain_table_first":   test_chain_order(1'b0);
+      "chain_slverr_run":    test_chain_slverr(1'b0);
+      "chain_slverr_ended":  test_chain_slverr(1'b1);
+      "chain_abort_run":     test_chain_abort(1'b0);
+      "chain_abort_ended":   test_chain_abort(1'b1);
+      "chain_memory_skip":   test_chain_memory_skip();
+      "chain_abort_sweep":   test_chain_abort_sweep(1'b0);
+      "chain_abort_sweep_ended": test_chain_abort_sweep(1'b1);
+      "chain_read_error_run": test_chain_read_error(1'b0);
+      "chain_read_error_ended": test_chain_read_error(1'b1);
+      "abort_idle":          test_abort_idle();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 

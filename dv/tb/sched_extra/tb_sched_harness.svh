@@ -67,6 +67,8 @@ group_status_t                               group_status;
 logic                                        launch_skip_p;
 logic                                        fail_valid_p;
 fail_log_entry_t                             fail_entry;
+logic            [ NumChains-1:0]            fail_chain;
+logic                                        axi_error_p;
 logic            [NumDomains-1:0]            repair_req_p;
 logic            [NumDomains-1:0]            repair_pending;
 logic                                        repair_p;
@@ -146,7 +148,8 @@ jlb_sched #(
     .sched_regs_verdict          (verdict),
     .sched_regs_fail_valid_p     (fail_valid_p),
     .sched_regs_fail             (fail_entry),
-    .sched_regs_axi_error_p      (),
+    .sched_regs_chain            (fail_chain),
+    .sched_regs_axi_error_p      (axi_error_p),
     .sched_regs_axi_stray_p      (),
     .regs_sched_repair_req_p     (repair_req_p),
     .sched_regs_repair_pending   (repair_pending),
@@ -221,19 +224,24 @@ endtask
 // Memory: 64-bit words, error responses on marked words
 // ==========================================================================
 
+// A burst starts no earlier than mem_latency cycles after its address
 logic        [63:0] mem_words[logic [31:0]];
 bit                 mem_error[logic [31:0]];
+int unsigned        mem_latency = 0;
 
 typedef struct {
   logic [31:0] addr;
   int          beats;
+  int unsigned ready_at;
 } burst_t;
 
 burst_t             bursts    [$];
 
-// Every burst in order, and the reads of each word
+// Every burst in order, the reads of each word and the cycle in which the
+// last beat of a burst at an address was taken
 burst_t             reads_seen[$];
 int unsigned        mem_reads [logic [31:0]];
+int unsigned        burst_done_at[logic [31:0]];
 
 function automatic logic [63:0] mem_read(input logic [31:0] addr);
   return mem_words.exists(addr) ? mem_words[addr] : 64'h0;
@@ -244,8 +252,9 @@ assign axi_arready = 1'b1;
 always @(posedge clk) begin
   if (rst_n && axi_arvalid && axi_arready) begin
     burst_t burst;
-    burst.addr  = axi_araddr;
-    burst.beats = int'(axi_arlen) + 1;
+    burst.addr     = axi_araddr;
+    burst.beats    = int'(axi_arlen) + 1;
+    burst.ready_at = cycle + mem_latency;
     bursts.push_back(burst);
     reads_seen.push_back(burst);
     for (int b = 0; b < burst.beats; b++) begin
@@ -267,6 +276,7 @@ always @(posedge clk) begin
   end else if (axi_rvalid && axi_rready) begin
     axi_rvalid <= 1'b0;
     if (axi_rlast) begin
+      burst_done_at[bursts[0].addr] = cycle;
       void'(bursts.pop_front());
       beat_index <= 0;
       read_gap   <= ReadGap;
@@ -275,7 +285,7 @@ always @(posedge clk) begin
     end
   end else if (read_gap != 0) begin
     read_gap <= read_gap - 1;
-  end else if (bursts.size() != 0 && !axi_rvalid) begin
+  end else if (bursts.size() != 0 && !axi_rvalid && cycle >= bursts[0].ready_at) begin
     logic [31:0] addr;
     addr = bursts[0].addr + 32'(8 * beat_index);
     axi_rvalid <= 1'b1;
@@ -294,9 +304,12 @@ typedef struct {
   verdict_e verdict;
 } report_t;
 
-report_t         events  [$];
-prog_result_e    results [$];
-fail_log_entry_t fail_log[$];
+report_t                events    [$];
+prog_result_e           results   [$];
+fail_log_entry_t        fail_log  [$];
+logic   [NumChains-1:0] fail_chains[$];
+int unsigned            fail_at   [$];
+int unsigned            axi_errors;
 
 // Each bench calls this from its own report process. A process of its own
 // here would shift the random seeds of the bench processes declared after it.
@@ -310,7 +323,12 @@ task automatic take_reports();
       fail("register verdict report differs from the fault collector event");
   end
   if (prog_end_p) results.push_back(prog_result);
-  if (fail_valid_p) fail_log.push_back(fail_entry);
+  if (fail_valid_p) begin
+    fail_log.push_back(fail_entry);
+    fail_chains.push_back(fail_chain);
+    fail_at.push_back(cycle);
+  end
+  if (axi_error_p) axi_errors++;
 endtask
 
 task automatic expect_event(input int index, input int d, input verdict_e expected,
