@@ -22,6 +22,7 @@ module tb_sched_group;
   localparam logic [31:0] SeedBase = 32'h0004_0000;
   localparam logic [31:0] GoldenBase = 32'h0006_0000;
   localparam logic [31:0] MaskBase = 32'h0008_0000;
+  localparam logic [31:0] ChainBase = 32'h000A_0000;
   localparam int unsigned GroupChannel = NumDomains;
 
   `include "tb_sched_harness.svh"
@@ -80,6 +81,10 @@ module tb_sched_group;
   int                  ep_next_index     [NumDomains];
   bit                  ep_failed         [NumDomains];
   bit                  fail_window       [NumDomains] [64];
+  bit                  ep_chain          [NumDomains];
+  bit                  ep_fail_chain     [NumDomains] [ $];
+  bit                  head_found        [NumDomains] [ $];
+  int unsigned         ended_status_at   [NumDomains];
 
   status_word_t        status_queue      [NumDomains] [ $];
   int unsigned         status_due        [NumDomains] [ $];
@@ -97,13 +102,39 @@ module tb_sched_group;
     return word;
   endfunction
 
+  // Chain vector of a failing window at an endpoint, a fixed scramble of the
+  // domain and the window
+  function automatic logic [NumChains-1:0] ep_chain_vector(input int d, input int window);
+    logic [NumChains-1:0] vector;
+    logic [31:0]          state;
+    state = 32'h9E37_79B9 ^ (32'(d) << 24) ^ 32'(window);
+    for (int w = 0; w < StaticMaskWords; w++) begin
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      vector[32*w+:32] = state;
+    end
+    return vector;
+  endfunction
+
   // Fail FIFO head as EP_FAIL_HEAD0 to 3 show it
   function automatic chan_cpl_t fail_head(input int d, input chan_cpl_t cpl);
     if (ep_fails[d].size() != 0) begin
-      cpl.rdata[0] = {1'b1, 7'b0, 8'(ep_fail_index[d][0]), 16'(ep_fails[d][0])};
+      cpl.rdata[0] = {1'b1, 2'b0, ep_fail_chain[d][0], 4'b0, 8'(ep_fail_index[d][0]),
+                      16'(ep_fails[d][0])};
       cpl.rdata[1] = {12'b0, 4'(ep_fails[d].size()), 16'(ep_fails[d][0])};
       cpl.rdata[2] = 32'hA5A5_0000 | 32'(ep_fails[d][0]);
       cpl.rdata[3] = 32'(d);
+    end
+    return cpl;
+  endfunction
+
+  // Chain registers, four words from EP_CHAIN0 + part
+  function automatic chan_cpl_t chain_words(input int d, input int part, input chan_cpl_t cpl);
+    if (ep_fails[d].size() != 0 && ep_fail_chain[d][0]) begin
+      logic [NumChains-1:0] vector;
+      vector = ep_chain_vector(d, ep_fails[d][0]);
+      for (int w = 0; w < MaxReadLen; w++) cpl.rdata[w] = vector[32*(part+w)+:32];
     end
     return cpl;
   endfunction
@@ -145,6 +176,7 @@ module tb_sched_group;
           ep_goldens[d] = 0;
         end
         ep_reseed[d] = int'(data[31:24]);
+        ep_chain[d] = data[23];
       end
       EpCfg1: begin
         ep_member_flag[d] = group;
@@ -201,6 +233,7 @@ module tb_sched_group;
         if (ep_fails[d].size() != 0 && 8'(ep_fail_index[d][0]) == data[7:0]) begin
           void'(ep_fails[d].pop_front());
           void'(ep_fail_index[d].pop_front());
+          void'(ep_fail_chain[d].pop_front());
         end
       end
       EpGo: begin
@@ -278,6 +311,7 @@ module tb_sched_group;
               if (window_end && fail_window[d][ep_pattern[d]]) begin
                 ep_fails[d].push_back(ep_pattern[d]);
                 ep_fail_index[d].push_back(ep_next_index[d]);
+                ep_fail_chain[d].push_back(ep_chain[d]);
                 ep_next_index[d]++;
                 ep_failed[d] = 1'b1;
                 send_status(d);
@@ -362,6 +396,8 @@ module tb_sched_group;
     mask = '0;
     ep_refused = 1'b0;
     requests[channel].push_back(request);
+    if (channel != GroupChannel && request.cmd.addr == EpFailHead)
+      head_found[channel].push_back(ep_fails[channel].size() != 0);
     // len counts the payload words of a WRITE, and a READ carries none
     if ((request.cmd.op == OP_WRITE) ? (request.payload.size() != int'(request.cmd.len)) :
                                        (request.payload.size() != 0))
@@ -399,6 +435,8 @@ module tb_sched_group;
       cpl.rdata[0] = ep_word(channel);
     end else if (request.cmd.addr == EpFailHead) begin
       cpl = fail_head(channel, cpl);
+    end else if (request.cmd.addr[10:4] == EpChainBase[10:4]) begin
+      cpl = chain_words(channel, int'(request.cmd.addr[3:0]), cpl);
     end
     if (ep_refused && cpl.code == RESP_OK && !cpl.link_error) cpl.code = RESP_REFUSED;
     cpl_queue[channel].push_back(cpl);
@@ -463,6 +501,7 @@ module tb_sched_group;
         if (status_queue[d].size() != 0 && status_due[d][0] <= cycle) begin
           last_status[d] = status_queue[d].pop_front();
           void'(status_due[d].pop_front());
+          if (last_status[d].state == SESS_ENDED) ended_status_at[d] = cycle;
           host_sched_status_valid[d] <= 1'b1;
           host_sched_status[d] <= last_status[d];
         end
@@ -1163,6 +1202,142 @@ module tb_sched_group;
     end
   endtask
 
+  // Group of four with chain capture. The lowest member drains its own
+  // entries while its queues still serve the group's seeds and goldens. An
+  // error response on the chain table entry of a window, on the lowest
+  // member's own read, before ENDED for another member and after ENDED for a
+  // third, logs that entry without its vector and ends no member, so each
+  // keeps the endpoint's verdict.
+  task automatic test_chain_member();
+    /*verilator no_inline_task*/
+    localparam logic [31:0] TableAddr = ChainBase + 32'h0040;
+    desc_word0_t word0;
+    int          windows[NumDomains][$];
+    bit          flags[NumDomains][$];
+    put_logic_desc(0, 0, 4'b1111, 8'd20, 40, 1, 1, 1'b0);
+    put_logic_desc(1, 2, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    word0 = desc_word0_t'(mem_words[ProgramBase]);
+    word0.chain_capture = 1'b1;
+    mem_words[ProgramBase] = word0;
+    mem_words[ProgramBase+32'd40] = {32'h0, TableAddr};
+    for (int w = 0; w < 40; w++) begin
+      for (int k = 0; k < 8; k++) mem_words[TableAddr+32'(64*w+8*k)] = {$urandom, $urandom};
+    end
+    mem_error[TableAddr+32'(64*2+16)] = 1'b1;
+    mem_error[TableAddr+32'(64*3)] = 1'b1;
+    mem_error[TableAddr+32'(64*39+56)] = 1'b1;
+    fail_window[0][1] = 1'b1;
+    fail_window[0][3] = 1'b1;
+    fail_window[1][2] = 1'b1;
+    fail_window[3][5] = 1'b1;
+    fail_window[3][39] = 1'b1;
+    windows[0] = '{1, 3};
+    flags[0] = '{1'b1, 1'b0};
+    windows[1] = '{2};
+    flags[1] = '{1'b0};
+    windows[3] = '{5, 39};
+    flags[3] = '{1'b1, 1'b0};
+    start_program();
+    wait_program(1);
+    wait_cycles(20);
+
+    expect_count(0, VERDICT_FAIL, 1, "lowest member with a vector");
+    expect_count(1, VERDICT_FAIL, 1, "member with a table error before ENDED");
+    expect_count(2, VERDICT_PASS, 2, "member without fails and the ordinary descriptor");
+    expect_count(3, VERDICT_FAIL, 1, "member with a table error after ENDED");
+    if (events.size() != 5) fail($sformatf("%0d events", events.size()));
+    if (results.size() != 1 || results[0] != PROG_FAIL) fail("program result");
+    if (axi_errors != 3) fail($sformatf("%0d read errors counted, expected 3", axi_errors));
+    if (ep_chain_cfg_seen() != 1'b1) fail("chain capture bit not in the group configuration");
+    for (int d = 0; d < NumDomains; d++) begin
+      expect_tables(d, 0, 40, 40, $sformatf("member %0d", d), d == 2);
+      expect_member_drain(d, TableAddr, windows[d], flags[d]);
+      if (ep_fails[d].size() != 0) fail($sformatf("entries left at member %0d", d));
+    end
+    expect_reads_once(0, "group tables");
+
+    // the lowest member's table read lies among the group's seed reads, and
+    // the last one of member 3 follows its ENDED
+    begin
+      int table_read;
+      int seeds_after;
+      table_read = -1;
+      seeds_after = 0;
+      foreach (reads_seen[n]) begin
+        if (reads_seen[n].addr == TableAddr + 32'd64) table_read = n;
+        else if (table_read >= 0 && reads_seen[n].addr >= SeedBase &&
+                 reads_seen[n].addr < SeedBase + 32'h1000)
+          seeds_after++;
+      end
+      if (table_read < 0 || seeds_after == 0)
+        fail("no seed read of the group after the lowest member's table read");
+      foreach (reads_seen[n]) begin
+        if (reads_seen[n].addr == TableAddr + 32'(64 * 39) &&
+            reads_seen[n].ready_at <= ended_status_at[3])
+          fail("table read of member 3's last window before its ENDED");
+      end
+    end
+  endtask
+
+  function automatic bit ep_chain_cfg_seen();
+    for (int k = 0; k < requests[GroupChannel].size(); k++) begin
+      if (requests[GroupChannel][k].cmd.addr == EpCfg0) return requests[GroupChannel][k].payload[0][23];
+    end
+    return 1'b0;
+  endfunction
+
+  // The drain of member d on its own channel: per entry the head READ, four
+  // chain READs for a chain entry and the remove WRITE, and the fail log
+  // entry with its flag and the table entry XOR the chain registers
+  task automatic expect_member_drain(input int d, input logic [31:0] table_addr,
+                                     input int windows[$], input bit flags[$]);
+    /*verilator no_inline_task*/
+    int logged[$];
+    int r;
+    int head;
+    foreach (fail_log[n]) if (int'(fail_log[n].domain) == d) logged.push_back(n);
+    if (logged.size() != windows.size()) begin
+      fail($sformatf("member %0d: %0d fail log entries, expected %0d", d, logged.size(),
+                     windows.size()));
+      return;
+    end
+    r = 0;
+    head = 0;
+    foreach (windows[e]) begin
+      logic [NumChains-1:0] expected;
+      fail_log_entry_t      entry;
+      entry = fail_log[logged[e]];
+      for (int k = 0; k < 8; k++) expected[64*k+:64] = mem_words[table_addr+32'(64*windows[e]+8*k)];
+      expected = expected ^ ep_chain_vector(d, windows[e]);
+      if (entry.entry.window_index != 16'(windows[e]) || entry.chain != flags[e])
+        fail($sformatf("member %0d entry %0d: window %0d flag %0d, expected window %0d flag %0d", d,
+                       e, entry.entry.window_index, entry.chain, windows[e], flags[e]));
+      else if (flags[e] && fail_chains[logged[e]] != expected)
+        fail($sformatf("member %0d entry %0d: vector", d, e));
+
+      // head READ that found the entry, then its chain READs and its removal
+      while (r < requests[d].size()) begin
+        if (requests[d][r].cmd.addr == EpFailHead) begin
+          head++;
+          if (head_found[d][head-1]) break;
+        end
+        r++;
+      end
+      r++;
+      for (int k = 0; k < 4; k++) begin
+        while (r < requests[d].size() && requests[d][r].cmd.addr == EpStatus) r++;
+        if (r >= requests[d].size() || requests[d][r].cmd.op != OP_READ ||
+            requests[d][r].cmd.addr != EpChainBase + 11'(4 * k))
+          fail($sformatf("member %0d entry %0d: chain READ %0d", d, e, k));
+        r++;
+      end
+      while (r < requests[d].size() && requests[d][r].cmd.addr == EpStatus) r++;
+      if (r >= requests[d].size() || requests[d][r].cmd.addr != EpFailRemove)
+        fail($sformatf("member %0d entry %0d: no removal after the chain READs", d, e));
+      r++;
+    end
+  endtask
+
   // A MEMORY group with a member whose automatic repair failed at boot is
   // skipped with ERROR for both members, and an ordinary descriptor runs
   task automatic test_memory_unrepaired();
@@ -1366,6 +1541,7 @@ module tb_sched_group;
       ep_goldens_used[d] = 0;
       ep_fails[d].delete();
       ep_fail_index[d].delete();
+      ep_fail_chain[d].delete();
       status_queue[d].delete();
       status_due[d].delete();
       last_status[d] = '0;
@@ -1764,6 +1940,8 @@ module tb_sched_group;
       ep_next_index[d] = 0;
       ep_failed[d] = 1'b0;
       for (int w = 0; w < 64; w++) fail_window[d][w] = 1'b0;
+      ep_chain[d] = 1'b0;
+      ended_status_at[d] = 0;
       last_status[d] = '0;
     end
     cfg = '0;
@@ -1803,6 +1981,7 @@ module tb_sched_group;
       "budget_wait":       test_budget_wait();
       "leave_lead":        test_leave_lead();
       "fail_drain":        test_fail_drain();
+      "chain_member":      test_chain_member();
       "leave_at_start":    test_leave_at_start(1'b0);
       "leave_with_start":  test_leave_at_start(1'b1);
       "ended_refill":      test_ended_refill();
