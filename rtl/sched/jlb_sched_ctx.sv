@@ -575,10 +575,9 @@ module jlb_sched_ctx
 
   logic drain_stop;
 
-  // The drain stops on every cause of the abort path, and on a program abort
-  // after ENDED
-  assign drain_stop = prog_ctx_abort || (session_active && session_error) ||
-                      ((state_q != CTX_RUN) && (state_q != CTX_FINISH));
+  // The drain stops on a program abort, also after ENDED, and from the cycle
+  // after any other cause of the abort path, when the context has left RUN
+  assign drain_stop = prog_ctx_abort || ((state_q != CTX_RUN) && (state_q != CTX_FINISH));
 
   jlb_sched_drain #(
       .DomainId(DomainId)

@@ -71,8 +71,12 @@ module jlb_sched_drain
   assign head_chain      = host_drain_cpl.rdata[0][28];
 
   // After ENDED a bad completion no longer ends the session, and a bad chain
-  // READ then stops the drain here
-  assign drain_stop = ctx_drain_stop || (cpl_chain_read && ctx_drain_cpl_bad);
+  // READ then stops the drain here. The stop is registered to keep the wide
+  // loads of the drain off the completion code, and the entry it stops can
+  // complete no earlier than the cycle after.
+  logic chain_bad_q;
+
+  assign drain_stop = ctx_drain_stop || chain_bad_q;
 
   // ==========================================================================
   // Drain sequence
@@ -171,31 +175,40 @@ module jlb_sched_drain
   logic [     OwedW-1:0] owed_q;
   logic [ReadCountW-1:0] sent_q;
   logic [ReadCountW-1:0] received_q;
-  logic [     PageW-1:0] page_q;
   logic                  rdata_take;
 
   assign rdata_take = cpl_chain_read && active_q && (received_q != ReadCountW'(ChainReads));
 
+  logic clear_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q   <= 1'b0;
-      request_q  <= 1'b0;
-      granted_q  <= 1'b0;
-      error_q    <= 1'b0;
-      sent_q     <= '0;
-      received_q <= '0;
+      active_q    <= 1'b0;
+      request_q   <= 1'b0;
+      granted_q   <= 1'b0;
+      error_q     <= 1'b0;
+      chain_bad_q <= 1'b0;
+      clear_q     <= 1'b0;
+      sent_q      <= '0;
+      received_q  <= '0;
     end else if (admit_drain_start_p || chain_start) begin
-      active_q   <= chain_start;
-      request_q  <= chain_start;
-      granted_q  <= 1'b0;
-      error_q    <= 1'b0;
-      sent_q     <= '0;
-      received_q <= '0;
+      active_q    <= chain_start;
+      request_q   <= chain_start;
+      granted_q   <= 1'b0;
+      error_q     <= 1'b0;
+      chain_bad_q <= 1'b0;
+      clear_q     <= chain_start;
+      sent_q      <= '0;
+      received_q  <= '0;
     end else if (drain_stop || chain_done) begin
-      active_q  <= 1'b0;
-      request_q <= 1'b0;
-      granted_q <= 1'b0;
+      active_q    <= 1'b0;
+      request_q   <= 1'b0;
+      granted_q   <= 1'b0;
+      chain_bad_q <= 1'b0;
+      clear_q     <= 1'b0;
     end else begin
+      clear_q <= 1'b0;
+      if (rdata_take && ctx_drain_cpl_bad) chain_bad_q <= 1'b1;
       if (queue_drain_chain.grant_p && request_q) begin
         request_q <= 1'b0;
         granted_q <= 1'b1;
@@ -215,11 +228,12 @@ module jlb_sched_drain
     end
   end
 
-  // One 64-byte entry per window
-  always_ff @(posedge clk) begin
-    if (chain_start)
-      page_q <= ctx_drain_table_addr[AxiAddrW-1:6] + PageW'(host_drain_cpl.rdata[0][WindowW-1:0]);
-  end
+  // One 64-byte entry per window. The sum is formed from registers into the
+  // registered request of the fetch queue.
+  logic [PageW-1:0] entry_page;
+
+  assign entry_page = ctx_drain_table_addr[AxiAddrW-1:6] +
+                      PageW'(drain_regs_fail.entry.window_index);
 
   assign chain_done        = active_q && granted_q && (owed_q == '0) &&
                              (received_q == ReadCountW'(ChainReads));
@@ -229,8 +243,8 @@ module jlb_sched_drain
   assign drain_ctx_chain_index = sent_q[1:0];
 
   assign drain_queue_chain.want        = request_q && (owed_q == '0);
-  assign drain_queue_chain.addr        = {page_q, 6'b0};
-  assign drain_queue_chain.clear       = chain_start;
+  assign drain_queue_chain.addr        = {entry_page, 6'b0};
+  assign drain_queue_chain.clear       = clear_q;
   assign drain_queue_chain.open        = active_q && granted_q;
   assign drain_queue_chain.beat_index  = 3'(OwedW'(ChainBeats) - owed_q);
   assign drain_queue_chain.rdata_take  = rdata_take;
