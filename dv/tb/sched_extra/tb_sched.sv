@@ -1149,7 +1149,7 @@ module tb_sched
     ended_verdict[2] = VERDICT_FAIL;
     ended_hold[1] = 1'b1;
     ended_hold[2] = 1'b1;
-    put_chain_desc(0, 1, 4'b0000, 80, 1'b1, table_addr, 1'b0);
+    put_chain_desc(0, 1, 4'b0000, 300, 1'b1, table_addr, 1'b0);
     put_chain_desc(1, 2, 4'b0000, 4, 1'b0, ChainBase + 32'h8000, 1'b1);
     start_program();
     wait_started(1);
@@ -1170,7 +1170,7 @@ module tb_sched
     // two entries left at ENDED are drained before the report
     post_fail(1, 70, 1'b1, 1'b1);
     expect_fail(1, 1'b0);
-    post_fail(1, 79, 1'b1, 1'b1);
+    post_fail(1, 299, 1'b1, 1'b1);
     expect_fail(1, 1'b0);
     ended_hold[1] = 1'b0;
     ended_hold[2] = 1'b0;
