@@ -5346,8 +5346,9 @@ would keep its domain isolated with the clocks off. ``abort_req`` high or a writ
 ``CTRL.SW_ABORT`` while no program runs (program state IDLE or END) therefore raises the abort
 line of every endpoint that is busy (``ep_sched_idle`` low) with a session that the scheduler did
 not admit. The line stays high until that endpoint and its channel are idle, as the lines of CLEAN
-do (`Program States`_). The rule holds for every kind of session other than repair, and repair
-sessions keep the rules of `Repair Requests`_.
+do (`Program States`_). The rule holds for every kind of session that a tester starts, a repair
+among them. A repair session admitted by the scheduler outside a program is not touched and keeps
+the rules of `Repair Requests`_.
 
 The endpoint ends the session with the tester's tag and ABORT, and the domain returns to function
 through reset and release. No fault collector event and no ``VERDICT`` update are given, because
@@ -5618,8 +5619,8 @@ The cases below meet in the scheduler.
        a key trigger while idle
      - No program starts. ``OVERRUN`` is incremented and the ``OVERRUN`` interrupt is set.
    * - Abort while no program runs
-     - Ends every session that the scheduler did not admit, other than a repair (`Abort while No
-       Program Runs`_). Nothing is reported.
+     - Ends every session that the scheduler did not admit (`Abort while No Program Runs`_), and
+       no repair session that it admitted. Nothing is reported.
    * - Abort after a tagged ENDED, during the fail drain
      - The tagged verdict is reported. The drain stops.
    * - Tagged ENDED in the same cycle as a session error or a program abort
