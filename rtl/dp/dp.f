@@ -6,5 +6,6 @@ rtl/dp/jlb_mask.sv
 rtl/dp/jlb_cmp_compactor.sv
 rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
+rtl/dp/jlb_cmp_chain.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv

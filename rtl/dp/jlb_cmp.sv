@@ -6,38 +6,58 @@
 module jlb_cmp
   import jlb_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // Session control
-    input  logic                         ep_cmp_window_reset,
-    input  logic                         ep_seq_start_p,
-    input  logic                         ep_seq_abort,
+    input  logic                          ep_cmp_window_reset,
+    input  logic                          ep_cmp_chain_capture,
+    input  logic                          ep_seq_start_p,
+    input  logic                          ep_seq_abort,
     // Unload slots and mask
-    input  logic                         seq_cmp_unload_p,
-    input  logic                         seq_cmp_window_end_p,
-    input  logic        [  PatternW-1:0] seq_cmp_last_pattern,
-    input  logic        [ NumChains-1:0] mask_cmp_mask,
-    input  logic        [ NumChains-1:0] dom_scan_out,
+    input  logic                          seq_cmp_unload_p,
+    input  logic                          seq_cmp_window_end_p,
+    input  logic        [   PatternW-1:0] seq_cmp_last_pattern,
+    input  logic        [  NumChains-1:0] mask_cmp_mask,
+    input  logic        [  NumChains-1:0] dom_scan_out,
     // Golden signatures
-    input  logic                         ep_cmp_golden_valid,
-    input  logic        [     MisrW-1:0] ep_cmp_golden,
-    output logic                         cmp_ep_golden_pop_p,
+    input  logic                          ep_cmp_golden_valid,
+    input  logic        [      MisrW-1:0] ep_cmp_golden,
+    output logic                          cmp_ep_golden_pop_p,
     // Results
-    output logic                         cmp_ep_compare_p,
-    output logic                         cmp_ep_compare_fail,
-    output logic                         cmp_ep_idle,
-    output logic        [   WindowW-1:0] cmp_ep_windows_done,
-    output logic        [   WindowW-1:0] cmp_ep_windows_failed,
-    output logic        [     MisrW-1:0] cmp_ep_snapshot,
+    output logic                          cmp_ep_compare_p,
+    output logic                          cmp_ep_compare_fail,
+    output logic                          cmp_ep_idle,
+    output logic        [    WindowW-1:0] cmp_ep_windows_done,
+    output logic        [    WindowW-1:0] cmp_ep_windows_failed,
+    output logic        [      MisrW-1:0] cmp_ep_snapshot,
     // Fail log
-    output logic                         cmp_ep_fail_valid,
-    output fail_entry_t                  cmp_ep_fail_head,
-    output logic        [FailIndexW-1:0] cmp_ep_fail_head_index,
-    output logic        [FailCountW-1:0] cmp_ep_fail_count,
-    output logic                         cmp_ep_fail_overflow,
-    input  logic                         ep_cmp_fail_remove_p,
-    input  logic        [FailIndexW-1:0] ep_cmp_fail_remove_index
+    output logic                          cmp_ep_fail_valid,
+    output fail_entry_t                   cmp_ep_fail_head,
+    output logic        [ FailIndexW-1:0] cmp_ep_fail_head_index,
+    output logic        [ FailCountW-1:0] cmp_ep_fail_count,
+    output logic                          cmp_ep_fail_overflow,
+    input  logic                          ep_cmp_fail_remove_p,
+    input  logic        [ FailIndexW-1:0] ep_cmp_fail_remove_index,
+    // Chain capture
+    output logic                          cmp_ep_fail_head_chain,
+    output logic        [  NumChains-1:0] cmp_ep_chain_head,
+    output logic        [ChainCountW-1:0] cmp_ep_chain_count,
+    output logic        [ChainCountW-1:0] cmp_seq_chain_count
 );
+
+  // ==========================================================================
+  // Session mode
+  // ==========================================================================
+
+  logic chain_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_session_q <= 1'b0;
+    end else if (ep_seq_start_p) begin
+      chain_session_q <= ep_cmp_chain_capture;
+    end
+  end
 
   // ==========================================================================
   // Sample stage
@@ -134,15 +154,23 @@ module jlb_cmp
   // A snapshot waits for its golden entry, pops it and is compared in the
   // cycle of the pop, while the endpoint still shows the popped entry. The
   // pop is registered, so that stale entry must not start a second compare.
+  // In a chain capture session the pop also waits for a free chain buffer
+  // entry. Only a compare pushes to that buffer, and no pop is decided in the
+  // cycle of a compare, so the count seen here is current and can only fall
+  // before the push.
   logic snapshot_wait_q;
   logic snapshot_wait_d;
   logic pop_q;
   logic pop_d;
+  logic chain_full;
+  logic chain_room;
   logic mismatch;
   logic compare_q;
   logic compare_fail_q;
 
-  assign pop_d = ep_cmp_golden_valid & ~pop_q & ~ep_seq_abort & (snapshot_wait_q | snapshot_take);
+  assign chain_room = ~(chain_session_q & chain_full);
+  assign pop_d = ep_cmp_golden_valid & ~pop_q & ~ep_seq_abort & chain_room &
+                 (snapshot_wait_q | snapshot_take);
   assign mismatch = (snapshot.signature != ep_cmp_golden);
 
   always_comb begin
@@ -220,19 +248,60 @@ module jlb_cmp
   // Fail log
   // ==========================================================================
 
+  logic fail_removed_p;
+
   jlb_cmp_fail_fifo u_fail_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear_p     (ep_seq_start_p),
       .push_p      (fail_push),
       .push_entry  (snapshot),
+      .push_chain  (chain_session_q),
       .remove_p    (ep_cmp_fail_remove_p),
       .remove_index(ep_cmp_fail_remove_index),
+      .removed_p   (fail_removed_p),
       .head_valid  (cmp_ep_fail_valid),
       .head        (cmp_ep_fail_head),
+      .head_chain  (cmp_ep_fail_head_chain),
       .head_index  (cmp_ep_fail_head_index),
       .count       (cmp_ep_fail_count),
       .full        (fail_full)
+  );
+
+  // ==========================================================================
+  // Chain capture
+  // ==========================================================================
+
+  logic                   chain_sample_valid;
+  logic                   chain_snapshot_take;
+  logic                   chain_compare;
+  logic                   chain_push;
+  logic                   chain_pop;
+  logic [ChainCountW-1:0] chain_count;
+
+  // The parity is not stopped by an abort, which keeps the abort off its
+  // 512 enables. After an abort no snapshot is taken, and START restarts it.
+  assign chain_sample_valid  = sample_valid_q & chain_session_q;
+  assign chain_snapshot_take = snapshot_take & chain_session_q;
+  assign chain_compare       = pop_q & chain_session_q;
+  assign chain_push          = fail_push & chain_session_q;
+  assign chain_pop           = fail_removed_p & cmp_ep_fail_head_chain;
+
+  jlb_cmp_chain u_chain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_p      (ep_seq_start_p),
+      .sample_valid (chain_sample_valid),
+      .sample_end   (sample_end_q),
+      .sample       (sample_q),
+      .mask         (mask_cmp_mask),
+      .snapshot_take(chain_snapshot_take),
+      .compare_p    (chain_compare),
+      .push_p       (chain_push),
+      .pop_p        (chain_pop),
+      .head         (cmp_ep_chain_head),
+      .count        (chain_count),
+      .full         (chain_full)
   );
 
   // ==========================================================================
@@ -257,5 +326,7 @@ module jlb_cmp
   assign cmp_ep_windows_failed = windows_failed_q;
   assign cmp_ep_snapshot       = snapshot.signature;
   assign cmp_ep_fail_overflow  = overflow_q;
+  assign cmp_ep_chain_count    = chain_count;
+  assign cmp_seq_chain_count   = chain_count;
 
 endmodule

@@ -6,35 +6,36 @@
 module jlb_seq
   import jlb_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Session control
-    input  session_cfg_t                ep_dp_cfg,
-    input  logic                        ep_seq_start_p,
-    input  logic                        ep_seq_abort,
-    input  logic                        iso_seq_force_clk,
-    input  logic                        ep_dp_seed_valid,
-    output logic                        seq_ep_seed_pop_p,
-    output logic                        seq_ep_busy,
-    output logic                        seq_ep_done_p,
-    output logic                        seq_ep_pattern_p,
-    output logic         [PatternW-1:0] seq_ep_patterns_done,
-    output logic                        seq_ep_stall,
+    input  session_cfg_t                   ep_dp_cfg,
+    input  logic                           ep_seq_start_p,
+    input  logic                           ep_seq_abort,
+    input  logic                           iso_seq_force_clk,
+    input  logic                           ep_dp_seed_valid,
+    output logic                           seq_ep_seed_pop_p,
+    output logic                           seq_ep_busy,
+    output logic                           seq_ep_done_p,
+    output logic                           seq_ep_pattern_p,
+    output logic         [   PatternW-1:0] seq_ep_patterns_done,
+    output logic                           seq_ep_stall,
     // Window compare progress
-    input  logic                        ep_cmp_golden_valid,
-    input  logic                        cmp_ep_golden_pop_p,
+    input  logic                           ep_cmp_golden_valid,
+    input  logic                           cmp_ep_golden_pop_p,
+    input  logic         [ChainCountW-1:0] cmp_seq_chain_count,
     // Generators, one cycle ahead of the domain
-    output logic                        seq_prpg_load_p,
-    output logic                        seq_prpg_step_p,
-    output logic                        seq_mask_hold_p,
-    output logic                        seq_mask_load_p,
+    output logic                           seq_prpg_load_p,
+    output logic                           seq_prpg_step_p,
+    output logic                           seq_mask_hold_p,
+    output logic                           seq_mask_load_p,
     // Unload slots, aligned with dom_clk_en
-    output logic                        seq_cmp_unload_p,
-    output logic                        seq_cmp_window_end_p,
-    output logic         [PatternW-1:0] seq_cmp_last_pattern,
+    output logic                           seq_cmp_unload_p,
+    output logic                           seq_cmp_window_end_p,
+    output logic         [   PatternW-1:0] seq_cmp_last_pattern,
     // Domain
-    output logic                        dom_scan_en,
-    output logic                        dom_clk_en
+    output logic                           dom_scan_en,
+    output logic                           dom_clk_en
 );
 
   // ==========================================================================
@@ -66,6 +67,7 @@ module jlb_seq
     logic [ReseedW-1:0]   reseed_last;
     logic                 settle_zero;
     logic                 launch_shift;
+    logic                 chain_capture;
   } seq_cfg_t;
 
   // What the domain does in the next cycle
@@ -124,6 +126,7 @@ module jlb_seq
   logic start_accept;
   logic seed_ready;
   logic snapshot_ready;
+  logic chain_ready;
   logic boundary_ready;
   logic shift_pulse_d;
   logic last_pulse_d;
@@ -163,6 +166,8 @@ module jlb_seq
         cfg_q.capture_step <= StepW'(ep_dp_cfg.settle) + 1'b1;
         cfg_q.capture_last <= {ep_dp_cfg.settle, 1'b1};
       end
+
+      cfg_q.chain_capture <= ep_dp_cfg.chain_capture;
     end
   end
 
@@ -173,10 +178,12 @@ module jlb_seq
   // A window-ending phase may start while one signature is still on its way
   // to compare, as long as its golden entry is already present. That entry
   // stays until this unit pops it, so the compare ends well before the next
-  // snapshot is written.
+  // snapshot is written. With chain capture the compare also needs a free
+  // chain buffer entry, and only that waiting compare can take one.
   assign seed_ready = ~reseed_q | seed_taken_q | issue_q.load;
+  assign chain_ready = ~cfg_q.chain_capture | (cmp_seq_chain_count < ChainCountW'(ChainBufDepth));
   assign snapshot_ready = ~window_end_q | (pending_q == '0) |
-                          ((pending_q == PendingW'(1)) & ep_cmp_golden_valid);
+                          ((pending_q == PendingW'(1)) & ep_cmp_golden_valid & chain_ready);
   assign boundary_ready = seed_ready & snapshot_ready;
 
   // The LOS launch is the last shift pulse and ends its phase at once,

@@ -19,6 +19,7 @@ rtl/dp/jlb_mask.sv
 rtl/dp/jlb_cmp_compactor.sv
 rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
+rtl/dp/jlb_cmp_chain.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv
 rtl/mbist/jlb_mbist_fail_fifo.sv
