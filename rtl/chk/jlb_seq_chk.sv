@@ -6,23 +6,27 @@
 module jlb_seq_chk
   import jlb_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input session_cfg_t       ep_dp_cfg,
-    input logic               ep_seq_start_p,
-    input logic               ep_seq_abort,
-    input logic               iso_seq_force_clk,
-    input logic               ep_dp_seed_valid,
-    input logic               seq_ep_busy,
-    input logic               seq_ep_stall,
-    input logic               seq_prpg_load_p,
-    input logic               seq_prpg_step_p,
-    input logic               seq_cmp_unload_p,
-    input logic         [2:0] state_q,
-    input logic               reseed_q,
-    input logic               seed_taken_q,
-    input logic               dom_clk_en,
-    input logic               dom_scan_en
+    input logic                           clk,
+    input logic                           rst_n,
+    input session_cfg_t                   ep_dp_cfg,
+    input logic                           ep_seq_start_p,
+    input logic                           ep_seq_abort,
+    input logic                           iso_seq_force_clk,
+    input logic                           ep_dp_seed_valid,
+    input logic                           seq_ep_busy,
+    input logic                           seq_ep_stall,
+    input logic                           seq_prpg_load_p,
+    input logic                           seq_prpg_step_p,
+    input logic                           seq_cmp_unload_p,
+    input logic         [            2:0] state_q,
+    input logic                           reseed_q,
+    input logic                           seed_taken_q,
+    input logic                           dom_clk_en,
+    input logic                           dom_scan_en,
+    input logic                           ep_cmp_golden_valid,
+    input logic         [ChainCountW-1:0] cmp_seq_chain_count,
+    input logic                           window_end_q,
+    input logic         [            1:0] pending_q
 );
 
   // Sequencer states as encoded in jlb_seq
@@ -58,6 +62,7 @@ module jlb_seq_chk
   int unsigned settle_q;
   int unsigned patterns_q;
   logic        los_q;
+  logic        chain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,12 +71,14 @@ module jlb_seq_chk
       settle_q    <= 0;
       patterns_q  <= 0;
       los_q       <= 1'b0;
+      chain_q     <= 1'b0;
     end else if (start_taken) begin
       chain_len_q <= int'(ep_dp_cfg.chain_len_m1) + 1;
       divider_q   <= int'(ep_dp_cfg.divider_m1) + 1;
       settle_q    <= int'(ep_dp_cfg.settle);
       patterns_q  <= int'(ep_dp_cfg.pattern_count);
       los_q       <= ep_dp_cfg.launch_shift;
+      chain_q     <= ep_dp_cfg.chain_capture;
     end
   end
 
@@ -204,6 +211,36 @@ module jlb_seq_chk
   else $error("jlb_seq: abort not taken in the next cycle");
 
   // ==========================================================================
+  // Held snapshot
+  // ==========================================================================
+
+  // A window-ending phase that starts while an older window still waits for
+  // its compare needs that window's golden entry and, with chain capture, a
+  // free chain buffer entry. The flops hold the boundary seen in the cycle
+  // before the first shift state.
+  logic shift_q;
+  logic held_q;
+  logic held_allowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q        <= 1'b0;
+      held_q         <= 1'b0;
+      held_allowed_q <= 1'b0;
+    end else begin
+      shift_q <= (state_q == StateShift);
+      held_q <= window_end_q && (pending_q != '0);
+      held_allowed_q <= (pending_q == 2'd1) && ep_cmp_golden_valid &&
+          (!chain_q || (cmp_seq_chain_count < ChainCountW'(ChainBufDepth)));
+    end
+  end
+
+  a_held_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
+    ((state_q == StateShift) && !shift_q && held_q) |-> held_allowed_q)
+  else $error("jlb_seq: window-ending phase started while its snapshot register is held");
+
+  // ==========================================================================
   // LOS sequence
   // ==========================================================================
 
@@ -324,6 +361,10 @@ module jlb_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n) seq_ep_stall && seed_missing);
   c_snapshot_stall :
   cover property (@(posedge clk) disable iff (!rst_n) seq_ep_stall && !seed_missing);
+  c_chain_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_ep_stall && !seed_missing && chain_q &&
+                                                      (cmp_seq_chain_count ==
+                                                       ChainCountW'(ChainBufDepth)));
 
   // Window boundary on the last pattern of a completed session
   c_window_on_last :
@@ -378,21 +419,25 @@ module jlb_seq_chk
 endmodule
 
 bind jlb_seq jlb_seq_chk u_jlb_seq_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ep_dp_cfg        (ep_dp_cfg),
-    .ep_seq_start_p   (ep_seq_start_p),
-    .ep_seq_abort     (ep_seq_abort),
-    .iso_seq_force_clk(iso_seq_force_clk),
-    .ep_dp_seed_valid (ep_dp_seed_valid),
-    .seq_ep_busy      (seq_ep_busy),
-    .seq_ep_stall     (seq_ep_stall),
-    .seq_prpg_load_p  (seq_prpg_load_p),
-    .seq_prpg_step_p  (seq_prpg_step_p),
-    .seq_cmp_unload_p (seq_cmp_unload_p),
-    .state_q          (state_q),
-    .reseed_q         (reseed_q),
-    .seed_taken_q     (seed_taken_q),
-    .dom_clk_en       (dom_clk_en),
-    .dom_scan_en      (dom_scan_en)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ep_dp_cfg          (ep_dp_cfg),
+    .ep_seq_start_p     (ep_seq_start_p),
+    .ep_seq_abort       (ep_seq_abort),
+    .iso_seq_force_clk  (iso_seq_force_clk),
+    .ep_dp_seed_valid   (ep_dp_seed_valid),
+    .seq_ep_busy        (seq_ep_busy),
+    .seq_ep_stall       (seq_ep_stall),
+    .seq_prpg_load_p    (seq_prpg_load_p),
+    .seq_prpg_step_p    (seq_prpg_step_p),
+    .seq_cmp_unload_p   (seq_cmp_unload_p),
+    .state_q            (state_q),
+    .reseed_q           (reseed_q),
+    .seed_taken_q       (seed_taken_q),
+    .dom_clk_en         (dom_clk_en),
+    .dom_scan_en        (dom_scan_en),
+    .ep_cmp_golden_valid(ep_cmp_golden_valid),
+    .cmp_seq_chain_count(cmp_seq_chain_count),
+    .window_end_q       (window_end_q),
+    .pending_q          (pending_q)
 );
