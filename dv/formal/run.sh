@@ -20,7 +20,7 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Proofs that take minutes start first, so that the last ones to start are
 # short and the run ends soon after its longest proof
-first="snet_node snet_ring_group snet_ring_far snet_ring_near cdc_hs req_len_win snet_ring_clean req_len_ctx"
+first="snet_node snet_ring_group snet_ring_far snet_ring_near cdc_hs chain_pairing req_len_win snet_ring_clean req_len_ctx"
 
 # ----------------------------------------------------------------------------
 # One proof
