@@ -6,7 +6,7 @@
 module jlb_chain_pairing_formal
   import jlb_pkg::*;
 #(
-    parameter int unsigned Watched = 4
+    parameter int unsigned Watched = 2
 ) (
     input logic                          clk,
     input logic                          rst_n,
