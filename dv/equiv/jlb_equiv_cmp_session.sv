@@ -89,6 +89,7 @@ module jlb_equiv_cmp_session
       .clk                     (clk),
       .rst_n                   (rst_n),
       .ep_cmp_window_reset     (ep_cmp_window_reset),
+      .ep_cmp_chain_capture    (1'b0),
       .ep_seq_start_p          (ep_seq_start_p),
       .ep_seq_abort            (ep_seq_abort),
       .seq_cmp_unload_p        (seq_cmp_unload_p),

@@ -48,6 +48,7 @@ module jlb_seq_formal
       .seq_ep_stall        (seq_ep_stall),
       .ep_cmp_golden_valid (ep_cmp_golden_valid),
       .cmp_ep_golden_pop_p (cmp_ep_golden_pop_p),
+      .cmp_seq_chain_count('0),
       .seq_prpg_load_p     (seq_prpg_load_p),
       .seq_prpg_step_p     (seq_prpg_step_p),
       .seq_mask_hold_p     (seq_mask_hold_p),

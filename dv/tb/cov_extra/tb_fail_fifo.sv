@@ -31,6 +31,7 @@ module tb_fail_fifo;
       .clear_p     (clear_p),
       .push_p      (push_p),
       .push_entry  (push_entry),
+      .push_chain  (1'b0),
       .remove_p    (remove_p),
       .remove_index(remove_index),
       .head_valid  (head_valid),
