@@ -57,6 +57,16 @@ module jlb_tb_axi_mem #(
   logic        [31:0] release_high;
   bit                 hold_enable;
 
+  // Bursts of the gate range wait at the head until the bench gives a
+  // credit, then return one beat per cycle
+  bit                 gate_enable;
+  logic        [31:0] gate_low;
+  logic        [31:0] gate_high;
+  int unsigned        gate_credits;
+  int unsigned        gate_bursts;
+  longint             gate_done_cycle;
+  bit                 gate_burst;
+
   // Fuse shadow: the repair table, filled by the fuse controller once
   // fuse_valid is set by the test. Before that it reads as zero.
   logic        [31:0] fuse_low;
@@ -72,6 +82,8 @@ module jlb_tb_axi_mem #(
   int unsigned        beats;
   int unsigned        reset_beats;
   int unsigned        bursts_done;
+  int unsigned        error_beats;
+  longint             first_error_cycle;
 
   // Beats owed at the last rst_n
   int unsigned        stale_beats;
@@ -142,6 +154,19 @@ module jlb_tb_axi_mem #(
 
   function automatic bit in_hold(input logic [31:0] address);
     return hold_enable && address >= hold_low && address <= hold_high;
+  endfunction
+
+  function automatic bit in_gate(input logic [31:0] address);
+    return gate_enable && address >= gate_low && address <= gate_high;
+  endfunction
+
+  // Gate bursts accepted and not yet started
+  function automatic int unsigned gate_pending();
+    int unsigned count;
+
+    count = 0;
+    foreach (queue[k]) if (in_gate(queue[k].address)) count++;
+    return count;
   endfunction
 
   // Bursts of the held range that have not returned their last beat
@@ -256,6 +281,10 @@ module jlb_tb_axi_mem #(
     end else begin
       if (axi_rvalid && axi_rready) begin
         beats++;
+        if (axi_rresp != 2'b00) begin
+          if (error_beats == 0) first_error_cycle = cycle;
+          error_beats++;
+        end
         if (owed_beats != 0) owed_beats--;
         if (!rst_n) reset_beats++;
         if (axi_rlast) bursts_done++;
@@ -296,7 +325,8 @@ module jlb_tb_axi_mem #(
       // RVALID stays up with stable data until the handshake
       if (!axi_rvalid || axi_rready) begin
         axi_rvalid <= 1'b0;
-        if (!busy && queue.size() > 0 && queue[0].ready_cycle <= cycle) begin
+        if (!busy && queue.size() > 0 && queue[0].ready_cycle <= cycle &&
+            !(in_gate(queue[0].address) && gate_credits == 0)) begin
           if (in_hold(queue[0].address) && hold_until == 0)
             hold_until = cycle + longint'(hold_cycles);
           if (!in_hold(queue[0].address) || released || cycle >= hold_until) begin
@@ -304,9 +334,14 @@ module jlb_tb_axi_mem #(
             current = queue.pop_front();
             busy = 1'b1;
             beat_index = 0;
+            gate_burst = in_gate(current.address);
+            if (gate_burst) begin
+              gate_credits--;
+              gate_bursts++;
+            end
           end
         end
-        if (busy && !paused && ($urandom_range(99, 0) < rvalid_percent)) begin
+        if (busy && !paused && (gate_burst || $urandom_range(99, 0) < rvalid_percent)) begin
           logic [31:0] address;
           address = current.address + 32'(beat_index) * 8;
           if (!inside_regions(address))
@@ -326,7 +361,11 @@ module jlb_tb_axi_mem #(
                         ? 2'b10 : 2'b00;
           axi_rlast <= (beat_index + 1 == current.length);
           beat_index = beat_index + 1;
-          if (beat_index == current.length) busy = 1'b0;
+          if (beat_index == current.length) begin
+            busy = 1'b0;
+            if (gate_burst) gate_done_cycle = cycle;
+            gate_burst = 1'b0;
+          end
         end
       end
     end

@@ -130,6 +130,9 @@ module jlb_tb_device
   int unsigned                                 fault_net        [NumDomains] = '{default: 0};
   logic        [NumDomains-1:0]                fault_value      = '0;
   logic        [NumDomains-1:0]                fault_transition = '0;
+  logic        [NumDomains-1:0]                chain_fault_enable = '0;
+  int unsigned                                 chain_fault_chain [NumDomains] = '{default: 0};
+  int unsigned                                 chain_fault_flop  [NumDomains] = '{default: 0};
   logic        [NumDomains-1:0][NumRandom-1:0] random_in;
 
   logic        [NumDomains-1:0]                gclk;
@@ -199,12 +202,15 @@ module jlb_tb_device
         .NumChains(NumChains),
         .MaxLen   (256)
     ) u_chains (
-        .gclk     (gclk[d]),
-        .active   (dom_iso_req[d] && plant_kind == 1),
-        .chain_len(plant_chain_len),
-        .scan_en  (dom_scan_en[d]),
-        .scan_in  (dom_scan_in[d]),
-        .scan_out (chains_scan_out[d])
+        .gclk        (gclk[d]),
+        .active      (dom_iso_req[d] && plant_kind == 1),
+        .chain_len   (plant_chain_len),
+        .scan_en     (dom_scan_en[d]),
+        .scan_in     (dom_scan_in[d]),
+        .fault_enable(chain_fault_enable[d]),
+        .fault_chain (chain_fault_chain[d]),
+        .fault_flop  (chain_fault_flop[d]),
+        .scan_out    (chains_scan_out[d])
     );
 
     jlb_tb_domain_monitor u_monitor (

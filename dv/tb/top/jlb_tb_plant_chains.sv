@@ -14,6 +14,9 @@ module jlb_tb_plant_chains #(
     input  int unsigned                 chain_len,
     input  logic                        scan_en,
     input  logic        [NumChains-1:0] scan_in,
+    input  logic                        fault_enable,
+    input  int unsigned                 fault_chain,
+    input  int unsigned                 fault_flop,
     output logic        [NumChains-1:0] scan_out
 );
 
@@ -30,6 +33,9 @@ module jlb_tb_plant_chains #(
           else next[c][i] = flop[c][i] ^ flop[c][(i+1)%chain_len] ^ flop[(c+1)%NumChains][i];
         end
       end
+      // The faulty flop captures the inverse of its value
+      if (fault_enable && !scan_en && fault_chain < NumChains && fault_flop < chain_len)
+        next[fault_chain][fault_flop] = !next[fault_chain][fault_flop];
       for (int c = 0; c < NumChains; c++) begin
         for (int i = 0; i < chain_len; i++) flop[c][i] = next[c][i];
         scan_out[c] <= next[c][chain_len-1];
