@@ -358,7 +358,7 @@ module tb_top #(
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
               !repair_setting(key, field) && !group_err_setting(key, field) &&
-              !los_setting(key, field))
+              !los_setting(key, field) && !chain_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -400,6 +400,7 @@ module tb_top #(
       if (count < 8) break;
       case (key)
         "session": begin
+          chain_note_session(field, label, 1'b1);
           session_domain[num_sessions]   = field[1];
           session_verdict[num_sessions]  = field[2];
           session_detect[num_sessions]   = field[3];
@@ -409,13 +410,15 @@ module tb_top #(
           num_sessions++;
         end
         "faillog": begin
+          chain_note_entry(field);
           for (int k = 0; k < 6; k++) faillog_expected[faillog_count][k] = field[k][31:0];
           faillog_count++;
         end
         "alarm": expect_alarm = field[0][0];
         "result": expect_result = field[0];
         "end": ;
-        default: fail($sformatf("unknown expectation %s", key));
+        default:
+        if (!chain_expectation(key, field, label)) fail($sformatf("unknown expectation %s", key));
       endcase
     end
     $fclose(fd);
@@ -447,6 +450,8 @@ module tb_top #(
         if (gen_domain_patterns(d) == xwindow_pattern && u_device.dom_iso_req[d])
           u_device.random_in[d] <= NumRandom'($urandom) | NumRandom'(32'h0101_0101);
         else u_device.random_in[d] <= '0;
+      end else if (chain_x_drives(d)) begin
+        u_device.random_in[d] <= chain_x_value(d);
       end else begin
         u_device.random_in[d] <= NumRandom'($urandom);
       end
@@ -480,6 +485,7 @@ module tb_top #(
     init_pending[d] = init_file_of.exists(key);
     if (init_pending[d]) init_file[d] = init_file_of[key];
     if (iso_delay_of.exists(key)) u_device.iso_delay[d] = iso_delay_of[key];
+    chain_begin_session(d, index);
     if (count > 0) begin
       u_device.monitor_cycles[d]   = session_cycles[domain_sessions[d][index%count]];
       u_device.monitor_patterns[d] = session_patterns[domain_sessions[d][index%count]];
@@ -1499,6 +1505,8 @@ module tb_top #(
     int unsigned        k;
     bit                 overflow;
 
+    // The chain drain has read the log as the program ran
+    if (chain_drains_log()) return;
     for (int e = 0; e < faillog_count; e++) expected_of[faillog_expected[e][0]].push_back(e);
     for (int n = 0; n < NumDomains; n++) next[n] = 0;
     read_count = 0;
@@ -1645,6 +1653,7 @@ module tb_top #(
   `include "tb_top_group.svh"
   `include "tb_top_group_err.svh"
   `include "tb_top_los.svh"
+  `include "tb_top_chain.svh"
 
   // ==========================================================================
   // Sequence
@@ -1686,6 +1695,7 @@ module tb_top #(
     if (rep_kind != RepNone) repair_case();
     if (resets_kind != ResetsNone) resets_case();
     if (group_err_kind != GroupErrNone) group_err_case();
+    if (chain_flow >= ChainAbort) chain_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
     program_registers();
@@ -1695,6 +1705,7 @@ module tb_top #(
       if (glitch_enable) run_glitch();
       if (auth_mode == 1) auth_during_program();
       if (race_enable) run_budget_race();
+      if (chain_enable) chain_stimulus();
     join_none
     if (los_kind == LosAbortLaunch || los_kind == LosAbortCapture) los_abort_case();
     if (trig_mode != 0) trig_sequence();
@@ -1704,6 +1715,7 @@ module tb_top #(
     repeat (50) @(posedge clk);
 
     diag_finish();
+    chain_finish();
     check_verdicts();
     check_registers();
     check_fail_log();
