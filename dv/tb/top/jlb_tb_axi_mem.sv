@@ -169,6 +169,12 @@ module jlb_tb_axi_mem #(
     return count;
   endfunction
 
+  // A held burst is next and nothing else is being returned, so a credit
+  // starts it at the next edge
+  function automatic bit gate_ready();
+    return !busy && queue.size() > 0 && in_gate(queue[0].address) && queue[0].ready_cycle < cycle;
+  endfunction
+
   // Bursts of the held range that have not returned their last beat
   function automatic int unsigned held_pending();
     int unsigned count;

@@ -573,6 +573,7 @@ module tb_top #(
       if (gen_domain_patterns(d) < 2) return 1'b0;
       if (gen_domain_patterns(d) + 2 > session_patterns[domain_sessions[d][0]]) return 1'b0;
       if (!u_device.dom_iso_req[d]) return 1'b0;
+      if (!chain_load_session(d)) return 1'b0;
     end
     return 1'b1;
   endfunction

@@ -333,6 +333,12 @@ function automatic bit chain_drains_log();
   return chain_enable;
 endfunction
 
+// A chain case measures its link loads in the first session of each domain,
+// the one with capture on
+function automatic bit chain_load_session(input int unsigned d);
+  return !chain_enable || session_index[d] == 1;
+endfunction
+
 function automatic int unsigned chain_find(input int unsigned k, input int unsigned window);
   for (int n = 0; n < cs_entries[k].size(); n++)
     if (ce_window[cs_entries[k][n]] == window) return cs_entries[k][n];
@@ -1548,6 +1554,8 @@ task automatic log_full_release(input int unsigned d, input int unsigned entry,
     @(posedge clk);
   repeat (ChainGateMargin) @(posedge clk);
   @(negedge clk);
+  for (int n = 0; n < ChainGiveUp && !u_device.u_mem.gate_ready(); n++) @(negedge clk);
+  if (!u_device.u_mem.gate_ready()) fail("log_full: the held table read never came up");
   u_device.u_mem.gate_credits++;
   opened = cycle;
 endtask
