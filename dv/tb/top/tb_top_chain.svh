@@ -517,9 +517,9 @@ task automatic chain_take(input logic [31:0] word[4], input bit flag,
   chain_compare(k, e, word, flag, vector, read_all);
 endtask
 
-// One step of the software drain: the head entry, its vector, CHAIN_STATUS
-// and the pop
-task automatic chain_drain_step(output bit taken);
+// The head entry, its vector and CHAIN_STATUS, as software reads them
+// before the pop
+task automatic chain_read_entry(output bit taken);
   /*verilator no_inline_task*/
   logic        [      31:0] word    [4];
   logic        [      31:0] data;
@@ -564,7 +564,12 @@ task automatic chain_drain_step(output bit taken);
     fail($sformatf("chain: CHAIN_STATUS 0x%08h with the head entry CHAIN %0b, LEVEL %0d", status,
                    flag, word[1][20:16]));
   end
-  chain_write(RegFailPop, 32'h1);
+endtask
+
+task automatic chain_drain_step(output bit taken);
+  /*verilator no_inline_task*/
+  chain_read_entry(taken);
+  if (taken) chain_write(RegFailPop, 32'h1);
 endtask
 
 initial begin
@@ -1393,10 +1398,16 @@ task automatic chain_jtag_case();
       for (int n = 0; n < ChainGiveUp && u_device.dom_iso_req[d]; n++) @(posedge clk);
     end else begin
       u_device.abort_req <= 1'b1;
+      repeat (ChainWaitRun) @(posedge clk);
+      chain_read(RegStatus, data);
+      if (data[1:0] != 2'b00)
+        fail($sformatf("chain: STATUS 0x%08h during abort_req with no program running", data));
       for (int n = 0; n < ChainGiveUp && u_device.dom_iso_req[d]; n++) @(posedge clk);
       repeat (ChainAbortHold) @(posedge clk);
       u_device.abort_req <= 1'b0;
     end
+    chain_read(RegVerdict0 + 12'(4 * d), data);
+    if (data != '0) fail($sformatf("chain: VERDICT%0d 0x%08h after the tester session", d, data));
     if (u_device.dom_iso_req[d]) fail("chain: the abort left the tester session's domain isolated");
     else if (u_device.responder_resets[d] == resets_before)
       fail("chain: the tester session's domain was released without a reset");
@@ -1583,6 +1594,26 @@ task automatic log_full_levels(input int unsigned fail_level, input int unsigned
                    chain_level, overflow));
 endtask
 
+// The head has been read, and FAIL_POP is given so that its access phase is
+// the arrival cycle of the next held entry
+task automatic log_full_pop_at_arrival(input int unsigned d, input int unsigned entry,
+                                       input longint delay, input int unsigned arrivals,
+                                       input string step);
+  /*verilator no_inline_task*/
+  longint opened;
+
+  chain_pop_hit = 1'b0;
+  log_full_release(d, entry, opened);
+  repeat (delay - 1) @(negedge clk);
+  u_device.u_apb.write(RegFailPop, 32'h1);
+  log_full_arrival(arrivals, step);
+  $display("MEASURE log_full %s pop_cycle=%0d arrival_cycle=%0d hit=%0b", step, chain_pop_cycle,
+           chain_arrival_cycle, chain_pop_hit);
+  if (!chain_pop_hit)
+    fail($sformatf("log_full: %s: FAIL_POP in cycle %0d, the entry arrived in cycle %0d", step,
+                   chain_pop_cycle, chain_arrival_cycle));
+endtask
+
 task automatic chain_log_full_case();
   /*verilator no_inline_task*/
   logic [31:0] data;
@@ -1593,6 +1624,7 @@ task automatic chain_log_full_case();
   int unsigned k;
   int unsigned base_arrivals;
   int unsigned entry;
+  int unsigned level;
   bit          taken;
 
   off_domain = chain_full_off_domain;
@@ -1631,17 +1663,11 @@ task automatic chain_log_full_case();
   $display("MEASURE log_full arrival_delays=%0d,%0d", delay[0], delay[1]);
   if (delay[0] != delay[1]) fail("log_full: the arrival delay after the opening is not fixed");
 
-  // FAIL_POP in the arrival cycle of the next entry
-  log_full_release(d, entry, opened);
-  repeat (delay[1] - 1) @(negedge clk);
-  u_device.u_apb.write(RegFailPop, 32'h1);
-  log_full_arrival(base_arrivals + entry + 1, "at the FAIL_POP");
-  $display("MEASURE log_full pop_cycle=%0d arrival_cycle=%0d hit=%0b", chain_pop_cycle,
-           chain_arrival_cycle, chain_pop_hit);
-  if (!chain_pop_hit)
-    fail($sformatf("log_full: FAIL_POP in cycle %0d, the entry arrived in cycle %0d",
-                   chain_pop_cycle, chain_arrival_cycle));
-  log_full_levels(RegFailLogDepth, 1, 1'b0, "pop in the arrival cycle");
+  // Both logs full of entries without vectors: the pop makes room in the
+  // fail log, and the chain log has room of its own
+  chain_read_entry(taken);
+  log_full_pop_at_arrival(d, entry, delay[1], base_arrivals + entry + 1, "capture-off head");
+  log_full_levels(RegFailLogDepth, 1, 1'b0, "pop of a head without vector in the arrival cycle");
   entry++;
 
   // Chain log full while the fail log has room
@@ -1659,20 +1685,40 @@ task automatic chain_log_full_case();
   if (!data[ChainOverflowBit])
     fail($sformatf("log_full: INT_STATUS 0x%08h after a dropped vector", data));
 
+  // Both logs full with a head that has its vector: the capture-off entries
+  // are read out, and the chain entries that follow find the chain log full
+  chain_read(RegFailLog1, data);
+  level = data[20:16];
+  for (int n = 0; n + ChainLogDepth + 1 < level; n++) begin
+    chain_drain_step(taken);
+    if (!taken) fail("log_full: fail log empty while the capture-off entries were popped");
+  end
+  chain_read(RegFailLog1, data);
+  for (int n = data[20:16]; n < RegFailLogDepth; n++) begin
+    log_full_release(d, entry, opened);
+    log_full_arrival(base_arrivals + entry + 1, "into the chain log full");
+    entry++;
+  end
+  log_full_levels(RegFailLogDepth, ChainLogDepth, 1'b1, "both logs full");
+  chain_read_entry(taken);
+  log_full_pop_at_arrival(d, entry, delay[1], base_arrivals + entry + 1, "head with its vector");
+  log_full_levels(RegFailLogDepth, ChainLogDepth, 1'b1,
+                  "pop of a head with its vector in the arrival cycle");
+  entry++;
+
   // The rest drains as software would
   u_device.u_mem.gate_enable = 1'b0;
   chain_program_end(0);
 
-  // The first entries of the chain session that reached the log
-  if (cd_seen_entry[k].size() < ChainLogDepth + 1) begin
-    chain_mismatch(k, $sformatf("%0d entries logged", cd_seen_entry[k].size()));
+  // The entries of the chain session that reached the log: the first four
+  // with vectors, then none until the one that arrived with the last pop
+  if (cd_seen_entry[k].size() < entry - LogFullCalibrations) begin
+    chain_mismatch(k, $sformatf("%0d entries logged, %0d expected at least",
+                                cd_seen_entry[k].size(), entry - LogFullCalibrations));
   end else begin
-    if (cd_seen_entry[k][0] != LogFullCalibrations)
-      chain_mismatch(k, $sformatf("first logged entry is model entry %0d, expected %0d",
-                                  cd_seen_entry[k][0], LogFullCalibrations));
-    for (int n = 0; n <= ChainLogDepth; n++) begin
+    for (int n = 0; n < entry - LogFullCalibrations; n++) begin
       if (cd_seen_entry[k][n] != LogFullCalibrations + n ||
-          cd_seen_flag[k][n] != (n < ChainLogDepth))
+          cd_seen_flag[k][n] != (n < ChainLogDepth || n == entry - LogFullCalibrations - 1))
         chain_mismatch(k, $sformatf("logged entry %0d is model entry %0d with CHAIN %0b", n,
                                     cd_seen_entry[k][n], cd_seen_flag[k][n]));
     end
