@@ -103,7 +103,6 @@ int unsigned chain_abort_point;
 
 bit          chain_xdrive_enable = 1'b0;
 int unsigned chain_xdrive_domain;
-int unsigned chain_xdrive_session;
 int unsigned chain_xdrive_pattern;
 logic [63:0] chain_xdrive_value;
 
@@ -244,9 +243,8 @@ function automatic bit chain_setting(input string key, input logic [63:0] field[
     "chain_xdrive": begin
       chain_xdrive_enable  = 1'b1;
       chain_xdrive_domain  = field[0];
-      chain_xdrive_session = field[1];
-      chain_xdrive_pattern = field[2];
-      chain_xdrive_value   = field[3];
+      chain_xdrive_pattern = field[1];
+      chain_xdrive_value   = field[2];
     end
     "chain_plant_fault": begin
       chain_fault_chain_of[field[0]*65536+field[1]] = field[2];
@@ -377,11 +375,11 @@ function automatic void chain_begin_session(input int unsigned d, input int unsi
   end
 endfunction
 
-// The X-prone chains of one session see a known value in one pattern and
-// zero elsewhere, so the model knows every parity
+// The X-prone chains of the domain's first session see a known value in one
+// pattern and zero elsewhere, so the model knows every parity
 function automatic bit chain_x_drives(input int unsigned d);
   return chain_xdrive_enable && d == chain_xdrive_domain && u_device.dom_iso_req[d] &&
-      session_index[d] == chain_xdrive_session + 1;
+      session_index[d] == 1;
 endfunction
 
 function automatic logic [NumRandom-1:0] chain_x_value(input int unsigned d);
@@ -446,16 +444,17 @@ task automatic chain_mismatch(input int unsigned k, input string what);
   fail($sformatf("chain: session %0d domain %0d: %s", k, cs_domain[k], what));
 endtask
 
-// One entry of the register log against the model entry e of session k
-task automatic chain_compare(input int unsigned k, input int unsigned e, input logic [31:0] word[4],
-                             input bit flag, input logic [NumChains-1:0] vector, input bit read_all);
+// Window, last pattern, signature and chain flag of one entry against the
+// model entry e of session k
+task automatic chain_compare_head(input int unsigned k, input int unsigned e,
+                                  input logic [31:0] word[4], input bit flag,
+                                  input bit expected_flag, input string where);
   /*verilator no_inline_task*/
-  bit expected_flag;
-
   if (word[0][15:0] != ce_window[e][15:0] || word[1][15:0] != ce_last[e][15:0] ||
       (!ce_flags[e][ChainSignatureUnknown] && {word[3], word[2]} != ce_signature[e]))
     chain_mismatch(k, $sformatf(
-                   "entry window %0d last %0d signature %016h, model window %0d last %0d %016h",
+                   "%s window %0d last %0d signature %016h, model window %0d last %0d %016h",
+                   where,
                    word[0][15:0],
                    word[1][15:0],
                    {word[3], word[2]},
@@ -464,30 +463,32 @@ task automatic chain_compare(input int unsigned k, input int unsigned e, input l
                    ce_signature[e]
                    ));
 
-  // In a partial log the flag records whether the chain log had room
-  expected_flag = chain_expect_flag(e);
-  if (cs_mode[k] == ChainPartial && expected_flag) expected_flag = flag;
   if (flag != expected_flag)
-    chain_mismatch(k, $sformatf("window %0d: CHAIN %0b, model %0b", ce_window[e], flag,
+    chain_mismatch(k, $sformatf("%s window %0d: CHAIN %0b, model %0b", where, ce_window[e], flag,
                                 expected_flag));
-  else if (flag && vector != ce_vector[e])
+endtask
+
+task automatic chain_compare_vector(input int unsigned k, input int unsigned e, input bit flag,
+                                    input logic [NumChains-1:0] vector);
+  /*verilator no_inline_task*/
+  if (flag && vector != ce_vector[e])
     chain_mismatch(k, $sformatf("window %0d: vector chains %s, model chains %s", ce_window[e],
                                 chain_bits(vector), chain_bits(ce_vector[e])));
-  else if (!flag && read_all && vector != '0)
+  else if (!flag && vector != '0)
     chain_mismatch(k, $sformatf("window %0d: CHAIN clear, CHAIN_LOG shows chains %s",
                                 ce_window[e], chain_bits(vector)));
 endtask
 
-task automatic chain_take(input logic [31:0] word[4], input bit flag,
-                          input logic [NumChains-1:0] vector, input bit read_all);
+// Finds the model entry of a log entry, and checks its head words
+task automatic chain_take(input logic [31:0] word[4], input bit flag, output int unsigned k,
+                          output int unsigned e);
   /*verilator no_inline_task*/
   int unsigned d;
-  int unsigned k;
-  int unsigned e;
   int unsigned position;
 
   d = word[0][25:24];
   k = chain_current(d);
+  e = ChainNone;
   chain_logged++;
   if (flag) chain_flagged++;
   if (k == ChainNone) begin
@@ -514,7 +515,11 @@ task automatic chain_take(input logic [31:0] word[4], input bit flag,
   cd_next[k] = position + 1;
   cd_seen_entry[k].push_back(position);
   cd_seen_flag[k].push_back(flag);
-  chain_compare(k, e, word, flag, vector, read_all);
+
+  // In a partial log the flag records whether the chain log had room
+  chain_compare_head(k, e, word, flag,
+                     cs_mode[k] == ChainPartial && chain_expect_flag(e) ? flag :
+                     chain_expect_flag(e), "entry");
 endtask
 
 // The head entry, its vector and CHAIN_STATUS, as software reads them
@@ -527,7 +532,8 @@ task automatic chain_read_entry(output bit taken);
   logic [NumChains-1:0]     vector;
   longint                   start;
   bit                       flag;
-  bit                       read_all;
+  int unsigned              k;
+  int unsigned              e;
 
   start = cycle;
   chain_read(RegFailLog0, word[0]);
@@ -544,17 +550,17 @@ task automatic chain_read_entry(output bit taken);
                    word[0][15:0]));
   flag = word[0][FailLogChainBit];
 
+  chain_take(word, flag, k, e);
+
   // CHAIN_LOG reads zero for an entry without a vector, checked in the flows
   // that log such entries from chain sessions
-  read_all = flag || chain_check_zero;
-  vector = '0;
-  if (read_all) begin
+  if (flag || chain_check_zero) begin
     for (int i = 0; i < ChainWords; i++) begin
       chain_read(RegChainLog0 + 12'(4 * i), data);
       vector[32*i+:32] = data;
     end
+    if (e != ChainNone) chain_compare_vector(k, e, flag, vector);
   end
-  chain_take(word, flag, vector, read_all);
 
   chain_read(RegChainStatus, status);
   if (status[ChainOverflowBit]) chain_overflow_seen++;
@@ -1231,25 +1237,18 @@ task automatic chain_ep_head(input int unsigned d, input int unsigned k, input i
   chain_ep_read(d, EpFailHead + 11'd1, word[1]);
   chain_ep_read(d, EpFailHead + 11'd2, word[2]);
   chain_ep_read(d, EpFailHead + 11'd3, word[3]);
+
+  // The endpoint keeps the vector of every entry of a chain session
+  chain_compare_head(k, e, word, word[0][FailLogChainBit], ce_has_raw[e], "EP_FAIL_HEAD");
   for (int i = 0; i < ChainWords; i++) begin
     chain_ep_read(d, EpChainFirst + 11'(i), data);
     parity[32*i+:32] = data;
   end
-  if (word[0][15:0] != ce_window[e][15:0] || word[1][15:0] != ce_last[e][15:0] ||
-      (!ce_flags[e][ChainSignatureUnknown] && {word[3], word[2]} != ce_signature[e]))
-    chain_mismatch(k, $sformatf(
-                   "EP_FAIL_HEAD window %0d last %0d signature %016h, model %0d %0d %016h",
-                   word[0][15:0],
-                   word[1][15:0],
-                   {word[3], word[2]},
-                   ce_window[e],
-                   ce_last[e],
-                   ce_signature[e]
-                   ));
-  if (!word[0][FailLogChainBit])
-    chain_mismatch(k, $sformatf("window %0d: EP_FAIL_HEAD0 0x%08h without the chain flag",
-                                ce_window[e], word[0]));
-  else if (!ce_has_raw[e])
+  if (!word[0][FailLogChainBit]) begin
+    if (parity != '0)
+      chain_mismatch(k, $sformatf("window %0d: no chain flag, EP_CHAIN shows chains %s",
+                                  ce_window[e], chain_bits(parity)));
+  end else if (!ce_has_raw[e])
     chain_mismatch(k, $sformatf("window %0d has no model parity", ce_window[e]));
   else if (parity != ce_raw[e])
     chain_mismatch(k, $sformatf("window %0d: EP_CHAIN differs from the model in chains %s",
@@ -1555,7 +1554,8 @@ localparam int unsigned LogFullCalibrations = 2;
 localparam int unsigned LogFullToChainFull = 4;
 
 // Lets one held table read of the chain session pass once its chain READs
-// are answered, and returns the cycle of the opening
+// are answered, and returns the cycle of the opening. Nothing later can be
+// reached without it, so the test ends there.
 task automatic log_full_release(input int unsigned d, input int unsigned entry,
                                 output longint opened);
   /*verilator no_inline_task*/
@@ -1566,7 +1566,10 @@ task automatic log_full_release(input int unsigned d, input int unsigned entry,
   repeat (ChainGateMargin) @(posedge clk);
   @(negedge clk);
   for (int n = 0; n < ChainGiveUp && !u_device.u_mem.gate_ready(); n++) @(negedge clk);
-  if (!u_device.u_mem.gate_ready()) fail("log_full: the held table read never came up");
+  if (!u_device.u_mem.gate_ready()) begin
+    fail($sformatf("log_full: the table read of chain entry %0d never came up", entry));
+    chain_end();
+  end
   u_device.u_mem.gate_credits++;
   opened = cycle;
 endtask
@@ -1574,7 +1577,10 @@ endtask
 task automatic log_full_arrival(input int unsigned count, input string step);
   /*verilator no_inline_task*/
   for (int n = 0; n < ChainGiveUp && chain_arrivals < count; n++) @(posedge clk);
-  if (chain_arrivals < count) fail($sformatf("log_full: no arrival %s", step));
+  if (chain_arrivals < count) begin
+    fail($sformatf("log_full: no arrival %s", step));
+    chain_end();
+  end
   repeat (4) @(posedge clk);
 endtask
 
@@ -1784,8 +1790,8 @@ task automatic chain_reset_case();
                    events_before));
   if (resets_kind == ResetsTrst) u_device.u_jtag.step(1'b1, 1'b0, tdo);
   @(negedge clk);
-  $display("chain: %s asserted at cycle %0d, chain READ to domain %0d outstanding, %0d removed",
-           name, cycle, d, chain_removes[d]);
+  $display("chain: %s asserted at cycle %0d, chain READ to domain %0d %s, %0d removed", name,
+           cycle, d, chain_read_open[d] ? "outstanding" : "not outstanding", chain_removes[d]);
   resets_active = 1'b1;
   case (resets_kind)
     ResetsPor: por_n = 1'b0;
