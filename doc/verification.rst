@@ -3797,6 +3797,187 @@ LOS Limits
 * The host link load of ``top_los_stall_s0`` (84.8%) lies 0.2 points under the 85% limit that the
   test checks, and the load changes with the simulator seed through the random memory latency.
 
+Failing-Chain Capture at the Top Level
+======================================
+
+The top-level tests of failing-chain capture run diagnosis sessions with chain capture on and
+read the register fail log and chain log as software would. Every fail entry, chain flag and
+vector is compared with the failing windows of the reference model, and nothing else may be
+logged. The cases come from ``dv/model/top_gen_chain.py``, called by ``dv/tb/top/gen.sh``, and
+the bench part is ``dv/tb/top/tb_top_chain.svh``.
+
+Chain Case Lines
+----------------
+
+A chain case gives one ``chain_table`` line per descriptor with chain capture (descriptor,
+member mask, table address, windows) beside the region line of its table. In the expectations
+every failing window of a chain capture session is a ``faillog`` line behind the session line
+of its domain, followed by two ``chainvec`` lines with the failing-chain vector and two
+``chainraw`` lines with the faulty parity that ``EP_CHAIN0`` to ``EP_CHAIN15`` show. An entry
+without ``chainvec`` lines is expected with its chain flag clear. The other keys select a flow
+or a stimulus and are listed below.
+
+.. list-table:: Chain case keys
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Key
+     - Effect in the bench
+   * - ``chain_slverr``
+     - SLVERR on every beat of a range of table entries. With ``when`` 1 the memory holds the
+       burst until a given number of cycles after the domain's release, so it lands after ENDED.
+   * - ``chain_inject``
+     - ``INJECT`` armed so that the next READ to the domain is a given chain READ of a given
+       entry.
+   * - ``chain_abort``
+     - An abort during a drain, while the sequencer waits for the chain buffer, or of an
+       undrained session started over JTAG.
+   * - ``chain_program``
+     - Base and expected result of each program of a flow that runs two.
+   * - ``chain_log_full``
+     - The full-log flow, with the domains of the capture-off sessions and the chain session.
+   * - ``chain_reset``
+     - One reset alone in mid drain: kind, domain, removes before it and cycles held.
+   * - ``chain_xdrive``
+     - A known random source value in one pattern of the domain's first session, zero elsewhere
+       in it.
+   * - ``chain_plant_fault``
+     - A flop of the behavioral chain plant that captures its inverse, for one session.
+   * - ``chain_stalls``
+     - Wait cycles the domain must show, so that its chain buffer was seen full.
+   * - ``tester_cfg``, ``tester_mask``, ``tester_seed``, ``tester_golden``, ``tester_fail``
+     - The session that the bench runs over JTAG, and its failing windows.
+   * - ``chain_int``
+     - ``INT_STATUS`` bit 8 at the end.
+
+Chain Checks
+------------
+
+From the program start the drain reads ``FAIL_LOG0`` to ``FAIL_LOG3``, then ``CHAIN_LOG0`` to
+``CHAIN_LOG15`` when CHAIN is set, then ``CHAIN_STATUS``, and writes ``FAIL_POP``. It takes about
+60 cycles an entry. An entry is matched to the oldest open session of its domain and must equal
+the next failing window of that session in window, last pattern, signature and flag, and a
+flagged entry must carry exactly the model's vector. ``CHAIN_STATUS`` must show a LEVEL of 4 at
+most, at least 1 under a flagged head, and no OVERFLOW outside the full-log flow. Once a session
+has been reported and the log has been read empty, every one of its entries must have arrived.
+At the end ``CHAIN_STATUS`` and ``CHAIN_LOG0`` to ``CHAIN_LOG15`` must read zero and bit 8 of
+``INT_STATUS`` must be as the case gives. The end check of the fail log in the other tests is
+skipped here, because the drain has already compared the log.
+
+Monitors on the ring and the memory count the drain's traffic. Every chain READ on the host
+link must ask for 4 words at ``EP_CHAIN0``, ``EP_CHAIN4``, ``EP_CHAIN8`` or ``EP_CHAIN12``, and
+where every session logs all its entries each drained entry must cause exactly four. Every
+chain table read must be a burst of 8 beats at an entry start, at a failing window of a member
+of the table, and there must be exactly one per drained entry. A fault-free case therefore reads
+no table and sends no chain READ. The CRC of every request on the host link is recomputed, so
+the test of a CRC error knows which request was corrupted and that the next READ was its
+resend. An SLVERR case must count 8 error beats per read of the entry, see the same count in
+``AXI_ERRORS`` and meet the timing it asks for.
+
+The memory model has a gate for these tests. Bursts of a gated address range wait at the head of
+its queue until the bench gives a credit, and then return one beat per cycle, so the arrival of
+a drained entry at the register block follows a known number of cycles after the credit.
+
+Chain Tests
+-----------
+
+The tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``make test``.
+
+.. list-table:: Failing-chain capture tests
+   :header-rows: 1
+   :widths: 18 28 32 22
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``top_chain_faults_sa``, ``top_chain_faults_los``
+     - Every failing window of a diagnosis session is logged with the model's vector.
+     - 40 sessions one at a time, P = 16, W = 1 in reset mode, one sampled stuck-at fault each,
+       and 40 LOS sessions with one transition fault each
+     - Drain, verdicts, table reads and chain READs per entry
+   * - ``top_chain_link_s0``, ``top_chain_link_s2``, ``top_chain_link_los_s0``,
+       ``top_chain_link_los_s2``
+     - Capture on costs nothing on a fault-free plant.
+     - Four domains, L = 32, D = 1, R = 1, W = 1, S of 0 and 2, LOC and LOS, capture on, then
+       the same sessions with capture off
+     - Zero reseed stalls, every window PASS on the model's goldens in both runs, no table read
+       and no chain READ, the load of every link over the capture-on sessions against 85% at
+       S = 0 and 75% at S = 2 in LOC and 85% in LOS, and the node 3 to host figure in LOS
+   * - ``top_chain_every_s0``, ``top_chain_every_s2``
+     - A session whose chain buffer fills waits, and no snapshot is overwritten.
+     - A chain plant flop that fails every window, L = 32, D = 1, W = 1, S of 0 and 2, beside a
+       fault-free domain
+     - Every window logged with its vector, FAIL, wait cycles seen
+   * - ``top_chain_last_pattern``
+     - A window that fails on the last pattern is logged with its vector.
+     - Cumulative W = 3 failing only in its last window, and W = 1 failing in windows 2 and 7
+     - Drain
+   * - ``top_chain_xprone``
+     - An unmasked X-prone chain is flagged and no other chain is.
+     - A known random value in pattern 4 with one X-prone chain unmasked, then all masked
+     - Vector of window 4 the X-prone chain only, then PASS
+   * - ``top_chain_crc_read``
+     - A CRC error on a chain READ is retried and the entry logged once with its vector.
+     - ``INJECT`` on the third chain READ of the second entry
+     - Exactly that READ corrupted and resent, ``LINK_ERRORS`` 0, drain
+   * - ``top_chain_slverr_run``, ``top_chain_slverr_ended``, ``top_chain_slverr_group``
+     - An AXI error on a chain table read changes no verdict and ends no session.
+     - SLVERR on one entry while the domain is isolated, after ENDED (held 200 cycles past the
+       release), and in a group of three
+     - Verdicts of the model, the entry logged with its flag clear and zero CHAIN_LOG, 8 error
+       beats in ``AXI_ERRORS``
+   * - ``top_chain_abort_drain``, ``top_chain_abort_wait``
+     - An abort leaves the chain buffer entries in place, and the next START empties it.
+     - ``abort_req`` with a chain READ outstanding and the sequencer waiting, or
+       ``CTRL.SW_ABORT`` with the table reads held in the memory, then a second program with the
+       same faulty session
+     - ABORT, a prefix of the entries logged, ``EP_BUFFERS.chain_count`` 2 and the head's parity
+       over JTAG, held beats back before the next START, then every entry with its own vector
+   * - ``top_chain_log_full``
+     - A vector is kept only with its entry.
+     - Capture-off sessions fill the fail log, then a chain session failing every window whose
+       table reads the bench releases one by one
+     - Dropped entries keep no vector, ``FAIL_POP`` in the arrival cycle with a head without and
+       with a vector, chain log full with room in the fail log, OVERFLOW and ``INT_STATUS``
+       bit 8, every kept vector its own entry's
+   * - ``top_chain_group_fault``
+     - Only the faulty member of a group logs entries and vectors.
+     - Group {0,1,2,3} with a fault in member 2, then the descriptor alone on member 2
+     - Drain, group checks
+   * - ``top_chain_jtag``
+     - A tester reads and removes chain entries over ring access.
+     - Unlock, then a chain session on domain 0 configured, fed and drained over JTAG with no
+       program running, then a program
+     - Every head, flag and ``EP_CHAIN`` parity against the model, ENDED with FAIL, empty fail
+       FIFO, nothing in the register log
+   * - ``top_chain_jtag_abort``
+     - ``abort_req`` with no program running ends a session the scheduler did not admit.
+     - The same session never drained until its chain buffer is full, then ``abort_req``
+     - Reset and release, ``EP_STATUS`` with the tester's tag, ENDED and ABORT, ``STATUS.BUSY``,
+       ``STATUS.ABORTING`` and ``VERDICT`` unchanged, no report, then a program that runs
+   * - ``top_chain_reset_rst``, ``top_chain_reset_por``, ``top_chain_reset_trst``,
+       ``top_chain_reset_power``
+     - Each reset alone in mid drain gives the outcome of the specification.
+     - The reset asserted with a chain READ outstanding after two removes, held 400 cycles,
+       beside long sessions on the other domains
+     - Port values during the reset, an APB read or a TAP scan in the first cycle after it, the
+       logs cleared by ``rst_n`` and ``por_n``, recovery of isolated domains, SYNC first, then
+       the rerun or the rest of the program with every entry and vector
+
+Chain Limits
+------------
+
+* The tests have been run only on a design without the chain capture RTL, where each fails at
+  its first chain check (an entry without its vector, or a read of a chain register answered
+  with PSLVERR). Their results on the complete design are not yet given here.
+* The full-log flow hits the arrival cycle by a delay it measures on two earlier entries, and
+  fails when the pop misses. It reads the arrival from the scheduler's port to the register
+  block, so it does not run on the netlist.
+* The abort during a drain waits for a chain READ outstanding while the sequencer waits. The
+  bench then reads ``EP_BUFFERS`` over JTAG and fails unless both chain entries were still
+  there.
+
 Protocol Model Check
 ====================
 
