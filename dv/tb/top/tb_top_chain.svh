@@ -710,6 +710,21 @@ task automatic chain_prepare();
   end
 endtask
 
+// Descriptors that share seeds and goldens share their chain table, which is
+// counted under its first line with the members of all its lines
+function automatic int unsigned chain_table_first(input int unsigned t);
+  for (int n = 0; n < t; n++) if (ct_base[n] == ct_base[t]) return n;
+  return t;
+endfunction
+
+function automatic logic [3:0] chain_table_members(input int unsigned t);
+  logic [3:0] members;
+
+  members = '0;
+  for (int n = 0; n < chain_tables; n++) if (ct_base[n] == ct_base[t]) members |= ct_members[n];
+  return members;
+endfunction
+
 function automatic int unsigned chain_table_of(input int unsigned descriptor);
   for (int t = 0; t < chain_tables; t++) if (ct_descriptor[t] == descriptor) return t;
   return ChainNone;
@@ -721,7 +736,7 @@ function automatic bit chain_slverr_entry(input int unsigned e);
 
   if (!chain_slverr_enable) return 1'b0;
   t = chain_table_of(chain_slverr_descriptor);
-  return t != ChainNone && ct_members[t][ce_domain[e]] && !ce_has_vector[e] &&
+  return t != ChainNone && chain_table_members(t)[ce_domain[e]] && !ce_has_vector[e] &&
       ce_window[e] >= chain_slverr_first && ce_window[e] <= chain_slverr_last;
 endfunction
 
@@ -854,7 +869,7 @@ always @(posedge clk) begin
   if (chain_enable && por_n && u_device.axi_arvalid && u_device.axi_arready) begin
     for (int t = 0; t < chain_tables; t++) begin
       base = ct_base[t] & 32'hFFFF_FFC0;
-      if (u_device.axi_araddr >= base &&
+      if (chain_table_first(t) == t && u_device.axi_araddr >= base &&
           u_device.axi_araddr < base + 32'(ChainEntryBytes * ct_entries[t])) begin
         window = (u_device.axi_araddr - base) / ChainEntryBytes;
         if (chain_table_reads.exists(t * 65536 + window)) chain_table_reads[t*65536+window]++;
@@ -993,7 +1008,7 @@ task automatic chain_check_tables();
     window = key % 65536;
     found = 1'b0;
     for (int e = 0; e < chain_entry_count && !found; e++)
-      found = ct_members[t][ce_domain[e]] && ce_window[e] == window && chain_drained(e) &&
+      found = chain_table_members(t)[ce_domain[e]] && ce_window[e] == window && chain_drained(e) &&
           (chain_tester_session == ChainNone || !chain_tester_entry(e));
     if (!found)
       fail($sformatf("chain: table of descriptor %0d read at entry %0d, %s", ct_descriptor[t],
@@ -1039,7 +1054,7 @@ task automatic chain_check_errors();
   int unsigned t;
 
   if (!chain_slverr_enable) return;
-  t = chain_table_of(chain_slverr_descriptor);
+  t = chain_table_first(chain_table_of(chain_slverr_descriptor));
   reads = 0;
   for (int w = chain_slverr_first; w <= chain_slverr_last; w++)
     if (chain_table_reads.exists(t * 65536 + w)) reads += chain_table_reads[t*65536+w];
@@ -1539,6 +1554,7 @@ task automatic chain_abort_case();
   chain_pause();
   chain_check_leftovers(d, k);
 
+  chain_hold = 1'b0;
   chain_run_program(1, 1'b1);
   if (chain_start_cycle[d] < held_done)
     fail($sformatf("chain: START to domain %0d at cycle %0d, the held beats returned until %0d",
@@ -1714,6 +1730,7 @@ task automatic chain_log_full_case();
 
   // The rest drains as software would
   u_device.u_mem.gate_enable = 1'b0;
+  chain_hold = 1'b0;
   chain_program_end(0);
 
   // The entries of the chain session that reached the log: the first four
@@ -1775,8 +1792,11 @@ task automatic chain_reset_case();
 
   chain_hold = 1'b0;
   chain_run_program(0, 1'b0);
+  // The drain pauses only where the reset clears the registers, because an
+  // APB read in reset waits and would mix words of two entries. A longer
+  // pause would fill the chain log.
   for (int n = 0; n < ChainGiveUp && chain_removes[d] < chain_reset_entries; n++) @(posedge clk);
-  chain_pause();
+  if (cleared) chain_pause();
   for (int n = 0; n < ChainGiveUp && !chain_read_open[d]; n++) @(posedge clk);
   if (!chain_read_open[d] || !u_device.dom_iso_req[d])
     fail($sformatf("%s: no chain READ outstanding in the session on domain %0d", name, d));
@@ -1806,6 +1826,9 @@ task automatic chain_reset_case();
     sync_armed = '1;
   end
   repeat (chain_reset_cycles) @(posedge clk);
+
+  // The bus must be free for the access in the first cycle after the release
+  chain_pause();
   @(negedge clk);
   case (resets_kind)
     ResetsPor: por_n = 1'b1;
@@ -1858,6 +1881,19 @@ task automatic chain_reset_case();
     chain_hold = 1'b0;
     chain_program_end(0);
     if (chain_programs > 1) chain_run_program(1, 1'b1);
+  end
+
+  // With no program after a power-down, a tester's READ is the first request
+  // to the domain: it must follow a SYNC, and the endpoint must read as reset
+  if (resets_kind == ResetsPwr && !sync_seen[d]) begin
+    chain_pause();
+    chain_tester_active = 1'b1;
+    chain_unlock();
+    chain_ep_read(d, EpStatus, data);
+    $display("chain: EP_STATUS 0x%08h of domain %0d after its power returned", data, d);
+    if (data[31:24] != 0 || data[23:21] != SESS_IDLE || data[20:18] != VERDICT_NONE)
+      fail($sformatf("%s: EP_STATUS 0x%08h, expected tag 0, IDLE and NONE", name, data));
+    chain_tester_active = 1'b0;
   end
   for (int n = 0; n < NumDomains; n++) begin
     if (sync_armed[n] && !sync_seen[n])
