@@ -3965,12 +3965,43 @@ The tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``mak
        logs cleared by ``rst_n`` and ``por_n``, recovery of isolated domains, SYNC first, then
        the rerun or the rest of the program with every entry and vector
 
+Chain Results
+-------------
+
+The figures below were measured with the chain capture RTL of every unit, in one run of the 24
+tests with the generated cases.
+
+.. list-table:: Failing-chain capture results
+   :header-rows: 1
+   :widths: 44 32 24
+
+   * - Quantity
+     - Value
+     - Test
+   * - Entries logged with the model's vector, 40 stuck-at and 40 transition faults
+     - 358 of 358 and 112 of 112, one table read and four chain READs each
+     - ``top_chain_faults_sa``, ``top_chain_faults_los``
+   * - Reseed stall cycles, four domains at L = 32, D = 1, R = 1, W = 1, capture on (target 0)
+     - 0 at S = 0 and at S = 2
+     - ``top_chain_link_s0``, ``top_chain_link_s2``
+   * - Host link and node 3 to host load in the same runs (85% at S = 0, 75% at S = 2)
+     - 82.4% and 63.2% at S = 0, 73.4% and 59.5% at S = 2
+     - ``top_chain_link_s0``, ``top_chain_link_s2``
+   * - Wait of a pattern on a full chain buffer, every window failing, L = 32, D = 1
+     - At most 152 cycles, 2,357 in all over 24 patterns (S = 0)
+     - ``top_chain_every_s0``
+   * - Delay from the release of a held table read to the arrival at the register block
+     - 13 cycles, the same on both measured entries, and both pops met their arrival cycle
+     - ``top_chain_log_full``
+
 Chain Limits
 ------------
 
-* The tests have been run only on a design without the chain capture RTL, where each fails at
-  its first chain check (an entry without its vector, or a read of a chain register answered
-  with PSLVERR). Their results on the complete design are not yet given here.
+* ``top_chain_link_los_s0`` and ``top_chain_link_los_s2`` fail, because their cases give no
+  ``los_session`` lines: the LOS monitor follows no session, and the load window never opens.
+  The LOS sessions of ``top_chain_faults_los`` are not followed by the LOS monitor either.
+* On a design without the chain capture RTL each test fails at its first chain check, an entry
+  without its vector or a read of a chain register answered with PSLVERR.
 * The full-log flow hits the arrival cycle by a delay it measures on two earlier entries, and
   fails when the pop misses. It reads the arrival from the scheduler's port to the register
   block, so it does not run on the netlist.
