@@ -19,6 +19,7 @@ rtl/dp/jlb_mask.sv
 rtl/dp/jlb_cmp_compactor.sv
 rtl/dp/jlb_cmp_misr.sv
 rtl/dp/jlb_cmp_fail_fifo.sv
+rtl/dp/jlb_cmp_chain.sv
 rtl/dp/jlb_cmp.sv
 rtl/dp/jlb_dp.sv
 rtl/mbist/jlb_mbist_fail_fifo.sv
@@ -38,11 +39,13 @@ rtl/sched/jlb_sched_ctx_fetch.sv
 rtl/sched/jlb_sched_pair.sv
 rtl/sched/jlb_sched_ctx_pkt.sv
 rtl/sched/jlb_sched_beat_tx.sv
+rtl/sched/jlb_sched_drain.sv
 rtl/sched/jlb_sched_ctx.sv
 rtl/sched/jlb_sched_group.sv
 rtl/sched/jlb_sched_prog.sv
 rtl/sched/jlb_sched.sv
 rtl/sched/jlb_regs_faillog.sv
+rtl/sched/jlb_regs_chainlog.sv
 rtl/sched/jlb_regs.sv
 rtl/auth/jlb_auth_pkg.sv
 rtl/auth/jlb_present80.sv
