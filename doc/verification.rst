@@ -4030,9 +4030,11 @@ tests with the generated cases.
 Chain Limits
 ------------
 
-* ``top_chain_link_los_s0`` and ``top_chain_link_los_s2`` fail, because their cases give no
-  ``los_session`` lines: the LOS monitor follows no session, and the load window never opens.
-  The LOS sessions of ``top_chain_faults_los`` are not followed by the LOS monitor either.
+* ``top_chain_link_los_s0``, ``top_chain_link_los_s2`` and ``top_chain_faults_los`` fail,
+  because their cases give no ``los_session`` lines, so the LOS monitor follows none of their
+  sessions. The bench fails a chain case whose programs hold LOS descriptors without such
+  lines, and in the link tests the load window never opens. With the lines added by hand both
+  link tests passed, at 84.8% and 79.9% on the host link.
 * On a design without the chain capture RTL each test fails at its first chain check, an entry
   without its vector or a read of a chain register answered with PSLVERR.
 * The full-log flow hits the arrival cycle by a delay it measures on two earlier entries, and

@@ -11,6 +11,7 @@ localparam int unsigned ChainMaxSessions = 256;
 localparam int unsigned ChainMaxEntries = 4096;
 localparam int unsigned ChainMaxTables = 64;
 localparam int unsigned ChainMaxPrograms = 4;
+localparam int unsigned ChainMaxDescriptors = 256;
 localparam int unsigned ChainNoTable = 32'hFF;
 localparam int unsigned ChainNone = 32'hFFFF_FFFF;
 localparam int unsigned ChainWords = NumChains / 32;
@@ -670,6 +671,12 @@ task automatic chain_prepare();
     cp_result[0] = 0;
   end
 
+  // The LOS monitor follows only the sessions that the case names, so LOS
+  // descriptors without those lines would leave its checks unrun
+  if (chain_los_descriptors() != 0 && los_length_of.num() == 0)
+    fail($sformatf("chain: %0d LOS descriptors and no los_session line, the LOS checks cannot run",
+                   chain_los_descriptors()));
+
   // The entries with the error are those of the table's members in its range
   if (chain_slverr_enable) begin
     t = chain_table_of(chain_slverr_descriptor);
@@ -709,6 +716,24 @@ task automatic chain_prepare();
       cs_mode[k] = ChainCut;
   end
 endtask
+
+// Descriptors with the launch mode bit in the programs of the case
+function automatic int unsigned chain_los_descriptors();
+  logic [63:0] word0;
+  int unsigned count;
+  int unsigned index;
+
+  count = 0;
+  for (int p = 0; p < chain_programs; p++) begin
+    index = cp_base[p] >> 3;
+    for (int n = 0; n < ChainMaxDescriptors; n++) begin
+      word0 = u_device.u_mem.mem[(index+8*n)%u_device.u_mem.MemWords];
+      if (word0[46]) count++;
+      if (word0[7]) break;
+    end
+  end
+  return count;
+endfunction
 
 // Descriptors that share seeds and goldens share their chain table, which is
 // counted under its first line with the members of all its lines
