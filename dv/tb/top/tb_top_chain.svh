@@ -74,7 +74,7 @@ bit          chain_enable = 1'b0;
 int unsigned chain_flow = ChainPlain;
 int unsigned chain_int_expected = 0;
 
-// Chain tables by descriptor, with the members that drain them
+// Chain tables
 int unsigned chain_tables = 0;
 int unsigned ct_descriptor[ChainMaxTables];
 logic [3:0]  ct_members   [ChainMaxTables];
@@ -122,7 +122,7 @@ int unsigned chain_hold_session = ChainNone;
 int unsigned chain_stall_domain = ChainNone;
 int unsigned chain_stall_min;
 
-// Session of the tester, from its own lines
+// Tester session
 int unsigned tester_domain = ChainNone;
 logic [31:0] tester_cfg   [3];
 int unsigned tester_patterns;
@@ -132,7 +132,7 @@ logic [63:0] tester_seed  [$];
 logic [31:0] tester_mask_seed[$];
 logic [63:0] tester_golden[$];
 
-// Sessions in the order of their lines, and every faillog line in order
+// Sessions and entries
 int unsigned chain_sessions = 0;
 int unsigned cs_domain   [ChainMaxSessions];
 int unsigned cs_mode     [ChainMaxSessions];
@@ -151,7 +151,7 @@ logic [NumChains-1:0] ce_vector     [ChainMaxEntries];
 bit                   ce_has_raw    [ChainMaxEntries];
 logic [NumChains-1:0] ce_raw        [ChainMaxEntries];
 
-// The tester's failing windows are entries of a session of their own
+// Tester entries
 int unsigned chain_tester_session = ChainNone;
 int unsigned chain_tester_entries = 0;
 bit          chain_last_tester = 1'b0;
@@ -364,7 +364,7 @@ function automatic string chain_bits(input logic [NumChains-1:0] value);
   return shown == 0 ? "none" : text;
 endfunction
 
-// Faults of the behavioral chain plant, by session
+// Chain plant faults
 function automatic void chain_begin_session(input int unsigned d, input int unsigned index);
   int unsigned key;
 
@@ -445,8 +445,7 @@ task automatic chain_mismatch(input int unsigned k, input string what);
   fail($sformatf("chain: session %0d domain %0d: %s", k, cs_domain[k], what));
 endtask
 
-// Window, last pattern, signature and chain flag of one entry against the
-// model entry e of session k
+// Head words and flag
 task automatic chain_compare_head(input int unsigned k, input int unsigned e,
                                   input logic [31:0] word[4], input bit flag,
                                   input bit expected_flag, input string where);
@@ -480,7 +479,7 @@ task automatic chain_compare_vector(input int unsigned k, input int unsigned e, 
                                 ce_window[e], chain_bits(vector)));
 endtask
 
-// Finds the model entry of a log entry, and checks its head words
+// Entry attribution
 task automatic chain_take(input logic [31:0] word[4], input bit flag, output int unsigned k,
                           output int unsigned e);
   /*verilator no_inline_task*/
@@ -523,8 +522,7 @@ task automatic chain_take(input logic [31:0] word[4], input bit flag, output int
                      chain_expect_flag(e), "entry");
 endtask
 
-// The head entry, its vector and CHAIN_STATUS, as software reads them
-// before the pop
+// Software drain
 task automatic chain_read_entry(output bit taken);
   /*verilator no_inline_task*/
   logic        [      31:0] word    [4];
@@ -634,7 +632,7 @@ task automatic chain_close();
   end
 endtask
 
-// The sessions cut by rst_n or por_n run again from the start
+// Rerun after a reset
 task automatic chain_restart();
   /*verilator no_inline_task*/
   for (int k = 0; k < chain_sessions; k++) begin
@@ -717,7 +715,7 @@ task automatic chain_prepare();
   end
 endtask
 
-// Descriptors with the launch mode bit in the programs of the case
+// LOS descriptors
 function automatic int unsigned chain_los_descriptors();
   logic [63:0] word0;
   int unsigned count;
@@ -755,7 +753,7 @@ function automatic int unsigned chain_table_of(input int unsigned descriptor);
   return ChainNone;
 endfunction
 
-// Entry logged with its flag clear because its table entry answers SLVERR
+// SLVERR entries
 function automatic bit chain_slverr_entry(input int unsigned e);
   int unsigned t;
 
@@ -772,7 +770,7 @@ task automatic chain_gate(input logic [31:0] low, input logic [31:0] high);
   u_device.u_mem.gate_credits = 0;
 endtask
 
-// One held burst may pass at the next edge
+// Gate credit
 task automatic chain_gate_open();
   /*verilator no_inline_task*/
   @(negedge clk);
@@ -783,8 +781,7 @@ endtask
 // Ring and memory monitors
 // ==========================================================================
 
-// Chain READs per domain on the host link, and whether one is waiting for
-// its RDATA (READs to one destination go one at a time)
+// Chain READs per domain
 int unsigned chain_reads        [NumDomains];
 int unsigned chain_head_reads_at[NumDomains];
 int unsigned chain_removes      [NumDomains];
@@ -795,7 +792,7 @@ int unsigned chain_read_errors;
 // Single-word reads of the tester are not the scheduler's drain
 bit          chain_tester_active = 1'b0;
 
-// Requests with a bad CRC on the host link
+// Corrupted requests
 typedef struct {
   int unsigned dst;
   logic [3:0]  op;
@@ -875,8 +872,7 @@ always @(posedge clk) begin
   end
 end
 
-// Chain table reads per entry, and the first error beat against the
-// isolation of the domain whose entry it is
+// Table reads and error beats
 int unsigned chain_table_reads [int unsigned];
 int unsigned chain_burst_errors;
 bit          chain_error_seen;
@@ -916,8 +912,7 @@ always @(posedge clk) begin
   end
 end
 
-// Sequencer waits: the clock enable low with scan enable high for longer
-// than any settle
+// Sequencer waits
 int unsigned chain_wait_run [NumDomains];
 
 always @(posedge clk) begin
@@ -928,8 +923,7 @@ always @(posedge clk) begin
   end
 end
 
-// Fail log arrivals at the register block, and the cycle of each FAIL_POP
-// access phase, for the log_full flow
+// Arrivals and pops
 int unsigned chain_arrivals;
 longint      chain_arrival_cycle;
 bit          chain_arrival_flag;
@@ -989,7 +983,7 @@ task automatic chain_stimulus();
   end
 endtask
 
-// Reported sessions of the same domain ahead of session k
+// Reports ahead of a session
 function automatic int unsigned chain_reported_before(input int unsigned k);
   int unsigned count;
 
@@ -1002,7 +996,7 @@ endfunction
 // Checks at the end
 // ==========================================================================
 
-// Entries whose drain reads the chain table and the chain registers
+// Drained entries
 function automatic bit chain_drained(input int unsigned e);
   return ce_has_vector[e] || chain_slverr_entry(e);
 endfunction
@@ -1169,7 +1163,7 @@ task automatic chain_check_end();
            chain_sessions, chain_logged, chain_flagged, chain_entry_count);
 endtask
 
-// End of a plain flow, before the common checks read the registers
+// Plain flow end
 task automatic chain_finish();
   /*verilator no_inline_task*/
   if (!chain_enable) return;
@@ -1178,7 +1172,7 @@ task automatic chain_finish();
   chain_check_end();
 endtask
 
-// End of the flows that run more than one program
+// Multi-program flow end
 task automatic chain_end();
   /*verilator no_inline_task*/
   chain_close();
@@ -1302,7 +1296,7 @@ endtask
 int unsigned chain_seeds_pushed;
 int unsigned chain_goldens_pushed;
 
-// Seed and golden pushes while the buffers have room
+// Buffer refill
 task automatic chain_tester_refill(input int unsigned d);
   /*verilator no_inline_task*/
   logic [31:0] buffers;
@@ -1323,7 +1317,7 @@ task automatic chain_tester_refill(input int unsigned d);
   end
 endtask
 
-// Configuration, mask, preload and START of the tester's session
+// Tester setup
 task automatic chain_tester_start(input int unsigned d, input logic [7:0] tag);
   /*verilator no_inline_task*/
   logic [31:0] status;
@@ -1342,8 +1336,7 @@ task automatic chain_tester_start(input int unsigned d, input logic [7:0] tag);
            cycle, $sformatf("EP_CFG0 0x%08h EP_CFG1 0x%08h", tester_cfg[0], tester_cfg[1]));
 endtask
 
-// Runs the tester's session to its end, removing every entry, or until
-// the chain buffer is full when nothing is removed
+// Tester run
 task automatic chain_tester_run(input int unsigned d, input bit remove, output logic [31:0] status);
   /*verilator no_inline_task*/
   logic [31:0] head0;
@@ -1419,7 +1412,7 @@ task automatic chain_jtag_case();
       chain_mismatch(k, $sformatf("tester read %0d of %0d entries", cd_next[k],
                                   cs_entries[k].size()));
   end else begin
-    // Left undrained: the session holds its domain until abort_req
+    // Left undrained until abort_req
     chain_tester_run(d, 1'b0, status);
     chain_ep_read(d, EpBuffersAddr, data);
     if (data[21:20] != EpBufferDepth)
@@ -1471,14 +1464,14 @@ endtask
 // Abort during a drain or while the sequencer waits
 // ==========================================================================
 
-// First session of a domain, the one of program 0
+// First session of a domain
 function automatic int unsigned chain_session_of(input int unsigned d);
   for (int k = 0; k < chain_sessions; k++)
     if (cs_domain[k] == d && cs_mode[k] != ChainTester) return k;
   return ChainNone;
 endfunction
 
-// Gate on every chain table that domain d drains
+// Gate on a domain's tables
 task automatic chain_gate_domain(input int unsigned d);
   /*verilator no_inline_task*/
   logic [31:0] low;
@@ -1495,8 +1488,7 @@ task automatic chain_gate_domain(input int unsigned d);
   chain_gate(low, high);
 endtask
 
-// Leftovers of the aborted session at the endpoint, over JTAG: both chain
-// buffer entries and the head that the drain did not finish
+// Leftovers after an abort
 task automatic chain_check_leftovers(input int unsigned d, input int unsigned k);
   /*verilator no_inline_task*/
   logic [31:0] data;
@@ -1514,7 +1506,7 @@ task automatic chain_check_leftovers(input int unsigned d, input int unsigned k)
   if (data[21:20] != EpBufferDepth)
     fail($sformatf("chain: EP_BUFFERS 0x%08h after the abort, both chain entries expected", data));
 
-  // The head was pushed and not yet removed, or not pushed at all
+  // Head pushed or not
   position = cd_next[k];
   chain_ep_read(d, EpFailHead, head0);
   if (position > 0 && head0[15:0] == ce_window[cs_entries[k][position-1]]) position--;
@@ -1688,7 +1680,7 @@ task automatic chain_log_full_case();
   chain_gate_domain(d);
   chain_run_program(0, 1'b0);
 
-  // The capture-off sessions fill the fail log with entries without vectors
+  // Capture-off sessions fill the log
   for (int n = 0; n < ChainGiveUp * 4 &&
        u_device.u_fc.count(off_domain) < domain_sessions[off_domain].size(); n++)
     @(posedge clk);
@@ -1717,7 +1709,7 @@ task automatic chain_log_full_case();
   log_full_levels(RegFailLogDepth, 1, 1'b0, "pop of a head without vector in the arrival cycle");
   entry++;
 
-  // Chain log full while the fail log has room
+  // Chain log full, fail log not
   for (int n = 0; n < LogFullToChainFull; n++) begin
     chain_drain_step(taken);
     if (!taken) fail("log_full: fail log empty while the capture-off entries were popped");
@@ -1753,7 +1745,7 @@ task automatic chain_log_full_case();
                   "pop of a head with its vector in the arrival cycle");
   entry++;
 
-  // The rest drains as software would
+  // Software drain of the rest
   u_device.u_mem.gate_enable = 1'b0;
   chain_hold = 1'b0;
   chain_program_end(0);
