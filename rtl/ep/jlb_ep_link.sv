@@ -675,6 +675,8 @@ module jlb_ep_link
   logic       [  RingW-1:0] tx_data;
   logic       [  RingW-1:0] tx_payload_d;
   logic       [TxWordW-1:0] slot_trailer_word;
+  logic       [TxWordW-1:0] slot_trailer_word_q;
+  resp_code_e               slot_code_q;
 
   assign offer_slot = (tx_state_q == TX_IDLE) && head_ready;
   assign offer_status = (tx_state_q == TX_IDLE) && tx_empty && status_pend_q;
@@ -708,8 +710,8 @@ module jlb_ep_link
   always_comb begin
     unique case (tx_state_q)
       TX_SLOT: begin
-        tx_trailer = (tx_word_q == slot_trailer_word);
-        tx_code = head_slot.code;
+        tx_trailer = (tx_word_q == slot_trailer_word_q);
+        tx_code = slot_code_q;
       end
       TX_STATUS: begin
         tx_trailer = (tx_word_q == TxWordW'(2));
@@ -785,6 +787,19 @@ module jlb_ep_link
       tx_payload_q <= '0;
     end else if (tx_pop) begin
       tx_payload_q <= tx_payload_d;
+    end
+  end
+
+  // The head slot stays put until its trailer leaves, so its length and code
+  // are held from the header on. This keeps the slot select out of the
+  // trailer and CRC paths.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_trailer_word_q <= '0;
+      slot_code_q         <= RESP_OK;
+    end else if (tx_pop && offer_slot) begin
+      slot_trailer_word_q <= slot_trailer_word;
+      slot_code_q         <= head_slot.code;
     end
   end
 
