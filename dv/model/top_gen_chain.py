@@ -20,6 +20,7 @@ import top_gen as gen  # noqa: E402
 from top_gen import line  # noqa: E402
 import top_gen_group as tgg  # noqa: E402
 import top_gen_los as tgl  # noqa: E402
+import top_gen_los_dir as tgld  # noqa: E402
 import top_gen_triggers as tgt  # noqa: E402
 from top_resets import RESET_CYCLES, RESET_KINDS  # noqa: E402
 
@@ -174,6 +175,14 @@ class ChainCase(ChainLines, gen.Case):
     pass
 
 
+class ChainLosCase(tgld.LosLines, ChainCase):
+    """Chain case with the LOS shape lines of its LOS sessions."""
+
+    def write(self, directory, program_base=0x1000):
+        super().write(directory, program_base)
+        self.append_settings(directory)
+
+
 class ChainGroupCase(ChainLines, tgg.GroupCase):
     def cfg_words(self, session):
         words = super().cfg_words(session)
@@ -325,9 +334,9 @@ def even_windows(session):
 # Diagnosis campaigns
 # ============================================================================
 
-def diag_case(name, plant, tables):
+def diag_case(name, plant, tables, case_class=None):
     """One session at a time, rotating over the domains."""
-    case = ChainCase(name, plant, tables)
+    case = (case_class or ChainCase)(name, plant, tables)
     case.set("plant", 0, plant.chain_len)
     case.set("trigger", 1)
     case.set("budget", 1)
@@ -347,7 +356,7 @@ def make_faults_sa(plant, tables, rng):
 
 
 def make_faults_los(plant, tables, rng):
-    case = diag_case("chain_faults_los", plant, tables)
+    case = diag_case("chain_faults_los", plant, tables, ChainLosCase)
     for d, delay in enumerate(ISO_DELAYS):
         case.set("iso_delay", d, delay)
     cfg = diag_cfg(plant.chain_len, launch_shift=True)
@@ -381,7 +390,8 @@ def make_faults_los(plant, tables, rng):
 
 def make_link(chain_plant, tables, rng, settle, launch_shift):
     mode = "los_" if launch_shift else ""
-    case = ChainCase(f"chain_link_{mode}s{settle}", chain_plant, tables)
+    case = (ChainLosCase if launch_shift else ChainCase)(f"chain_link_{mode}s{settle}",
+                                                        chain_plant, tables)
     case.set("plant", 1, chain_plant.chain_len)
     case.set("trigger", 1)
     case.set("budget", 16)
