@@ -11,10 +11,13 @@ repair registers from a fuse image. Domains built from one netlist, such as the 
 lockstep pair, can be tested as a group. The scheduler then reads the tables once and sends them
 once over the ring, and every member applies them and runs its own session. A logic session
 launches its at-speed transitions either on capture or on the last shift pulse (launch on shift),
-for transition test. External scan-network access is locked behind a PRESENT-80
-challenge-response unlock over JTAG.
+for transition test. A diagnosis session can also capture which chains failed in each failing
+window. The compare unit keeps the parity of every chain over each window, and the scheduler
+reads it with the fail entry and XORs it with a fault-free chain table in memory into a 512-bit
+failing-chain vector, which software reads from a chain log beside the fail log. External
+scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
 
-This is release 1.3, which adds launch-on-shift transition test to release 1.2.
+This is release 1.4, which adds failing-chain capture to release 1.3.
 Measured results and Known issues say which targets have run on it.
 
 ```
@@ -76,6 +79,35 @@ Measured results and Known issues say which targets have run on it.
   clock period. For any other domain the scheduler skips a launch-on-shift or settle 0
   descriptor with ERROR, counted in `LAUNCH_SKIPS`, and the endpoint refuses such a START with
   `RESP_SCAN_EN` by any route, JTAG included. `SCAN_EN_ONE_CYCLE` shows the parameter.
+- Failing-chain capture, turned on by a chain capture bit in the LOGIC descriptor, which also
+  gives the address of a chain table with one 64-byte entry of fault-free chain parities per
+  window. A MEMORY descriptor with the bit is skipped with ERROR.
+- Per-window chain parity in the compare unit: a 512-bit register takes the observed unload bits
+  of every chain (after the static mask and X-mask) and restarts at every window with no lost
+  cycle, in both window modes and launch modes. The parity of a failing window goes to a 2-entry
+  chain buffer that is paired with the fail FIFO, each fail entry carrying a chain flag, and the
+  fail remove takes both. START empties the chain buffer with the fail FIFO.
+- In a chain capture session the window compare waits while the chain buffer is full, and the
+  sequencer starts a window-ending shift phase beside a waiting compare only while the chain
+  buffer holds fewer than 2 entries. The wait falls after the trailing settle with the clock
+  enables low, so no snapshot is overwritten, the signatures do not change and the fail FIFO
+  never overflows.
+- Endpoint chain registers: the chain flag in `EP_FAIL_HEAD0[28]`, the parity of the fail head at
+  `EP_CHAIN0` to `EP_CHAIN15` and the chain count in `EP_BUFFERS[21:20]`, read by the scheduler
+  and by an unlocked tester alike.
+- Chain drain in the scheduler: a flagged entry is completed by one 8-beat read of its chain table
+  entry and four READs of the chain registers, and is pushed to the register block with the XOR
+  of both as its vector before it is removed. An AXI error on the table read logs the entry
+  without its vector and changes no verdict, in a group session neither. An error on a chain READ
+  takes the abort path with ERROR before the session's ENDED and stops the drain after it, and an
+  abort stops the drain with nothing pushed.
+- A 4-entry chain log of 512-bit vectors in the register block beside the fail log, shown at
+  `CHAIN_LOG0` to `CHAIN_LOG15`, with its level and overflow in `CHAIN_STATUS` and the
+  `CHAIN_OVERFLOW` interrupt. One decision takes an entry and its vector, so a vector is kept only
+  with its entry, and a full chain log drops the vector, never the entry.
+- `abort_req` or the software abort while no program runs aborts every endpoint busy with a session
+  that the scheduler did not admit, such as a chain capture session started over JTAG and left
+  undrained. The session ends with ABORT through reset and release, with no report.
 - Isolation, reset and release handshakes with timeouts; isolation survives the controller reset
   and a power-down of the domain.
 - IEEE 1149.1 TAP with a PRESENT-80 challenge-response unlock, lockout after three failures until
@@ -127,8 +159,8 @@ each step.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every test of the `tests.txt` files named in the Makefile, on fixed seeds, with the bound checkers on, and the tests of `dv/tests_random_init.txt`, which rerun unit, ring, cluster and top tests with the flops of the named modules started from random two-state values |
 | `make elab` | Design read by synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (49 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
-| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget, the repair and MEMORY rules and the launch rule, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule, the saturating fail count and the launch-on-shift sequence of the sequencer (bounded), side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
+| `make mutants` | The drawn RTL mutants of `dv/mutants.tsv` (67 rows), `MUTANT_JOBS` at a time, each on a copy against its test, or its equivalence proof or waiver. The proofs start first |
+| `make formal` | SymbiYosys proofs of the FIFO, ring node, ring delivery and group delivery (bounded), endpoint buffers, isolation handshakes, admission with its budget, the repair and MEMORY rules and the launch rule, compactor, MISR, handshake crossing, unlock engine, request lengths, the March engine's address order (bounded), the repair update rule, the saturating fail count, the launch-on-shift sequence of the sequencer (bounded) and the chain buffer pairing of the sequencer and compare unit (bounded), side by side on `FORMAL_JOBS` cores (all by default), longest first, each stopped and failed after 900 s |
 | `make coverage` | Line and branch coverage in Verilator over the unit, cluster, ring and top tests, at least 90% per unit, and every cover point of the checkers and testbenches hit. `COVERAGE_JOBS` sets its cores (all by default) |
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
@@ -137,14 +169,18 @@ each step.
 
 ## Measured results
 
-The figures of release 1.3 are listed below, each with the make target that measured it.
-`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` ran
-through `bash .ci/run` on a clean clone of the final revision of the release's RTL and tests with
-an empty `HOME`, on eight cores. `make synth`, `make resets` and `make pnr` ran on the same RTL,
-`make pnr` from start to end on four cores beside that run. `make model` did not run on this
-release, whose ring protocol and models are those of release 1.2, so its row is release 1.2's.
-Later commits changed only documents. The synthesis document gives the details of `make synth`,
-`make resets` and `make pnr`, and the verification document those of the other targets.
+The figures are listed below, each with the make target that measured it. The four rows of
+failing-chain capture at the end of the table are the targets of release 1.4, and read
+`(to be measured)` until its release runs have been made. Every other row is kept from
+release 1.3 and was measured on release 1.3's RTL and tests, which release 1.4 changes. For
+release 1.3, `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and
+`make coverage` ran through `bash .ci/run` on a clean clone of the final revision of the
+release's RTL and tests with an empty `HOME`, on eight cores. `make synth`, `make resets` and
+`make pnr` ran on the same RTL, `make pnr` from start to end on four cores beside that run.
+`make model` did not run on release 1.3, whose ring protocol and models are those of release
+1.2, so its row is release 1.2's. Release 1.4 does not change the ring protocol. The synthesis
+document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
+document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -183,6 +219,10 @@ Later commits changed only documents. The synthesis document gives the details o
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases and 8 launch-on-shift cases on it | all known, the 451 verdicts and 373 measures of the 25 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores, beside the continuous integration targets | 2,409 s, from start to end, with the gate-level step | none | `make pnr` |
 | Run time of `bash .ci/run`, targets side by side, eight cores | 1,329 s (22.2 minutes): lint 187 s, test 772 s, elab 3 s, formal 370 s, mutants 316 s after the tests, coverage 1,329 s | about 30 minutes | `.ci/run` |
+| Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | (to be measured) | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
+| Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | (to be measured) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
+| Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | (to be measured) | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
+| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | (to be measured) | pass | `make formal` (`chain_pairing`) |
 
 ## Known issues
 
@@ -328,24 +368,30 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   `top_group_error_status_lost` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 - The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
-- The domain monitor of the top-level testbench counts patterns by the two capture pulses of
-  LOC, so its pattern and stall figures have no meaning in LOS sessions, which the LOS monitor
-  checks instead.
 - Short LOS patterns with windows of one pattern (`L` of 1 or 2 at `D` of 1 and `S` of 0)
   wait at some window boundaries by the snapshot rule even with every golden entry present, as
   the specification gives.
 - The shift exposure filter of the transition fault sample is a simulation on 512 random plant
   states, so a net that disturbs a shift only in rarer states can remain in the sample.
-- The rule that no unload slot is passed on from the cycle of an abort cannot be seen at the
-  ports of the cluster testbench, which checks only the domain ports after the abort.
 - The netlist of the gate-level runs is synthesized with the default `ScanEnOneCycle`, so the
   testbenches built with another value (`top_los_skips`, `cluster_scan_en_slow`) cannot run
   at gate level.
-- `tb_top` reads the `VERDICTn` registers only at the end of each program, not after each
-  launch-rule skip.
-- The model's check of transition faults against the synthesized plant's gate table needs the
-  plant netlist, and `cluster_model_checks` runs without it, so `make test` does not run it.
 - The LOS sequence proof is bounded at depth 30 and small: `L` up to 3, `D` up to 2 and up
   to three patterns.
 - `top_los_stall_s0` measures a host link load of 84.8%, 0.2 points under the 85% limit that
   it checks, so another simulator seed or memory latency can make it fail.
+- `top_chain_log_full` reads the scheduler's internal fail log push to find the arrival cycle
+  at the register block, so it cannot run at gate level.
+- A session error that arrives in the cycle of a flagged push can still let that push through,
+  because the error reaches the drain one cycle later through the abort state (a program abort
+  stops it in the same cycle).
+- The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
+  endpoint's behaviour assumed.
+- That `jlb_cmp` with chain capture off equals its release 1.3 form is not proved unbounded,
+  because that proof was undecided after 20 minutes. A bounded check to depth 20 passed, and
+  `jlb_seq` was proved equal unbounded.
+- No test sees a chain table request withdrawn in favour of a seed or golden request.
+- The drain's active condition on the chain register data (`rdata_take` in `jlb_sched_drain`) is
+  redundant, because data that arrives late cannot reach a push.
+- `INT_STATUS.FAIL_LOG` is set on every arrival at the register fail log, also one dropped on a
+  full log, which does not match the specification's wording that an entry was written.
