@@ -43,12 +43,13 @@ measured it.
      - SymbiYosys proofs of the FIFO, ring node, ring delivery, group delivery, endpoint
        buffers, isolation handshakes, power-budget admission, compactor, MISR, handshake
        crossing, unlock engine and request lengths, of the March engine, repair chain
-       controller and fail count, and of the LOS sequence (`Formal Proofs`_).
+       controller and fail count, of the LOS sequence, and of the chain buffer pairing of the
+       sequencer and compare unit (`Formal Proofs`_).
    * - ``make coverage``
      - Line and branch coverage in Verilator over the test lists, and the hits of every cover
        point of the checkers and testbenches (`RTL Coverage`_).
    * - ``make mutants``
-     - The drawn RTL mutants of ``dv/mutants.tsv``, 57 rows (`Mutation Tests`_).
+     - The drawn RTL mutants of ``dv/mutants.tsv``, 67 rows (`Mutation Tests`_).
    * - ``make model``
      - Murphi checks of the ring replay protocol and of the group stream, outside CI
        (`Protocol Model Check`_).
@@ -83,7 +84,11 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results of the targets come from the final runs of the release. ``make lint``, ``make test``,
+The results below come from the final runs of release 1.3. Release 1.4 adds failing-chain
+capture, with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_), and its
+release runs have not been made yet. Until they are, the results of release 1.3 stand in this
+chapter and in the chapters that follow, and every result of release 1.4 that a run must give
+reads (to be run). For release 1.3, ``make lint``, ``make test``,
 ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` ran through ``bash
 .ci/run`` on a clean clone of the final revision with an empty ``HOME``, on eight cores, side by
 side. The figures of the chapters that follow come from ``make test`` on the release candidate,
@@ -1626,6 +1631,10 @@ of the endpoint and domain checkers are listed below.
    * - ``jlb_cmp_fail_fifo_chk``
      - Count within depth and equal to the index distance, no pop when empty, empty after
        START.
+   * - ``jlb_dp_chk``
+     - At a window end at most one older window waits for its compare, and it is compared in
+       time. The chain capture assertions of this and the other checkers are listed in
+       `Chain Checkers`_.
    * - ``jlb_ep_regs_chk``
      - A START refused for the launch rule gives no start pulse, ``RESP_SCAN_EN`` only for such
        a START when no earlier refusal applies, and ``EP_CFG0`` stable during a session
@@ -2121,7 +2130,8 @@ Top-Level Tests
 The tests are listed below and run in ``make test``. Each one checks, besides its own subject, the verdict of every
 session against the model in order per domain, ``STATUS.PROG_RESULT``, the ``PROG_END``
 interrupt and its clearing, ``fc_alarm`` and ``ALARM_STATUS.PROGRAM`` (set exactly when a
-session did not pass), the last ``VERDICTn`` of each tested domain, the fail log, every memory,
+session did not pass), ``VERDICTn`` of the reported domain after every session report (verdict
+and session count against the reports since the last reset), the fail log, every memory,
 responder and traffic check, and that a domain without a session kept ``dom_clk_en`` high, was
 never isolated and carried traffic throughout.
 
@@ -3608,8 +3618,9 @@ an error. At the end the monitor prints a ``MEASURE los`` line per domain with t
 pattern time, the model's figure and the wait cycles, and, where the case sets them, the link
 loads beside the budgets of the design review results (Launch-on-Shift Transition Test) and the
 registers ``SCAN_EN_ONE_CYCLE`` and ``LAUNCH_SKIPS``. The checks of every top-level test
-(`Top-Level Tests`_) also apply, except the pattern and stall figures of the domain monitor,
-which count LOC patterns only.
+(`Top-Level Tests`_) also apply. The domain monitor counts and checks LOS patterns as well, from
+the chain length and mode that the case gives for every LOS session, also in the transition
+fault and diagnosis campaigns.
 
 The testbench cover include holds four LOS cover points of these tests: a wait in a LOS session
 (``c_top_los_wait``), a LOS pattern at ``S`` of 0 (``c_top_los_settle0``), a LOS capture at a
@@ -3830,8 +3841,225 @@ LOS Limits
 * The host link load of ``top_los_stall_s0`` (84.8%) lies 0.2 points under the 85% limit that the
   test checks, and the load changes with the simulator seed through the random memory latency.
 
-Failing-Chain Capture at the Top Level
-======================================
+Failing-Chain Capture
+=====================
+
+Failing-chain capture is tested at every level. The model gives the per-window chain parities
+and failing-chain vectors, the cluster tests check the parity, the chain buffer and its waits in
+one domain, the scheduler and register tests check the chain drain, the abort while no program
+runs and the chain log against idealized neighbours, and the top-level tests drain the register
+logs as software would against the model's failing windows and vectors. Bound checkers hold the
+pairing and drain rules in every test that binds them, and one bounded proof covers the pairing
+of the chain buffer with the fail FIFO across the sequencer and the compare unit.
+
+Release 1.4 adds the tests, checkers, proof and mutant rows of this chapter. Its release runs
+have not been made yet, so the results that those runs give read ``(to be run)`` here. The
+figures of `Chain Results`_ come from a run during development, as that section says.
+
+Chain Parity in the Model
+-------------------------
+
+The reference model computes the parities from the observed unload bits, the bits that the
+compactor sees after the static mask and the X-mask, apart from the compactor and MISR. The
+functions added for chain capture are listed below.
+
+.. list-table:: Chain capture functions of the model
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Function
+     - Result
+   * - ``chain_parities(t, cfg, seeds, static_mask, responses)``
+     - Parity of every chain's observed unload bits per window, shape ``(windows, 512)``,
+       restarted at every window in both window modes
+   * - ``chain_words(parity)``
+     - The eight 64-bit beats of a chain table entry, chain ``c`` at byte ``c/8`` bit
+       ``c mod 8``
+   * - ``failing_chains(good, bad)``
+     - Failing-chain vector of every window, the XOR of the fault-free and faulty parities
+
+The checks of these functions are the rows from Chain parity reference to Descriptor chain
+fields and the row Transition chain vectors of `Model Checks`_. They run in
+``cluster_model_checks``. ``dv/model/top_gen_chain.py`` writes the 24 top-level chain cases from
+them (`Chain Case Lines`_). The cluster generator ``dv/tb/cluster/gen_cases.py`` computes the
+parities of its own cases with a function of its own, written from the interface specification
+(Failing-Chain Capture, Chain Parity).
+
+Chain Tests in the Cluster
+--------------------------
+
+The cluster bench (`Cluster Bench`_) runs chain capture sessions with errors that it places on
+the scan-out of chosen chains at chosen shift pulses, or with a stuck-at fault of the plant. In a
+chain capture session it drains while the session runs, as soon as a STATUS shows a fail entry.
+For each entry it reads ``EP_FAIL_HEAD0`` to ``EP_FAIL_HEAD3`` and the chain registers in four
+READs of four words, and removes the entry. The entry must carry the chain flag and the model's
+window, pattern and signature, and the vector must equal the faulty parity of its window. Every
+failing window must be drained, a STATUS may never show more than 2 fail entries, and after the
+last remove the chain registers and ``EP_BUFFERS.chain_count`` must read zero. In a session with
+chain capture off every fail entry must have the flag clear and the chain registers must read
+zero. The scan monitor and the signature checks of every cluster test apply.
+
+A held session makes the bench withhold the removes once the chain buffer holds 2 entries. After
+the time of two more windows the bench checks that ``EP_BUFFERS`` shows a chain count of 2, busy,
+stall, a golden entry present and the compare unit busy, that ``EP_STATUS`` shows RUN with 2 fail
+entries, and that the sequencer stands at a shift phase boundary. It then holds the removes for a
+given time, during which no clock enable pulse and no low scan enable may appear, and drains.
+With an abort the bench raises the abort line at the end of the hold, and then reads and removes
+the entries that the abort left. With the isolation acknowledge held after START, it checks that
+the fail head, the chain registers and the chain count read zero until the sequencer starts. The
+tests are listed below. They are in ``dv/tb/cluster/tests.txt`` and run in ``make test``.
+
+.. list-table:: Cluster chain tests
+   :header-rows: 1
+   :widths: 20 32 28 20
+
+   * - Test
+     - Checks
+     - Stimulus
+     - Checker
+   * - ``cluster_chain_loc``, ``cluster_chain_los``
+     - The parity of every window at every ``L``, ``D`` and ``S`` of the test plan, in LOC and
+       in LOS
+     - A failing session with chain capture off, then for ``L`` of 1, 2, 31, 32 and 256 every
+       ``D`` from 1 to 8 and ``S`` from 0 to 2 (120 sessions), W = 1, both window modes, up to
+       3 statically masked chains. Most patterns carry one error, some two on one chain, some
+       one on a masked chain or in the load-only phase 0. A fault-free chain session and a
+       failing session with chain capture off end the test.
+     - Every entry and vector as the model, flags clear and zero chain registers with capture
+       off, no entry in the fault-free session
+   * - ``cluster_chain_windows``
+     - Parities of windows of several patterns, in both window modes and both launch modes
+     - W of 2 to 4 and 100, errors in chosen windows, two errors on one chain in a window, one
+       chain hit in the last pattern of a window and the first of the next, an unmasked X-prone
+       chain, 40 masked chains with a zero mask PRPG seed, and a stuck-at fault. ``EP_CFG0``
+       writes during a session, one that turns chain capture off among them.
+     - Entries and vectors as the model, a zero vector for a cumulative window that fails
+       without a chain error, ``RESP_BUSY`` and ``EP_CFG0`` unchanged
+   * - ``cluster_chain_full``
+     - A session whose chain buffer is full waits after the trailing settle, and no entry or
+       vector is lost.
+     - Five held sessions, removes withheld for 600 to 1,500 cycles, LOC and LOS, ``L`` of 2 to
+       32, ``S`` of 0 to 2, W of 1 and 2, then an ordinary chain session
+     - The held state above, no clock pulse in the hold, then every entry with its vector
+   * - ``cluster_chain_after_abort``
+     - Entries left by an abort stay until the next sequencer start, and the next session shows
+       none of them.
+     - Four held sessions aborted with a full chain buffer, 0, 1 or 2 entries removed after the
+       abort, each followed by a chain session or a failing session with chain capture off,
+       three of them with the isolation acknowledge held after START
+     - Chain count and fail count after the abort, the left entries with their vectors, zero
+       fields from START until the sequencer starts, then only the new session's entries
+
+The cluster file list holds no checker, so in ``make test`` the chain checkers of the endpoint
+and datapath run in the top-level tests. ``make coverage`` adds them to the cluster build.
+
+Chain Drain in the Scheduler
+----------------------------
+
+``tb_sched`` and ``tb_sched_group`` (`Launch Rule in the Scheduler`_, `Group Sessions`_) run
+``jlb_sched`` with its checker. Their endpoint models hold a fail FIFO whose entries can carry a
+chain flag and a random vector, and answer the chain READs with it. The memory holds random chain
+tables and can give an error response on a chosen beat or hold its bursts for a given latency.
+A drain check follows the requests of each domain in order. Each entry must be read at
+``EP_FAIL_HEAD0``, then for a flagged entry four READs of 4 words at ``EP_CHAIN0``, ``EP_CHAIN4``,
+``EP_CHAIN8`` and ``EP_CHAIN12``, then removed with its index after its push. The push must
+follow the completion of all four READs and the end of its table burst, and carry the table entry
+XOR the endpoint's vector. Each table entry of a drained window must be read once, as one burst
+of 8 beats. The tests are listed below. They are in ``dv/tb/sched_extra/tests.txt`` and run in
+``make test``.
+
+.. list-table:: Scheduler chain tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``sched_chain_drain``
+     - Entries of windows 0, 3, 65, 70 and 299 of one session, two of them left at ENDED, beside
+       a failing session with chain capture off. The table address has low bits set, which are
+       ignored, and the table starts one entry below a 4 KB boundary. The drain check, one table
+       read per entry, ``EP_CFG0`` with the chain capture bit of each descriptor, no table read
+       for the session without it, FAIL for both and empty fail FIFOs.
+   * - ``sched_chain_rdata_first``, ``sched_chain_table_first``
+     - The chain READs complete more than 100 cycles before the table burst, or the burst ends
+       more than 100 cycles before the READs. The drain check in both orders.
+   * - ``sched_chain_slverr_run``, ``sched_chain_slverr_ended``
+     - An error response on one beat of a table entry, during the run or after ENDED. The entry
+       is logged with its flag clear and removed, the drain goes on, the verdict is the
+       endpoint's FAIL, the next session passes and one read error is counted.
+   * - ``sched_chain_abort_run``, ``sched_chain_abort_ended``
+     - A software abort while the table read of an entry is held in the memory, after all four
+       chain READs have completed. Nothing is pushed or removed, the entry stays in the
+       endpoint, the verdict is ABORT (or the FAIL of a taken ENDED) and the program ABORTED.
+       The next chain session on the domain is admitted only after the held burst has ended, and
+       its entry gets its own vector.
+   * - ``sched_chain_abort_sweep``, ``sched_chain_abort_sweep_ended``
+     - A software abort placed one cycle later in each of 48 runs over the drain of one entry.
+       The entry is pushed at most once, only whole and at most one cycle after the abort is
+       taken. A program that had ended when the abort came has its entry pushed, and the sweep
+       must see both outcomes.
+   * - ``sched_chain_read_error_run``, ``sched_chain_read_error_ended``
+     - A chain READ ends with ``link_error``. Nothing is pushed or removed, and the session
+       reports ERROR during the run or keeps its FAIL after ENDED.
+   * - ``sched_chain_memory_skip``
+     - A MEMORY descriptor with the chain capture bit is skipped with ERROR and one skip pulse,
+       sends nothing to the ring and reads no setup block, and the LOGIC descriptor after it
+       passes with the bit in its ``EP_CFG0``.
+   * - ``sched_abort_idle``
+     - No program runs. ``abort_req`` while domain 2 is busy raises its abort line, and domain 1,
+       busy while ``abort_req`` is still high, gets its line as well. Each line stays high until
+       its endpoint is idle, and idle endpoints get none. The software abort then aborts a busy
+       domain 3 and leaves a repair session that the scheduler admitted on domain 0 alone.
+       Nothing is reported but the repair, and a program afterwards passes.
+   * - ``sched_group_chain_member``
+     - A group of four with chain capture, 40 windows. Members 0, 1 and 3 fail windows, with an
+       error response on the table entry of the lowest member's own read, of member 1 before its
+       ENDED and of member 3 after it. Each member drains on its own channel with the group's
+       table, the entries with a table error are logged with the flag clear, no member ends
+       early, three read errors are counted, the group tables are read once, and the lowest
+       member's table read lies among the group's seed reads.
+
+Register Chain Log
+------------------
+
+``regs_chain_log`` (``tb_regs``, `Register Block`_) drives the scheduler's fail entry and vector
+into ``jlb_regs`` and checks every read of ``FAIL_LOG0`` to ``FAIL_LOG3``, ``CHAIN_LOG0`` to
+``CHAIN_LOG15``, ``CHAIN_STATUS`` and the interrupt registers against a queue model of both logs
+that applies the decision of the interface specification (Failing-Chain Capture, Register Chain
+Log). Its steps are listed below.
+
+.. list-table:: Steps of regs_chain_log
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Stimulus and check
+   * - Mixed entries
+     - Flagged and unflagged entries give four vectors in the order of their entries.
+   * - Fail log full
+     - Two flagged entries arrive on a full fail log with room in the chain log. Both are dropped
+       with their vectors, and an entry after a pop is kept with its own vector.
+   * - Chain log full
+     - Flagged entries arrive on a full chain log with room in the fail log. They are logged with
+       CHAIN clear and set ``CHAIN_STATUS.OVERFLOW`` and ``INT_STATUS.CHAIN_OVERFLOW``, which
+       raises ``irq`` when enabled. ``INT_CLEAR`` of bit 8 acts only with byte 1 strobed, and
+       ``INT_ENABLE`` bit 8 raises no parity error.
+   * - Overflow until empty
+     - A vector is kept after one pop, and OVERFLOW stays until the chain log is empty.
+   * - Writes
+     - A write of ``CHAIN_LOG5`` or ``CHAIN_STATUS`` answers PSLVERR.
+   * - Pop in the arrival cycle
+     - ``FAIL_POP`` in the cycle of a flagged arrival on a full fail log, on a full chain log, and
+       on both full logs with a flagged head (the vector is kept) and with an unflagged head (the
+       vector is dropped).
+   * - Reset
+     - ``rst_n`` for three cycles in mid traffic, and ``CHAIN_STATUS`` read in the first cycle
+       after it.
+   * - Random traffic
+     - 600 cycles of random arrivals against 200 random pops and reads.
+
+Top-Level Chain Bench
+---------------------
 
 The top-level tests of failing-chain capture run diagnosis sessions with chain capture on and
 read the register fail log and chain log as software would. Every fail entry, chain flag and
@@ -3911,8 +4139,8 @@ The memory model has a gate for these tests. Bursts of a gated address range wai
 its queue until the bench gives a credit, and then return one beat per cycle, so the arrival of
 a drained entry at the register block follows a known number of cycles after the credit.
 
-Chain Tests
------------
+Top-Level Chain Tests
+---------------------
 
 The tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``make test``.
 
@@ -3998,11 +4226,326 @@ The tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``mak
        logs cleared by ``rst_n`` and ``por_n``, recovery of isolated domains, SYNC first, then
        the rerun or the rest of the program with every entry and vector
 
+Chain Checkers
+--------------
+
+The assertions that chain capture adds to the bound checkers are listed below. The top-level
+tests bind every checker, the scheduler and register tests bind ``jlb_sched_chk`` and
+``jlb_regs_chk``, and ``make coverage`` adds the endpoint and datapath checkers to the cluster
+build. ``jlb_dp_chk`` is new and is bound into ``jlb_dp`` (``rtl/chk/dp_chk.f``), where it sees
+the sequencer and the compare unit together.
+
+.. list-table:: Chain capture assertions
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Checker
+     - Assertion
+     - Check
+   * - ``jlb_cmp_chk``
+     - ``a_chain_head_flag``
+     - The fail head has the chain flag exactly when the chain buffer is not empty.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_count_paired``
+     - In a chain capture session the chain buffer holds as many entries as the fail FIFO, and
+       in any other session none.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_push_with_fail``, ``a_chain_remove_with_fail``
+     - A failing window of a chain capture session finds room in the chain buffer, and a fail
+       remove in such a session removes a flagged head with its chain entry.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_head_zero_when_empty``
+     - ``cmp_ep_chain_head`` is zero while the chain buffer is empty.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_no_compare_when_full``
+     - No window compare of a chain capture session while the chain buffer is full.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_empty_after_start``
+     - The chain buffer is empty and the head flag clear in the cycle after START.
+   * - ``jlb_cmp_chk``
+     - ``a_chain_vector``
+     - A reference parity of each window, formed from the unit's scan-out and mask inputs, feeds
+       a two-entry copy of the chain buffer. The count and the head must equal the copy's.
+   * - ``jlb_cmp_chk``
+     - ``a_no_unload_after_abort``
+     - No unload slot reaches the compare unit in the cycle after an abort (`Abort Unload
+       Rule`_).
+   * - ``jlb_dp_chk``
+     - ``a_one_window_waiting``, ``a_older_window_compared``, ``a_pop_with_window``
+     - At a window end at most one older window waits for its compare, and that window is
+       compared in the same cycle or the next, before its snapshot could be overwritten. A golden
+       pop always has a window on its way.
+   * - ``jlb_seq_chk``
+     - ``a_held_snapshot``
+     - A window-ending phase that starts while an older window waits needs that window's golden
+       entry and, in a chain capture session, fewer than 2 chain buffer entries.
+   * - ``jlb_ep_regs_chk``
+     - ``a_chain_word``, ``a_chain_zero_without_vector``, ``a_chain_read_code``
+     - A READ of ``EP_CHAIN0`` to ``EP_CHAIN15`` returns the words of the chain buffer head while
+       the fail head has a vector, zero otherwise, and ``RESP_OK``.
+   * - ``jlb_ep_regs_chk``
+     - ``a_fail_head_chain_flag``, ``a_memory_head_no_chain``, ``a_chain_count_field``
+     - ``EP_FAIL_HEAD0[28]`` and ``EP_BUFFERS[21:20]`` follow the chain buffer, both zero from an
+       accepted START until the sequencer starts, and the flag is never set for a memory head.
+   * - ``jlb_ep_regs_chk``
+     - ``a_cfg_busy_in_session``
+     - A write of ``EP_CFG0`` to ``EP_CFG2`` during a session is answered ``RESP_BUSY``.
+   * - ``jlb_sched_chk``
+     - ``a_chain_flag_after_head``, ``a_chain_push_after_all``, ``a_chain_vector``
+     - A flagged entry is pushed only after a flagged head READ, once its 8 table beats and its
+       four chain READs are in, with the table entry XOR the chain registers as its vector.
+   * - ``jlb_sched_chk``
+     - ``a_chain_error_flag_clear``, ``a_chain_error_no_session_error``,
+       ``a_chain_error_no_group_error``
+     - An entry is pushed with the flag clear exactly when its table read had an error beat,
+       and that error raises neither the session error nor the group fetch error.
+   * - ``jlb_sched_chk``
+     - ``a_chain_no_push_after_stop``, ``a_remove_after_push``
+     - Nothing is pushed after an abort or a failed chain READ stopped the drain, and no entry is
+       removed before it was pushed.
+   * - ``jlb_sched_chk``
+     - ``a_admit_memory_launch_clear``
+     - No MEMORY descriptor is admitted with the launch or chain capture bit.
+   * - ``jlb_sched_chk``
+     - ``a_idle_abort_raise``, ``a_idle_abort_hold``, ``a_idle_abort_fall``,
+       ``a_idle_abort_line``
+     - An abort line while no program runs rises only for an endpoint busy with a session that
+       the scheduler did not admit (no repair), stays high until the endpoint and its channel are
+       idle, falls then, and reaches the endpoint port.
+   * - ``jlb_regs_chk``
+     - ``a_entry_taken``, ``a_vector_kept``, ``a_vector_with_entry``, ``a_stored_flag``
+     - An arriving entry is taken when the fail log has room, a pop included, and its vector is
+       kept when it is flagged and the chain log has room, a pop of a flagged head included. A
+       vector is kept only with its entry, and the stored flag records the decision.
+   * - ``jlb_regs_chk``
+     - ``a_chain_level_flagged``, ``a_chain_level_step``
+     - The chain log level equals the flagged entries in the fail log and moves only by kept
+       vectors and pops of flagged heads.
+   * - ``jlb_regs_chk``
+     - ``a_chain_overflow_set``, ``a_chain_overflow_until_empty``
+     - A dropped vector sets ``CHAIN_STATUS.OVERFLOW`` and ``INT_STATUS`` bit 8, and OVERFLOW
+       stays set until the chain log is emptied.
+
+Chain Cover Points
+------------------
+
+Chain capture adds 27 cover points to the checkers, listed below. They are not among the 254
+points of the release 1.3 coverage run (`Coverage Results`_), and whether ``make coverage`` on
+release 1.4 hits every one of them is (to be run).
+
+.. list-table:: Chain capture cover points
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Checker
+     - Points
+     - Covers
+   * - ``jlb_cmp_chk``
+     - ``c_chain_push``, ``c_chain_remove``, ``c_chain_push_and_remove``
+     - A chain buffer push, a remove, and both in one cycle
+   * - ``jlb_cmp_chk``
+     - ``c_chain_full_wait``, ``c_chain_start_clear``, ``c_chain_abort_full``
+     - A compare waiting on a full chain buffer with its golden entry present, a START that
+       empties a non-empty chain buffer, and an abort with the chain buffer full
+   * - ``jlb_cmp_chk``
+     - ``c_abort_in_unload``
+     - An abort in an unload slot
+   * - ``jlb_dp_chk``
+     - ``c_window_end_older_waiting``, ``c_chain_window_end_one_free``
+     - A window end while an older window waits, and the same in a chain capture session with
+       one chain buffer entry used
+   * - ``jlb_seq_chk``
+     - ``c_chain_stall``
+     - A sequencer wait for a full chain buffer with the seed present
+   * - ``jlb_ep_regs_chk``
+     - ``c_chain_read_vector``, ``c_chain_read_four``, ``c_chain_count_two``
+     - A read of a non-zero vector, a READ of four chain words, and a chain count of 2
+   * - ``jlb_sched_chk``
+     - ``c_chain_push``, ``c_chain_push_member``
+     - A flagged push, and one of a group member
+   * - ``jlb_sched_chk``
+     - ``c_chain_table_error_push``, ``c_chain_table_error_push_member``
+     - An entry pushed after a table read error, alone and in a group
+   * - ``jlb_sched_chk``
+     - ``c_chain_stop_in_drain``, ``c_chain_rdata_before_table``, ``c_chain_table_before_rdata``
+     - A drain stopped with an entry open, and the chain READs or the table beats in last
+   * - ``jlb_sched_chk``
+     - ``c_chain_skip_memory``
+     - A MEMORY descriptor skipped for its chain capture bit alone
+   * - ``jlb_sched_chk``
+     - ``c_idle_abort_line``, ``c_idle_abort_software``
+     - An abort line raised while no program runs, and one raised by the software abort
+   * - ``jlb_regs_chk``
+     - ``c_fail_push_pop_full``, ``c_chain_push_pop_full``
+     - An entry taken with a pop on a full fail log, and a vector kept with a pop on a full
+       chain log
+   * - ``jlb_regs_chk``
+     - ``c_vector_dropped``, ``c_entry_dropped_with_vector``
+     - A vector dropped on a full chain log, and a flagged entry dropped on a full fail log
+
+Chain Pairing Proof
+-------------------
+
+``chain_pairing`` (``dv/formal/chain``) proves ``jlb_seq`` and ``jlb_cmp`` together, as
+``jlb_dp`` connects them, with the compare unit's compactor, MISR, fail FIFO and chain block. It
+shows that the chain buffer stays paired with the fail FIFO, that every chain buffer entry holds
+the parity of its window, and that no signature snapshot is overwritten while an older window
+waits for its compare. The harness holds the properties as immediate assertions, and the proof is
+a bounded model check with ``smtbmc`` and bitwuzla to depth 32. The harness constrains the inputs
+as follows.
+
+* Reset is asserted in the first cycle only.
+* Only chains 0 and 1 carry data. Their scan-out and mask bits are free in every cycle, and every
+  other chain is masked and reads 0, so the rest of the 512-bit datapath folds to constants. The
+  pairing does not depend on the data.
+* ``L`` of 1 to 3, ``D`` of 1 or 2, ``S`` of 0 to 2, up to four patterns, windows of one or two
+  patterns, a reseed every one or two patterns, both launch modes and both window modes, with
+  chain capture on or off. The configuration holds from START until both units are idle again.
+* START comes only after both units have been idle for three cycles and never with an abort, as
+  the endpoint waits for the drain and the domain's reset in between.
+* A golden entry stays present and unchanged until it is popped or the session is aborted.
+  Seeds, goldens, removes with any index, START and abort are otherwise free.
+
+Depth 32 holds a session that fills the chain buffer and holds a later window for a remove at
+the shortest LOS setting, which the ``.sby`` file puts at step 18, and the first window compare of
+a chain capture session at the longest setting (``L`` of 3, ``D`` of 2, ``S`` of 2 in LOC, 12
+cycles a pattern), at step 27. The properties and their concurrent forms are listed below.
+
+.. list-table:: Chain pairing properties
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Property
+     - Statement
+     - Concurrent form
+   * - ``a_chain_head_flag``
+     - The fail head has the chain flag exactly when the chain buffer is not empty.
+     - ``a_chain_head_flag``
+   * - ``a_chain_count_paired``, ``a_chain_no_overflow``
+     - In a chain capture session the chain count equals the fail count and the fail FIFO never
+       overflows. In any other session the chain buffer is empty.
+     - ``a_chain_count_paired``, from which the overflow rule follows
+   * - ``a_chain_count_outputs``
+     - ``cmp_seq_chain_count`` equals ``cmp_ep_chain_count``.
+     - None. ``jlb_cmp`` drives both from one count.
+   * - ``a_chain_push_paired``, ``a_chain_pop_paired``, ``a_chain_push_with_room``
+     - The chain buffer is pushed and popped exactly with the fail FIFO in a chain capture
+       session, and a push always finds room.
+     - ``a_chain_push_with_fail``, ``a_chain_remove_with_fail``
+   * - ``a_chain_model_count``, ``a_chain_head_vector``
+     - The chain buffer holds the harness's count, and its head equals the parity of its window
+       as the harness computes it from the unit's inputs, zero when empty.
+     - ``a_chain_vector``, ``a_chain_head_zero_when_empty``
+   * - ``a_chain_no_compare_when_full``
+     - No compare of a chain capture session while the chain buffer holds 2 entries.
+     - ``a_chain_no_compare_when_full``
+   * - ``a_snapshot_not_overwritten``, ``a_one_window_waiting``, ``a_older_window_compared``
+     - No snapshot is written while one waits for its compare, at most one older window waits
+       at a window end, and it is compared in time.
+     - ``a_snapshot_not_overwritten`` of ``jlb_cmp_chk``, the same names in ``jlb_dp_chk``, and
+       ``a_held_snapshot`` of ``jlb_seq_chk``
+   * - ``a_chain_empty_after_start``
+     - In the cycle after START the chain buffer is empty, the head flag clear and the head zero.
+     - ``a_chain_empty_after_start``
+   * - ``a_no_unload_after_abort``
+     - No unload slot in the cycle after an abort.
+     - ``a_no_unload_after_abort``
+
+The harness also holds seven cover statements, among them a compare waiting on a full chain
+buffer, a sequencer wait for it, and a compare at the longest setting. ``make formal`` runs the
+proof in bounded mode, which does not check them. In a cover run during development the wait on a
+full chain buffer was reached by step 18. That run is not committed.
+
+Four faults planted in copies of the RTL each failed the proof: the sequencer without the chain
+room condition of the held-snapshot rule, the golden pop without the chain room gate, a START that
+does not empty the chain buffer, and a parity register that is never overwritten at the first
+unload of a window. The copies are not committed. During development the proof passed at depth
+32 in about 4 minutes. Its release run in ``make formal`` is (to be run).
+
+Abort Unload Rule
+-----------------
+
+The interface specification gives that no unload slot is passed on from the cycle of an abort,
+so that no bit of an aborted pattern reaches the MISR or the chain parity. The domain ports of the
+cluster bench cannot show it. ``a_no_unload_after_abort`` of ``jlb_cmp_chk`` checks it at the
+inputs of the compare unit in every test that binds the checker, and ``chain_pairing`` proves it
+to depth 32. In a copy of ``jlb_seq.sv`` with ``& ~ep_seq_abort`` dropped from the unload stage
+(``unload_dom_q``), the assertion fired in ``top_abort_shift``. The copy is not committed.
+
+Chain Mutants
+-------------
+
+The sixth draw added ten rows over the lines that failing-chain capture adds or changes, five
+control and five data lines, eight in the scheduler folder (one of them in the register fail
+log) and two in the datapath. The rows were committed with their tests before any of them was
+run. They are listed below. Their results come from the release run of ``make mutants``, which
+has not been made.
+
+.. list-table:: Chain capture draw
+   :header-rows: 1
+   :widths: 8 46 24 22
+
+   * - Id
+     - Fault
+     - Test
+     - Result
+   * - M61
+     - The drain leaves the remove state on any sent packet but the remove
+       (``jlb_sched_drain.sv``, control)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M62
+     - The register fail log shows a valid head only while it is empty (``jlb_regs_faillog.sv``,
+       control)
+     - ``regs_chain_log``
+     - (to be run)
+   * - M63
+     - The sequencer counts a chain buffer of 2 entries as having room (``jlb_seq.sv``,
+       control)
+     - ``cluster_chain_full``
+     - (to be run)
+   * - M64
+     - The count of owed table beats is cleared in every cycle out of reset
+       (``jlb_sched_drain.sv``, control)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M65
+     - A context starts a fail head READ when the drain is idle or an entry is pending, not both
+       (``jlb_sched_ctx.sv``, control)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M66
+     - The word loop of the mask buffer runs one word past its end (``jlb_sched_ctx_fetch.sv``,
+       data)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M67
+     - The drain's active flag resets to 1 (``jlb_sched_drain.sv``, data)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M68
+     - The vector clear pulse is given when a chain drain ends or stops (``jlb_sched_drain.sv``,
+       data)
+     - ``sched_chain_drain``
+     - (to be run)
+   * - M69
+     - A chain buffer push does not raise the count (``jlb_cmp_chain.sv``, data)
+     - ``cluster_chain_full``
+     - (to be run)
+   * - M70
+     - The context's fetch requests only while a table and the chain drain both want one
+       (``jlb_sched_ctx_fetch.sv``, data)
+     - ``sched_chain_drain``
+     - (to be run)
+
 Chain Results
 -------------
 
 The figures below were measured with the chain capture RTL of every unit, in one run of the 24
-tests with the generated cases.
+top-level chain tests during development. That run came before the chain cases in LOS were given
+their ``los_session`` lines and before the change of the endpoint link that holds the head slot's
+trailer word and code from the header on. The release run of ``make test`` has not been made, so
+the figures are not yet those of the release (`Chain Limits`_).
 
 .. list-table:: Failing-chain capture results
    :header-rows: 1
@@ -4030,19 +4573,33 @@ tests with the generated cases.
 Chain Limits
 ------------
 
-* ``top_chain_link_los_s0``, ``top_chain_link_los_s2`` and ``top_chain_faults_los`` fail,
-  because their cases give no ``los_session`` lines, so the LOS monitor follows none of their
-  sessions. The bench fails a chain case whose programs hold LOS descriptors without such
-  lines, and in the link tests the load window never opens. With the lines added by hand both
-  link tests passed, at 84.8% and 79.9% on the host link.
+* The chain cases in LOS now give ``los_session`` lines, so the LOS monitor follows their
+  sessions. In the development run of `Chain Results`_ they had none, and
+  ``top_chain_link_los_s0``, ``top_chain_link_los_s2`` and ``top_chain_faults_los`` failed for
+  that reason alone. With the lines added by hand both link tests passed, at 84.8% and 79.9% on
+  the host link. The three tests have not run since the lines were added.
 * On a design without the chain capture RTL each test fails at its first chain check, an entry
   without its vector or a read of a chain register answered with PSLVERR.
 * The full-log flow hits the arrival cycle by a delay it measures on two earlier entries, and
-  fails when the pop misses. It reads the arrival from the scheduler's port to the register
-  block, so it does not run on the netlist.
+  fails when the pop misses. It reads the arrival from the scheduler's internal fail log push,
+  so ``top_chain_log_full`` cannot run at gate level.
 * The abort during a drain waits for a chain READ outstanding while the sequencer waits. The
   bench then reads ``EP_BUFFERS`` over JTAG and fails unless both chain entries were still
   there.
+* A session error that arrives in the cycle of a flagged push can still let that push through,
+  because the error reaches the drain one cycle later through the abort state. A program abort
+  stops the push in the same cycle.
+* ``chain_pairing`` is bounded at depth 32, with two chains carrying data and the endpoint's
+  behaviour assumed. The endpoint's side of the pairing rests on ``jlb_ep_regs_chk`` and the
+  tests.
+* That ``jlb_cmp`` with chain capture off equals its release 1.3 form was not proved unbounded.
+  That proof was undecided after 20 minutes, a bounded check to depth 20 passed, and ``jlb_seq``
+  was proved equal unbounded. None of these runs is committed.
+* No test sees a chain table request withdrawn in favour of a seed or golden request.
+* The drain's active condition on the chain register data (``rdata_take`` in
+  ``jlb_sched_drain``) is redundant, because data that arrives late cannot reach a push.
+* The cluster generator computes the parities with a function of its own, and no committed check
+  compares it with ``chain_parities`` of the model.
 
 Protocol Model Check
 ====================
@@ -4433,11 +4990,12 @@ Formal Proofs
 Proof Method
 ------------
 
-Thirteen blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
+Fourteen blocks are proved with SymbiYosys at small sizes: the flop FIFO, the ring node, the ring
 of host, nodes and endpoint link layers, the endpoint register block with its buffers, the
 isolation controller, the admission stage of the scheduler, the compactor and MISR of the
 compare unit, the handshake clock crossing, the unlock engine, the March engine, its fail log,
-the repair chain controller and the sequencer in LOS. Four more proofs show that
+the repair chain controller, the sequencer in LOS, and the sequencer with the compare unit for
+the chain buffer pairing. Four more proofs show that
 every request reaches the ring with a length that an endpoint serves. Each proof reads the RTL
 unchanged together with a harness module in ``dv/formal/<unit>/``. The harness drives the
 inputs, constrains them to the environment of `Proof Environment`_ or of the proof's own
@@ -4451,9 +5009,10 @@ so a failed, unknown or unfinished proof is counted as failed. A proof still run
 900 s is stopped and counted as failed (``FORMAL_LIMIT`` sets another limit).
 
 Every proof is unbounded except the five ring delivery proofs, the crossing's progress proof,
-the March engine's address order proof and the LOS sequence proof, which are bounded model
-checks to the depth given in `Ring Delivery`_, `Group Delivery`_, `Handshake Crossing`_,
-`March Engine and Repair Chain Proofs`_ and `LOS Sequence`_. The FIFO,
+the March engine's address order proof, the LOS sequence proof and the chain pairing proof,
+which are bounded model checks to the depth given in `Ring Delivery`_, `Group Delivery`_,
+`Handshake Crossing`_, `March Engine and Repair Chain Proofs`_, `LOS Sequence`_ and `Chain
+Pairing Proof`_. The FIFO,
 node, endpoint buffer, isolation, crossing, request length, repair update and fail count proofs use
 ``abc pdr``, which either finds an inductive invariant or a counterexample, so no
 depth applies. The admission, compaction, MISR and unlock proofs use
@@ -4465,8 +5024,9 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 29 proofs are listed below. In the release runs, ``make formal`` passed all 29 in 370 s, four
-at a time beside the other targets of ``bash .ci/run``.
+The 30 proofs are listed below. In the release runs of release 1.3, ``make formal`` passed all
+29 proofs of that release in 370 s, four at a time beside the other targets of ``bash .ci/run``.
+``chain_pairing`` is new in release 1.4, and its release run is (to be run).
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -4671,6 +5231,16 @@ at a time beside the other targets of ``bash .ci/run``.
        ``a_los_scan_en_low_at_capture``, ``a_los_wait_after_settle``, ``a_pattern_time``,
        ``a_abort_next_cycle`` of ``jlb_seq_chk``, in the top-level tests (and the cluster
        tests of ``make coverage``)
+   * - ``jlb_seq`` and ``jlb_cmp``
+     - ``chain_pairing``
+     - The chain buffer stays paired with the fail FIFO and holds the parity of each window, no
+       compare of a chain capture session is made on a full chain buffer, no snapshot is
+       overwritten while an older window waits, START empties the chain buffer and no unload slot
+       follows an abort (`Chain Pairing Proof`_). Bounded, depth 32.
+     - (to be run)
+     - The chain assertions of ``jlb_cmp_chk``, ``jlb_dp_chk`` and ``a_held_snapshot`` of
+       ``jlb_seq_chk`` (`Chain Pairing Proof`_), in the top-level tests (and the cluster tests
+       of ``make coverage``)
 
 The node checker is also in the ring file list, so its assertions run in every ring test.
 
@@ -5355,7 +5925,8 @@ rule was not decided (`Power-Budget Admission`_). The compactor is proved with a
 response only (`Compaction and MISR`_). The request length proofs leave out a request cut by the
 unlock unit's reset and rest on the window room and ring payload checks of simulation
 (`Request Lengths`_). The LOS sequence is proved only to depth 30 and only for ``L`` up to 3,
-``D`` up to 2 and three patterns (`LOS Sequence`_).
+``D`` up to 2 and three patterns (`LOS Sequence`_). The chain pairing is proved only to depth 32,
+with two chains carrying data and the endpoint's behaviour assumed (`Chain Pairing Proof`_).
 
 
 RTL Coverage
@@ -5616,7 +6187,8 @@ Points`_. The testbenches hold no covergroup. ``make coverage`` also counts one 
 of the top-level testbench's in-run monitor (``c_release_after_reset``) and the nine cover
 points of its cover include, five of group sessions (`Group Tests`_) and four of LOS sessions
 (`LOS Checks`_), 254 points in all. The points are listed below with tests that hit them. The
-hit counts of a run are printed by ``make coverage``.
+hit counts of a run are printed by ``make coverage``. These counts are those of release 1.3.
+Release 1.4 adds the 27 cover points of `Chain Cover Points`_.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -6103,7 +6675,7 @@ The table follows these rules:
 * At most two rows in the whole table may be waived. A waiver is a line ``<id> <reason>`` in
   ``dv/mutants_waived.txt``. No row is waived.
 
-The table holds 57 rows from five draws, all with the same seed and operators. Each draw
+The table holds 67 rows from six draws, all with the same seed and operators. Each draw
 skipped the lines already in the table, and its rows were committed with their tests before any
 of them was run. The draws are listed below.
 
@@ -6139,6 +6711,10 @@ of them was run. The draws are listed below.
        ``--since``
      - Four control and four data lines, one in the endpoint, six in the admission stage of
        the scheduler and one in the sequencer
+   * - M61 to M70
+     - The lines of the unit folders that failing-chain capture adds or changes
+     - Five control and five data lines, eight in the scheduler folder and two in the
+       datapath (`Chain Mutants`_)
 
 ``--since`` takes the line numbers from ``git diff -U0`` against a given revision, in the unit
 folders, which hold neither the bound checkers nor ``jlb_top``. The rows that have left the
@@ -6451,9 +7027,10 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-In the release runs, ``make mutants`` over the 57 rows passed in ``bash .ci/run``, in 316 s after
-the tests: 54 rows killed and M17, M24 and M52 proved equivalent. No row is waived, and no row
-failed to build or reached the wall-clock limit.
+In the release runs of release 1.3, ``make mutants`` over the 57 rows of that release passed in
+``bash .ci/run``, in 316 s after the tests: 54 rows killed and M17, M24 and M52 proved
+equivalent. No row is waived, and no row failed to build or reached the wall-clock limit. The
+results of M61 to M70 are (to be run) (`Chain Mutants`_).
 
 The equivalence setups were also shown to fail on observable faults, each on a copy. The runs
 are listed below, and none of the copies is committed.
@@ -6653,8 +7230,8 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Only ``top_keyoff_one``, 16 of the 28 group cases and 8 LOS cases run on the synthesized
-  netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+* Only ``top_keyoff_one``, 16 of the 28 group cases and 8 launch-on-shift cases run on the
+  synthesized netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
   ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort``,
@@ -6695,9 +7272,9 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   the clock enables.
 * Sessions with two patterns shorter than the credit loop (for example L = 8, D = 1) stall at the
   third pattern (``top_short_preload``). No target is set for such sessions.
-* Group delivery is proved with a stand-in for the host's group sender, not the host, by bounded
-  runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean ring), and a
-  resend by timeout lies beyond the depth with corruption.
+* Group delivery is proved with a stand-in for the host's group sender, not the host, by
+  bounded runs for one-word GWRITEs to two members (depth 34 with corruption, 46 on a clean
+  ring), and a resend by timeout lies beyond the depth with corruption.
 * Ring delivery is proved only by bounded runs for one-word WRITEs (depth 37 with corruption, 60
   on a clean ring), and completion within a bound after corruption stops is not proved. The
   checkers hold no concurrent form of the proofs' link between a request and its write, nor of
@@ -6768,11 +7345,12 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   level shows only the power loss that starts the case (``top_group_error_power_loss``).
 * The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps, on a path
   from the channel command port into the trailer CRC with an input delay of 30% of the period,
-  and is at +11 ps by the layout estimate. In ``jlb_top`` this path starts at flops, and the
-  block meets 450 MHz in synthesis (+190.6 ps) and after routing.
+  and is at +11 ps by the layout estimate. In ``jlb_top`` this path starts at flops, and the block
+  meets 450 MHz in synthesis (+190.6 ps) and after routing.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
+* Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The lowest member's domain is not admitted again until the group context is idle, because its
@@ -6783,25 +7361,30 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``top_group_error_status_lost`` shows 8 cycles, of which GO waited 5 at nodes 1 and 2.
 * The start skew bound is checked in every top-level group test, for a GO sent once. A GO sent
   again is only reported, and MEMORY group sessions have no shift cycle to check.
-* Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
-* The domain monitor of the top-level testbench counts patterns by the two capture pulses of
-  LOC, so its pattern and stall figures have no meaning in LOS sessions, which the LOS monitor
-  checks instead.
 * Short LOS patterns with windows of one pattern (``L`` of 1 or 2 at ``D`` of 1 and ``S`` of 0)
   wait at some window boundaries by the snapshot rule even with every golden entry present, as
   the specification gives.
 * The shift exposure filter of the transition fault sample is a simulation on 512 random plant
   states, so a net that disturbs a shift only in rarer states can remain in the sample.
-* The rule that no unload slot is passed on from the cycle of an abort cannot be seen at the
-  ports of the cluster testbench, which checks only the domain ports after the abort.
 * The netlist of the gate-level runs is synthesized with the default ``ScanEnOneCycle``, so the
   testbenches built with another value (``top_los_skips``, ``cluster_scan_en_slow``) cannot run
   at gate level.
-* ``tb_top`` reads the ``VERDICTn`` registers only at the end of each program, not after each
-  launch-rule skip.
-* The model's check of transition faults against the synthesized plant's gate table needs the
-  plant netlist, and ``cluster_model_checks`` runs without it, so ``make test`` does not run it.
 * The LOS sequence proof is bounded at depth 30 and small: ``L`` up to 3, ``D`` up to 2 and up
   to three patterns.
 * ``top_los_stall_s0`` measures a host link load of 84.8%, 0.2 points under the 85% limit that
   it checks, so another simulator seed or memory latency can make it fail.
+* ``top_chain_log_full`` reads the scheduler's internal fail log push to find the arrival cycle
+  at the register block, so it cannot run at gate level.
+* A session error that arrives in the cycle of a flagged push can still let that push through,
+  because the error reaches the drain one cycle later through the abort state (a program abort
+  stops it in the same cycle).
+* The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
+  endpoint's behaviour assumed.
+* That ``jlb_cmp`` with chain capture off equals its release 1.3 form is not proved unbounded,
+  because that proof was undecided after 20 minutes. A bounded check to depth 20 passed, and
+  ``jlb_seq`` was proved equal unbounded.
+* No test sees a chain table request withdrawn in favour of a seed or golden request.
+* The drain's active condition on the chain register data (``rdata_take`` in
+  ``jlb_sched_drain``) is redundant, because data that arrives late cannot reach a push.
+* ``INT_STATUS.FAIL_LOG`` is set on every arrival at the register fail log, also one dropped on a
+  full log, which does not match the specification's wording that an entry was written.
