@@ -213,8 +213,10 @@ give the same reasons beside each command.
 Synthesis Results
 =================
 
-The figures below are measured by ``make synth`` at the slow corner, for the whole block and
-each of its units, the March engine and repair chain controller included. Three slack figures
+The figures below are those of release 1.3, measured by ``make synth`` at the slow corner, for
+the whole block and each of its units, the March engine and repair chain controller included.
+Release 1.4 changes the shared package and so every top, and its figures are listed in
+`Failing-Chain Capture Cost`_. Three slack figures
 are given for ``clk``. The estimate is the slack that synthesis predicts for the layout, with
 wires, the clock tree and port buffers. The ideal figure is timed with ideal clocks and wires by
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
@@ -352,8 +354,167 @@ is the parity of the masked input. The steps are written this way because synthe
 bit-serial form as chains of up to 22 cells from a beat register to the CRC register, which is
 too deep for the 450 MHz clock.
 
-Reset Structure
-===============
+Failing-Chain Capture Cost
+--------------------------
+
+Release 1.4 adds failing-chain capture. The flops that the architecture expects it to add are
+listed below. They bring ``jlb_top`` from the 60,863 flops of release 1.3 to about 71,000.
+
+.. list-table:: Expected flops of failing-chain capture
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Part
+     - Flops
+     - Notes
+   * - Chain parity register, chain snapshot and two chain buffer entries in the compare unit
+     - 2,048
+     - Per domain, 8,192 for the four domains
+   * - Chain log of the register block
+     - 2,048
+     - Four vectors of 512 bits
+   * - Chain drain control in the scheduler
+     - about 100
+     - The vector is built in each context's mask buffer, which adds no flops
+   * - All
+     - about 10,300
+     -
+
+The parity register adds one AND and one XOR per chain behind the registered scan-out and mask
+bits. The chain registers of the endpoint and the chain log are read through 32-to-1 and 64-to-1
+multiplexers of 32 bits into registered read paths.
+
+The endpoint link holds the head slot's trailer word and code from the header on, so the slot
+select stays out of the transmit CRC path. This change of the link came with release 1.4 to meet
+the clock in ``jlb_top``.
+
+The results of release 1.4 are listed below. They read (to be measured) until ``make synth`` has
+run on the final revision of the release.
+
+.. list-table:: Synthesis of release 1.4 at the slow corner (make synth)
+   :header-rows: 1
+   :widths: 18 12 11 13 14 16 16
+
+   * - Top
+     - Cells
+     - Flops
+     - Area (um²)
+     - WNS clk, estimate (ps)
+     - WNS clk, ideal (ps)
+     - WNS tck (ps)
+   * - ``jlb_top``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+   * - ``jlb_domain``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_sched``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_regs``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_snet_host``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_snet_node``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_ep``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_dp``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_mbist``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_bisr``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_iso``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     -
+   * - ``jlb_auth``
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+     - (to be measured)
+
+The other figures of release 1.4 are listed below, with the target that will measure each.
+
+.. list-table:: Reset structure and layout of release 1.4
+   :header-rows: 1
+   :widths: 56 22 22
+
+   * - Figure
+     - Value
+     - Target
+   * - Reset and set pins, ``por_n`` register input sources, refused pins or sources
+     - (to be measured)
+     - ``make resets``
+   * - Worst setup and hold slack of the routed ``jlb_top``, WC and BC
+     - (to be measured)
+     - ``make pnr``
+   * - Unrouted nets and router DRC violations
+     - (to be measured)
+     - ``make pnr``
+   * - Hold buffers, die, instances with fill, size of the merged GDS
+     - (to be measured)
+     - ``make pnr``
+   * - Routed ``jlb_top`` against its RTL
+     - (to be measured)
+     - ``make pnr``
+   * - Gate-level runs of ``GL_TESTS`` on the synthesized ``jlb_top``
+     - (to be measured)
+     - ``make pnr``
+
 
 Rules
 -----
@@ -394,8 +555,8 @@ every register input back through logic to registers and ports. It writes
 Results
 -------
 
-``make resets`` passes on a netlist of 258,378 cells and 60,863 flops, with no refused pin or
-source besides the waived TAP. The reset and set pins of ``jlb_top`` are listed below by kind of
+In release 1.3, ``make resets`` passed on a netlist of 258,378 cells and 60,863 flops, with no
+refused pin or source besides the waived TAP. The reset and set pins of ``jlb_top`` are listed below by kind of
 driver.
 
 .. list-table:: Asynchronous reset and set pins of jlb_top (make resets)
@@ -454,7 +615,7 @@ accepted because the cluster reset samples ``rst_n`` and so does not clear those
 Layout Results
 ==============
 
-The figures below come from one ``make pnr`` run on four cores, on the RTL of the release, with
+The figures below come from one ``make pnr`` run on four cores, on the RTL of release 1.3, with
 the gate-level list of 25 tests, on a machine that ran the continuous integration targets at the
 same time. It passed from start to end in 2,409 s: 95.3 s for synthesis, 1,107 s for the layout
 with 50 s of it for the GDS merge, and 112 s for the equivalence proof. The time of the gate-level
@@ -693,7 +854,8 @@ The limits of synthesis, layout and sign-off are listed below.
   they run without timing. A force on a probe of the netlist wrapper does not reach the netlist,
   and its channel, scheduler and endpoint abort probes are idle, so cases that force a ring link
   or the scheduler, or watch those probes, cannot run at gate level. No other top-level test has
-  run there.
+  run there, and no failing-chain capture test is in the list. ``top_chain_log_full`` cannot run
+  there, because it reads the scheduler's internal fail log push.
 * The reset check releases the resets in one order only (power-on, controller, TAP) with every
   input idle. It catches only control flops that keep an unknown value through the reset. A copy
   with the reset of the ``irq`` flop removed still passed, because that flop reloads a known value
