@@ -131,7 +131,8 @@ GL_TESTS          ?= top_keyoff_one \
 	top_group_error_reset_por top_group_error_reset_rst top_group_error_reset_trst \
 	top_group_br3_iso_timeout top_group_br4_over_budget top_group_br4_powered_down \
 	top_los_after_loc top_los_group top_los_abort_launch top_los_abort_capture \
-	top_los_stall_s0 top_los_late_seed top_los_diag top_los_tfaults300
+	top_los_stall_s0 top_los_late_seed top_los_diag top_los_tfaults300 \
+	top_chain_last_pattern top_chain_every_s2
 GL_TEST_LIST      ?= dv/tb/top/tests.txt
 GL_PROBES         ?= dv/tb/gl/probes.txt
 GL_CASES          ?=
