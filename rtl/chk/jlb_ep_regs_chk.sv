@@ -162,6 +162,9 @@ module jlb_ep_regs_chk
   logic       [ChainCountW-1:0] count_shown_q;
   logic       [ MaxReadLen-1:0] chain_read;
   logic       [ MaxReadLen-1:0] chain_or_unused;
+  logic       [ MaxReadLen-1:0] head_read;
+  logic       [ MaxReadLen-1:0] buffers_read;
+  logic       [ MaxReadLen-1:0][RingW-1:0] head_word_q;
 
   // Kind of the last accepted START, which picks the fail FIFO that is shown
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,26 +193,23 @@ module jlb_ep_regs_chk
   for (genvar port = 0; port < MaxReadLen; port++) begin : g_port
     logic [ RegAddrW-1:0] addr;
     logic                 used;
-    logic                 head_read;
-    logic                 buffers_read;
     logic [ChainIdxW-1:0] word_index;
     logic [    RingW-1:0] head_word;
-    logic [    RingW-1:0] head_word_q;
 
     assign addr = link_ep_rd_addr + RegAddrW'(port);
     assign used = (3'(port) < link_ep_rd_len);
     assign chain_read[port] = used && (addr >= EpChainBase) && (addr <= ChainLast);
     assign chain_or_unused[port] = chain_read[port] || !used;
-    assign head_read = used && (addr == EpFailHead);
-    assign buffers_read = used && (addr == EpBuffers);
+    assign head_read[port] = used && (addr == EpFailHead);
+    assign buffers_read[port] = used && (addr == EpBuffers);
     assign word_index = ChainIdxW'(addr - EpChainBase);
     assign head_word = cmp_ep_chain_head[RingW*word_index+:RingW];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_word_q <= '0;
+        head_word_q[port] <= '0;
       end else if (link_ep_rd_valid) begin
-        head_word_q <= head_word;
+        head_word_q[port] <= head_word;
       end
     end
 
@@ -221,22 +221,22 @@ module jlb_ep_regs_chk
     a_chain_word :
     assert property (@(posedge clk) disable iff (!rst_n)
         link_ep_rd_valid && chain_read[port] && vector_shown |=>
-        (ep_link_rd_data[port] == head_word_q))
+        (ep_link_rd_data[port] == head_word_q[port]))
     else $error("chain register read differs from the chain buffer head");
 
     a_fail_head_chain_flag :
     assert property (@(posedge clk) disable iff (!rst_n)
-        link_ep_rd_valid && head_read |=> (ep_link_rd_data[port][28] == vector_shown_q))
+        link_ep_rd_valid && head_read[port] |=> (ep_link_rd_data[port][28] == vector_shown_q))
     else $error("EP_FAIL_HEAD0 chain flag differs from the fail head");
 
     a_memory_head_no_chain :
     assert property (@(posedge clk) disable iff (!rst_n)
-        link_ep_rd_valid && head_read && (kind_q == KIND_MEMORY) |=> !ep_link_rd_data[port][28])
+        link_ep_rd_valid && head_read[port] && (kind_q == KIND_MEMORY) |=> !ep_link_rd_data[port][28])
     else $error("EP_FAIL_HEAD0 chain flag set for a memory head");
 
     a_chain_count_field :
     assert property (@(posedge clk) disable iff (!rst_n)
-        link_ep_rd_valid && buffers_read |=> (ep_link_rd_data[port][21:20] == count_shown_q))
+        link_ep_rd_valid && buffers_read[port] |=> (ep_link_rd_data[port][21:20] == count_shown_q))
     else $error("EP_BUFFERS chain_count differs from the chain buffer");
   end
 
