@@ -73,8 +73,9 @@ The synthesized netlist is then run in the simulator. The first run starts every
 holds the resets for 40 cycles with every input at a known idle value, and requires every
 control output to be known from the release of the resets for 200 ``clk`` cycles. Then each
 top-level test of ``GL_TESTS`` runs on the RTL and on the netlist, and the verdicts and measures
-of both runs must be equal. The list holds ``top_keyoff_one``, 16 group cases and 8
-launch-on-shift cases. The netlist
+of both runs must be equal. The list holds ``top_keyoff_one``, 16 group cases, 8
+launch-on-shift cases and the chain capture cases ``top_chain_last_pattern`` and
+``top_chain_every_s2``. The netlist
 wrapper drives the probes of the top-level testbench on the ring links, the endpoint receive
 flits, the controller reset and the program end pulse from the registers behind them, which keep
 their RTL names in the netlist. The verification document (Group Cases on the Netlist) lists the
@@ -388,8 +389,11 @@ The endpoint link holds the head slot's trailer word and code from the header on
 select stays out of the transmit CRC path. This change of the link came with release 1.4 to meet
 the clock in ``jlb_top``.
 
-The results of release 1.4 are listed below. They read (to be measured) until ``make synth`` has
-run on the final revision of the release.
+The results of release 1.4 are listed below, as ``make synth`` measured them on the final
+revision of the release. ``jlb_top`` holds 71,665 flops, 10,802 more than release 1.3, against the
+expected figure of about 71,000 above. Its layout estimate leaves 2 ps, on a path of an endpoint
+link from the transmit word register to the transmit CRC. The synthesis of the 12 tops took
+74.6 s in all, by the run times of the summary.
 
 .. list-table:: Synthesis of release 1.4 at the slow corner (make synth)
    :header-rows: 1
@@ -403,91 +407,96 @@ run on the final revision of the release.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 302,947
+     - 71,665
+     - 47,051.4
+     - +2
+     - +181.1
+     - +1,935.1
    * - ``jlb_domain``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 45,129
+     - 11,042
+     - 7,200.9
+     - +41
+     - +208.7
      -
    * - ``jlb_sched``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 65,727
+     - 13,086
+     - 9,518.2
+     - +20
+     - +16.7
      -
    * - ``jlb_regs``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 17,071
+     - 4,332
+     - 2,536.5
+     - +24
+     - +8.1
      -
    * - ``jlb_snet_host``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 32,206
+     - 8,375
+     - 4,937.0
+     - +11
+     - -23.9
      -
    * - ``jlb_snet_node``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 1,293
+     - 364
+     - 196.2
+     - +605
+     - +643.7
      -
    * - ``jlb_ep``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 20,250
+     - 4,179
+     - 3,065.3
+     - +32
+     - +49.4
      -
    * - ``jlb_dp``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 20,212
+     - 5,017
+     - 3,074.2
+     - +494
+     - +397.7
      -
    * - ``jlb_mbist``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 5,354
+     - 1,429
+     - 808.7
+     - +296
+     - +297.7
      -
    * - ``jlb_bisr``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 602
+     - 54
+     - 78.4
+     - +1,025
+     - +1,040.9
      -
    * - ``jlb_iso``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 229
+     - 43
+     - 32.6
+     - +853
+     - +858.0
      -
    * - ``jlb_auth``
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
-     - (to be measured)
+     - 3,895
+     - 1,162
+     - 683.4
+     - +544
+     - +404.0
+     - +1,971.5
 
-The other figures of release 1.4 are listed below, with the target that will measure each.
+The other figures of release 1.4 are listed below, with the target that measured each. ``make
+resets`` ran on its own synthesis of ``jlb_top``, which gave the cells and flops of ``make
+synth``. ``make pnr`` ran from start to end on four cores beside the continuous integration
+targets and passed in 1,747 s: 192.5 s for its synthesis, which gave the same cells, flops, area
+and slacks as ``make synth``, 870 s for the layout with 39.9 s of it for the GDS merge, and
+138 s for the equivalence proof.
 
 .. list-table:: Reset structure and layout of release 1.4
    :header-rows: 1
@@ -497,24 +506,30 @@ The other figures of release 1.4 are listed below, with the target that will mea
      - Value
      - Target
    * - Reset and set pins, ``por_n`` register input sources, refused pins or sources
-     - (to be measured)
+     - 22,167 pins (232 reset port, 21,850 synchronizer, 6 logic ahead of a synchronizer, 79
+       waived at the TAP), 6,859 sources (3,443 ``por_n`` register, 2,967 sampled, 449
+       synchronizer, unreset and port), none refused
      - ``make resets``
    * - Worst setup and hold slack of the routed ``jlb_top``, WC and BC
-     - (to be measured)
+     - WC +565.9 ps and +32.1 ps, BC +1,111.8 ps and +18.9 ps, total negative slack 0, no
+       failing end
      - ``make pnr``
    * - Unrouted nets and router DRC violations
-     - (to be measured)
+     - 0 and 0, 354,952 routed signal nets
      - ``make pnr``
    * - Hold buffers, die, instances with fill, size of the merged GDS
-     - (to be measured)
+     - 21,607 hold buffers (17,947 after the clock tree, 3,660 after global routing), die
+       310.8 um square, 722,980 instances, GDS of 433,141,084 bytes with 118 structures and
+       7,725,101 elements in the top structure
      - ``make pnr``
    * - Routed ``jlb_top`` against its RTL
-     - (to be measured)
+     - Equivalent (exit 0)
      - ``make pnr``
    * - Gate-level runs of ``GL_TESTS`` on the synthesized ``jlb_top``
-     - (to be measured)
+     - Reset check passed. 27 tests (``top_keyoff_one``, 16 group cases, 8 launch-on-shift
+       cases, ``top_chain_last_pattern`` and ``top_chain_every_s2``) passed on the RTL and on the
+       netlist, with the 455 verdicts and 421 measures of the netlist equal to the RTL's
      - ``make pnr``
-
 
 Rules
 -----
@@ -850,12 +865,12 @@ The limits of synthesis, layout and sign-off are listed below.
 * The equivalence proof runs with the checker's control rule off because of the two clocks, so
   it does not look for glitches on clocks and resets or at the clock crossings. These are left to
   the constraints and to the simulation checkers of the synchronizers.
-* Only ``top_keyoff_one``, 16 group cases and 8 launch-on-shift cases run on the netlist, and
-  they run without timing. A force on a probe of the netlist wrapper does not reach the netlist,
+* Only ``top_keyoff_one``, 16 group cases, 8 launch-on-shift cases and two chain capture cases
+  run on the netlist, and they run without timing. A force on a probe of the netlist wrapper does not reach the netlist,
   and its channel, scheduler and endpoint abort probes are idle, so cases that force a ring link
   or the scheduler, or watch those probes, cannot run at gate level. No other top-level test has
-  run there, and no failing-chain capture test is in the list. ``top_chain_log_full`` cannot run
-  there, because it reads the scheduler's internal fail log push.
+  run there, and ``top_chain_last_pattern`` and ``top_chain_every_s2`` are the only failing-chain
+  capture tests in the list. ``top_chain_log_full`` cannot run there, because it reads the scheduler's internal fail log push.
 * The reset check releases the resets in one order only (power-on, controller, TAP) with every
   input idle. It catches only control flops that keep an unknown value through the reset. A copy
   with the reset of the ``irq`` flop removed still passed, because that flop reloads a known value
