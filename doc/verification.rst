@@ -84,20 +84,24 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results below come from the final runs of release 1.3. Release 1.4 adds failing-chain
-capture, with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_), and its
-release runs have not been made yet. Until they are, the results of release 1.3 stand in this
-chapter and in the chapters that follow, and every result of release 1.4 that a run must give
-reads (to be run). For release 1.3, ``make lint``, ``make test``,
-``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` ran through ``bash
-.ci/run`` on a clean clone of the final revision with an empty ``HOME``, on eight cores, side by
-side. The figures of the chapters that follow come from ``make test`` on the release candidate,
-whose RTL and tests the final revision keeps, on a machine shared with other jobs. The LOS
-figures, the fault agreements, the link loads and the ring queue counts were compared with the
-final run and are equal. ``make model`` did not run on this release, because the ring protocol
-and its models did not change, and its row is that of release 1.2. The result of each target is
-listed below. The chapters that follow give the figures of each area, each with the test or
-target that measures it.
+The results below come from the release runs of release 1.4, which adds failing-chain capture
+with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_). ``make lint``,
+``make test``, ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` ran through
+``bash .ci/run`` on a clean clone of the release with an empty ``HOME``, on eight cores, side by
+side, beside a run of ``make pnr`` on four cores. Every target passed except ``make coverage``.
+The endpoint chain checker (``jlb_ep_regs_chk``) used flags declared inside a generate loop in
+its concurrent assertions, and the coverage build evaluated them with another word's flag, so 55
+of its runs stopped on false assertion failures. The flags were moved into arrays outside the
+loop, and ``make coverage`` was run again on the same RTL. The rerun failed as well, for another
+reason (`Known Issues`_). Its row and `Coverage Results`_ give its incomplete figures.
+``make model`` did not run on release 1.3 or 1.4, because the ring protocol and its models did
+not change, and its row is that of release 1.2.
+
+The figures of the chapters before `Failing-Chain Capture`_ were measured on release 1.3, on the
+release candidate of that release. The release run of ``make test`` on release 1.4 repeats their
+tests, and the figures that the README's results table takes from them are equal in both
+releases. The result of each target is listed below. The chapters that follow give the figures
+of each area, each with the test or target that measures it.
 
 .. list-table:: Results of the release runs
    :header-rows: 1
@@ -108,28 +112,33 @@ target that measures it.
      - Run time
    * - ``make lint``
      - 20 of 20 lint runs pass
-     - 187 s
+     - 185 s
    * - ``make test``
-     - 467 of 467 tests pass, none listed as known failing
-     - 772 s
+     - 512 of 512 tests pass, none listed as known failing
+     - 679 s
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
-     - 3 s
+     - 2 s
    * - ``make formal``
-     - 29 of 29 proofs pass (`Proof Results`_)
-     - 370 s
+     - 30 of 30 proofs pass (`Proof Results`_)
+     - 755 s
    * - ``make mutants``
-     - 57 of 57 rows pass: 54 killed, 3 proved equivalent, none waived (`Mutant Results`_)
-     - 316 s, after the tests
-   * - ``make coverage``
-     - Every unit at least 93.2% of lines and branches, 254 of 254 cover points hit, over 441
-       of 441 runs (`Coverage Results`_)
-     - 1,329 s
+     - 67 of 67 rows pass: 62 killed, 4 proved equivalent, 1 waived (`Mutant Results`_)
+     - 278 s, after the tests
+   * - ``make coverage`` in ``bash .ci/run``
+     - Failed: 430 runs passed and 55 stopped on the false assertion failures of the endpoint
+       chain checker, so the figures of that run are incomplete
+     - 1,349 s
+   * - ``make coverage``, rerun
+     - Failed: 484 of 485 runs passed, ``top_chain_slverr_ended`` stopped with the program still
+       busy after 400,000 cycles, and 280 of 281 cover points were hit. Every unit at least 93.2%
+       of lines and branches (`Coverage Results`_)
+     - 442 s
    * - ``bash .ci/run``
-     - Every target above passes, 582 passed and 0 failed
-     - 1,329 s
+     - Every target above passes except ``make coverage``, 638 passed and 16 failed
+     - 1,349 s
    * - ``make model``
-     - 14 of 14 model checks without error (`Models`_)
+     - 14 of 14 model checks of release 1.2 without error (`Models`_)
      - 19 min 33 s, on two threads
 
 Reference Model
@@ -3852,9 +3861,9 @@ logs as software would against the model's failing windows and vectors. Bound ch
 pairing and drain rules in every test that binds them, and one bounded proof covers the pairing
 of the chain buffer with the fail FIFO across the sequencer and the compare unit.
 
-Release 1.4 adds the tests, checkers, proof and mutant rows of this chapter. Its release runs
-have not been made yet, so the results that those runs give read ``(to be run)`` here. The
-figures of `Chain Results`_ come from a run during development, as that section says.
+Release 1.4 adds the tests, checkers, proof and mutant rows of this chapter. Their results
+below come from the release runs of `Release Runs`_, the coverage figures from the rerun of
+``make coverage``.
 
 Chain Parity in the Model
 -------------------------
@@ -4330,8 +4339,8 @@ Chain Cover Points
 ------------------
 
 Chain capture adds 27 cover points to the checkers, listed below. They are not among the 254
-points of the release 1.3 coverage run (`Coverage Results`_), and whether ``make coverage`` on
-release 1.4 hits every one of them is (to be run).
+points of release 1.3. In the rerun of ``make coverage`` on release 1.4, 26 of them were hit and
+``c_chain_push_and_remove`` of ``jlb_cmp_chk`` was not (`Coverage Results`_).
 
 .. list-table:: Chain capture cover points
    :header-rows: 1
@@ -4460,7 +4469,8 @@ Four faults planted in copies of the RTL each failed the proof: the sequencer wi
 room condition of the held-snapshot rule, the golden pop without the chain room gate, a START that
 does not empty the chain buffer, and a parity register that is never overwritten at the first
 unload of a window. The copies are not committed. During development the proof passed at depth
-32 in about 4 minutes. Its release run in ``make formal`` is (to be run).
+32 in about 4 minutes. In the release run of ``make formal`` it passed at depth 32 in 593 s, four
+proofs at a time beside the other targets of ``bash .ci/run``.
 
 Abort Unload Rule
 -----------------
@@ -4478,8 +4488,11 @@ Chain Mutants
 The sixth draw added ten rows over the lines that failing-chain capture adds or changes, five
 control and five data lines, eight in the scheduler folder (one of them in the register fail
 log) and two in the datapath. The rows were committed with their tests before any of them was
-run. They are listed below. Their results come from the release run of ``make mutants``, which
-has not been made.
+run. They are listed below with their results in the release run of ``make mutants``. Eight
+rows are killed by their tests. M66 is proved equivalent (`Equivalence Proofs`_), and M67 is
+waived in ``dv/mutants_waived.txt``: every admission clears the drain's active flag before a
+chain READ can be sent, and no chain READ completion reaches the drain before the first
+admission, so no test can tell the fault from the design.
 
 .. list-table:: Chain capture draw
    :header-rows: 1
@@ -4493,61 +4506,58 @@ has not been made.
      - The drain leaves the remove state on any sent packet but the remove
        (``jlb_sched_drain.sv``, control)
      - ``sched_chain_drain``
-     - (to be run)
+     - Killed by ``sched_chain_drain``
    * - M62
      - The register fail log shows a valid head only while it is empty (``jlb_regs_faillog.sv``,
        control)
      - ``regs_chain_log``
-     - (to be run)
+     - Killed by ``regs_chain_log``
    * - M63
      - The sequencer counts a chain buffer of 2 entries as having room (``jlb_seq.sv``,
        control)
      - ``cluster_chain_full``
-     - (to be run)
+     - Killed by ``cluster_chain_full``
    * - M64
      - The count of owed table beats is cleared in every cycle out of reset
        (``jlb_sched_drain.sv``, control)
      - ``sched_chain_drain``
-     - (to be run)
+     - Killed by ``sched_chain_drain``
    * - M65
      - A context starts a fail head READ when the drain is idle or an entry is pending, not both
        (``jlb_sched_ctx.sv``, control)
      - ``sched_chain_drain``
-     - (to be run)
+     - Killed by ``sched_chain_drain``
    * - M66
      - The word loop of the mask buffer runs one word past its end (``jlb_sched_ctx_fetch.sv``,
        data)
      - ``sched_chain_drain``
-     - (to be run)
+     - Proved equivalent
    * - M67
      - The drain's active flag resets to 1 (``jlb_sched_drain.sv``, data)
      - ``sched_chain_drain``
-     - (to be run)
+     - Waived
    * - M68
      - The vector clear pulse is given when a chain drain ends or stops (``jlb_sched_drain.sv``,
        data)
      - ``sched_chain_drain``
-     - (to be run)
+     - Killed by ``sched_chain_drain``
    * - M69
      - A chain buffer push does not raise the count (``jlb_cmp_chain.sv``, data)
      - ``cluster_chain_full``
-     - (to be run)
+     - Killed by ``cluster_chain_full``
    * - M70
      - The context's fetch requests only while a table and the chain drain both want one
        (``jlb_sched_ctx_fetch.sv``, data)
      - ``sched_chain_drain``
-     - (to be run)
+     - Killed by ``sched_chain_drain``
 
 Chain Results
 -------------
 
-The figures below were measured with the chain capture RTL of every unit, in one run of the 24
-top-level chain tests during development. That run came before the chain cases in LOS were given
-their ``los_session`` lines and before the change of the endpoint link that holds the head slot's
-trailer word and code from the header on. The release run of ``make test`` has not been made, so
-the figures are not yet those of the release (`Chain Limits`_).
+The figures below come from the release run of ``make test``. The wait figures of the two
+``top_chain_every`` tests are the wait cycles that the bench counts on the faulty domain.
 
-.. list-table:: Failing-chain capture results
+.. list-table:: Failing-chain capture results (make test)
    :header-rows: 1
    :widths: 44 32 24
 
@@ -4558,14 +4568,24 @@ the figures are not yet those of the release (`Chain Limits`_).
      - 358 of 358 and 112 of 112, one table read and four chain READs each
      - ``top_chain_faults_sa``, ``top_chain_faults_los``
    * - Reseed stall cycles, four domains at L = 32, D = 1, R = 1, W = 1, capture on (target 0)
-     - 0 at S = 0 and at S = 2
-     - ``top_chain_link_s0``, ``top_chain_link_s2``
-   * - Host link and node 3 to host load in the same runs (85% at S = 0, 75% at S = 2)
+     - 0 at S = 0 and at S = 2, in LOC and in LOS
+     - ``top_chain_link_s0``, ``top_chain_link_s2``, ``top_chain_link_los_s0``,
+       ``top_chain_link_los_s2``
+   * - Host link and node 3 to host load in the same runs, LOC (85% at S = 0, 75% at S = 2)
      - 82.4% and 63.2% at S = 0, 73.4% and 59.5% at S = 2
      - ``top_chain_link_s0``, ``top_chain_link_s2``
+   * - Host link and node 3 to host load in the same runs, LOS (85%, and node 3 to host at most
+       72.7% at S = 0 and 68.6% at S = 2)
+     - 84.8% and 56.7% at S = 0, 79.9% and 65.5% at S = 2, pattern time 33 and 35 cycles
+     - ``top_chain_link_los_s0``, ``top_chain_link_los_s2``
+   * - Chain parity of every window in the cluster, 121 chain capture sessions in each launch
+       mode (the 120 settings of the test plan and a fault-free session)
+     - 249 vectors in LOC and 288 in LOS, each equal to the model's
+     - ``cluster_chain_loc``, ``cluster_chain_los``
    * - Wait of a pattern on a full chain buffer, every window failing, L = 32, D = 1
-     - At most 152 cycles, 2,357 in all over 24 patterns (S = 0)
-     - ``top_chain_every_s0``
+     - At most 152 cycles, 2,357 in all over 24 patterns (S = 0). At most 124 cycles, 2,225 in
+       all (S = 2)
+     - ``top_chain_every_s0``, ``top_chain_every_s2``
    * - Delay from the release of a held table read to the arrival at the register block
      - 13 cycles, the same on both measured entries, and both pops met their arrival cycle
      - ``top_chain_log_full``
@@ -4573,11 +4593,12 @@ the figures are not yet those of the release (`Chain Limits`_).
 Chain Limits
 ------------
 
-* The chain cases in LOS now give ``los_session`` lines, so the LOS monitor follows their
-  sessions. In the development run of `Chain Results`_ they had none, and
-  ``top_chain_link_los_s0``, ``top_chain_link_los_s2`` and ``top_chain_faults_los`` failed for
-  that reason alone. With the lines added by hand both link tests passed, at 84.8% and 79.9% on
-  the host link. The three tests have not run since the lines were added.
+* The chain cases in LOS give ``los_session`` lines, so the LOS monitor follows their
+  sessions. In a run during development they had none, and ``top_chain_link_los_s0``,
+  ``top_chain_link_los_s2`` and ``top_chain_faults_los`` failed for that reason alone. All three
+  pass in the release run (`Chain Results`_).
+* ``top_chain_link_los_s0`` measures a host link load of 84.8%, 0.2 points under the 85% limit
+  that it checks, as ``top_los_stall_s0`` does.
 * On a design without the chain capture RTL each test fails at its first chain check, an entry
   without its vector or a read of a chain register answered with PSLVERR.
 * The full-log flow hits the arrival cycle by a delay it measures on two earlier entries, and
@@ -5024,9 +5045,9 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 30 proofs are listed below. In the release runs of release 1.3, ``make formal`` passed all
-29 proofs of that release in 370 s, four at a time beside the other targets of ``bash .ci/run``.
-``chain_pairing`` is new in release 1.4, and its release run is (to be run).
+The 30 proofs are listed below. In the release run of release 1.4, ``make formal`` passed all
+30 proofs in 755 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
+``chain_pairing``, new in release 1.4, at 593 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -5237,7 +5258,7 @@ The 30 proofs are listed below. In the release runs of release 1.3, ``make forma
        compare of a chain capture session is made on a full chain buffer, no snapshot is
        overwritten while an older window waits, START empties the chain buffer and no unload slot
        follows an abort (`Chain Pairing Proof`_). Bounded, depth 32.
-     - (to be run)
+     - Pass, bounded
      - The chain assertions of ``jlb_cmp_chk``, ``jlb_dp_chk`` and ``a_held_snapshot`` of
        ``jlb_seq_chk`` (`Chain Pairing Proof`_), in the top-level tests (and the cluster tests
        of ``make coverage``)
@@ -6099,13 +6120,16 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` in ``bash .ci/run`` on the final revision
-of the release, over every test list named in `Coverage Measurement`_ and with the exclusions
-applied. All 441 simulation runs passed, and the target took 1,329 s. The testbench tasks of the coverage builds are compiled as
-functions of their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The
-coverage of each unit is listed below.
+The figures below were measured by the rerun of ``make coverage`` on release 1.4, after the
+checker fix of `Release Runs`_, over every test list named in `Coverage Measurement`_ and with
+the exclusions applied. The target failed and took 442 s. 484 of the 485 simulation runs passed.
+``top_chain_slverr_ended``, which passes in ``make test``, stopped in the coverage build with the
+program still busy after 400,000 cycles, so its coverage is missing from the figures, which are
+therefore incomplete. The testbench tasks of the coverage builds are compiled as functions of
+their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The coverage of
+each unit is listed below.
 
-.. list-table:: Line and branch coverage per unit (make coverage)
+.. list-table:: Line and branch coverage per unit (make coverage, rerun)
    :header-rows: 1
    :widths: 12 30 18 18 22
 
@@ -6126,13 +6150,13 @@ coverage of each unit is listed below.
      - pass
    * - ``dp``
      - Datapath
-     - 100% (150/150)
-     - 100% (102/102)
+     - 100% (174/174)
+     - 100% (126/126)
      - pass
    * - ``ep``
      - Domain endpoint
-     - 97.2% (548/564)
-     - 97.9% (235/240)
+     - 97.2% (560/576)
+     - 98.0% (243/248)
      - pass
    * - ``iso``
      - Isolation control
@@ -6146,8 +6170,8 @@ coverage of each unit is listed below.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 96.6% (746/772)
-     - 98.3% (456/464)
+     - 97.0% (836/862)
+     - 98.4% (494/502)
      - pass
    * - ``snet``
      - Ring host and node
@@ -6156,19 +6180,19 @@ coverage of each unit is listed below.
      - pass
    * - Total
      -
-     - 98.4% (2645/2689)
-     - 98.2% (1338/1362)
+     - 98.4% (2771/2815)
+     - 98.3% (1408/1432)
      -
 
 Every unit meets the 90% target. The group files are counted with their units:
 ``jlb_sched_group`` 98.9% of lines and 97.5% of branches, ``jlb_sched_beat_tx``,
-``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 78.0% of
+``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 80.6% of
 its lines, because its bit-serial CRC functions run only at elaboration, to build the constant
 matrices of the repair entry check, and the coverage build counts their lines as never run. The
-15 exclusions of `Coverage Exclusions`_ leave out 57 lines. The files of the launch mode change
-are at ``jlb_seq`` 100% and 100%, ``jlb_sched_admit`` 98.8% and 100%, and ``jlb_ep_regs`` 93.4%
-and 98.4%. All 254 cover points were hit: the 244 of the checkers, ``c_release_after_reset`` of
-the in-run monitor and the nine of the testbench cover include (`Cover Points`_).
+16 entries of `Coverage Exclusions`_ leave out 58 lines. The files of failing-chain capture are at ``jlb_cmp_chain``
+100% and 100%, ``jlb_sched_drain`` 100% and 96.4%, ``jlb_regs_chainlog`` 100% and 100%, and
+``jlb_ep_regs`` 93.6% and 98.5%. Of the 281 cover points, 280 were hit, and
+``c_chain_push_and_remove`` of ``jlb_cmp_chk`` was not (`Cover Points`_, `Chain Cover Points`_).
 
 The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
 of its own and does not appear as a unit. The model checks ``cluster_model_checks`` and
@@ -6892,7 +6916,8 @@ eqy cuts the design at every net it can match by name and compares the partition
 cuts from any state. M17 and M24 differ only in state that a reset or the TAP sequence makes
 unreachable. The registers that hold the difference, the registers that decide whether it is
 read, and every named net between them are therefore excluded from matching and proved as
-state. M52 differs in a register that no logic reads, so it needs no such exclusion. Every register of both copies starts at zero. Because any input sequence may begin with
+state. M52 differs in a register that no logic reads, and M66 in writes to a word that does not
+exist, so neither needs such an exclusion. Every register of both copies starts at zero. Because any input sequence may begin with
 a reset, equivalence from that common state covers every state reached after a reset. Each
 partition is tried by induction of depth 4 first and by PDR when induction cannot close it.
 
@@ -6936,6 +6961,12 @@ partition is tried by induction of depth 4 first and by PDR when induction canno
        partitions close by induction. The host's buffers between the names of one net are
        left out (``insbuf off``), because a partition for every name gives over 6,000
        partitions for the host alone and takes the run past its budget.
+   * - M66
+     - ``jlb_sched_ctx_fetch``
+     - None
+     - The mutated loop makes one more pass over the per-word flags of the mask buffer, and that
+       pass writes word 16 of the 16-word vectors, which does not exist, so no signal changes.
+       All 868 partitions close by induction in the release run of ``make mutants``.
 
 Scheduler Rows
 --------------
@@ -7027,10 +7058,10 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-In the release runs of release 1.3, ``make mutants`` over the 57 rows of that release passed in
-``bash .ci/run``, in 316 s after the tests: 54 rows killed and M17, M24 and M52 proved
-equivalent. No row is waived, and no row failed to build or reached the wall-clock limit. The
-results of M61 to M70 are (to be run) (`Chain Mutants`_).
+In the release run of release 1.4, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
+in 278 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
+waived with the reason given in ``dv/mutants_waived.txt`` (`Chain Mutants`_). No row failed to
+build or reached the wall-clock limit.
 
 The equivalence setups were also shown to fail on observable faults, each on a copy. The runs
 are listed below, and none of the copies is committed.
@@ -7230,14 +7261,15 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-* Only ``top_keyoff_one``, 16 of the 28 group cases and 8 launch-on-shift cases run on the
-  synthesized netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+* Only ``top_keyoff_one``, 16 of the 28 group cases, 8 launch-on-shift cases and the chain
+  capture cases ``top_chain_last_pattern`` and ``top_chain_every_s2`` run on the synthesized
+  netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
   ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort``,
   ``top_group_leave_before_start`` and ``top_group_leave_after_start`` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (60,863 in
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (71,665 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -7346,11 +7378,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps, on a path
   from the channel command port into the trailer CRC with an input delay of 30% of the period,
   and is at +11 ps by the layout estimate. In ``jlb_top`` this path starts at flops, and the block
-  meets 450 MHz in synthesis (+190.6 ps) and after routing.
+  meets 450 MHz in synthesis (+181.1 ps) and after routing.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-* Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
+* Mutants M17, M24, M52 and M66 are proved equivalent by the equivalence checker, not killed by a
+  test. M67 is waived, because no test can tell it from the design and a proof would need the
+  whole session context around the drain.
 * The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 * The lowest member's domain is not admitted again until the group context is idle, because its
@@ -7388,3 +7422,12 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``jlb_sched_drain``) is redundant, because data that arrives late cannot reach a push.
 * ``INT_STATUS.FAIL_LOG`` is set on every arrival at the register fail log, also one dropped on a
   full log, which does not match the specification's wording that an entry was written.
+* The coverage target failed in the release's CI run: the endpoint chain checker
+  (``jlb_ep_regs_chk``) used flags declared inside a generate loop in its concurrent assertions,
+  which the coverage build evaluated with another word's flag, and 55 coverage runs stopped on
+  false assertion failures. The flags now sit in arrays outside the loop, and no false failure
+  remained in the rerun of ``make coverage``. The rerun failed nonetheless:
+  ``top_chain_slverr_ended``, which passes in ``make test``, stopped in the coverage build with the
+  program still busy after 400,000 cycles, and the cover point ``c_chain_push_and_remove`` of
+  ``jlb_cmp_chk`` was not hit. The cause of the hang is not known on this release, and the coverage
+  figures of release 1.4 are incomplete.
