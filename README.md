@@ -169,18 +169,21 @@ each step.
 
 ## Measured results
 
-The figures are listed below, each with the make target that measured it. The four rows of
-failing-chain capture at the end of the table are the targets of release 1.4, and read
-`(to be measured)` until its release runs have been made. Every other row is kept from
-release 1.3 and was measured on release 1.3's RTL and tests, which release 1.4 changes. For
-release 1.3, `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and
-`make coverage` ran through `bash .ci/run` on a clean clone of the final revision of the
-release's RTL and tests with an empty `HOME`, on eight cores. `make synth`, `make resets` and
-`make pnr` ran on the same RTL, `make pnr` from start to end on four cores beside that run.
-`make model` did not run on release 1.3, whose ring protocol and models are those of release
-1.2, so its row is release 1.2's. Release 1.4 does not change the ring protocol. The synthesis
-document gives the details of `make synth`, `make resets` and `make pnr`, and the verification
-document those of the other targets.
+The figures are listed below, each with the make target that measured it. Every row was
+measured on release 1.4 except the `make model` row, which is release 1.2's, and no row is kept
+from release 1.3. `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and
+`make coverage` ran through `bash .ci/run` on a clean clone of the release's RTL and tests with
+an empty `HOME`, on eight cores. The coverage target of that run failed: the endpoint chain
+checker (`jlb_ep_regs_chk`) used flags declared inside a generate loop in its concurrent
+assertions, the coverage build evaluated them with another word's flag, and 55 coverage runs
+stopped on false assertion failures. The flags were moved into arrays outside the loop, and
+`make coverage` was run again on the same RTL. The rerun failed as well, for another reason
+(Known issues), and the coverage rows give its incomplete figures.
+`make synth`, `make resets` and `make pnr` ran on the same RTL, `make pnr` from start to end
+on four cores beside the CI run. `make model` did not run on release 1.3 or 1.4, because the
+ring protocol and its models are those of release 1.2. The synthesis document gives the details
+of `make synth`, `make resets` and `make pnr`, and the verification document those of the other
+targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -203,26 +206,26 @@ document those of the other targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 467 of 467 (no known failures), 29 of 29 | all pass | `make lint`, `make test`, `make formal` |
-| Murphi model checks of release 1.2 (not run on this release, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
-| Mutants, all rows | 57 of 57 (54 killed, 3 proved equivalent, none waived) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.2% of branches in all, over 441 of 441 runs | 90% per unit | `make coverage` |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 254 of 254, over the same 441 runs | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +190.6 ps on `clk` (+17 ps by the layout estimate) and +1,936.2 ps on `tck`. Every unit alone at least +47.0 ps ideal and +29 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 258,378 cells, 60,863 flops | none | `make synth` |
-| Reset structure query of `jlb_top` | 21,864 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +644.8 ps and +31.4 ps, BC +1,109.1 ps and +19.8 ps | no negative slack | `make pnr` |
+| Lint runs, tests, proofs | 20 of 20, 512 of 512 (no known failures), 30 of 30 | all pass | `make lint`, `make test`, `make formal` |
+| Murphi model checks of release 1.2 (not run on releases 1.3 and 1.4, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
+| Mutants, all rows | 67 of 67 (62 killed, 4 proved equivalent, 1 waived with its reason) | all pass | `make mutants` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.3% of branches in all, over 484 of 485 runs: `top_chain_slverr_ended` failed, so the figures are incomplete and the target failed (Known issues) | 90% per unit | `make coverage` (rerun) |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 280 of 281, over the same 484 runs: `c_chain_push_and_remove` of `jlb_cmp_chk` missed | all | `make coverage` (rerun) |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +181.1 ps on `clk` (+2 ps by the layout estimate) and +1,935.1 ps on `tck`. Every unit alone at least +8.1 ps ideal and +20 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 302,947 cells, 71,665 flops | none | `make synth` |
+| Reset structure query of `jlb_top` | 22,167 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +565.9 ps and +32.1 ps, BC +1,111.8 ps and +18.9 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays | 20,236 | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 285.0 um square, 614,519 instances, GDS of 363,105,930 bytes | GDS written, not empty | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays | 21,607 (17,947 and 3,660 in the two repair passes) | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 310.8 um square, 722,980 instances, GDS of 433,141,084 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases and 8 launch-on-shift cases on it | all known, the 451 verdicts and 373 measures of the 25 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores, beside the continuous integration targets | 2,409 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,329 s (22.2 minutes): lint 187 s, test 772 s, elab 3 s, formal 370 s, mutants 316 s after the tests, coverage 1,329 s | about 30 minutes | `.ci/run` |
-| Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | (to be measured) | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
-| Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | (to be measured) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
-| Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | (to be measured) | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
-| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | (to be measured) | pass | `make formal` (`chain_pairing`) |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases, 8 launch-on-shift cases and 2 chain capture cases on it | all known, the 455 verdicts and 421 measures of the 27 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores, beside the continuous integration targets | 1,747 s, from start to end, with the gate-level step | none | `make pnr` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,349 s (22.5 minutes): lint 185 s, test 679 s, elab 2 s, formal 755 s, mutants 278 s after the tests, coverage 1,349 s. The coverage target failed in this run and was rerun after the checker fix (442 s, failed again) | about 30 minutes | `.ci/run`, `make coverage` (rerun) |
+| Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | 358 of 358 stuck-at entries and 112 of 112 transition entries logged with their vectors, each equal to the model's, one table read per entry | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
+| Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | 0 stalls, every window passing on the model's goldens with chain capture on and off, host link 82.4% at settle 0 and 73.4% at settle 2 (node 3 to host 63.2% and 59.5%) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
+| Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | 121 chain capture sessions in each launch mode (the 120 settings and a fault-free session), 249 vectors in launch on capture and 288 in launch on shift, each equal to the model's | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
+| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 593 s beside the other targets | pass | `make formal` (`chain_pairing`) |
 
 ## Known issues
 
@@ -237,14 +240,15 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
-- Only `top_keyoff_one`, 16 of the 28 group cases and 8 launch-on-shift cases run on the
-  synthesized netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
+- Only `top_keyoff_one`, 16 of the 28 group cases, 8 launch-on-shift cases and the chain
+  capture cases `top_chain_last_pattern` and `top_chain_every_s2` run on the synthesized
+  netlist, without timing. The netlist wrapper drives the ring link, endpoint receive, controller reset and
   program end probes from the netlist's registers, but a force on a probe does not reach the
   netlist, and the channel, scheduler and endpoint abort probes stay idle. The group cases with
   ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort`,
   `top_group_leave_before_start` and `top_group_leave_after_start` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (60,863 in
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (71,665 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -353,11 +357,13 @@ weakness found by a probe or by reasoning. The verification document keeps the s
 - The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps, on a path
   from the channel command port into the trailer CRC with an input delay of 30% of the period,
   and is at +11 ps by the layout estimate. In `jlb_top` this path starts at flops, and the block
-  meets 450 MHz in synthesis (+190.6 ps) and after routing.
+  meets 450 MHz in synthesis (+181.1 ps) and after routing.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
-- Mutants M17, M24 and M52 are proved equivalent by the equivalence checker, not killed by a test.
+- Mutants M17, M24, M52 and M66 are proved equivalent by the equivalence checker, not killed by a
+  test. M67 is waived, because no test can tell it from the design and a proof would need the
+  whole session context around the drain.
 - The plant's fault sample leaves out faults that change a shift cycle, because the kyupy model
   covers the capture cycles only.
 - The lowest member's domain is not admitted again until the group context is idle, because its
@@ -395,3 +401,12 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   redundant, because data that arrives late cannot reach a push.
 - `INT_STATUS.FAIL_LOG` is set on every arrival at the register fail log, also one dropped on a
   full log, which does not match the specification's wording that an entry was written.
+- The coverage target failed in the release's CI run: the endpoint chain checker
+  (`jlb_ep_regs_chk`) used flags declared inside a generate loop in its concurrent assertions,
+  which the coverage build evaluated with another word's flag, and 55 coverage runs stopped on
+  false assertion failures. The flags now sit in arrays outside the loop, and no false failure
+  remained in the rerun of `make coverage`. The rerun failed nonetheless:
+  `top_chain_slverr_ended`, which passes in `make test`, stopped in the coverage build with the
+  program still busy after 400,000 cycles, and the cover point `c_chain_push_and_remove` of
+  `jlb_cmp_chk` was not hit. The cause of the hang is not known on this release, and the coverage
+  figures of release 1.4 are incomplete.
