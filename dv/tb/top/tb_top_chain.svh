@@ -956,7 +956,8 @@ task automatic chain_stimulus();
   chain_hold = 1'b0;
   if (chain_slverr_enable && chain_slverr_when == 1) begin
     d = chain_slverr_domain;
-    wait (u_device.u_mem.gate_pending() != 0);
+    // Polled, because the coverage build does not wake a wait on a function call
+    while (u_device.u_mem.gate_pending() == 0) @(posedge clk);
     wait (!u_device.dom_iso_req[d]);
     repeat (chain_slverr_hold) @(posedge clk);
     $display("chain: table entry with the error released at cycle %0d, %0d after domain %0d %s",
