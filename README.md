@@ -171,16 +171,16 @@ each step.
 
 The figures are listed below, each with the make target that measured it. Every row was
 measured on release 1.4 except the `make model` row, which is release 1.2's, and no row is kept
-from release 1.3. `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and
-`make coverage` ran through `bash .ci/run` on a clean clone of the release's RTL and tests with
-an empty `HOME`, on eight cores. The coverage target of that run failed: the endpoint chain
-checker (`jlb_ep_regs_chk`) used flags declared inside a generate loop in its concurrent
-assertions, the coverage build evaluated them with another word's flag, and 55 coverage runs
-stopped on false assertion failures. The flags were moved into arrays outside the loop, and
-`make coverage` was run again on the same RTL. The rerun failed as well, for another reason
-(Known issues), and the coverage rows give its incomplete figures.
-`make synth`, `make resets` and `make pnr` ran on the same RTL, `make pnr` from start to end
-on four cores beside the CI run. `make model` did not run on release 1.3 or 1.4, because the
+from release 1.3. The rows of `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
+and `make coverage` come from the final CI run: `bash .ci/run` on a clean clone of the final
+revision of the release, with an empty `HOME`, on eight cores with nothing else running, in which
+every target passed. In the release's first CI run only `make coverage` failed, with runs stopped
+on false assertion failures and cover points missed. Both causes were testbench faults, not design
+faults, and both are fixed: the endpoint chain checker read another word's flag in the coverage
+build, and `top_chain_slverr_ended` waited on a function call that the coverage build never woke.
+`make synth`, `make resets` and `make pnr` ran on the RTL of the final revision, whose later
+changes are to testbenches and documents only, `make pnr` from start to end on four cores beside
+the first CI run. `make model` did not run on release 1.3 or 1.4, because the
 ring protocol and its models are those of release 1.2. The synthesis document gives the details
 of `make synth`, `make resets` and `make pnr`, and the verification document those of the other
 targets.
@@ -206,11 +206,11 @@ targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 512 of 512 (no known failures), 30 of 30 | all pass | `make lint`, `make test`, `make formal` |
+| Lint runs, tests, proofs | 20 of 20, 514 of 514 (no known failures), 30 of 30 | all pass | `make lint`, `make test`, `make formal` |
 | Murphi model checks of release 1.2 (not run on releases 1.3 and 1.4, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 67 of 67 (62 killed, 4 proved equivalent, 1 waived with its reason) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.3% of branches in all, over 484 of 485 runs: `top_chain_slverr_ended` failed, so the figures are incomplete and the target failed (Known issues) | 90% per unit | `make coverage` (rerun) |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 280 of 281, over the same 484 runs: `c_chain_push_and_remove` of `jlb_cmp_chk` missed | all | `make coverage` (rerun) |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.3% of branches in all, over 487 of 487 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 281 of 281, over the same 487 runs. `c_chain_push_and_remove` of `jlb_cmp_chk` is hit 59 times, 31 and 28 of them counted by the unit testbench `tb_cmp_chain` in `cov_cmp_chain_1` and `cov_cmp_chain_2` | all | `make coverage` |
 | Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +181.1 ps on `clk` (+2 ps by the layout estimate) and +1,935.1 ps on `tck`. Every unit alone at least +8.1 ps ideal and +20 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
 | Cells and flops of `jlb_top` | 302,947 cells, 71,665 flops | none | `make synth` |
 | Reset structure query of `jlb_top` | 22,167 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
@@ -221,11 +221,11 @@ targets.
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases, 8 launch-on-shift cases and 2 chain capture cases on it | all known, the 455 verdicts and 421 measures of the 27 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores, beside the continuous integration targets | 1,747 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,349 s (22.5 minutes): lint 185 s, test 679 s, elab 2 s, formal 755 s, mutants 278 s after the tests, coverage 1,349 s. The coverage target failed in this run and was rerun after the checker fix (442 s, failed again) | about 30 minutes | `.ci/run`, `make coverage` (rerun) |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 785 s (13.1 minutes): lint 96 s, test 372 s, elab 1 s, formal 350 s, mutants 140 s after the tests, coverage 785 s | about 30 minutes | `bash .ci/run` |
 | Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | 358 of 358 stuck-at entries and 112 of 112 transition entries logged with their vectors, each equal to the model's, one table read per entry | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
 | Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | 0 stalls, every window passing on the model's goldens with chain capture on and off, host link 82.4% at settle 0 and 73.4% at settle 2 (node 3 to host 63.2% and 59.5%) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
 | Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | 121 chain capture sessions in each launch mode (the 120 settings and a fault-free session), 249 vectors in launch on capture and 288 in launch on shift, each equal to the model's | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
-| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 593 s beside the other targets | pass | `make formal` (`chain_pairing`) |
+| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 262 s beside the other targets | pass | `make formal` (`chain_pairing`) |
 
 ## Known issues
 
@@ -401,12 +401,3 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   redundant, because data that arrives late cannot reach a push.
 - `INT_STATUS.FAIL_LOG` is set on every arrival at the register fail log, also one dropped on a
   full log, which does not match the specification's wording that an entry was written.
-- The coverage target failed in the release's CI run: the endpoint chain checker
-  (`jlb_ep_regs_chk`) used flags declared inside a generate loop in its concurrent assertions,
-  which the coverage build evaluated with another word's flag, and 55 coverage runs stopped on
-  false assertion failures. The flags now sit in arrays outside the loop, and no false failure
-  remained in the rerun of `make coverage`. The rerun failed nonetheless:
-  `top_chain_slverr_ended`, which passes in `make test`, stopped in the coverage build with the
-  program still busy after 400,000 cycles, and the cover point `c_chain_push_and_remove` of
-  `jlb_cmp_chk` was not hit. The cause of the hang is not known on this release, and the coverage
-  figures of release 1.4 are incomplete.
