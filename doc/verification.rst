@@ -85,20 +85,24 @@ Release Runs
 ------------
 
 The results below come from the release runs of release 1.4, which adds failing-chain capture
-with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_). ``make lint``,
-``make test``, ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` ran through
-``bash .ci/run`` on a clean clone of the release with an empty ``HOME``, on eight cores, side by
-side, beside a run of ``make pnr`` on four cores. Every target passed except ``make coverage``.
-The endpoint chain checker (``jlb_ep_regs_chk``) used flags declared inside a generate loop in
-its concurrent assertions, and the coverage build evaluated them with another word's flag, so 55
-of its runs stopped on false assertion failures. The flags were moved into arrays outside the
-loop, and ``make coverage`` was run again on the same RTL. The rerun failed as well, for another
-reason (`Known Issues`_). Its row and `Coverage Results`_ give its incomplete figures.
-``make model`` did not run on release 1.3 or 1.4, because the ring protocol and its models did
-not change, and its row is that of release 1.2.
+with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_). The results of
+``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
+``make coverage`` come from the final run of ``bash .ci/run``, on a clean clone of the final
+revision of the release with an empty ``HOME``, on eight cores with nothing else running, the
+targets side by side. Every target passed. In the release's first CI run only ``make coverage``
+failed, with runs stopped on false assertion failures and cover points missed. Both causes were
+testbench faults, not design faults, and both are fixed: the endpoint chain checker
+(``jlb_ep_regs_chk``) used flags declared inside a generate loop in its concurrent assertions,
+which the coverage build evaluated with another word's flag, and ``top_chain_slverr_ended``
+waited on a function call, which the coverage build never woke, so the bench never released its
+held memory burst. The flags now sit in arrays outside the loop, and the bench polls the memory
+gate every clock. The cover point ``c_chain_push_and_remove``, which the larger testbenches
+reach only by chance, is hit by the unit testbench ``tb_cmp_chain`` (`Chain Buffer Unit
+Bench`_). ``make model`` did not run on release 1.3 or 1.4, because the ring protocol and its
+models did not change, and its row is that of release 1.2.
 
 The figures of the chapters before `Failing-Chain Capture`_ were measured on release 1.3, on the
-release candidate of that release. The release run of ``make test`` on release 1.4 repeats their
+release candidate of that release. The final run of ``make test`` on release 1.4 repeats their
 tests, and the figures that the README's results table takes from them are equal in both
 releases. The result of each target is listed below. The chapters that follow give the figures
 of each area, each with the test or target that measures it.
@@ -112,31 +116,26 @@ of each area, each with the test or target that measures it.
      - Run time
    * - ``make lint``
      - 20 of 20 lint runs pass
-     - 185 s
+     - 96 s
    * - ``make test``
-     - 512 of 512 tests pass, none listed as known failing
-     - 679 s
+     - 514 of 514 tests pass, none listed as known failing
+     - 372 s
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
-     - 2 s
+     - 1 s
    * - ``make formal``
      - 30 of 30 proofs pass (`Proof Results`_)
-     - 755 s
+     - 350 s
    * - ``make mutants``
      - 67 of 67 rows pass: 62 killed, 4 proved equivalent, 1 waived (`Mutant Results`_)
-     - 278 s, after the tests
-   * - ``make coverage`` in ``bash .ci/run``
-     - Failed: 430 runs passed and 55 stopped on the false assertion failures of the endpoint
-       chain checker, so the figures of that run are incomplete
-     - 1,349 s
-   * - ``make coverage``, rerun
-     - Failed: 484 of 485 runs passed, ``top_chain_slverr_ended`` stopped with the program still
-       busy after 400,000 cycles, and 280 of 281 cover points were hit. Every unit at least 93.2%
-       of lines and branches (`Coverage Results`_)
-     - 442 s
+     - 140 s, after the tests
+   * - ``make coverage``
+     - 487 of 487 runs pass, 281 of 281 cover points hit, every unit at least 93.2% of lines
+       and branches, 98.4% of lines and 98.3% of branches in all (`Coverage Results`_)
+     - 785 s
    * - ``bash .ci/run``
-     - Every target above passes except ``make coverage``, 638 passed and 16 failed
-     - 1,349 s
+     - Every target above passes, 640 passed and 0 failed
+     - 785 s
    * - ``make model``
      - 14 of 14 model checks of release 1.2 without error (`Models`_)
      - 19 min 33 s, on two threads
@@ -822,7 +821,8 @@ Fail Log
 The testbench ``dv/tb/cov_extra/tb_fail_fifo.sv`` drives ``jlb_cmp_fail_fifo`` alone against a
 reference queue of its own. It reaches a push and a removal in one cycle at every count, which
 the larger testbenches meet only by chance. Its tests are listed in
-``dv/tb/cov_extra/tests.txt``, shown below.
+``dv/tb/cov_extra/tests.txt``, shown below. The same list holds the tests of the chain buffer
+unit bench (`Chain Buffer Unit Bench`_).
 
 .. list-table:: Fail log tests
    :header-rows: 1
@@ -3855,15 +3855,15 @@ Failing-Chain Capture
 
 Failing-chain capture is tested at every level. The model gives the per-window chain parities
 and failing-chain vectors, the cluster tests check the parity, the chain buffer and its waits in
-one domain, the scheduler and register tests check the chain drain, the abort while no program
+one domain, a unit testbench drives the compare unit alone against its own model of the
+chain buffer, the scheduler and register tests check the chain drain, the abort while no program
 runs and the chain log against idealized neighbours, and the top-level tests drain the register
 logs as software would against the model's failing windows and vectors. Bound checkers hold the
 pairing and drain rules in every test that binds them, and one bounded proof covers the pairing
 of the chain buffer with the fail FIFO across the sequencer and the compare unit.
 
 Release 1.4 adds the tests, checkers, proof and mutant rows of this chapter. Their results
-below come from the release runs of `Release Runs`_, the coverage figures from the rerun of
-``make coverage``.
+below come from the final run of `Release Runs`_.
 
 Chain Parity in the Model
 -------------------------
@@ -3961,6 +3961,48 @@ tests are listed below. They are in ``dv/tb/cluster/tests.txt`` and run in ``mak
 
 The cluster file list holds no checker, so in ``make test`` the chain checkers of the endpoint
 and datapath run in the top-level tests. ``make coverage`` adds them to the cluster build.
+
+Chain Buffer Unit Bench
+-----------------------
+
+The cover point ``c_chain_push_and_remove`` of ``jlb_cmp_chk`` asks for a chain buffer push and a
+fail remove in one cycle, which the cluster and top-level benches reach only by chance.
+``tb_cmp_chain`` (``dv/tb/cov_extra``) exists to hit it. It drives ``jlb_cmp`` alone, with
+``jlb_cmp_chk`` bound, in the place of the sequencer and the endpoint, and checks the unit against
+a queue and parity model of its own.
+
+* Stimulus: 60 sessions of 3 to 14 windows, four in five with chain capture on at START, in
+  either window mode, the chain capture input changed after START. Windows of 1 to 6 unload
+  slots with random scan-out, no mask, a random mask or a sparse one, and idle cycles between
+  the slots. A window ends only when every older window has been compared, as the sequencer
+  holds a window-ending phase. Golden entries are random, or copied from the snapshot so that
+  the window passes, and are held until popped. Fail removes come at random, most often in the
+  cycle of a golden pop, some with a random index, and START often finds entries left.
+* Check in every cycle: the fail count, head index and overflow, the chain count on both outputs
+  (never above the chain buffer depth), the head's chain flag and the chain head vector against
+  the model, whose vector of a window is the XOR of its scan-out bits outside the mask. The
+  compare result must follow its pop by one cycle, every pop must have a window end, and no
+  window of a chain capture session may be compared while the chain buffer is full. The test
+  fails when no chain push met a remove in the same cycle.
+
+Its two tests are in ``dv/tb/cov_extra/tests.txt`` and run in ``make test`` and
+``make coverage``.
+
+.. list-table:: Chain buffer unit tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Chain pushes with a remove in the same cycle
+     - Chain pushes, cycles waiting for room
+   * - ``cov_cmp_chain_1`` (seed 1)
+     - 31 in ``make test``, 31 in ``make coverage``
+     - 274 and 55 in ``make test``, 320 and 35 in ``make coverage``
+   * - ``cov_cmp_chain_2`` (seed 2)
+     - 40 in ``make test``, 28 in ``make coverage``
+     - 299 and 96 in ``make test``, 290 and 47 in ``make coverage``
+
+The counts differ between the two targets, which run the bench in different simulators.
 
 Chain Drain in the Scheduler
 ----------------------------
@@ -4238,11 +4280,11 @@ The tests are listed below. They are in ``dv/tb/top/tests.txt`` and run in ``mak
 Chain Checkers
 --------------
 
-The assertions that chain capture adds to the bound checkers are listed below. The top-level
-tests bind every checker, the scheduler and register tests bind ``jlb_sched_chk`` and
-``jlb_regs_chk``, and ``make coverage`` adds the endpoint and datapath checkers to the cluster
-build. ``jlb_dp_chk`` is new and is bound into ``jlb_dp`` (``rtl/chk/dp_chk.f``), where it sees
-the sequencer and the compare unit together.
+The assertions that chain capture adds to the bound checkers are listed below. The top-level tests
+bind every checker, the scheduler and register tests bind ``jlb_sched_chk`` and ``jlb_regs_chk``,
+``tb_cmp_chain`` binds ``jlb_cmp_chk``, and ``make coverage`` adds the endpoint and datapath
+checkers to the cluster build. ``jlb_dp_chk`` is new and is bound into ``jlb_dp``
+(``rtl/chk/dp_chk.f``), where it sees the sequencer and the compare unit together.
 
 .. list-table:: Chain capture assertions
    :header-rows: 1
@@ -4339,8 +4381,9 @@ Chain Cover Points
 ------------------
 
 Chain capture adds 27 cover points to the checkers, listed below. They are not among the 254
-points of release 1.3. In the rerun of ``make coverage`` on release 1.4, 26 of them were hit and
-``c_chain_push_and_remove`` of ``jlb_cmp_chk`` was not (`Coverage Results`_).
+points of release 1.3. In the final run of ``make coverage`` on release 1.4 all 27 were hit,
+``c_chain_push_and_remove`` of ``jlb_cmp_chk`` 59 times, of which ``tb_cmp_chain`` counts 31 and 28
+in its two tests (`Chain Buffer Unit Bench`_, `Coverage Results`_).
 
 .. list-table:: Chain capture cover points
    :header-rows: 1
@@ -4469,7 +4512,7 @@ Four faults planted in copies of the RTL each failed the proof: the sequencer wi
 room condition of the held-snapshot rule, the golden pop without the chain room gate, a START that
 does not empty the chain buffer, and a parity register that is never overwritten at the first
 unload of a window. The copies are not committed. During development the proof passed at depth
-32 in about 4 minutes. In the release run of ``make formal`` it passed at depth 32 in 593 s, four
+32 in about 4 minutes. In the final run of ``make formal`` it passed at depth 32 in 262 s, four
 proofs at a time beside the other targets of ``bash .ci/run``.
 
 Abort Unload Rule
@@ -5045,9 +5088,9 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 30 proofs are listed below. In the release run of release 1.4, ``make formal`` passed all
-30 proofs in 755 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
-``chain_pairing``, new in release 1.4, at 593 s.
+The 30 proofs are listed below. In the final run of release 1.4, ``make formal`` passed all
+30 proofs in 350 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
+``chain_pairing``, new in release 1.4, at 262 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -5962,14 +6005,14 @@ counts no line or branch coverage, so every testbench is also built with Verilat
 target.
 
 Each testbench named in a ``tests.txt`` of ``dv/tb`` (common blocks, isolation control, ring,
-unlock, domain cluster, memory BIST, top level, register block and fail log) is built once, and
-every simulation line of its list is run with its own seed (``+verilator+seed+N``), plusargs
-and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as the
-test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not
-simulations, and are not run here. Every run writes its own coverage data. The data of the
-runs that pass are merged with ``verilator_coverage``, which also writes annotated sources into
-the build folder. A failed run is reported and fails the target, and its data are left out of
-the merge.
+unlock, domain cluster, memory BIST, top level, register block, fail log and compare unit) is built
+once, and every simulation line of its list is run with its own seed (``+verilator+seed+N``),
+plusargs and ``+casedir``. The cases of an area are generated first by its ``gen.sh``, exactly as
+the test runner does. Lines of the form ``<name> cmd ...`` are checks of the models, not
+simulations, and are not run here. Every run writes its own coverage data. The data of the runs
+that pass are merged with ``verilator_coverage``, which also writes annotated sources into the
+build folder. A failed run is reported and fails the target, and its data are left out of the
+merge.
 
 Every coverage point of the shipped design (``rtl/top/top.f``, ``jlb_top``) must be listed, so
 that a file that no testbench reaches counts as uncovered instead of dropping out of the
@@ -6120,16 +6163,13 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by the rerun of ``make coverage`` on release 1.4, after the
-checker fix of `Release Runs`_, over every test list named in `Coverage Measurement`_ and with
-the exclusions applied. The target failed and took 442 s. 484 of the 485 simulation runs passed.
-``top_chain_slverr_ended``, which passes in ``make test``, stopped in the coverage build with the
-program still busy after 400,000 cycles, so its coverage is missing from the figures, which are
-therefore incomplete. The testbench tasks of the coverage builds are compiled as functions of
-their own, and the files of the secrecy build at ``-O1`` (`Coverage Build`_). The coverage of
-each unit is listed below.
+The figures below were measured by ``make coverage`` in the final run of release 1.4
+(`Release Runs`_), over every test list named in `Coverage Measurement`_ and with the exclusions
+applied. The target passed and took 785 s. All 487 simulation runs passed. The testbench tasks
+of the coverage builds are compiled as functions of their own, and the files of the secrecy
+build at ``-O1`` (`Coverage Build`_). The coverage of each unit is listed below.
 
-.. list-table:: Line and branch coverage per unit (make coverage, rerun)
+.. list-table:: Line and branch coverage per unit (make coverage)
    :header-rows: 1
    :widths: 12 30 18 18 22
 
@@ -6191,8 +6231,8 @@ its lines, because its bit-serial CRC functions run only at elaboration, to buil
 matrices of the repair entry check, and the coverage build counts their lines as never run. The
 16 entries of `Coverage Exclusions`_ leave out 58 lines. The files of failing-chain capture are at ``jlb_cmp_chain``
 100% and 100%, ``jlb_sched_drain`` 100% and 96.4%, ``jlb_regs_chainlog`` 100% and 100%, and
-``jlb_ep_regs`` 93.6% and 98.5%. Of the 281 cover points, 280 were hit, and
-``c_chain_push_and_remove`` of ``jlb_cmp_chk`` was not (`Cover Points`_, `Chain Cover Points`_).
+``jlb_ep_regs`` 93.6% and 98.5%. All 281 cover points were hit (`Cover Points`_, `Chain Cover
+Points`_).
 
 The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
 of its own and does not appear as a unit. The model checks ``cluster_model_checks`` and
@@ -7058,8 +7098,8 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-In the release run of release 1.4, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
-in 278 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
+In the final run of release 1.4, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
+in 140 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
 waived with the reason given in ``dv/mutants_waived.txt`` (`Chain Mutants`_). No row failed to
 build or reached the wall-clock limit.
 
@@ -7422,12 +7462,3 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ``jlb_sched_drain``) is redundant, because data that arrives late cannot reach a push.
 * ``INT_STATUS.FAIL_LOG`` is set on every arrival at the register fail log, also one dropped on a
   full log, which does not match the specification's wording that an entry was written.
-* The coverage target failed in the release's CI run: the endpoint chain checker
-  (``jlb_ep_regs_chk``) used flags declared inside a generate loop in its concurrent assertions,
-  which the coverage build evaluated with another word's flag, and 55 coverage runs stopped on
-  false assertion failures. The flags now sit in arrays outside the loop, and no false failure
-  remained in the rerun of ``make coverage``. The rerun failed nonetheless:
-  ``top_chain_slverr_ended``, which passes in ``make test``, stopped in the coverage build with the
-  program still busy after 400,000 cycles, and the cover point ``c_chain_push_and_remove`` of
-  ``jlb_cmp_chk`` was not hit. The cause of the hang is not known on this release, and the coverage
-  figures of release 1.4 are incomplete.
