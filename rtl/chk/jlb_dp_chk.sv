@@ -14,7 +14,10 @@ module jlb_dp_chk
     input logic                   seq_cmp_unload_p,
     input logic                   seq_cmp_window_end_p,
     input logic                   cmp_ep_golden_pop_p,
-    input logic [ChainCountW-1:0] cmp_seq_chain_count
+    input logic [ChainCountW-1:0] cmp_seq_chain_count,
+    input logic [  NumChains-1:0] dom_scan_in,
+    input logic                   dom_scan_en,
+    input logic                   dom_clk_en
 );
 
   logic in_reset_q;
@@ -75,6 +78,17 @@ module jlb_dp_chk
   else $error("jlb_dp: golden popped with no window on its way");
 
   // ==========================================================================
+  // Scan inputs
+  // ==========================================================================
+
+  // A new dom_scan_in value shows only in a shift pulse cycle, so an abort
+  // that ends a session leaves it as it was
+  a_scan_in_at_shift_pulse :
+  assert property (@(posedge clk) disable iff (in_reset_q)
+    $changed(dom_scan_in) |-> (dom_clk_en && dom_scan_en))
+  else $error("jlb_dp: dom_scan_in changed in a cycle that is no shift pulse");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -95,5 +109,8 @@ bind jlb_dp jlb_dp_chk u_jlb_dp_chk (
     .seq_cmp_unload_p    (seq_cmp_unload_p),
     .seq_cmp_window_end_p(seq_cmp_window_end_p),
     .cmp_ep_golden_pop_p (cmp_ep_golden_pop_p),
-    .cmp_seq_chain_count (cmp_seq_chain_count)
+    .cmp_seq_chain_count (cmp_seq_chain_count),
+    .dom_scan_in         (dom_scan_in),
+    .dom_scan_en         (dom_scan_en),
+    .dom_clk_en          (dom_clk_en)
 );

@@ -17,6 +17,9 @@ module jlb_seq_chk
     input logic                           seq_ep_stall,
     input logic                           seq_prpg_load_p,
     input logic                           seq_prpg_step_p,
+    input logic                           seq_ep_seed_pop_p,
+    input logic                           seq_mask_hold_p,
+    input logic                           seq_mask_load_p,
     input logic                           seq_cmp_unload_p,
     input logic         [            2:0] state_q,
     input logic                           reseed_q,
@@ -199,6 +202,12 @@ module jlb_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q || ep_seq_abort)
     seq_prpg_step_p |=> (dom_clk_en && dom_scan_en) || ep_seq_abort)
   else $error("jlb_seq: PRPG step without a shift pulse");
+
+  a_no_generator_control_at_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset_q)
+    ep_seq_abort |-> !(seq_prpg_load_p || seq_prpg_step_p || seq_ep_seed_pop_p ||
+                       seq_mask_hold_p || seq_mask_load_p))
+  else $error("jlb_seq: generator control in a cycle with the abort high");
 
   a_unload_is_shift_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset_q)
@@ -430,6 +439,9 @@ bind jlb_seq jlb_seq_chk u_jlb_seq_chk (
     .seq_ep_stall       (seq_ep_stall),
     .seq_prpg_load_p    (seq_prpg_load_p),
     .seq_prpg_step_p    (seq_prpg_step_p),
+    .seq_ep_seed_pop_p  (seq_ep_seed_pop_p),
+    .seq_mask_hold_p    (seq_mask_hold_p),
+    .seq_mask_load_p    (seq_mask_load_p),
     .seq_cmp_unload_p   (seq_cmp_unload_p),
     .state_q            (state_q),
     .reseed_q           (reseed_q),

@@ -378,11 +378,14 @@ module jlb_seq
   // Generator controls
   // ==========================================================================
 
-  assign seq_prpg_load_p   = issue_q.load;
-  assign seq_prpg_step_p   = issue_q.step;
-  assign seq_ep_seed_pop_p = issue_q.load;
-  assign seq_mask_hold_p   = issue_q.load;
-  assign seq_mask_load_p   = issue_q.mask_load;
+  // The issue stage was decided before the abort could be seen, so the
+  // abort masks these controls as it masks the domain stage. Otherwise the
+  // PRPG and dom_scan_in would move at the edge that ends the session.
+  assign seq_prpg_load_p   = issue_q.load & ~ep_seq_abort;
+  assign seq_prpg_step_p   = issue_q.step & ~ep_seq_abort;
+  assign seq_ep_seed_pop_p = issue_q.load & ~ep_seq_abort;
+  assign seq_mask_hold_p   = issue_q.load & ~ep_seq_abort;
+  assign seq_mask_load_p   = issue_q.mask_load & ~ep_seq_abort;
 
   // ==========================================================================
   // Domain stage
@@ -424,7 +427,7 @@ module jlb_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pattern_dom_q <= '0;
-    end else if (issue_q.window_end) begin
+    end else if (issue_q.window_end && !ep_seq_abort) begin
       last_pattern_dom_q <= last_pattern_q;
     end
   end

@@ -44,6 +44,7 @@ FLAG_CHAIN_HOLD = 1 << 18
 FLAG_SCAN_ERRORS = 1 << 19
 FLAG_CHAIN_ZERO = 1 << 20
 FLAG_ISO_HOLD = 1 << 21
+FLAG_SCAN_IN_HOLD = 1 << 22
 
 ABORT_LAUNCH = 1
 ABORT_CAPTURE = 2
@@ -155,7 +156,7 @@ class Session:
                  launch_shift=False, abort_part=None, mode_change=False,
                  scan_en_refused=False, chain=False, scan_errors=None,
                  chain_hold=0, abort_in_hold=False, abort_removes=0,
-                 iso_hold=False, chain_zero=False):
+                 iso_hold=False, chain_zero=False, scan_in_hold=False):
         self.cfg = m.SessionCfg(patterns=patterns, chain_len=chain_len,
                                 divider=divider, settle=settle, window=window,
                                 reseed=reseed, window_reset=window_reset,
@@ -180,6 +181,7 @@ class Session:
         self.abort_removes = abort_removes
         self.iso_hold = iso_hold
         self.chain_zero = chain_zero
+        self.scan_in_hold = scan_in_hold
         if abort_in_hold:
             self.abort_at = ABORT_IN_HOLD
         self.seeds = [(int(rng.integers(0, 2**63)) << 1 | int(rng.integers(0, 2)),
@@ -264,6 +266,7 @@ class Session:
         flags |= FLAG_SCAN_ERRORS if self.scan_errors else 0
         flags |= FLAG_CHAIN_ZERO if self.chain_zero else 0
         flags |= FLAG_ISO_HOLD if self.iso_hold else 0
+        flags |= FLAG_SCAN_IN_HOLD if self.scan_in_hold else 0
         # the isolation hold reads registers before the acknowledge
         timeout = 4 * HANDSHAKE_TIMEOUT if self.iso_hold else HANDSHAKE_TIMEOUT
         out = [SESSION_MAGIC, cfg.patterns, cfg.chain_len, cfg.divider,
@@ -489,6 +492,20 @@ def build_cases():
     ]
     # the first faulty session is aborted in its seventh shift phase
     cases["abort"][4].abort_at = 6 * 31 + 5
+
+    # Aborts in the middle of a shift phase at D = 1, so that the cycle in
+    # which the sequencer sees the abort would be followed by a shift pulse.
+    # dom_scan_in must keep its value from that cycle on.
+    rng = rng_for("abort_scan_in")
+    cases["abort_scan_in"] = [
+        Session(rng, patterns=3, chain_len=100, divider=1, settle=1, window=1,
+                reseed=1, abort_at=100 + 20, scan_in_hold=True),
+        Session(rng, patterns=3, chain_len=100, divider=1, settle=1, window=1,
+                reseed=1),
+        Session(rng, patterns=4, chain_len=64, divider=1, settle=2, window=2,
+                reseed=2, window_reset=True, abort_at=3 * 64 + 40,
+                scan_in_hold=True),
+    ]
 
     # Aborts a growing number of cycles after the isolation acknowledge, so
     # that one meets the sequencer in each of its states and the endpoint in

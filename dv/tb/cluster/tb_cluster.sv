@@ -38,6 +38,7 @@ module tb_cluster
   localparam int unsigned FlagScanErrors = 19;
   localparam int unsigned FlagChainZero = 20;
   localparam int unsigned FlagIsoHold = 21;
+  localparam int unsigned FlagScanInHold = 22;
   localparam int unsigned AbortLatency = 8;
 
   // The abort line is registered once in the endpoint, and the sequencer
@@ -865,7 +866,8 @@ module tb_cluster
   // Abort aimed at one cycle
   // ==========================================================================
 
-  // Codes of the monitor's parts for the launch and the capture cycle
+  // Codes of the monitor's parts for a shift pulse, the launch and the capture cycle
+  localparam int unsigned PartShift = 3;
   localparam int unsigned PartLaunch = 4;
   localparam int unsigned PartCapture = 5;
 
@@ -1076,6 +1078,78 @@ module tb_cluster
       report($sformatf("outside a test: clock enable %0d, scan enable %0d", dom_clk_en, dom_scan_en
              ));
   end
+
+  // ==========================================================================
+  // Scan inputs
+  // ==========================================================================
+
+  // dom_scan_in changes only at the edge that starts a shift pulse cycle, so
+  // a new value must show in a cycle with both enables high. The cycle after
+  // a cluster reset is left out, because the reset clears the register.
+  logic [NumChains-1:0] scan_in_last;
+  logic                 scan_in_known;
+
+  initial scan_in_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (!u_domain.cluster_rst_n) begin
+      scan_in_known = 1'b0;
+    end else begin
+      if (scan_in_known && dom_scan_in !== scan_in_last && !(dom_clk_en && dom_scan_en))
+        report($sformatf("dom_scan_in changed, %0d bits, in a cycle with enables %0d %0d",
+                         $countones(dom_scan_in ^ scan_in_last), dom_clk_en, dom_scan_en));
+      scan_in_last  = dom_scan_in;
+      scan_in_known = 1'b1;
+    end
+  end
+
+  // No shift pulse starts after the cycle in which the sequencer first sees
+  // an abort, so from the next edge to the end of the session dom_scan_in
+  // must show the value of that cycle
+  logic                 scan_hold_armed;
+  logic                 scan_hold_taken;
+  logic [NumChains-1:0] scan_hold_value;
+  int unsigned          scan_hold_cycles;
+  int unsigned          scan_hold_errors;
+
+  initial begin
+    scan_hold_armed = 1'b0;
+    scan_hold_taken = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (scan_hold_armed && scan_hold_taken) begin
+      scan_hold_cycles++;
+      if (dom_scan_in !== scan_hold_value) begin
+        scan_hold_errors++;
+        if (scan_hold_errors <= 4)
+          report($sformatf("dom_scan_in %0d cycles after the abort: %0d bits not held",
+                           scan_hold_cycles, $countones(dom_scan_in ^ scan_hold_value)));
+      end
+    end else if (scan_hold_armed && u_domain.u_ep.ep_seq_abort) begin
+      scan_hold_taken = 1'b1;
+      scan_hold_value = dom_scan_in;
+    end
+  end
+
+  // The abort must have met a shift pulse of the phase the case aims at, so
+  // that without it a further pulse would have come in the next cycle
+  task automatic scan_in_hold_check(input int unsigned phase);
+    /*verilator no_inline_task*/
+    scan_hold_armed = 1'b0;
+    if (!scan_hold_taken) begin
+      report("dom_scan_in hold: the sequencer abort was not seen");
+    end else begin
+      if (scan_abort_part != PartShift || scan_abort_phase != phase)
+        report($sformatf("dom_scan_in hold: abort met part %0d of phase %0d, %s %0d",
+                         scan_abort_part, scan_abort_phase, "expected a shift pulse of phase",
+                         phase));
+      if (scan_hold_cycles < AbortLatency)
+        report($sformatf("dom_scan_in hold: only %0d cycles watched", scan_hold_cycles));
+    end
+    $display("SCAN_IN_HOLD phase=%0d cycles=%0d changed=%0d", scan_abort_phase, scan_hold_cycles,
+             scan_hold_errors);
+  endtask
 
   // ==========================================================================
   // Isolation and reset order
@@ -1696,6 +1770,10 @@ module tb_cluster
     mon_armed = 1'b1;
     scan_armed = 1'b1;
     outside_check = 1'b0;
+    scan_hold_armed = flags[FlagScanInHold];
+    scan_hold_taken = 1'b0;
+    scan_hold_cycles = 0;
+    scan_hold_errors = 0;
     abort_part = flags[FlagAbortPart] ? late_index : 0;
     abort_phase = late_delay;
     abort_part_cycle = 0;
@@ -1892,6 +1970,7 @@ module tb_cluster
       outside_check = 1'b1;
       if (flags[FlagChain])
         chain_after_abort(exp_fail, exp_entries, abort_removes, flags[FlagChainHold]);
+      if (flags[FlagScanInHold]) scan_in_hold_check(late_delay / length);
       session_chain = 1'b0;
       $display("[%0d] session %0d ended: verdict %s after abort", cycle, session_index,
                final_status.verdict.name());
