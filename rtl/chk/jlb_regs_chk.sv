@@ -49,6 +49,7 @@ module jlb_regs_chk
   localparam int unsigned CfgInject = 11;
   localparam int unsigned CfgIntEnable = 12;
   localparam logic [11:0] AddrInject = 12'h038;
+  localparam int unsigned IntFailLog = 3;
   localparam int unsigned IntChainOverflow = 8;
   localparam int unsigned FailLogDepth = 16;
   localparam int unsigned ChainLogDepth = 4;
@@ -230,6 +231,15 @@ module jlb_regs_chk
     (chain_level == ($past(chain_level) + 3'($past(chain_kept_p)) -
                      3'($past(head_chain_pop)))));
 
+  // FAIL_LOG follows the entries written
+  a_fail_log_int_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_taken_p |=> int_status_q[IntFailLog]);
+
+  a_fail_log_int_only_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!int_status_q[IntFailLog] && !log_taken_p) |=> !int_status_q[IntFailLog]);
+
   a_chain_overflow_set :
   assert property (@(posedge clk) disable iff (!rst_n)
     vector_dropped |=> (chain_overflow && int_status_q[IntChainOverflow]));
@@ -247,6 +257,9 @@ module jlb_regs_chk
       chain_kept_p && head_chain_pop && (chain_level == 3'(ChainLogDepth)));
   c_vector_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) vector_dropped);
+  c_entry_dropped_fail_log_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_regs_fail_valid_p && !log_taken_p && !int_status_q[IntFailLog]);
   c_entry_dropped_with_vector :
   cover property (@(posedge clk) disable iff (!rst_n)
       sched_regs_fail_valid_p && sched_regs_fail.chain && !log_taken_p);

@@ -488,7 +488,7 @@ module jlb_regs
   assign int_set[IntProgEnd] = sched_regs_prog_end_p;
   assign int_set[IntParity] = parity_error_q;
   assign int_set[IntStartRefused] = sched_regs_start_refused_p;
-  assign int_set[IntFailLog] = sched_regs_fail_valid_p;
+  assign int_set[IntFailLog] = log_taken_p;
   assign int_set[IntOverrun] = sched_regs_overrun_p;
   assign int_set[IntLinkError] = (host_regs_link_error_p != '0) || host_regs_group_link_error_p;
   assign int_set[IntRepairFail] = repair_failed;

@@ -1578,6 +1578,82 @@ module tb_regs;
   endtask
 
   // ==========================================================================
+  // Fail log interrupt
+  // ==========================================================================
+
+  // Offers an entry at the edge that ends the access phase of a write_reg
+  // started in the same cycle
+  task automatic push_fail_in_access(input fail_log_entry_t entry);
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    push_fail(entry);
+  endtask
+
+  // Reads INT_STATUS.FAIL_LOG and irq, with only FAIL_LOG enabled
+  task automatic expect_fail_int(input logic expected, input string what);
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    repeat (2) @(posedge clk);
+    read_reg(RegIntStatus, data);
+    if (data[IntFailLog] !== expected) begin
+      fail($sformatf("%s: INT_STATUS 0x%08h, FAIL_LOG expected %0d", what, data, expected));
+    end
+    repeat (2) @(posedge clk);
+    if (irq !== expected) fail($sformatf("%s: irq %0d with only FAIL_LOG enabled", what, irq));
+  endtask
+
+  // INT_STATUS.FAIL_LOG is set by an entry written, never by one dropped
+  task automatic test_fail_log_int();
+    /*verilator no_inline_task*/
+    int unsigned met;
+
+    for (int n = 0; n < FailLogEntries; n++) push_fail(make_entry(n));
+    repeat (2) @(posedge clk);
+    check_head(make_entry(0), FailLogEntries, 1'b0, "full log");
+    write_reg(RegIntEnable, 32'h1 << IntFailLog);
+    expect_fail_int(1'b1, "full log");
+    write_reg(RegIntClear, 32'h1 << IntFailLog);
+    expect_fail_int(1'b0, "after INT_CLEAR");
+
+    // dropped on the full log
+    push_fail(make_entry(16));
+    repeat (2) @(posedge clk);
+    check_head(make_entry(0), FailLogEntries, 1'b1, "entry dropped");
+    expect_fail_int(1'b0, "entry dropped");
+
+    // written after a pop
+    write_reg(RegFailPop, 32'h1);
+    check_head(make_entry(1), FailLogEntries - 1, 1'b1, "pop after the drop");
+    expect_fail_int(1'b0, "pop after the drop");
+    push_fail(make_entry(17));
+    repeat (2) @(posedge clk);
+    check_head(make_entry(1), FailLogEntries, 1'b1, "entry after a pop");
+    expect_fail_int(1'b1, "entry after a pop");
+    write_reg(RegIntClear, 32'h1 << IntFailLog);
+    expect_fail_int(1'b0, "refilled log after INT_CLEAR");
+
+    // written on the full log by a pop in the arrival cycle
+    met = model_pop_arrivals;
+    fork
+      write_reg(RegFailPop, 32'h1);
+      push_fail_in_access(make_entry(18));
+    join
+    if (model_pop_arrivals != met + 1) fail("FAIL_POP and the arrival did not meet");
+    check_head(make_entry(2), FailLogEntries, 1'b1, "pop in the arrival cycle");
+    expect_fail_int(1'b1, "pop in the arrival cycle");
+
+    for (int n = 2; n < FailLogEntries; n++) begin
+      check_head(make_entry(n), FailLogEntries + 2 - n, 1'b1, $sformatf("drain entry %0d", n));
+      write_reg(RegFailPop, 32'h1);
+    end
+    check_head(make_entry(17), 2, 1'b1, "drain entry 17");
+    write_reg(RegFailPop, 32'h1);
+    check_head(make_entry(18), 1, 1'b1, "drain entry 18");
+    write_reg(RegFailPop, 32'h1);
+    expect_reg(RegFailLog0, 32'h0, "FAIL_LOG0 after draining");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1644,6 +1720,7 @@ module tb_regs;
       "alarm_clear":   test_alarm_clear();
       "parity":        test_parity();
       "fail_log":      test_fail_log();
+      "fail_log_int":  test_fail_log_int();
       "apb_rules":     test_apb_rules();
       "inject_verdict": test_inject_verdict();
       "repair_regs":   test_repair_regs();
