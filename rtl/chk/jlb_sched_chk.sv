@@ -299,9 +299,28 @@ module jlb_sched_chk
 
   // A poll is due only after STATUS_TIMEOUT cycles without a tagged status
   // word. Every word with the session tag that arrives after START was sent
-  // counts here. The context may take such a word later, at the START
-  // completion, but it must never let one go, or the credits it reports are
-  // lost until the poll.
+  // counts here, and for a member that is the group START. The context may
+  // take such a word later, at the START completion, but it must never let
+  // one go, or the credits it reports are lost until the poll.
+  chan_cmd_t group_start_cmd;
+  logic      group_first_q;
+  logic      group_waiting_q;
+  logic      group_start_shown;
+
+  assign group_start_cmd   = chan_cmd_t'(group_host_req_data);
+  assign group_start_shown = group_host_req_valid && group_first_q && !group_waiting_q &&
+                             (group_start_cmd.op == OP_WRITE) && (group_start_cmd.addr == EpCtrl);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_first_q   <= 1'b1;
+      group_waiting_q <= 1'b0;
+    end else begin
+      if (group_host_req_valid && host_group_req_ready) group_first_q <= group_host_req_last;
+      group_waiting_q <= group_host_req_valid && !host_group_req_ready;
+    end
+  end
+
   for (genvar d = 0; d < NumDomains; d++) begin : g_poll
     logic                     first_beat_q;
     logic                     waiting_q;
@@ -338,7 +357,8 @@ module jlb_sched_chk
       end else if (admit_ctx_start_p[d]) begin
         start_sent_q <= 1'b0;
         tag_q        <= admit_ctx_tag;
-      end else if (cmd_shown && (cmd.op == OP_WRITE) && (cmd.addr == EpCtrl)) begin
+      end else if ((cmd_shown && (cmd.op == OP_WRITE) && (cmd.addr == EpCtrl)) ||
+                   (group_start_shown && group_start_cmd.dst[d])) begin
         start_sent_q <= 1'b1;
       end
     end

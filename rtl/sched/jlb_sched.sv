@@ -405,6 +405,7 @@ module jlb_sched
   logic                                           group_lead_fetch_hold;
   logic                                           group_lead_seed_pop;
   logic                                           group_lead_golden_pop;
+  logic              [NumDomains-1:0]             group_ctx_start_sent;
   logic                                           group_ctx_start_cpl_p;
   logic                                           group_ctx_error;
   logic              [NumDomains-1:0]             ctx_group_member;
@@ -470,6 +471,7 @@ module jlb_sched
         .ctx_regs_mem_flags(ctx_regs_flags[d]),
         .regs_ctx_mem_flags_ready(regs_ctx_flags_ready[d]),
         .admit_ctx_group(admit_ctx_group),
+        .group_ctx_start_sent_p(group_ctx_start_sent[d]),
         .group_ctx_start_cpl_p(group_ctx_start_cpl_p),
         .group_ctx_error(group_ctx_error),
         .group_ctx_fetch_active(group_lead_fetch_active && (group_lead == DomIdxW'(d))),
@@ -525,6 +527,7 @@ module jlb_sched
       .ctx_group_go_ready          (ctx_group_go_ready),
       .ctx_group_seeds_used        (ctx_group_seeds_used),
       .ctx_group_goldens_used      (ctx_group_goldens_used),
+      .group_ctx_start_sent        (group_ctx_start_sent),
       .group_ctx_start_cpl_p       (group_ctx_start_cpl_p),
       .group_ctx_error             (group_ctx_error),
       .dom_group_pwr_on            (dom_pwr_on),

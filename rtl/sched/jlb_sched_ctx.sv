@@ -64,6 +64,7 @@ module jlb_sched_ctx
     output logic            [NumMemories-1:0] ctx_regs_mem_flags,
     input  logic                           regs_ctx_mem_flags_ready,
     // group session
+    input  logic                           group_ctx_start_sent_p,
     input  logic                           group_ctx_start_cpl_p,
     input  logic                           group_ctx_error,
     input  logic                           group_ctx_fetch_active,
@@ -249,6 +250,8 @@ module jlb_sched_ctx
   logic                        status_in_valid;
   status_word_t                status_in;
   logic                        status_tagged;
+  logic                        status_heard;
+  logic                        start_sent_q;
   logic         [TimeoutW-1:0] status_timer_q;
   logic                        poll_due;
   logic                        poll_outstanding_q;
@@ -265,6 +268,8 @@ module jlb_sched_ctx
   assign ctx_group_seeds_used   = seeds_used_q;
   assign ctx_group_goldens_used = goldens_used_q;
   assign status_tagged     = status_in_valid && status_trusted && (status_in.tag == tag_q);
+  assign status_heard      = host_ctx_status_valid && start_sent_q &&
+                             (host_ctx_status.tag == tag_q);
   assign ended_seen        = status_tagged && (status_in.state == SESS_ENDED);
   always_comb begin
     unique case (status_in.verdict)
@@ -540,7 +545,8 @@ module jlb_sched_ctx
       if (start_cpl) started_q <= 1'b1;
 
       // status timer runs only while a verdict is awaited
-      if (status_tagged || start_sent || (pkt_start && (pkt_start_kind == PKT_POLL)))
+      if (status_tagged || status_heard || start_sent ||
+          (pkt_start && (pkt_start_kind == PKT_POLL)))
         status_timer_q <= '0;
       else if ((state_q == CTX_RUN) && (status_timer_q != '1))
         status_timer_q <= status_timer_q + 1'b1;
@@ -567,6 +573,15 @@ module jlb_sched_ctx
 
       if (drain_removed_p) fail_more_q <= drain_more;
     end
+  end
+
+  // A tagged word that arrives between START and its completion is not
+  // trusted, but it still restarts the status timer, so that no poll leaves
+  // within STATUS_TIMEOUT cycles of it. A member takes the group START.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_sent_q <= 1'b0;
+    else if (admit_ctx_start_p) start_sent_q <= 1'b0;
+    else if (start_sent || (member_q && group_ctx_start_sent_p)) start_sent_q <= 1'b1;
   end
 
   // ==========================================================================

@@ -42,6 +42,7 @@ module jlb_sched_group
     input  logic          [     NumDomains-1:0]            ctx_group_go_ready,
     input  logic          [     NumDomains-1:0][      3:0] ctx_group_seeds_used,
     input  logic          [     NumDomains-1:0][      3:0] ctx_group_goldens_used,
+    output logic          [     NumDomains-1:0]            group_ctx_start_sent,
     output logic                                           group_ctx_start_cpl_p,
     output logic                                           group_ctx_error,
     input  logic          [     NumDomains-1:0]            dom_group_pwr_on,
@@ -303,6 +304,12 @@ module jlb_sched_group
 
   assign cpl_push      = pkt_start;
   assign cpl_push_kind = pkt_start_kind;
+
+  // START to the member contexts, in the cycle its command beat is shown
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_ctx_start_sent <= '0;
+    else group_ctx_start_sent <= (pkt_start && (pkt_start_kind == PKT_START)) ? in_group : '0;
+  end
 
   // Request beats, addressed to the members still in the group
   chan_cmd_t pkt_unit_cmd;

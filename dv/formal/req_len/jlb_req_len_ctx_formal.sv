@@ -114,6 +114,7 @@ module jlb_req_len_ctx_formal
       .ctx_regs_mem_flags        (flags),
       .regs_ctx_mem_flags_ready  (flags_ready),
       .admit_ctx_group           (1'b0),
+      .group_ctx_start_sent_p    (1'b0),
       .group_ctx_start_cpl_p     (1'b0),
       .group_ctx_error           (1'b0),
       .group_ctx_fetch_active    (1'b0),

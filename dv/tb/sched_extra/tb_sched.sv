@@ -87,6 +87,7 @@ module tb_sched
   logic [TagW-1:0] ep_tag[NumDomains];
   status_word_t status_queue[NumDomains][$];
   int unsigned chain_cpl_latency;
+  int unsigned start_cpl_latency;
   bit          chain_link_error[NumDomains];
 
   // An endpoint busy with a session that the scheduler did not start ends it
@@ -149,6 +150,7 @@ module tb_sched
       ctrl = ep_ctrl_t'(request.payload[0]);
       if (ctrl.start) begin
         status_word_t word;
+        latency = start_cpl_latency;
         ep_tag[d] = ctrl.tag;
         ep_fifo[d].delete();
         word = '0;
@@ -1547,6 +1549,148 @@ module tb_sched
   endtask
 
   // ==========================================================================
+  // Status poll spacing
+  // ==========================================================================
+
+  localparam int PollDomain = 2;
+  localparam int PollTimeout = 12;
+
+  int unsigned polls_seen[NumDomains];
+  int unsigned early_words[NumDomains];
+  int unsigned early_polls[NumDomains];
+
+  // A READ of EP_STATUS may leave only once STATUS_TIMEOUT cycles have passed
+  // without a status word carrying the tag of the last START on the domain.
+  // Words and polls before the START completion are counted separately.
+  task automatic watch_polls(input int d);
+    /*verilator no_inline_task*/
+    bit              first_beat;
+    bit              ctrl_next;
+    bit              started;
+    bit              word_seen;
+    int unsigned     word_at;
+    int unsigned     sent;
+    int unsigned     completed;
+    int unsigned     start_request;
+    logic [TagW-1:0] tag;
+    ep_ctrl_t        ctrl;
+    first_beat = 1'b1;
+    ctrl_next = 1'b0;
+    started = 1'b0;
+    word_seen = 1'b0;
+    word_at = 0;
+    sent = 0;
+    completed = 0;
+    start_request = 0;
+    tag = '0;
+    forever begin
+      @(posedge clk);
+      if (host_chan_cpl_valid[d]) completed++;
+      if (chan_host_req_valid[d]) begin
+        ctrl = ep_ctrl_t'(chan_host_req_data[d]);
+        if (ctrl_next && ctrl.start) begin
+          tag = ctrl.tag;
+          started = 1'b1;
+          word_seen = 1'b0;
+          start_request = sent - 1;
+        end
+        ctrl_next = 1'b0;
+        if (first_beat) begin
+          chan_cmd_t cmd;
+          cmd = chan_cmd_t'(chan_host_req_data[d]);
+          sent++;
+          ctrl_next = (cmd.op == OP_WRITE) && (cmd.addr == EpCtrl);
+          if (cmd.op == OP_READ && cmd.addr == EpStatus) begin
+            polls_seen[d]++;
+            if (started && completed <= start_request) early_polls[d]++;
+            if (word_seen && cycle - word_at <= int'(cfg.status_timeout))
+              fail($sformatf("domain %0d: status poll %0d cycles after a tagged word", d,
+                             cycle - word_at));
+          end
+        end
+        first_beat = chan_host_req_last[d];
+      end
+      if (started && host_sched_status_valid[d] && host_sched_status[d].tag == tag) begin
+        word_seen = 1'b1;
+        word_at = cycle;
+        if (completed <= start_request) early_words[d]++;
+      end
+    end
+  endtask
+
+  // Two LOGIC sessions on domain 2 with a short STATUS_TIMEOUT and a START
+  // completion that comes later than it. Tagged words arrive between START
+  // and its completion, and no poll may follow one of them within the
+  // timeout. The ENDED word is held until polls have run after the
+  // completion.
+  task automatic test_status_before_start_cpl();
+    /*verilator no_inline_task*/
+    cfg.status_timeout = 16'(PollTimeout);
+    start_cpl_latency = 3 * PollTimeout;
+    ended_hold[PollDomain] = 1'b1;
+    fuse_shadow_valid = 1'b1;
+    put_logic_desc(0, PollDomain, 4'b0000, 8'd20, 1'b0, 2'd1, 1'b0);
+    put_logic_desc(1, PollDomain, 4'b0000, 8'd20, 1'b0, 2'd1, 1'b1);
+    fork
+      watch_polls(PollDomain);
+    join_none
+    start_program();
+
+    for (int session = 0; session < 2; session++) begin
+      int          start_request;
+      int unsigned limit;
+      status_word_t word;
+      start_request = -1;
+      limit = cycle + 20000;
+      while (start_request < 0 && cycle < limit) begin
+        int starts;
+        @(posedge clk);
+        starts = 0;
+        for (int r = 0; r < requests[PollDomain].size(); r++) begin
+          ep_ctrl_t ctrl;
+          if (requests[PollDomain][r].cmd.addr == EpCtrl) begin
+            ctrl = ep_ctrl_t'(requests[PollDomain][r].payload[0]);
+            if (ctrl.start && starts == session) start_request = r;
+            if (ctrl.start) starts++;
+          end
+        end
+      end
+      if (start_request < 0) begin
+        fail($sformatf("session %0d: no START", session));
+        break;
+      end
+
+      // the endpoint reports isolation and the run before the completion
+      word = '0;
+      word.tag = ep_tag[PollDomain];
+      word.state = SESS_ISOLATE;
+      wait_cycles(PollTimeout / 2);
+      status_queue[PollDomain].push_back(word);
+      word.state = SESS_RUN;
+      wait_cycles(PollTimeout / 2 - 2);
+      status_queue[PollDomain].push_back(word);
+      wait_started(PollDomain, start_request);
+      wait_cycles(3 * PollTimeout);
+      status_queue[PollDomain].push_back(word);
+      wait_cycles(3 * PollTimeout);
+      ended_hold[PollDomain] = 1'b0;
+      while (ended_armed[PollDomain]) @(posedge clk);
+      ended_hold[PollDomain] = 1'b1;
+    end
+    wait_program();
+    wait_cycles(20);
+
+    if (early_words[PollDomain] < 4)
+      fail($sformatf("%0d tagged words before the START completions", early_words[PollDomain]));
+    if (early_polls[PollDomain] < 2)
+      fail($sformatf("%0d polls before the START completions", early_polls[PollDomain]));
+    if (polls_seen[PollDomain] < 6) fail($sformatf("%0d status polls", polls_seen[PollDomain]));
+    if (count_events(PollDomain, VERDICT_PASS) != 2 || events.size() != 2)
+      fail("verdicts of the two sessions");
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program result");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1567,7 +1711,11 @@ module tb_sched
     launch_skips = 0;
     ep_busy = '0;
     chain_cpl_latency = CplLatency;
+    start_cpl_latency = CplLatency;
     for (int d = 0; d < NumDomains; d++) begin
+      polls_seen[d] = 0;
+      early_words[d] = 0;
+      early_polls[d] = 0;
       ep_next_index[d] = '0;
       chain_link_error[d] = 1'b0;
       ep_tag[d] = '0;
@@ -1646,6 +1794,7 @@ module tb_sched
       "chain_read_error_run": test_chain_read_error(1'b0);
       "chain_read_error_ended": test_chain_read_error(1'b1);
       "abort_idle":          test_abort_idle();
+      "status_before_start_cpl": test_status_before_start_cpl();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
 

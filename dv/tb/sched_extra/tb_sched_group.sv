@@ -345,6 +345,7 @@ module tb_sched_group;
   request_t          open_request      [NumDomains+1];
   bit                open_valid        [NumDomains+1];
   int                group_fail_at;
+  int unsigned       group_start_cpl_latency;
   resp_code_e        group_fail_code;
   int                group_link_errors;
   int                group_refused_beats;
@@ -440,7 +441,9 @@ module tb_sched_group;
     end
     if (ep_refused && cpl.code == RESP_OK && !cpl.link_error) cpl.code = RESP_REFUSED;
     cpl_queue[channel].push_back(cpl);
-    cpl_due[channel].push_back(cycle + CplLatency);
+    if (channel == GroupChannel && request.cmd.addr == EpCtrl)
+      cpl_due[channel].push_back(cycle + group_start_cpl_latency);
+    else cpl_due[channel].push_back(cycle + CplLatency);
     cpl_mask[channel].push_back(mask);
   endtask
 
@@ -1878,6 +1881,133 @@ module tb_sched_group;
   endtask
 
   // ==========================================================================
+  // Status poll spacing
+  // ==========================================================================
+
+  localparam int PollTimeout = 8;
+
+  int unsigned polls_seen [NumDomains];
+  int unsigned early_words[NumDomains];
+  int unsigned early_polls[NumDomains];
+
+  // A READ of EP_STATUS on a member's channel may leave only once
+  // STATUS_TIMEOUT cycles have passed without a status word carrying the tag
+  // of the group START. Words and polls before the START completion are
+  // counted separately.
+  task automatic watch_member_polls(input int d);
+    /*verilator no_inline_task*/
+    bit              member_first;
+    bit              group_first;
+    bit              ctrl_next;
+    bit              started;
+    bit              start_done;
+    bit              word_seen;
+    int unsigned     word_at;
+    int unsigned     group_sent;
+    int unsigned     group_completed;
+    int unsigned     start_request;
+    logic [TagW-1:0] tag;
+    chan_cmd_t       cmd;
+    ep_ctrl_t        ctrl;
+    member_first = 1'b1;
+    group_first = 1'b1;
+    ctrl_next = 1'b0;
+    started = 1'b0;
+    start_done = 1'b0;
+    word_seen = 1'b0;
+    word_at = 0;
+    group_sent = 0;
+    group_completed = 0;
+    start_request = 0;
+    tag = '0;
+    forever begin
+      @(posedge clk);
+      if (host_group_cpl_valid) group_completed++;
+      if (started && group_completed > start_request) start_done = 1'b1;
+      if (group_host_req_valid && host_group_req_ready) begin
+        ctrl = ep_ctrl_t'(group_host_req_data);
+        if (ctrl_next && ctrl.start) begin
+          tag = ctrl.tag;
+          started = 1'b1;
+          start_done = 1'b0;
+          word_seen = 1'b0;
+          start_request = group_sent - 1;
+        end
+        ctrl_next = 1'b0;
+        if (group_first) begin
+          cmd = chan_cmd_t'(group_host_req_data);
+          group_sent++;
+          ctrl_next = (cmd.addr == EpCtrl) && cmd.dst[d];
+        end
+        group_first = group_host_req_last;
+      end
+      if (chan_host_req_valid[d]) begin
+        if (member_first) begin
+          cmd = chan_cmd_t'(chan_host_req_data[d]);
+          if (cmd.op == OP_READ && cmd.addr == EpStatus) begin
+            polls_seen[d]++;
+            if (started && !start_done) early_polls[d]++;
+            if (word_seen && cycle - word_at <= int'(cfg.status_timeout))
+              fail($sformatf("member %0d: status poll %0d cycles after a tagged word", d,
+                             cycle - word_at));
+          end
+        end
+        member_first = chan_host_req_last[d];
+      end
+      if (started && host_sched_status_valid[d] && host_sched_status[d].tag == tag) begin
+        word_seen = 1'b1;
+        word_at = cycle;
+        if (!start_done) early_words[d]++;
+      end
+    end
+  endtask
+
+  // A group of two members with a short STATUS_TIMEOUT and a group START
+  // completion that comes long after it. The members report isolation, WAIT_GO
+  // and two more words before the completion, and poll from admission on, but
+  // never within the timeout of a tagged word. An ordinary descriptor follows.
+  task automatic test_member_status_early();
+    /*verilator no_inline_task*/
+    int unsigned limit;
+    cfg.status_timeout = 16'(PollTimeout);
+    group_start_cpl_latency = 10 * PollTimeout;
+    iso_cycles[1] = 2 * PollTimeout + 3;
+    iso_cycles[2] = 5 * PollTimeout;
+    put_logic_desc(0, 1, 4'b0110, 8'd20, 4, 1, 2, 1'b0);
+    put_logic_desc(1, 3, 4'b0000, 8'd20, 3, 1, 1, 1'b1);
+    fork
+      watch_member_polls(1);
+      watch_member_polls(2);
+    join_none
+    start_program();
+
+    // two more words of each member before the START completion
+    limit = cycle + 20000;
+    while (ep_state[2] != SESS_ISOLATE && cycle < limit) @(posedge clk);
+    for (int n = 0; n < 2; n++) begin
+      wait_cycles(3 * PollTimeout / 2);
+      send_status(1);
+      send_status(2);
+    end
+    wait_program(1);
+    wait_cycles(20);
+
+    expect_members(4'b0110, all_pass, "members with early status words");
+    expect_count(3, VERDICT_PASS, 1, "ordinary descriptor after the group");
+    if (events.size() != 3) fail($sformatf("%0d events", events.size()));
+    if (results.size() != 1 || results[0] != PROG_PASS) fail("program result");
+    expect_group_setup(0, 4'b0110, "members with early status words");
+    for (int d = 1; d <= 2; d++) begin
+      expect_tables(d, 0, 4, 2, $sformatf("member %0d", d));
+      expect_quiet_member(d, "members with early status words");
+      if (early_words[d] < 3)
+        fail($sformatf("member %0d: %0d tagged words before the START completion", d,
+                       early_words[d]));
+      if (early_polls[d] == 0) fail($sformatf("member %0d: no poll before the START completion", d));
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1892,6 +2022,7 @@ module tb_sched_group;
     dom_pwr_on = '1;
     dom_repair_done = '1;
     group_fail_at = -1;
+    group_start_cpl_latency = CplLatency;
     group_fail_code = RESP_OK;
     group_link_errors = 0;
     leave_armed = 1'b0;
@@ -1943,6 +2074,9 @@ module tb_sched_group;
       ep_chain[d] = 1'b0;
       ended_status_at[d] = 0;
       last_status[d] = '0;
+      polls_seen[d] = 0;
+      early_words[d] = 0;
+      early_polls[d] = 0;
     end
     cfg = '0;
     cfg.trigger_enable = 4'b0001;
@@ -1996,6 +2130,7 @@ module tb_sched_group;
       "leave_after_start": test_leave_after_start();
       "reset_leave":       test_reset_leave();
       "backpressure":      test_backpressure();
+      "member_status_early": test_member_status_early();
       "backpressure_ended": test_backpressure_ended();
       "memory_backpressure": begin
         group_stall = 1'b1;
