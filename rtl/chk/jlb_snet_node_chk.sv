@@ -263,9 +263,11 @@ module jlb_snet_node_chk
 
   assign group_word = ring_in_flit.valid && in_group;
 
+  // Each word is judged by the decision taken on its header (in_deliver),
+  // because dom_pwr_on may fall or rise inside a packet.
   a_group_last_member_removes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_word && dom_pwr_on && in_member && in_highest |-> !in_pass)
+      group_word && in_deliver && in_highest |-> !in_pass)
   else $error("highest group member passed a group packet");
 
   a_group_lower_member_passes :
@@ -275,19 +277,19 @@ module jlb_snet_node_chk
 
   a_group_other_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_word && !(dom_pwr_on && in_member) |-> in_pass)
+      group_word && !in_deliver |-> in_pass)
   else $error("group packet removed by a node that is not a powered member");
 
   a_group_member_delivers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_word && dom_pwr_on && in_member |=> node_ep_rx_flit == $past(
+      group_word && in_deliver |=> node_ep_rx_flit == $past(
       ring_in_flit
   ))
   else $error("group packet not delivered to a powered member");
 
   a_group_other_no_delivery :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_word && !(dom_pwr_on && in_member) |=> !node_ep_rx_flit.valid)
+      group_word && !in_deliver |=> !node_ep_rx_flit.valid)
   else $error("group packet delivered to a node that is not a powered member");
 
   a_pass_rule :

@@ -120,6 +120,11 @@ module tb_ring_group;
   int                    resends;
   int                    rr_next;
 
+  // Group headers passed by their powered-down highest member, by node and
+  // by header word
+  logic      [RingW-1:0] passed_down      [NumDomains] [$];
+  int                    passed_down_count[logic [RingW-1:0]];
+
   function automatic void fail(string msg);
     errors++;
     $display("ERROR [%0d] %s", cycle, msg);
@@ -356,8 +361,9 @@ module tb_ring_group;
     end
     if (hdr.op inside {OP_GWRITE, OP_GSYNC}) begin
       group_returned++;
-      if (dom_pwr_on[highest_member(hdr.dst)])
+      if (!passed_down_count.exists(rx_words[0]) || passed_down_count[rx_words[0]] == 0)
         fail($sformatf("group packet mask %b returned past its powered highest member", hdr.dst));
+      else passed_down_count[rx_words[0]]--;
       return;
     end
     if (!(hdr.op inside {OP_STATUS, OP_NACK, OP_RDATA}) || hdr.src >= NumDomains) begin
@@ -384,20 +390,48 @@ module tb_ring_group;
 
   logic [NodeW-1:0] mon_mask [NumLinks];
   bit               mon_group[NumLinks];
+  bit               mon_down [NumLinks];
+
+  // A node decides on the header and holds that decision to the end of the
+  // packet. The headers of group packets that reach their highest member
+  // while it is powered down are recorded at its input, at the clock edge
+  // that samples them, and only those may pass it and return to the host.
+  always @(posedge clk) begin
+    pkt_hdr_t hdr;
+    if (!rst_n) begin
+      for (int n = 0; n < NumDomains; n++) passed_down[n].delete();
+      passed_down_count.delete();
+    end else begin
+      for (int n = 0; n < NumDomains; n++) begin
+        hdr = pkt_hdr_t'(link_out[n].data);
+        if (link_out[n].valid && link_out[n].sop && (hdr.op inside {OP_GWRITE, OP_GSYNC}) &&
+            highest_member(hdr.dst) == n && !dom_pwr_on[n])
+          passed_down[n].push_back(link_out[n].data);
+      end
+    end
+  end
 
   function automatic void monitor_links();
     pkt_hdr_t hdr;
     for (int k = 1; k < NumLinks; k++) begin
       if (!link_raw[k].valid) continue;
+      // Node k-1 drives link k with the words it received. A header
+      // corrupted upstream can name a lower highest member, so only node
+      // k-1 itself is judged.
       if (link_raw[k].sop) begin
         hdr = pkt_hdr_t'(link_raw[k].data);
         mon_group[k] = hdr.op inside {OP_GWRITE, OP_GSYNC};
         mon_mask[k] = hdr.dst;
+        mon_down[k] = 0;
+        if (mon_group[k] && highest_member(mon_mask[k]) == k - 1 && passed_down[k-1].size() > 0 &&
+            passed_down[k-1][0] == link_raw[k].data) begin
+          void'(passed_down[k-1].pop_front());
+          mon_down[k] = 1;
+          if (passed_down_count.exists(link_raw[k].data)) passed_down_count[link_raw[k].data]++;
+          else passed_down_count[link_raw[k].data] = 1;
+        end
       end
-      // Node k-1 drives link k with the words it received. A header
-      // corrupted upstream can name a lower highest member, so only node
-      // k-1 itself is judged.
-      if (mon_group[k] && highest_member(mon_mask[k]) == k - 1 && dom_pwr_on[k-1])
+      if (mon_group[k] && highest_member(mon_mask[k]) == k - 1 && !mon_down[k])
         fail($sformatf("group packet mask %b on link %0d", mon_mask[k], k));
     end
   endfunction
@@ -680,6 +714,60 @@ module tb_ring_group;
   endfunction
 
   int raw_applied[NumDomains];
+
+  // Words seen at one node, recorded while a test asks for them
+  int         watch_node;
+  bit         watch_on;
+  ring_flit_t watch_in [$];
+  ring_flit_t watch_rx [$];
+  ring_flit_t watch_out[$];
+
+  always @(negedge clk) begin
+    if (watch_on) begin
+      if (link_out[watch_node].valid) watch_in.push_back(link_out[watch_node]);
+      if (node_ep_rx_flit[watch_node].valid) watch_rx.push_back(node_ep_rx_flit[watch_node]);
+      if (link_raw[watch_node+1].valid) watch_out.push_back(link_raw[watch_node+1]);
+    end
+  end
+
+  function automatic logic [MaxPayload-1:0][RingW-1:0] raw_payload(int len);
+    logic [MaxPayload-1:0][RingW-1:0] data;
+    data = '0;
+    for (int n = 0; n < len; n++) data[n] = payload_word(RawId, n, 8'(n));
+    return data;
+  endfunction
+
+  // Splits recorded words into packets, fails on broken framing, and returns
+  // the copies of the packet with the given header
+  function automatic void split_packets(ring_flit_t words[$], logic [RingW-1:0] header,
+                                        string where, output int copies,
+                                        output ring_flit_t copy[$]);
+    ring_flit_t packet[$];
+    bit open;
+    copies = 0;
+    copy.delete();
+    open = 0;
+    foreach (words[i]) begin
+      if (words[i].sop == open) begin
+        fail($sformatf("%s: framing broken at word %0d", where, i));
+        return;
+      end
+      if (words[i].sop) packet.delete();
+      packet.push_back(words[i]);
+      open = !words[i].eop;
+      if (words[i].eop && packet[0].data == header) begin
+        copies++;
+        copy = packet;
+      end
+    end
+    if (open) fail($sformatf("%s: packet left open", where));
+  endfunction
+
+  function automatic bit same_words(ring_flit_t packet[$], logic [RingW-1:0] words[$]);
+    if (packet.size() != words.size()) return 0;
+    foreach (packet[i]) if (packet[i].data != words[i]) return 0;
+    return 1;
+  endfunction
 
   always @(negedge clk) begin
     for (int d = 0; d < NumDomains; d++) begin
@@ -968,12 +1056,177 @@ module tb_ring_group;
     if (raw_applied[1] != applied_before[1]) fail("GWRITE applied by node 1 before its GSYNC");
   endtask
 
+  // dom_pwr_on of one member falls for 1 to 30 cycles (or, with rise set,
+  // rises for 1 to 30 cycles from a powered-down state) inside a GWRITE
+  // whose header has reached the member. The node keeps the header's decision to the end of the packet:
+  // the whole packet is delivered, passed or removed as its header was, the
+  // ring stays framed and the next packets reach every member.
+  task automatic test_power_inside(bit rise);
+    /*verilator no_inline_task*/
+    logic [NodeW-1:0] masks      [$];
+    int               victims    [$];
+    response_t        got        [$];
+    int               applied_before[NumDomains];
+    logic [RingW-1:0] sent       [$];
+    ring_flit_t       copy       [$];
+    logic [NodeW-1:0] mask;
+    int               victim;
+    bit               highest;
+    bit               deliver;
+    bit               remove;
+    int               len;
+    int               at;
+    int               dur;
+    int               returned_before;
+    int               responses_first;
+    int               copies;
+    int               seen;
+    int               t;
+    string            step;
+
+    // Victims on the nodes fed by another node, four highest and four lower
+    // members
+    masks   = '{4'b0110, 4'b1010, 4'b0011, 4'b1111, 4'b0110, 4'b1110, 4'b1011, 4'b1111};
+    victims = '{2, 3, 1, 3, 1, 2, 1, 2};
+
+    foreach (masks[p]) begin
+      for (int placement = 0; placement < 9; placement++) begin
+        mask    = masks[p];
+        victim  = victims[p];
+        highest = highest_member(mask) == victim;
+        len     = $urandom_range(MaxPayload, 4);
+        case (placement % 3)
+          0: at = 1;
+          1: at = $urandom_range(len, 2);
+          default: at = len + 1;
+        endcase
+        case (placement / 3)
+          0: dur = 1;
+          1: dur = $urandom_range(29, 2);
+          default: dur = 30;
+        endcase
+        deliver = !rise;
+        remove  = !rise && highest;
+        step = $sformatf("mask %b, node %0d %s at word %0d of %0d for %0d cycles", mask, victim,
+                         rise ? "powered up" : "powered down", at, len + 2, dur);
+
+        // Group stream opened with the victim powered as at the header
+        dom_pwr_on = '1;
+        dom_pwr_on[victim] = !rise;
+        wait_cycles(4);
+        send_raw(mask, OP_GSYNC, 0, 0, 0, 0);
+        collect(ResponseBound, got);
+        for (int d = 0; d < NumDomains; d++)
+          if (mask[d] && dom_pwr_on[d]) expect_resp(got, d, OP_STATUS, 0, 1, RESP_OK, step);
+
+        // GWRITE 1 with the power change inside it at the victim
+        applied_before = raw_applied;
+        returned_before = group_returned;
+        responses_first = responses.size();
+        watch_in.delete();
+        watch_rx.delete();
+        watch_out.delete();
+        watch_node = victim;
+        watch_on = 1;
+        push_packet(
+            '{
+                id: RawId,
+                group: 1,
+                dst: mask,
+                op: OP_GWRITE,
+                seq: 1,
+                len: len,
+                addr: 'h040,
+                data: raw_payload(len)
+            },
+            1'b0);
+        sent = tx_words;
+        t = 0;
+        while (!(link_out[victim].valid && link_out[victim].sop && link_out[victim].data == sent[0]))
+        begin
+          @(negedge clk);
+          if (++t > ResponseBound) break;
+        end
+        if (t > ResponseBound) begin
+          fail($sformatf("%s: header never reached the node", step));
+          watch_on = 0;
+          continue;
+        end
+        seen = 0;
+        while (seen < at) begin
+          @(negedge clk);
+          if (link_out[victim].valid) seen++;
+        end
+        dom_pwr_on[victim] = rise;
+        wait_cycles(dur);
+        dom_pwr_on[victim] = !rise;
+        wait_cycles(ResponseBound);
+        watch_on = 0;
+        got.delete();
+        for (int n = responses_first; n < responses.size(); n++) got.push_back(responses[n]);
+
+        // The packet at the victim's input, endpoint port and output
+        split_packets(watch_in, sent[0], $sformatf("%s: input", step), copies, copy);
+        if (copies != 1 || !same_words(copy, sent))
+          fail($sformatf("%s: %0d copies at the input, expected the packet sent", step, copies));
+        split_packets(watch_rx, sent[0], $sformatf("%s: endpoint port", step), copies, copy);
+        if (watch_rx.size() != (deliver ? sent.size() : 0))
+          fail($sformatf("%s: %0d words delivered, expected %0d", step, watch_rx.size(),
+                         deliver ? sent.size() : 0));
+        else if (deliver && (copies != 1 || !same_words(copy, sent)))
+          fail($sformatf("%s: delivered words differ from the packet sent", step));
+        split_packets(watch_out, sent[0], $sformatf("%s: output", step), copies, copy);
+        if (copies != int'(!remove))
+          fail($sformatf("%s: %0d copies passed, expected %0d", step, copies, !remove));
+        else if (!remove && !same_words(copy, sent))
+          fail($sformatf("%s: passed words differ from the packet sent", step));
+        if (group_returned - returned_before != ((rise && highest) ? 1 : 0))
+          fail($sformatf("%s: %0d copies returned to the host", step,
+                         group_returned - returned_before));
+
+        // Every other member applies the write. The victim's endpoint, in
+        // reset at the header or inside the packet, answers nothing.
+        for (int d = 0; d < NumDomains; d++) begin
+          if (mask[d] && d != victim) begin
+            expect_resp(got, d, OP_STATUS, 0, 2, RESP_OK, step);
+            if (raw_applied[d] - applied_before[d] != 1)
+              fail($sformatf("%s: ep %0d applied %0d", step, d, raw_applied[d] - applied_before[d]));
+          end else if (raw_applied[d] != applied_before[d]) begin
+            fail($sformatf("%s: ep %0d applied %0d", step, d, raw_applied[d] - applied_before[d]));
+          end
+        end
+        if (count_resp(got, victim, OP_STATUS) + count_resp(got, victim, OP_NACK) != 0)
+          fail($sformatf("%s: victim answered", step));
+
+        // Next packets reach every member
+        dom_pwr_on = '1;
+        wait_cycles(4);
+        applied_before = raw_applied;
+        send_raw(mask, OP_GSYNC, 5, 0, 0, 0);
+        collect(ResponseBound, got);
+        for (int d = 0; d < NumDomains; d++)
+          if (mask[d]) expect_resp(got, d, OP_STATUS, 0, 6, RESP_OK, {step, ", next GSYNC"});
+        send_raw(mask, OP_GWRITE, 6, 3, 11'h048, 0);
+        collect(ResponseBound, got);
+        for (int d = 0; d < NumDomains; d++) begin
+          if (mask[d]) expect_resp(got, d, OP_STATUS, 0, 7, RESP_OK, {step, ", next GWRITE"});
+          if (raw_applied[d] - applied_before[d] != int'(mask[d]))
+            fail($sformatf("%s, next GWRITE: ep %0d applied %0d", step, d,
+                           raw_applied[d] - applied_before[d]));
+        end
+        if (got.size() != mask_members(mask))
+          fail($sformatf("%s, next GWRITE: %0d responses", step, got.size()));
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
 
   initial begin
     string test;
+    string power_edge;
     int count;
     int rate;
     int group_pct;
@@ -990,6 +1243,8 @@ module tb_ring_group;
     release_req = 0;
     sync_mask = '0;
     tx_left = 0;
+    watch_on = 0;
+    watch_node = 0;
     faults_off();
     clear_host();
     for (int d = 0; d < NumDomains; d++) begin
@@ -997,8 +1252,12 @@ module tb_ring_group;
       raw_applied[d] = 0;
       wr_index[d] = 0;
     end
-    for (int k = 0; k < NumLinks; k++) mon_group[k] = 0;
+    for (int k = 0; k < NumLinks; k++) begin
+      mon_group[k] = 0;
+      mon_down[k]  = 0;
+    end
     if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("edge=%s", power_edge)) power_edge = "fall";
     if (!$value$plusargs("count=%d", count)) count = 300;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("group_pct=%d", group_pct)) group_pct = 60;
@@ -1018,6 +1277,7 @@ module tb_ring_group;
       "reset":    test_reset();
       "g1":       test_g1();
       "unsynced": test_unsynced();
+      "power_inside": test_power_inside(power_edge == "rise");
       default:    fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1025,8 +1285,8 @@ module tb_ring_group;
              group_returned, resends, bad_responses);
     for (int d = 0; d < NumDomains; d++)
     $display("ep %0d: %0d requests applied", d, applied_count[d]);
-    if (!(test inside {"rules", "g1", "unsynced"}) && applied_count[0] + applied_count[1] + applied_count[2] +
-        applied_count[3] == 0)
+    if (!(test inside {"rules", "g1", "unsynced", "power_inside"}) &&
+        applied_count[0] + applied_count[1] + applied_count[2] + applied_count[3] == 0)
       fail("no request applied");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
