@@ -47,6 +47,12 @@ python3 "$root/dv/model/top_gen_chain.py" "$out" \
   --chain-len "$chain_length" \
   --long-chain-len 32 &
 pids+=($!)
+python3 "$root/dv/model/top_gen_poll_power.py" "$out" &
+pids+=($!)
+python3 "$root/dv/model/top_gen_hold_drop.py" "$out" \
+  --netlist "$out/jlb_plant_netlist.v" \
+  --chain-len "$chain_length" &
+pids+=($!)
 
 status=0
 for pid in "${pids[@]}"; do

@@ -7,7 +7,7 @@
 
 module jlb_tb_axi_mem #(
     parameter int unsigned MemWords   = 1 << 17,
-    parameter int unsigned MaxRegions = 64
+    parameter int unsigned MaxRegions = 2048
 ) (
     input  logic        clk,
     input  logic        por_n,

@@ -358,7 +358,8 @@ module tb_top #(
         default: begin
           if (!trig_setting(key, field) && !resets_setting(key, field) &&
               !repair_setting(key, field) && !group_err_setting(key, field) &&
-              !los_setting(key, field) && !chain_setting(key, field))
+              !los_setting(key, field) && !chain_setting(key, field) &&
+              !quiet_setting(key, field) && !drop_setting(key, field))
             fail($sformatf("unknown setting %s", key));
         end
       endcase
@@ -1660,6 +1661,9 @@ module tb_top #(
   `include "tb_top_group_err.svh"
   `include "tb_top_los.svh"
   `include "tb_top_chain.svh"
+  `include "tb_top_poll_quiet.svh"
+  `include "tb_top_group_power.svh"
+  `include "tb_top_hold_drop.svh"
 
   // ==========================================================================
   // Sequence
@@ -1701,6 +1705,8 @@ module tb_top #(
     if (rep_kind != RepNone) repair_case();
     if (resets_kind != ResetsNone) resets_case();
     if (group_err_kind != GroupErrNone) group_err_case();
+    if (quiet_enable) quiet_case();
+    if (drop_enable) drop_case();
     if (chain_flow >= ChainAbort) chain_case();
     if (auth_mode != 0) auth_start();
     if (auth_mode == 2) tester_session();
@@ -1722,6 +1728,7 @@ module tb_top #(
 
     diag_finish();
     chain_finish();
+    hold_drop_finish();
     check_verdicts();
     check_registers();
     check_verdict_reads();

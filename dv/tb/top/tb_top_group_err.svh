@@ -26,7 +26,7 @@ localparam logic [11:0] RegRespTimeout = 12'h030;
 localparam logic [11:0] RegGroupStatus = 12'h0E0;
 localparam logic [11:0] RegGroupLinkErrors = 12'h0E4;
 
-localparam int unsigned GroupMaxPrograms = 8;
+localparam int unsigned GroupMaxPrograms = 256;
 localparam int unsigned GroupMaxCorrupt = 16;
 localparam int unsigned GroupHostLink = 4;
 localparam int unsigned GroupTrailer = 8'hFF;
