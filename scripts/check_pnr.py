@@ -11,14 +11,19 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SECTIONS = ("timing", "routing", "drc", "size")
+SECTIONS = ("timing", "electrical", "routing", "drc", "size")
+LIMITS = ("slew", "capacitance", "fanout")
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
+ROOT = Path(__file__).resolve().parent.parent
 
 # One pattern per line kind of signoff.rpt
 LINE_KINDS = {
     "slack": re.compile(rf"^(setup|hold)_(wns|tns)_(\w+)\s+(none|{NUMBER})$"),
     "failing": re.compile(r"^(setup|hold)_failing_(\w+)\s+([0-9]+)$"),
     "period": re.compile(rf"^period_(\w+)\s+({NUMBER})$"),
+    "latency": re.compile(rf"^latency_(min|max|ref)_(\w+)\s+(missing|{NUMBER})$"),
+    "limit_count": re.compile(r"^max_(slew|capacitance|fanout)_violations\s+([0-9]+)$"),
+    "limit_slack": re.compile(rf"^max_(slew|capacitance|fanout)_slack\s+(none|{NUMBER})$"),
     "count": re.compile(r"^(nets_routed|nets_unrouted|instances)\s+([0-9]+)$"),
     "drc": re.compile(r"^drc_violations\s+([0-9]+|missing)$"),
     "die": re.compile(rf"^die_um\s+({NUMBER})x({NUMBER})$"),
@@ -69,7 +74,19 @@ def read_report(path):
 # Checks
 # ----------------------------------------------------------------------------
 
-def check(values, periods):
+# Clock figures of the minimum port delays: the smallest leaf latency that
+# the input minimum assumes and the leaf spread that the output minimum allows
+def read_tree_figures(path, kind):
+    figures = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            match = re.match(rf"^set\s+(\w+)_{kind}\s+({NUMBER})\s*$", line)
+            if match:
+                figures[match.group(1)] = float(match.group(2))
+    return figures
+
+
+def check(values, periods, spreads, tree_mins):
     misses = []
 
     def need(name):
@@ -100,6 +117,40 @@ def check(values, periods):
             misses.append(f"clock {clock}: period {value} ps, required {period:g} ps")
     if not any(f"period_{clock}" in values for clock in periods):
         misses.append("no required clock is constrained")
+
+    # The output minimum is taken against the reference register, so the
+    # latest leaf must lie within the spread that the constraints allow
+    for clock in periods:
+        if clock not in spreads:
+            misses.append(f"clock {clock}: no leaf spread in the constraints")
+        for corner in CORNERS:
+            early = need(f"latency_min_{clock}_{corner}")
+            late = need(f"latency_max_{clock}_{corner}")
+            reference = need(f"latency_ref_{clock}_{corner}")
+            if "missing" in (early, late, reference):
+                misses.append(f"clock {clock} at {corner}: no leaf or reference latency")
+                continue
+            if None not in (late, reference) and clock in spreads:
+                spread = float(late) - float(reference)
+                if spread > spreads[clock]:
+                    misses.append(f"clock {clock} at {corner}: latest leaf {spread:.1f} ps after "
+                                  f"the reference register, the constraints allow "
+                                  f"{spreads[clock]:g} ps")
+            if early is not None and clock in tree_mins and float(early) < tree_mins[clock]:
+                misses.append(f"clock {clock} at {corner}: earliest leaf {early} ps, below the "
+                              f"{tree_mins[clock]:g} ps of the input minimum delays")
+        if clock not in tree_mins:
+            misses.append(f"clock {clock}: no smallest leaf latency in the constraints")
+
+    for limit in LIMITS:
+        violations = need(f"max_{limit}_violations")
+        slack = need(f"max_{limit}_slack")
+        if violations is not None and int(violations) != 0:
+            misses.append(f"max {limit}: {violations} violations")
+        if slack == "none":
+            misses.append(f"max {limit}: no pin has a limit")
+        elif slack is not None and float(slack) < 0.0:
+            misses.append(f"max {limit}: worst slack {slack}")
 
     routed = need("nets_routed")
     unrouted = need("nets_unrouted")
@@ -203,7 +254,11 @@ def main():
                         help="clock=ps, the period that the constraints must keep")
     parser.add_argument("--gds", action="append", default=[], type=Path,
                         help="merged GDS of a top; once given, every top needs one")
+    parser.add_argument("--constraints", type=Path, default=ROOT / "syn" / "jlb_top.sdc",
+                        help="constraint file that gives the allowed leaf spreads")
     args = parser.parse_args()
+    spreads = read_tree_figures(args.constraints, "leaf_spread")
+    tree_mins = read_tree_figures(args.constraints, "tree_min")
 
     periods = {}
     for item in args.period:
@@ -220,7 +275,7 @@ def main():
             failed = True
             continue
         values, errors = read_report(path)
-        misses = errors + check(values, periods)
+        misses = errors + check(values, periods, spreads, tree_mins)
         if streams:
             if top in streams:
                 gds_figures, gds_misses = check_gds(streams[top], top)
@@ -230,6 +285,7 @@ def main():
                 misses.append("no GDS given")
         figures = " ".join(f"{name}={values[name]}" for name in (
             "setup_wns_WC", "hold_wns_WC", "setup_wns_BC", "hold_wns_BC",
+            "max_slew_violations", "max_capacitance_violations", "max_fanout_violations",
             "nets_unrouted", "drc_violations", "instances", "die_um",
             "gds_bytes", "gds_structures", "gds_top_elements") if name in values)
         print(f"check: {top}: {figures}")

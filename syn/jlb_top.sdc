@@ -65,43 +65,78 @@ set tck_async_inputs [get_ports trst_n]
 set clk_port_max [expr {$port_share * $clk_period}]
 set tck_port_max [expr {$port_share * $tck_period}]
 
-# Minimum delays, fast corner. Every port meets a flop of the chip on the same
-# clock tree. An input is launched no earlier than that flop's clock insertion
-# delay plus its clock to output time, and an output must hold until the far
-# flop's insertion delay plus its hold time, so the output minimum is negative.
-# The insertion delays are the smallest clock latencies of this block's own
-# tree at the fast corner, from the layout of make pnr (about 195 ps on clk at
-# the leaves, 392 to 402 ps at the slow corner, and about 55 ps on tck), taken
-# a little lower for the skew between the far flop and this block's flops.
-# One value serves both corners, so hold repair at the slow corner still pads
-# inputs by the difference of the two latencies. The flop times are the
-# smallest clock to QN delay and the largest hold time of the library's flops.
-set clk_tree_min   180
-set tck_tree_min   50
-set flop_clk_to_q  32
-set flop_hold      32
+# Minimum delays. Every port meets a flop of the chip on the same clock tree as
+# this block's flops. An input is launched no earlier than the smallest
+# insertion delay of that tree plus the flop's clock to QN time. The smallest
+# latency is that of the fast corner, so one value is safe at both corners.
+# An output must hold until the largest insertion delay plus the far flop's
+# hold time, and both grow at the slow corner. The output minimum is therefore
+# taken against the clock arrival at a register of this block's own tree
+# (the reference pin), which the layout propagates at each corner. The lag of
+# the latest leaf behind the reference is added, and so is the largest hold
+# time of the library's flops at either corner. The sign-off check fails when
+# a leaf lags the reference by more than the figure below.
+# Synthesis times with ideal clocks, where the reference is the clock edge.
+#   clk_tree_min     smallest clk leaf latency at the fast corner, less margin
+#   tck_tree_min     the same for tck
+#   clk_leaf_spread  largest lag of a clk leaf behind the reference register
+#                    at either corner
+#   tck_leaf_spread  the same for tck
+#   flop_clk_to_q    smallest clock to QN time, fast corner
+#   flop_hold        largest hold time, slow corner (DFFASRHQNx1)
+set clk_tree_min     180
+set tck_tree_min     50
+set clk_leaf_spread  60
+set tck_leaf_spread  20
+set flop_clk_to_q    32
+set flop_hold        74
 
 set clk_input_min  [expr {$clk_tree_min + $flop_clk_to_q}]
-set clk_output_min [expr {-($clk_tree_min + $flop_hold)}]
+set clk_output_min [expr {-($clk_leaf_spread + $flop_hold)}]
 set tck_input_min  [expr {$tck_tree_min + $flop_clk_to_q}]
-set tck_output_min [expr {-($tck_tree_min + $flop_hold)}]
+set tck_output_min [expr {-($tck_leaf_spread + $flop_hold)}]
+
+set clk_reference [lindex [all_registers -rise_clock clk -edge_triggered -clock_pins] 0]
+set tck_reference [lindex [all_registers -rise_clock tck -edge_triggered -clock_pins] 0]
 
 # Synchronous ports
 set_input_delay  -clock clk -max $clk_port_max   $clk_inputs
 set_input_delay  -clock clk -min $clk_input_min  $clk_inputs
 set_output_delay -clock clk -max $clk_port_max   $clk_outputs
-set_output_delay -clock clk -min $clk_output_min $clk_outputs
+set_output_delay -clock clk -min $clk_output_min -reference_pin $clk_reference $clk_outputs
 
 set_input_delay  -clock tck -max $tck_port_max   $tck_inputs
 set_input_delay  -clock tck -min $tck_input_min  $tck_inputs
 set_output_delay -clock tck -max $tck_port_max   $tck_outputs
-set_output_delay -clock tck -min $tck_output_min $tck_outputs
+set_output_delay -clock tck -min $tck_output_min -reference_pin $tck_reference $tck_outputs
 
 # Asynchronous inputs get delays as well, so that every port is constrained
 set_input_delay  -clock clk -max $clk_port_max   $clk_async_inputs
 set_input_delay  -clock clk -min $clk_input_min  $clk_async_inputs
 set_input_delay  -clock tck -max $tck_port_max   $tck_async_inputs
 set_input_delay  -clock tck -min $tck_input_min  $tck_async_inputs
+
+# ----------------------------------------------------------------------------
+# Port environment and design rules
+# ----------------------------------------------------------------------------
+
+# A flop or buffer of the chip drives each input and a buffer of the chip's
+# clock tree each clock. Each output drives a chip route of about 110 um and
+# a flop input, 20 fF at the flow's signal wire capacitance of 0.173 fF/um.
+set input_driver   BUFx2_ASAP7_75t_R
+set clock_driver   BUFx4_ASAP7_75t_R
+set output_load    20
+
+set_driving_cell -lib_cell $input_driver -pin Y [all_inputs -no_clocks]
+set_driving_cell -lib_cell $clock_driver -pin Y [get_ports {clk tck}]
+set_load $output_load [all_outputs]
+
+# The libraries limit slew to 320 ps at cell inputs. The same limit at the
+# ports covers the chip side of every output. The libraries give no fan-out
+# limit, so 32 is set, which keeps a net's flop inputs (about 0.5 fF each)
+# and wire well inside the 92 fF that the smallest buffer may drive.
+set_max_transition 320 [current_design]
+set_max_fanout     32  [current_design]
 
 # ----------------------------------------------------------------------------
 # Asynchronous inputs

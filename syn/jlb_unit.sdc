@@ -61,29 +61,32 @@ foreach port [all_outputs] {
 set clk_port_max [expr {$port_share * $clk_period}]
 set tck_port_max [expr {$port_share * $tck_period}]
 
-# Minimum delays, fast corner, as in the top constraints. A unit's ports meet
-# flops of the neighbouring units or of the chip on the same clock tree, so an
-# input is launched no earlier than the insertion delay plus the clock to
-# output time, and an output must hold until the insertion delay plus the hold
-# time. The insertion delays are the same as for jlb_top, the smallest clock
-# latencies of its layout at the fast corner less a margin, and the flop times
-# are the smallest clock to QN delay and the largest hold time of the
-# library's flops at the fast corner. Skew between the two ends of an output
-# is left to the timing of the block.
-set clk_tree_min   180
-set tck_tree_min   50
-set flop_clk_to_q  32
-set flop_hold      32
+# Minimum delays, as in the top constraints. A unit's ports meet flops of the
+# neighbouring units or of the chip on the same clock tree. An input is
+# launched no earlier than the smallest insertion delay plus the clock to QN
+# time. An output must hold until the largest insertion delay plus the hold
+# time, so it is taken against the clock arrival at a register of the unit,
+# propagated at each corner, plus the spread of the leaf latencies and the
+# largest hold time of the library's flops. The figures are those of jlb_top.
+set clk_tree_min     180
+set tck_tree_min     50
+set clk_leaf_spread  60
+set tck_leaf_spread  20
+set flop_clk_to_q    32
+set flop_hold        74
 
 set clk_input_min  [expr {$clk_tree_min + $flop_clk_to_q}]
-set clk_output_min [expr {-($clk_tree_min + $flop_hold)}]
+set clk_output_min [expr {-($clk_leaf_spread + $flop_hold)}]
 set tck_input_min  [expr {$tck_tree_min + $flop_clk_to_q}]
-set tck_output_min [expr {-($tck_tree_min + $flop_hold)}]
+set tck_output_min [expr {-($tck_leaf_spread + $flop_hold)}]
+
+set clk_reference [lindex [all_registers -rise_clock clk -edge_triggered -clock_pins] 0]
 
 set_input_delay  -clock clk -max $clk_port_max   [get_ports $clk_input_names]
 set_input_delay  -clock clk -min $clk_input_min  [get_ports $clk_input_names]
 set_output_delay -clock clk -max $clk_port_max   [get_ports $clk_output_names]
-set_output_delay -clock clk -min $clk_output_min [get_ports $clk_output_names]
+set_output_delay -clock clk -min $clk_output_min -reference_pin $clk_reference \
+    [get_ports $clk_output_names]
 
 if {[llength $tck_input_names] > 0} {
     set_input_delay  -clock tck -max $tck_port_max   [get_ports $tck_input_names]
@@ -91,8 +94,30 @@ if {[llength $tck_input_names] > 0} {
 }
 if {[llength $tck_output_names] > 0} {
     set_output_delay -clock tck -max $tck_port_max   [get_ports $tck_output_names]
-    set_output_delay -clock tck -min $tck_output_min [get_ports $tck_output_names]
+    set tck_reference [lindex [all_registers -rise_clock tck -edge_triggered -clock_pins] 0]
+    set_output_delay -clock tck -min $tck_output_min -reference_pin $tck_reference \
+        [get_ports $tck_output_names]
 }
+
+# ----------------------------------------------------------------------------
+# Port environment and design rules
+# ----------------------------------------------------------------------------
+
+# Drivers, loads and limits as in the top constraints, with a neighbouring
+# unit in place of the chip
+set input_driver   BUFx2_ASAP7_75t_R
+set clock_driver   BUFx4_ASAP7_75t_R
+set output_load    20
+
+set_driving_cell -lib_cell $input_driver -pin Y [all_inputs -no_clocks]
+set_driving_cell -lib_cell $clock_driver -pin Y [get_ports clk]
+if {[llength $tck_port] > 0} {
+    set_driving_cell -lib_cell $clock_driver -pin Y $tck_port
+}
+set_load $output_load [all_outputs]
+
+set_max_transition 320 [current_design]
+set_max_fanout     32  [current_design]
 
 # ----------------------------------------------------------------------------
 # Asynchronous inputs

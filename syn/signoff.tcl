@@ -11,7 +11,7 @@ set signoff_file $::env(REPORTS_DIR)/signoff.rpt
 set ::signoff_channel [open $signoff_file w]
 
 proc signoff_line {name value} {
-    puts $::signoff_channel [format "%-20s %s" $name $value]
+    puts $::signoff_channel [format "%-28s %s" $name $value]
 }
 
 # ----------------------------------------------------------------------------
@@ -58,6 +58,79 @@ foreach corner $::env(CORNERS) {
 foreach clock [all_clocks] {
     signoff_line "period_[get_name $clock]" [format "%.1f" [get_property $clock period]]
 }
+
+# Earliest and latest leaf latency of each clock at each corner, the figures
+# behind the minimum port delays
+proc leaf_latency {clock corner} {
+    sta::redirect_string_begin
+    report_clock_latency -clock $clock -corner $corner -digits 1
+    set text [sta::redirect_string_end]
+    set edge ""
+    foreach line [split $text "\n"] {
+        set line [string trim $line]
+        if {[string match "* -> *" $line]} {
+            set edge $line
+        } elseif {$edge eq "rise -> rise"
+                  && [regexp {^(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> early late]} {
+            return [list $early $late]
+        }
+    }
+    return [list missing missing]
+}
+
+# Earliest clock arrival at the reference register of the minimum output
+# delays, the first rising edge register of the clock as in the constraints
+proc reference_latency {clock pin corner} {
+    if {$pin eq ""} {
+        return missing
+    }
+    sta::redirect_string_begin
+    set failed [catch {report_arrival -scene $corner -digits 1 $pin}]
+    set text [sta::redirect_string_end]
+    if {$failed} {
+        return missing
+    }
+    set clock_name [get_name $clock]
+    foreach line [split $text "\n"] {
+        if {[regexp "^\\(${clock_name} \\^\\) r (-?\[0-9.\]+):" [string trim $line] -> early]} {
+            return $early
+        }
+    }
+    return missing
+}
+
+foreach clock [all_clocks] {
+    set reference [lindex [all_registers -rise_clock $clock -edge_triggered -clock_pins] 0]
+    foreach corner $::env(CORNERS) {
+        lassign [leaf_latency $clock $corner] early late
+        signoff_line "latency_min_[get_name $clock]_$corner" $early
+        signoff_line "latency_max_[get_name $clock]_$corner" $late
+        signoff_line "latency_ref_[get_name $clock]_$corner" \
+            [reference_latency $clock $reference $corner]
+    }
+}
+
+# ----------------------------------------------------------------------------
+# Electrical limits
+# ----------------------------------------------------------------------------
+
+# Pins over the slew (ps), capacitance (fF) and fan-out limits at either
+# corner, and the worst slack of each. A slack of none means that no pin has
+# the limit, so the count could not fail.
+proc limit_slack {slack} {
+    if {abs($slack) >= 1e29} {
+        return none
+    }
+    return [format "%.1f" $slack]
+}
+
+puts $::signoff_channel "section electrical"
+signoff_line max_slew_violations        [sta::max_slew_violation_count]
+signoff_line max_slew_slack             [limit_slack [sta::max_slew_check_slack]]
+signoff_line max_capacitance_violations [sta::max_capacitance_violation_count]
+signoff_line max_capacitance_slack      [limit_slack [sta::max_capacitance_check_slack]]
+signoff_line max_fanout_violations      [sta::max_fanout_violation_count]
+signoff_line max_fanout_slack           [limit_slack [sta::max_fanout_check_slack]]
 
 # ----------------------------------------------------------------------------
 # Routing
