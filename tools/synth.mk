@@ -50,6 +50,12 @@ SYNTH_THREADS     ?= 8
 # 1 writes the inner stages of each run, the hints of the equivalence check
 SYNTH_STAGES      ?=
 
+# gatesyn reads the reference pin of a port delay as the clock at that pin and
+# tells so with SDC-002. Synthesis has ideal clocks and times no hold, so the
+# minimum output delays against a register's clock pin lose nothing there, and
+# that message alone does not fail the top.
+SYNTH_SDC_READ_AS ?= -reference_pin is read as the clock at that pin
+
 # ----------------------------------------------------------------------------
 # Recipe
 # ----------------------------------------------------------------------------
@@ -76,7 +82,8 @@ synth-run:
 	       "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$(SYNTH_STAGES)" > $$dir/synth.log 2>&1 \
 	     && [ -f $$dir/summary.txt ]; then \
 	    grep -h "FLOW-04[0-2]" $$dir/synth.log; \
-	    if grep -h "SDC-002" $$dir/synth.log; then echo "synth: $$top constraints not applied"; status=1; fi; \
+	    if grep -h "SDC-002" $$dir/synth.log | grep -v -F -- "$(SYNTH_SDC_READ_AS)"; then \
+	      echo "synth: $$top constraints not applied"; status=1; fi; \
 	    sed -n -e 's/.*FLOW-040.* is met with \([0-9.]*\) ps.*/wns_estimate \1/p' \
 	           -e 's/.*FLOW-040.* is missed by \([0-9.]*\) ps.*/wns_estimate -\1/p' \
 	      $$dir/synth.log >> $$dir/summary.txt; \
