@@ -42,9 +42,10 @@ Ports, Clocks and Resets
 Block Ports
 -----------
 
-Every port of ``jlb_top`` is listed below. Inputs marked asynchronous are synchronized inside
-with two flops. The reset value is the value an output takes while ``por_n`` is low and keeps
-until the logic behind it leaves reset.
+Every port of ``jlb_top`` is listed below. Inputs marked asynchronous are synchronized inside with
+two flops. Each level of ``key_on``, ``key_off``, ``abort_req``, ``dom_iso_ack``, ``dom_rst_ack``
+and ``dom_pwr_on`` must be held for at least two ``clk`` periods. The reset value is the value an
+output takes while ``por_n`` is low and keeps until the logic behind it leaves reset.
 
 .. list-table:: Ports of jlb_top
    :header-rows: 1
@@ -352,13 +353,18 @@ The ports behave as follows during and after each reset alone.
        new address is presented after that. ``axi_rready`` stays high for at least two edges
        after the assertion and then while any read beat is owed or an address is presented,
        and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_).
-       ``fc_event_valid``, ``fc_alarm``, ``irq`` and ``dom_rst_req`` are low. From the second
+       ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_rst_req`` reaches the
+       isolation unit through its synchronizer and freeze registers and falls at the fifth
+       ``clk`` edge after the assertion. From the second
        ``clk`` edge after the assertion, ``dom_clk_en`` is high, ``dom_scan_en`` is low,
        ``dom_scan_in`` is zero and the memory and repair outputs other than
-       ``dom_repair_done`` have their reset values. ``dom_iso_req`` and ``dom_repair_done``
-       keep their values. ``trng_ready`` is low. The TAP keeps running, and a
+       ``dom_repair_done`` have their reset values. ``dom_iso_req`` can still rise or fall at
+       the first two ``clk`` edges after the assertion and fall at the third
+       (`Isolation Resets`_), and keeps its value from then on. ``dom_repair_done`` keeps its
+       value. ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
-     - An APB access in the first cycle is served. ``axi_rready`` is high from the third edge
+     - An APB access in the first cycle is served after at most two wait cycles. ``axi_rready``
+       is high from the third edge
        after the release of the controller reset. The scheduler accepts and discards the beats
        still owed and issues its first AXI read once none is outstanding and no address is
        presented (`Memory Reads after rst_n`_). No fault collector event is given for a session that the
@@ -893,11 +899,12 @@ the 8-word insertion FIFO, which then drains one word per cycle, with arriving w
 behind it to keep their order. No new insertion starts until the FIFO is empty. Because the
 longest response is 6 words (RDATA of 4), the FIFO never holds more than 6 words.
 
-While ``dom_pwr_on`` is low the node passes everything, delivers nothing and starts no
-insertion. If the endpoint stops offering words in the middle of an insertion (its cluster reset
-on a power loss), the node ends the packet with one word of zero data and ``eop``, which fails
-the CRC at the host, so the ring never carries an open packet. The node's reset is the
-controller reset, so it keeps forwarding while its domain is powered down.
+A packet whose header arrives while ``dom_pwr_on`` is low is passed whole and nothing of it is
+delivered. While ``dom_pwr_on`` is low the node starts no insertion. If the endpoint stops offering
+words in the middle of an insertion (its cluster reset on a power loss), the node ends the packet
+with one word of zero data and ``eop``, which fails the CRC at the host, so the ring never carries
+an open packet. The node's reset is the controller reset, so it keeps forwarding while its domain
+is powered down.
 
 The node timing is listed below.
 
@@ -1738,13 +1745,13 @@ The configuration fields map to the sequence as in the table below.
      - 0 to 2. The value 3 is not supported.
    * - Patterns ``P``
      - ``pattern_count``
-     - 1 to 65535. With 0, one shift phase runs and no window is compared.
+     - 1 to 65535. 0 is refused at START (`Session States`_).
    * - Reseed interval ``R``
      - ``reseed_interval``
-     - 1 to 255. The value 0 reseeds every 256 patterns.
+     - 1 to 255. 0 is refused at START (`Session States`_).
    * - Window length ``W``
      - ``window_len``
-     - 1 to 65535. The value 0 acts as 65536, so the session is one window.
+     - 1 to 65535. 0 is refused at START (`Session States`_).
    * - Launch mode
      - ``launch_shift``
      - 0 LOC, 1 LOS.
@@ -2691,10 +2698,11 @@ ARPROT 0b010 and ARQOS 0. Its requests are listed below.
      - One per fail entry drained with the chain flag (`Chain Drain`_). A context's seed and
        golden requests go ahead of it.
 
-A burst is shortened so that it ends at a 4 KB boundary, so ARLEN is never above 7 and no burst
-crosses 4 KB. Bursts longer than 8 beats are not used. Requesters are served round-robin. At
-most 16 bursts are outstanding, counted from the address handshake to the last beat. ARVALID is
-registered and held with stable fields until ARREADY.
+A burst is shortened so that it ends at a 4 KB boundary. Program table bursts are at most 8 beats
+(ARLEN at most 7), the repair entry is one 16-beat burst (`Repair Requests`_), and no burst crosses
+4 KB. Requesters are served round-robin. At most 16 bursts are outstanding, counted from the
+address handshake to the last beat. ARVALID is registered and held with stable fields until
+ARREADY.
 
 The count of table entries is found without a divider. A cursor starts at pattern 0 and advances
 by R (or W) per cycle, at most four entries ahead of the reads, until it reaches P. Each step is
@@ -2833,7 +2841,8 @@ also when another check of its row fails, and ``LAUNCH_SKIPS`` counts the pulses
 A session holds its weight from admission until a tagged status word shows ENDED, or, on the
 abort path, until the endpoint and the channel are idle. ``BUDGET`` is read at every admission,
 and lowering it never stops a running session. Tags run from 1 to 255 and wrap to 1, one per
-admission over all domains, so 0 (the endpoint reset value) is never used.
+admission over all domains, so 0 (the endpoint reset value) is never used. The count starts at 1
+after the controller reset and runs on across programs.
 
 Session Context
 ---------------
@@ -2903,14 +2912,15 @@ their seeds are never held.
 Status
 ~~~~~~
 
-Only status words whose tag equals the session tag are used, from the completion of the START
-write on. The STATUS that acknowledges START arrives a few cycles before that completion and can
-be the only one to report the first seeds consumed, so the newest status word of the domain is
-taken again with the completion. That word and every later one left the endpoint after START was
-applied, so a word from before START is never taken even if its tag repeats. Each of them
-restarts the status timer and updates the used counts and the fail count. A tagged word in state
-ENDED gives the verdict (PASS, FAIL, ABORT or ERROR, any other value being taken as ERROR) and
-releases the weight.
+Only status words whose tag equals the session tag are used, from the completion of the START write
+on. The STATUS that acknowledges START arrives a few cycles before that completion and can be the
+only one to report the first seeds consumed, so the newest status word of the domain is taken again
+with the completion. That word and every later one left the endpoint after START was applied, so a
+word from before START is never taken even if its tag repeats. Each of them restarts the status
+timer and updates the used counts and the fail count. A word with the session tag that arrives
+after START was sent, before its completion, also restarts the timer. A tagged word in state ENDED
+gives the verdict (PASS, FAIL, ABORT or ERROR, any other value being taken as ERROR) and releases
+the weight.
 
 While the session waits for ENDED and no tagged word has arrived for ``STATUS_TIMEOUT`` cycles,
 the context sends a READ of 1 word at ``EP_STATUS``. Its completion is handled as a status word.
@@ -2980,16 +2990,17 @@ verdicts, error counters, the fail log, the interrupt and alarm status, and the 
 writable register. It drives ``irq`` and ``fc_alarm``. All of it is reset by ``rst_n``. Software
 finds the offsets and fields below in the register header ``sw/jlb_regs.h``.
 
-``apb_pready`` is low while the block is in reset and high from the first cycle after the reset
-release, so every transfer outside reset completes with no wait state. Read data and
-``apb_pslverr`` are registered in the setup phase and presented in the access phase, so a read
-returns the value held in the setup cycle. An access whose setup phase falls into reset waits in
-its access phase and completes one cycle after the release, with data registered then. Writes
-take effect at the end of the access phase. ``apb_pprot`` is accepted and not checked, and
-``apb_paddr`` bits 1:0 are ignored. A write changes only the bytes whose ``apb_pstrb`` bit is
-set. ``apb_pslverr`` is set for an address that is not in the map and for a write to a read-only
-register, and such a write changes nothing. A read of a write-only register returns zero without
-error.
+``apb_pready`` is low while the block is in reset. It rises at the third rising ``clk`` edge after
+``rst_n`` and ``por_n`` are both high (the controller reset synchronizer and one register), so an
+access whose setup phase falls in the first cycles after the release waits up to two cycles, and
+every later transfer completes with no wait state. Read data and ``apb_pslverr`` are registered in
+the setup phase and presented in the access phase, so a read returns the value held in the setup
+cycle. An access whose setup phase falls into reset waits in its access phase and completes one
+cycle after the release, with data registered then. Writes take effect at the end of the access
+phase. ``apb_pprot`` is accepted and not checked, and ``apb_paddr`` bits 1:0 are ignored. A write
+changes only the bytes whose ``apb_pstrb`` bit is set. ``apb_pslverr`` is set for an address that
+is not in the map and for a write to a read-only register, and such a write changes nothing. A read
+of a write-only register returns zero without error.
 
 Register Block Ports
 --------------------
@@ -3598,7 +3609,8 @@ Unlock Sequence
 The tester unlocks access as follows:
 
 1. Load CHALLENGE. Update-IR sends a challenge request to the engine, which takes the next TRNG
-   word as the challenge.
+   word as the challenge. ``trng_ready`` is high only while a challenge request waits for its
+   word, so one word is taken per request.
 2. Scan CHALLENGE until bit 64 is set, and read the challenge from bits 63:0.
 3. Encrypt the challenge with PRESENT-80 under the device key.
 4. Load RESPONSE and shift in the ciphertext. Update-DR submits it.
@@ -4664,9 +4676,10 @@ Group Descriptor
 
 Byte 7 bits 3:0 of a LOGIC or MEMORY descriptor give the member mask. A mask of zero keeps the
 descriptor a session of its one domain. A mask with two to four members makes it a group
-descriptor, and its domain field is ignored. A mask with one member is skipped with ERROR for
-that member, and its domain field is ignored too, so the launch rule of `Scan Enable Timing`_ is
-checked on that member only. The other fields and tables are those of the descriptor's kind.
+descriptor, and its domain field is ignored. A mask with one member is skipped with ERROR for that
+member before the power check, so also when that member is powered down, and its domain field is
+ignored too, so the launch rule of `Scan Enable Timing`_ is checked on that member only. The other
+fields and tables are those of the descriptor's kind.
 
 Group Admission
 ---------------
@@ -4787,7 +4800,8 @@ The decisions below complete the rules above. Verification relies on each of the
   session context is held, as for another domain in that step, and the group START is held while
   any session context is in that step.
 * A member's status timer runs from admission. Polls before the START completion are answered
-  and ignored, because status words are used only from that completion on.
+  and ignored, because status words are used only from that completion on. A tagged word that
+  arrives after the group START restarts the timer, as in `Status`_.
 * A group descriptor waits at the head while any member has a repair request pending, whatever
   its kind, as the admission table gives.
 * An AXI error counts as a group error only on the reads of the group's own mask, seed and golden
@@ -5452,12 +5466,12 @@ with chain capture off.
        domain is reset and then released. The fail FIFO, the chain buffer, the fail log, the
        chain log and ``CHAIN_STATUS`` return to their reset values, and table beats still owed are
        received and discarded (`Memory Reads after rst_n`_). An APB access in the first cycle
-       after the release is served.
+       after the release is served after at most two wait cycles.
    * - ``por_n`` in mid chain capture session
      - As in `Resets`_, and as for ``rst_n`` above. Every output takes its reset value at the
        assertion, ``dom_iso_req`` included. A table read still outstanding falls under the rule
        of `Memory Reads after rst_n`_ for reads outstanding at ``por_n``. An APB access in the
-       first cycle after the release is served.
+       first cycle after the release is served after at most two wait cycles.
    * - ``trst_n`` in mid chain capture session
      - A session started by the scheduler runs on, and its drain is not affected. A session
        started by the tester is aborted by the relock (`Across Units`_), and its entries stay in
@@ -5714,11 +5728,12 @@ LOC.
      - As in `Resets`_. From the second ``clk`` edge after the assertion ``dom_clk_en`` is high
        and ``dom_scan_en`` low. No fault collector event is given for the session, ``EP_CFG0``
        returns to its reset value (LOC, ``S`` of 0), and the isolated domain is reset and then
-       released. An APB access in the first cycle after the release is served.
+       released. An APB access in the first cycle after the release is served after at most
+       two wait cycles.
    * - ``por_n`` in mid LOS session
      - As in `Resets`_. Every output takes its reset value at the assertion, ``dom_iso_req``
        included, and ``EP_CFG0`` returns to its reset value. An APB access in the first cycle
-       after the release is served.
+       after the release is served after at most two wait cycles.
    * - ``trst_n`` in mid LOS session
      - A session started by the scheduler runs on unchanged. A session started by the tester
        is aborted by the relock (`Across Units`_). The tester must unlock again before its next
