@@ -58,10 +58,15 @@ Sign-off Checks
 
 ``syn/signoff.tcl`` writes ``signoff.rpt`` after the final report. It holds the worst and total
 negative slack and the number of failing ends for setup and hold at each corner, the constrained
-clock periods, the routed and unrouted signal nets, the violations left by the router and the
+clock periods, the earliest and latest leaf latency of each clock at each corner, the number of
+pins over the max-slew, max-capacitance and max-fanout limits at either corner with the worst
+slack of each, the routed and unrouted signal nets, the violations left by the router and the
 size of the die. ``scripts/check_pnr.py`` reads it and fails on a missing file, section or
 figure, an unparsed line, negative slack, a failing end, a clock period other than 2,222 ps and
-20,000 ps, an unrouted net or a router violation. The check also reads the GDS of each top and
+20,000 ps, a latest leaf that lags the reference register of the output minimum delays by more
+than the constraint file allows, an earliest leaf before the latency that the input minimum
+delays assume, an electrical violation,
+a limit that no pin has, an unrouted net or a router violation. The check also reads the GDS of each top and
 fails when it is missing or empty, when its records do not run from a header to the end of the
 library, or when it has no structure named after the top or that structure holds nothing.
 
@@ -114,8 +119,25 @@ Times are in ps. The clocks and port delays are listed below.
      - max 30 %
      - Of the period of the port's clock, on every output
    * - Output delay
-     - min -212 ps (``clk``), -82 ps (``tck``)
-     - Insertion delay and hold time of the capturing flop, on every output
+     - min -134 ps (``clk``), -94 ps (``tck``)
+     - Against the clock arrival at a register of the block's own tree, so at each corner's own
+       latency. Leaf latency spread and hold time of the capturing flop, on every output
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+     - On every input other than the clocks, asynchronous inputs included
+   * - Clock driver
+     - ``BUFx4_ASAP7_75t_R``
+     - On ``clk`` and ``tck``, a buffer of the chip's clock tree
+   * - Output load
+     - 20 fF
+     - On every output, a chip route of about 110 um at the flow's 0.173 fF/um and a flop input
+   * - Max transition
+     - 320 ps
+     - The libraries' limit, applied to the whole design so that the ports are checked too
+   * - Max fanout
+     - 32
+     - The libraries give none. 32 flop inputs and their wire stay well inside the 92 fF that
+       the smallest buffer may drive
 
 The JTAG ports (``jtag_*``, ``trst_n``) belong to ``tck`` and all other synchronous ports to
 ``clk``. Both constraint files set a minimum and a maximum delay on every port
@@ -127,14 +149,22 @@ Minimum Port Delays
 Every port of the block meets a flop of the chip that sits on the same clock tree as the block's
 own flops. The layout propagates the clocks through their trees, so a minimum delay of 0 would
 let data launched at the port arrive a whole insertion delay before the capturing flop's clock,
-and hold repair would pad every input path by that much. The minimum input delay is therefore
-the insertion delay of the launching flop plus its clock to output time, and the minimum output
-delay is the negative of the insertion delay of the capturing flop plus its hold time. At an
-input, a figure that is too small leaves hold repair more to do than needed, but never too
-little. At an output, the capturing flop's clock is taken at the same lower bound, so clock skew
-between the block's flop and the capturing flop is left to the timing of the chip.
+and hold repair would pad every input path by that much.
 
-Both constraint files use the figures below, which hold at the fast corner.
+The minimum input delay is the smallest leaf latency of that tree at the fast corner plus the
+smallest clock to output time of the library's flops. The smallest latency is that of the fast
+corner, so one value is safe at both corners. A figure that is too small leaves hold repair more
+to do than needed, but never too little.
+
+An output must hold until the largest leaf latency plus the hold time of the far flop, and both
+grow at the slow corner. The minimum output delay is therefore taken against the clock arrival at a
+register of the block's own tree (``-reference_pin``, the first rising edge register of the clock),
+which the layout propagates at each corner. Because that register can be any leaf, the largest
+spread of the leaf latencies is added, and so is the largest hold time of the library's flops at
+either corner. Synthesis times with ideal clocks and reads the reference as the clock edge. The
+sign-off check fails when the latest leaf lags the reference register by more than the spread
+figure of the constraint file. Both constraint files use the figures below. The leaf latencies that they must
+cover are listed after them.
 
 .. list-table:: Figures of the minimum port delays
    :header-rows: 1
@@ -143,25 +173,70 @@ Both constraint files use the figures below, which hold at the fast corner.
    * - Figure
      - Value
      - Source
-   * - Insertion delay, ``clk``
+   * - Smallest leaf latency, ``clk``
      - 180 ps
-     - Clock latency at the leaves of the routed ``jlb_top`` at the fast corner, less a margin
-       for skew between the far flop and the block's flops. The final report of ``make pnr``
-       shows 186.5 to 210.9 ps on its paths.
-   * - Insertion delay, ``tck``
+     - Below the smallest leaf latency of the routed ``jlb_top`` at the fast corner, for the
+       input minimum
+   * - Smallest leaf latency, ``tck``
      - 50 ps
-     - Clock latency at the leaves of the ``tck`` tree at the fast corner, 52.1 to 58.1 ps on the
-       paths of the same report
+     - The same for the ``tck`` tree
+   * - Leaf latency spread, ``clk``
+     - 60 ps
+     - Largest lag of a leaf behind the reference register that the output minimum covers,
+       checked by the sign-off check at each corner
+   * - Leaf latency spread, ``tck``
+     - 20 ps
+     - The same for the ``tck`` tree
    * - Clock to output
      - 32 ps
      - Smallest clock to QN delay of the library's flops at the fast corner
    * - Hold time
-     - 32 ps
-     - Largest hold time of the library's flops at the fast corner
+     - 74 ps
+     - Largest hold time of the library's flops at either corner (``DFFASRHQNx1`` at the slow
+       corner). The largest at the fast corner is 34.6 ps, so the output check is about 40 ps
+       stricter than needed there.
 
-The minimum delays apply at both corners. On the paths and in the clock skew of the same report,
-the clock latency of ``clk`` at the slow corner is 301.5 to 348.3 ps, so the real launch is later
-there, and hold repair at that corner still pads input paths by the difference.
+The leaf latencies of the routed ``jlb_top`` are listed below, from the sign-off report.
+
+.. list-table:: Leaf latencies of the routed jlb_top (make pnr)
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Clock
+     - Corner
+     - Earliest leaf (ps)
+     - Latest leaf (ps)
+     - Reference register (ps)
+     - Latest after reference (ps)
+   * - ``clk``
+     - WC
+     - 388.4
+     - 450.7
+     - 395.5
+     - 55.2, allowed 60
+   * - ``clk``
+     - BC
+     - 213.4
+     - 257.4
+     - 222.5
+     - 34.9, allowed 60
+   * - ``tck``
+     - WC
+     - 110.1
+     - 123.3
+     - 110.5
+     - 12.8, allowed 20
+   * - ``tck``
+     - BC
+     - 59.2
+     - 68.0
+     - 59.7
+     - 8.3, allowed 20
+
+The reference register is the first rising edge register of each clock in the netlist. The
+leaf spread of ``clk`` at the slow corner (62.3 ps from the earliest leaf to the latest) is wider
+than the 60 ps of the constraints, so the check is made against the reference register, which is
+what the minimum output delay is taken against.
 
 Timing Exceptions
 -----------------
@@ -214,18 +289,18 @@ give the same reasons beside each command.
 Synthesis Results
 =================
 
-The figures below are those of release 1.3, measured by ``make synth`` at the slow corner, for
-the whole block and each of its units, the March engine and repair chain controller included.
-Release 1.4 changes the shared package and so every top, and its figures are listed in
-`Failing-Chain Capture Cost`_. Three slack figures
+The figures below are measured by ``make synth`` at the slow corner on the current RTL and
+constraints, for the whole block and each of its units, the March engine and repair chain
+controller included. Three slack figures
 are given for ``clk``. The estimate is the slack that synthesis predicts for the layout, with
 wires, the clock tree and port buffers. The ideal figure is timed with ideal clocks and wires by
 fan-out. The ``tck`` figure is the worst slack of the paths that ``tck`` captures, crossing paths
 included under their bound, and is given for the two tops that hold the JTAG clock. A unit built
-alone has 30% of the period as delay on every port. Hold is not timed in synthesis. Every top is
+alone has 30% of the period as delay on every port, and the port drivers and loads of
+`Clocks and Port Delays`_. Hold is not timed in synthesis. Every top is
 built with the default values of its parameters, so every domain is taken to settle scan enable
-in one clock period (``ScanEnOneCycle``). The synthesis of the 12 tops took 97.7 s in all, by the
-run times of the summary. The thread count of the run was not recorded.
+in one clock period (``ScanEnOneCycle``). The synthesis of the 12 tops took 250.2 s in all with
+four threads, by the run times of the summary, beside other jobs on the machine.
 
 The results of every top are listed below.
 
@@ -241,91 +316,102 @@ The results of every top are listed below.
      - WNS clk, ideal (ps)
      - WNS tck (ps)
    * - ``jlb_top``
-     - 258,378
-     - 60,863
-     - 39,479.9
-     - +17
-     - +190.6
-     - +1,936.2
+     - 310,201
+     - 71,673
+     - 47,604.3
+     - +35
+     - +73.4
+     - +1,935.0
+
    * - ``jlb_domain``
-     - 37,674
-     - 8,972
-     - 5,902.0
-     - +29
-     - +206.8
-     -
+     - 46,693
+     - 11,042
+     - 7,286.9
+     - +65
+     - +258.2
+     - -
+
    * - ``jlb_sched``
-     - 56,457
-     - 12,769
-     - 8,226.9
-     - +33
-     - +47.0
-     -
+     - 67,095
+     - 13,094
+     - 9,627.5
+     - +104
+     - -10.2
+     - -
+
    * - ``jlb_regs``
-     - 9,176
-     - 2,258
-     - 1,384.1
-     - +317
-     - +246.8
-     -
+     - 17,409
+     - 4,332
+     - 2,558.2
+     - +55
+     - +3.6
+     - -
+
    * - ``jlb_snet_host``
-     - 32,206
+     - 32,906
      - 8,375
-     - 4,937.0
-     - +11
-     - -23.9
-     -
+     - 4,996.2
+     - +5
+     - +52.3
+     - -
+
    * - ``jlb_snet_node``
-     - 1,293
+     - 1,315
      - 364
-     - 196.2
-     - +605
-     - +643.7
-     -
+     - 197.8
+     - +465
+     - +569.7
+     - -
+
    * - ``jlb_ep``
-     - 19,057
-     - 4,172
-     - 2,921.6
-     - +33
-     - +84.3
-     -
+     - 20,675
+     - 4,179
+     - 3,114.4
+     - +36
+     - +37.4
+     - -
+
    * - ``jlb_dp``
-     - 12,932
-     - 2,954
-     - 1,969.3
-     - +461
-     - +356.7
-     -
+     - 20,497
+     - 5,017
+     - 3,116.3
+     - +250
+     - +274.2
+     - -
+
    * - ``jlb_mbist``
-     - 5,354
+     - 5,451
      - 1,429
-     - 808.7
-     - +296
-     - +297.7
-     -
+     - 818.0
+     - +309
+     - +413.4
+     - -
+
    * - ``jlb_bisr``
-     - 602
+     - 607
      - 54
-     - 78.4
-     - +1,025
-     - +1,040.9
-     -
+     - 78.7
+     - +1,016
+     - +1,111.1
+     - -
+
    * - ``jlb_iso``
-     - 229
+     - 219
      - 43
-     - 32.6
-     - +853
-     - +858.0
-     -
+     - 32.3
+     - +806
+     - +792.2
+     - -
+
    * - ``jlb_auth``
-     - 3,895
+     - 3,963
      - 1,162
-     - 683.4
-     - +544
-     - +404.0
+     - 689.3
+     - +298
+     - +601.4
      - +1,971.5
 
-The ring host built alone misses the ideal-clock figure on a path that starts at an input port
+The scheduler built alone misses the ideal-clock figure on a path that starts at an input port
 delayed by 30% of the period. The path is listed below.
 
 .. list-table:: Unit that misses the ideal clock alone (make synth)
@@ -336,17 +422,19 @@ delayed by 30% of the period. The path is listed below.
      - WNS ideal (ps)
      - WNS estimate (ps)
      - Worst path
-   * - ``jlb_snet_host``
-     - -23.9
-     - +11
-     - From a command beat of a request channel port through the channel select into the
-       trailer CRC
+   * - ``jlb_sched``
+     - -10.2
+     - +104
+     - From the completion port of the group channel (``host_chan_cpl``) through the completion
+       decode and the group's request select into the write pointer of the group completion FIFO
 
-In ``jlb_top`` this path starts at a flop, and the block meets both figures and meets timing
-after routing (`Layout Results`_). The worst ideal paths of the scheduler and the endpoint built
-alone also start at input ports (the group completion port and the receive flit port), and meet
-the clock with +47.0 ps and +84.3 ps. The miss of the ring host is listed among the known
-issues.
+In ``jlb_top`` this path starts at a flop of the ring host, and the block meets both figures and
+meets timing after routing (`Layout Results`_). The figure of this path moves by tens of
+picoseconds with small changes elsewhere in the scheduler: with the START flag of the group
+context tied off, the same build gave -122.2 ps, and the RTL before the status timer change gave
++5.3 ps with the same constraints. The worst ideal paths of the endpoint and the register block
+built alone also start at input ports (the receive flit port and ``apb_paddr``), and meet the
+clock with +37.4 ps and +3.6 ps. The miss of the scheduler is listed among the known issues.
 
 The session fetch checks the CRC-32 of each repair entry. Its steps over a beat, over a word,
 over a beat of zeros and over the image length are linear, so each is a constant 32 by 32
@@ -389,147 +477,8 @@ The endpoint link holds the head slot's trailer word and code from the header on
 select stays out of the transmit CRC path. This change of the link came with release 1.4 to meet
 the clock in ``jlb_top``.
 
-The results of release 1.4 are listed below, as ``make synth`` measured them on the final
-revision of the release. ``jlb_top`` holds 71,665 flops, 10,802 more than release 1.3, against the
-expected figure of about 71,000 above. Its layout estimate leaves 2 ps, on a path of an endpoint
-link from the transmit word register to the transmit CRC. The synthesis of the 12 tops took
-74.6 s in all, by the run times of the summary.
-
-.. list-table:: Synthesis of release 1.4 at the slow corner (make synth)
-   :header-rows: 1
-   :widths: 18 12 11 13 14 16 16
-
-   * - Top
-     - Cells
-     - Flops
-     - Area (um²)
-     - WNS clk, estimate (ps)
-     - WNS clk, ideal (ps)
-     - WNS tck (ps)
-   * - ``jlb_top``
-     - 302,947
-     - 71,665
-     - 47,051.4
-     - +2
-     - +181.1
-     - +1,935.1
-   * - ``jlb_domain``
-     - 45,129
-     - 11,042
-     - 7,200.9
-     - +41
-     - +208.7
-     -
-   * - ``jlb_sched``
-     - 65,727
-     - 13,086
-     - 9,518.2
-     - +20
-     - +16.7
-     -
-   * - ``jlb_regs``
-     - 17,071
-     - 4,332
-     - 2,536.5
-     - +24
-     - +8.1
-     -
-   * - ``jlb_snet_host``
-     - 32,206
-     - 8,375
-     - 4,937.0
-     - +11
-     - -23.9
-     -
-   * - ``jlb_snet_node``
-     - 1,293
-     - 364
-     - 196.2
-     - +605
-     - +643.7
-     -
-   * - ``jlb_ep``
-     - 20,250
-     - 4,179
-     - 3,065.3
-     - +32
-     - +49.4
-     -
-   * - ``jlb_dp``
-     - 20,212
-     - 5,017
-     - 3,074.2
-     - +494
-     - +397.7
-     -
-   * - ``jlb_mbist``
-     - 5,354
-     - 1,429
-     - 808.7
-     - +296
-     - +297.7
-     -
-   * - ``jlb_bisr``
-     - 602
-     - 54
-     - 78.4
-     - +1,025
-     - +1,040.9
-     -
-   * - ``jlb_iso``
-     - 229
-     - 43
-     - 32.6
-     - +853
-     - +858.0
-     -
-   * - ``jlb_auth``
-     - 3,895
-     - 1,162
-     - 683.4
-     - +544
-     - +404.0
-     - +1,971.5
-
-The other figures of release 1.4 are listed below, with the target that measured each. ``make
-resets`` ran on its own synthesis of ``jlb_top``, which gave the cells and flops of ``make
-synth``. ``make pnr`` ran from start to end on four cores beside the continuous integration
-targets and passed in 1,747 s: 192.5 s for its synthesis, which gave the same cells, flops, area
-and slacks as ``make synth``, 870 s for the layout with 39.9 s of it for the GDS merge, and
-138 s for the equivalence proof.
-
-.. list-table:: Reset structure and layout of release 1.4
-   :header-rows: 1
-   :widths: 56 22 22
-
-   * - Figure
-     - Value
-     - Target
-   * - Reset and set pins, ``por_n`` register input sources, refused pins or sources
-     - 22,167 pins (232 reset port, 21,850 synchronizer, 6 logic ahead of a synchronizer, 79
-       waived at the TAP), 6,859 sources (3,443 ``por_n`` register, 2,967 sampled, 449
-       synchronizer, unreset and port), none refused
-     - ``make resets``
-   * - Worst setup and hold slack of the routed ``jlb_top``, WC and BC
-     - WC +565.9 ps and +32.1 ps, BC +1,111.8 ps and +18.9 ps, total negative slack 0, no
-       failing end
-     - ``make pnr``
-   * - Unrouted nets and router DRC violations
-     - 0 and 0, 354,952 routed signal nets
-     - ``make pnr``
-   * - Hold buffers, die, instances with fill, size of the merged GDS
-     - 21,607 hold buffers (17,947 after the clock tree, 3,660 after global routing), die
-       310.8 um square, 722,980 instances, GDS of 433,141,084 bytes with 118 structures and
-       7,725,101 elements in the top structure
-     - ``make pnr``
-   * - Routed ``jlb_top`` against its RTL
-     - Equivalent (exit 0)
-     - ``make pnr``
-   * - Gate-level runs of ``GL_TESTS`` on the synthesized ``jlb_top``
-     - Reset check passed. 27 tests (``top_keyoff_one``, 16 group cases, 8 launch-on-shift
-       cases, ``top_chain_last_pattern`` and ``top_chain_every_s2``) passed on the RTL and on the
-       netlist, with the 455 verdicts and 421 measures of the netlist equal to the RTL's
-     - ``make pnr``
+``jlb_top`` holds 71,673 flops in `Synthesis Results`_, 10,810 more than the 60,863 of release
+1.3, against the expected figure of about 71,000 above.
 
 Rules
 -----
@@ -570,9 +519,9 @@ every register input back through logic to registers and ports. It writes
 Results
 -------
 
-In release 1.3, ``make resets`` passed on a netlist of 258,378 cells and 60,863 flops, with no
-refused pin or source besides the waived TAP. The reset and set pins of ``jlb_top`` are listed below by kind of
-driver.
+``make resets`` passed on the netlist of `Synthesis Results`_ (310,201 cells and 71,673 flops),
+with no refused pin or source besides the waived TAP. The reset and set pins of ``jlb_top`` are
+listed below by kind of driver.
 
 .. list-table:: Asynchronous reset and set pins of jlb_top (make resets)
    :header-rows: 1
@@ -583,7 +532,7 @@ driver.
    * - Reset port
      - 232
    * - Last flop of a reset synchronizer
-     - 21,547
+     - 21,858
    * - Logic ahead of a synchronizer's own flops
      - 6
    * - ``trst_n`` with the ``tck`` synchronizer output of ``por_n`` at the TAP, waived
@@ -591,7 +540,7 @@ driver.
    * - Refused
      - 0
    * - All pins
-     - 21,864
+     - 22,175
 
 The unlock engine reset and the ``tck`` reset behind the TAP come from reset synchronizers
 (``jlb_rst_sample`` and ``jlb_rst_sync``). The cluster reset of each domain is a
@@ -630,12 +579,17 @@ accepted because the cluster reset samples ``rst_n`` and so does not clear those
 Layout Results
 ==============
 
-The figures below come from one ``make pnr`` run on four cores, on the RTL of release 1.3, with
-the gate-level list of 25 tests, on a machine that ran the continuous integration targets at the
-same time. It passed from start to end in 2,409 s: 95.3 s for synthesis, 1,107 s for the layout
-with 50 s of it for the GDS merge, and 112 s for the equivalence proof. The time of the gate-level
-step as a whole was not measured, and the times of its tests are listed in their table. Its
-synthesis of ``jlb_top`` gave the same cells, flops, area and slacks as ``make synth`` (`Synthesis Results`_).
+The figures below come from one ``make pnr`` run on four cores, on the current RTL and
+constraints, on a machine that ran two continuous integration runs beside it. Its synthesis of
+``jlb_top`` took 168.3 s and gave the same cells, flops, area and slacks as ``make synth``
+(`Synthesis Results`_). The layout steps took 1,099 s by the flow's logs, 253 s of them for the
+GDS merge. The final report step was stopped by the system's out-of-memory killer while a
+continuous integration run was building its coverage models, after the routed netlist, DEF and
+parasitics had been written. The flow was then run again for its final report and GDS merge
+only, on the same routed layout, and the report step once more after the reference register
+figure was added to the sign-off report. The equivalence proof took 273 s. The gate-level step
+of that run failed to build a testbench include that reads a port with no probe in the netlist
+wrapper; after that include was mended, ``make pnr-gl`` passed in 978 s on the same netlist.
 
 The timing of both corners in the sign-off report is listed below. The report gives a total
 negative slack of 0 and no failing end, and the constrained clock periods are 2,222.0 ps for
@@ -651,10 +605,29 @@ negative slack of 0 and no failing end, and the constrained clock periods are 2,
      - BC setup
      - BC hold
    * - Worst slack (ps)
-     - +644.8
-     - +31.4
-     - +1,109.1
-     - +19.8
+     - +588.1
+     - +16.6
+     - +1,078.4
+     - +19.7
+
+The electrical checks of the sign-off report, over both corners, are listed below.
+
+.. list-table:: Electrical checks of the routed jlb_top (make pnr)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Limit
+     - Pins over the limit
+     - Worst slack
+   * - Max slew, 320 ps
+     - 0
+     - +60.0 ps
+   * - Max capacitance, the libraries' pin limits
+     - 0
+     - +10.3 fF
+   * - Max fanout, 32
+     - 0
+     - 0 (a net with exactly 32 loads)
 
 The hold buffers inserted by hold repair, by the router's log, are listed below.
 
@@ -667,9 +640,9 @@ The hold buffers inserted by hold repair, by the router's log, are listed below.
      - After global routing
      - Total
    * - Minimum port delays of `Minimum Port Delays`_
-     - 17,073
-     - 3,163
-     - 20,236
+     - 36,541
+     - 3,762
+     - 40,303
 
 The size and checks of the run are listed below.
 
@@ -680,21 +653,21 @@ The size and checks of the run are listed below.
    * - Figure
      - Value
    * - Die
-     - 285.0 um square
+     - 312.6 um square
    * - Instances, fill included
-     - 614,519
+     - 734,253
    * - Routed signal nets
-     - 305,035
+     - 378,835
    * - Unrouted nets
      - 0
    * - Router DRC violations
      - 0
    * - ``6_final.gds``
-     - 363,105,930 bytes, 111 structures, 6,477,828 elements in the top structure
+     - 438,682,352 bytes, 116 structures, 7,836,627 elements in the top structure
    * - Equivalence proof of the routed netlist
      - equivalent (exit 0)
 
-The reset check of the synthesized netlist passed in 1 s, with every control output known for
+The reset check of the synthesized netlist passed in 2 s, with every control output known for
 200 cycles after the release. The top-level tests of the gate-level step are listed below. Each
 passed on the RTL and on the netlist, and the verdicts and measures of the two runs were equal.
 
@@ -709,44 +682,44 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
      - Netlist (s)
    * - ``top_keyoff_one``
      - 1
-     - 5
-     - 2
-     - 6
+     - 7
+     - 1
+     - 3
    * - ``top_group_two``
      - 3
-     - 23
+     - 25
      - 2
-     - 10
+     - 4
    * - ``top_group_three``
      - 6
-     - 38
+     - 40
      - 2
-     - 12
+     - 6
    * - ``top_group_four``
      - 4
-     - 18
+     - 20
      - 2
-     - 8
+     - 5
    * - ``top_group_beside``
      - 6
-     - 28
-     - 3
-     - 9
+     - 30
+     - 2
+     - 8
    * - ``top_group_memory``
      - 4
      - 19
-     - 3
-     - 11
+     - 1
+     - 9
    * - ``top_group_load_s0``
      - 8
-     - 46
-     - 10
-     - 14
+     - 48
+     - 6
+     - 15
    * - ``top_group_load_s2``
      - 8
-     - 46
-     - 5
-     - 17
+     - 48
+     - 6
+     - 16
    * - ``top_group_g3_two_members``
      - 3
      - 6
@@ -756,12 +729,12 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
      - 7
      - 8
      - 1
-     - 7
+     - 6
    * - ``top_group_error_power_loss``
      - 8
      - 8
      - 2
-     - 7
+     - 8
    * - ``top_group_error_reset_por``
      - 4
      - 9
@@ -781,87 +754,103 @@ passed on the RTL and on the netlist, and the verdicts and measures of the two r
      - 5
      - 7
      - 1
-     - 4
+     - 6
    * - ``top_group_br4_over_budget``
      - 7
      - 7
-     - 2
+     - 0
      - 5
    * - ``top_group_br4_powered_down``
      - 4
      - 6
-     - 0
-     - 5
+     - 1
+     - 3
    * - ``top_los_after_loc``
      - 7
-     - 6
-     - 3
-     - 7
+     - 8
+     - 2
+     - 10
    * - ``top_los_group``
      - 4
-     - 27
-     - 2
-     - 4
+     - 29
+     - 1
+     - 6
    * - ``top_los_abort_launch``
      - 3
-     - 6
+     - 8
      - 2
-     - 6
+     - 7
    * - ``top_los_abort_capture``
      - 3
-     - 6
+     - 8
      - 1
-     - 6
+     - 9
    * - ``top_los_stall_s0``
      - 4
-     - 16
-     - 3
-     - 7
+     - 18
+     - 4
+     - 42
    * - ``top_los_late_seed``
      - 1
-     - 6
-     - 1
-     - 5
+     - 8
+     - 9
+     - 35
    * - ``top_los_diag``
      - 40
-     - 7
-     - 8
-     - 18
+     - 13
+     - 61
+     - 86
    * - ``top_los_tfaults300``
      - 300
-     - 7
-     - 167
-     - 174
+     - 13
+     - 86
+     - 116
+   * - ``top_chain_last_pattern``
+     - 2
+     - 13
+     - 3
+     - 9
+   * - ``top_chain_every_s2``
+     - 2
+     - 14
+     - 5
+     - 16
    * - 16 group cases in all
      - 88
-     - 287
-     - 38
-     - 137
+     - 299
+     - 31
+     - 119
    * - 8 launch-on-shift cases in all
      - 362
-     - 81
-     - 187
-     - 227
-   * - All 25 tests
-     - 451
-     - 373
-     - 227
-     - 370
+     - 105
+     - 166
+     - 311
+   * - 2 chain capture cases in all
+     - 4
+     - 27
+     - 8
+     - 25
+   * - All 27 tests
+     - 455
+     - 438
+     - 206
+     - 458
 
 Limits
 ======
 
 The limits of synthesis, layout and sign-off are listed below.
 
-* The ring host built alone misses the ideal clock by 23.9 ps (`Synthesis Results`_).
+* The scheduler built alone misses the ideal clock by 10.2 ps (`Synthesis Results`_).
 * Only the default ``ScanEnOneCycle`` of ``jlb_top``, with every domain settling scan enable in
   one clock period, was synthesized and laid out. A build with a domain that takes longer, for
   which the scheduler skips and the endpoint refuses launch-on-shift and settle 0 sessions, was
   not run.
-* The minimum port delays take one clock latency for both corners, so hold repair at the slow
-  corner still pads input paths.
-* The insertion delays of `Minimum Port Delays`_ were compared only with the clock latencies on
-  the paths of the final report of `Layout Results`_, not with every leaf of the clock trees.
+* The minimum input delays take one clock latency for both corners, so hold repair at the slow
+  corner still pads input paths. The minimum output delays take the largest hold time of the
+  slow corner at both corners, about 40 ps more than the fast corner needs.
+* The driving cells and loads of the ports stand for a chip that is not known. A chip route
+  longer than about 110 um on an output, or a weaker driver on an input, is not covered.
 * The equivalence proof runs with the checker's control rule off because of the two clocks, so
   it does not look for glitches on clocks and resets or at the clock crossings. These are left to
   the constraints and to the simulation checkers of the synchronizers.

@@ -84,28 +84,25 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results below come from the release runs of release 1.4, which adds failing-chain capture
-with its tests, checkers, proof and mutant rows (`Failing-Chain Capture`_). The results of
-``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
+The results below come from the release runs of release 1.4.1, which holds the features of
+release 1.4 with four faults mended: ``dom_scan_in`` moving at the edge that ends an aborted
+session, a status poll leaving within ``STATUS_TIMEOUT`` cycles of a tagged word that came
+before the START completion, the node checker judging group words by the present power, and
+``INT_STATUS.FAIL_LOG`` set by an entry that the full fail log drops. The tests, checker
+properties and cover point of those mends are described in the chapters of their areas. The
+results of ``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
 ``make coverage`` come from the final run of ``bash .ci/run``, on a clean clone of the final
-revision of the release with an empty ``HOME``, on eight cores with nothing else running, the
-targets side by side. Every target passed. In the release's first CI run only ``make coverage``
-failed, with runs stopped on false assertion failures and cover points missed. Both causes were
-testbench faults, not design faults, and both are fixed: the endpoint chain checker
-(``jlb_ep_regs_chk``) used flags declared inside a generate loop in its concurrent assertions,
-which the coverage build evaluated with another word's flag, and ``top_chain_slverr_ended``
-waited on a function call, which the coverage build never woke, so the bench never released its
-held memory burst. The flags now sit in arrays outside the loop, and the bench polls the memory
-gate every clock. The cover point ``c_chain_push_and_remove``, which the larger testbenches
-reach only by chance, is hit by the unit testbench ``tb_cmp_chain`` (`Chain Buffer Unit
-Bench`_). ``make model`` did not run on release 1.3 or 1.4, because the ring protocol and its
-models did not change, and its row is that of release 1.2.
+revision except for these result figures, with an empty ``HOME``, on eight cores with nothing
+else running, the targets side by side. Every target passed. ``make
+model`` did not run on releases 1.3 to 1.4.1, because the ring protocol and its models did not
+change, and its row is that of release 1.2.
 
 The figures of the chapters before `Failing-Chain Capture`_ were measured on release 1.3, on the
-release candidate of that release. The final run of ``make test`` on release 1.4 repeats their
-tests, and the figures that the README's results table takes from them are equal in both
-releases. The result of each target is listed below. The chapters that follow give the figures
-of each area, each with the test or target that measures it.
+release candidate of that release, and those of `Failing-Chain Capture`_ on release 1.4. The
+final run of ``make test`` on release 1.4.1 repeats their tests, and the figures that the
+README's results table takes from them are equal in all three releases. The result of each
+target is listed below. The chapters that follow give the figures of each area, each with the
+test or target that measures it.
 
 .. list-table:: Results of the release runs
    :header-rows: 1
@@ -116,26 +113,26 @@ of each area, each with the test or target that measures it.
      - Run time
    * - ``make lint``
      - 20 of 20 lint runs pass
-     - 96 s
+     - 94 s
    * - ``make test``
-     - 514 of 514 tests pass, none listed as known failing
-     - 372 s
+     - 528 of 528 tests pass, none listed as known failing
+     - 814 s
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
      - 1 s
    * - ``make formal``
      - 30 of 30 proofs pass (`Proof Results`_)
-     - 350 s
+     - 338 s
    * - ``make mutants``
      - 67 of 67 rows pass: 62 killed, 4 proved equivalent, 1 waived (`Mutant Results`_)
-     - 140 s, after the tests
+     - 262 s, after the tests
    * - ``make coverage``
-     - 487 of 487 runs pass, 281 of 281 cover points hit, every unit at least 93.2% of lines
+     - 501 of 501 runs pass, 282 of 282 cover points hit, every unit at least 93.2% of lines
        and branches, 98.4% of lines and 98.3% of branches in all (`Coverage Results`_)
-     - 785 s
+     - 1,467 s
    * - ``bash .ci/run``
-     - Every target above passes, 640 passed and 0 failed
-     - 785 s
+     - Every target above passes, 654 passed and 0 failed
+     - 1,467 s
    * - ``make model``
      - 14 of 14 model checks of release 1.2 without error (`Models`_)
      - 19 min 33 s, on two threads
@@ -623,6 +620,13 @@ the interface specification. The tests are listed below.
      - Entries come out in order with all their fields and set the FAIL_LOG interrupt. A pop
        of an empty log changes nothing, 20 entries into the 16 places drop the newest, and an
        entry that arrives after a pop from the full log is kept.
+   * - ``regs_fail_log_int``
+     - The log is filled to 16 and FAIL_LOG cleared, with only FAIL_LOG enabled. One more entry
+       with no pop gives OVERFLOW, LEVEL 16 and the head unchanged, with FAIL_LOG and ``irq``
+       clear. A pop gives LEVEL 15 with the bit still clear, and the next entry sets the bit and
+       ``irq``. An entry that meets a ``FAIL_POP`` on the full log is written and sets the bit.
+       The drain returns the entries in order with the right LEVEL, and OVERFLOW holds until
+       the log is empty.
    * - ``regs_apb_rules``
      - Error responses for unmapped addresses and read-only registers with no side effect,
        zero reads of write-only registers, reset values, field masks, byte strobes and ignored
@@ -652,6 +656,12 @@ the interface specification. The tests are listed below.
        different values, LAUNCH_SKIPS counts single and back-to-back skip pulses without an
        interrupt or alarm, saturates at 0xFFFF and holds there, both answer a write with
        PSLVERR, and ``rst_n`` clears the count.
+
+The register block checker ``jlb_regs_chk`` asserts that an entry written to the fail log sets
+``INT_STATUS.FAIL_LOG`` in the next cycle (``a_fail_log_int_written``), and that the bit never
+rises after a cycle in which the log writes nothing, as when an entry is dropped on a full log
+(``a_fail_log_int_only_written``). Its cover point ``c_entry_dropped_fail_log_clear`` marks an
+entry dropped on a full fail log while FAIL_LOG is clear (`Cover Points`_).
 
 Launch Rule in the Scheduler
 ----------------------------
@@ -805,6 +815,14 @@ ends with an ordinary descriptor that must pass. The tests are listed below.
    * - ``sched_group_memory_unrepaired``
      - A member's automatic repair fails at boot, so its MEMORY group is skipped with ERROR for
        both members and sends nothing, and an ordinary descriptor passes.
+   * - ``sched_group_member_status_early``
+     - Group of domains 1 and 2 with ``STATUS_TIMEOUT`` 8, the group START completion 80 cycles
+       after the request, isolation taking 19 and 40 cycles, and two more tagged words from
+       each member before the completion, then an ordinary descriptor on domain 3. No READ of
+       ``EP_STATUS`` leaves a member's channel within ``STATUS_TIMEOUT`` cycles of a word with
+       the tag of the group START. Before the completion each member sends at least three
+       tagged words and its channel carries at least one poll. Both members apply their tables,
+       and all three sessions pass.
 
 The scheduler checker adds ``a_one_group_session``, ``a_group_request``,
 ``a_group_no_left_member``, ``a_group_go_ready`` and ``a_group_ended_leaves``, and counts the
@@ -814,6 +832,32 @@ request to one remaining member, a member leaving, each group error, GO with and
 member that left, and each group skip. Every one of them is hit in ``make coverage``
 (`Cover Points`_). ``sched_group_leave2`` and ``sched_group_leave_broken`` send the requests to
 one remaining member that ``c_group_one_member`` needs.
+
+Status Polls in the Scheduler
+-----------------------------
+
+The scheduler checker asserts that a READ of ``EP_STATUS`` leaves a domain channel only after
+``STATUS_TIMEOUT`` cycles without a status word carrying the session tag
+(``a_poll_after_quiet``). Every such word that arrives after START was sent counts, also one
+that arrives before the START completion, and for a group member the group START counts as the
+START of every member it names. The test below in ``tb_sched`` and
+``sched_group_member_status_early`` in ``tb_sched_group`` (`Group Sessions`_) also follow the
+channels themselves and fail a poll that leaves within ``STATUS_TIMEOUT`` cycles of a tagged
+word. Both are in ``dv/tb/sched_extra/tests.txt``.
+
+.. list-table:: Scheduler status poll tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``sched_status_before_start_cpl``
+     - Two LOGIC sessions on domain 2 with ``STATUS_TIMEOUT`` 12 and each START completion 36
+       cycles after the request. A tagged ISOLATE and a tagged RUN word arrive before the
+       completion and another RUN word after it, and the ENDED word is held until polls have
+       run after the completion. No poll leaves within ``STATUS_TIMEOUT`` cycles of a tagged
+       word, at least four tagged words and two polls come before the START completions, and
+       both sessions and the program pass.
 
 Fail Log
 --------
@@ -1269,14 +1313,19 @@ design state.
        in window order, with its address, data and ``link_ep_wr_group`` high, and by no other
        endpoint. Every WRITE is applied as in `Ring Checks`_, with ``link_ep_wr_group`` low.
    * - Removal
-     - No group word leaves a powered node that is the highest member of the packet's mask.
-       A group packet returns to the host only when its highest member is powered down.
+     - No group word leaves the highest member of the packet's mask when that member was
+       powered at the edge that took the header. A group packet returns to the host only when
+       its highest member was powered down at that edge.
    * - Responses
      - STATUS and NACK carry zero in ``addr`` bits 10:4 and RDATA has ``addr`` 0.
    * - End of test
      - Every request has been applied by every endpoint that had to apply it.
 
 ``jlb_snet_node_chk``, ``jlb_snet_ring_chk`` and ``jlb_ep_link_chk`` are bound in every run.
+A node decides on the header of a group packet and holds that decision to the trailer, whatever
+``dom_pwr_on`` does meanwhile. The group assertions of the node checker
+(``a_group_last_member_removes``, ``a_group_other_passes``, ``a_group_member_delivers`` and
+``a_group_other_no_delivery``) therefore judge every word by the decision taken on its header.
 The tests are listed below.
 
 .. list-table:: Group delivery tests
@@ -1320,6 +1369,15 @@ The tests are listed below.
        corrupted WRITE with NACK, and after SYNC(7) takes WRITE 8 but still drops a GWRITE
        until its first GSYNC
      - Hand-built packets to node 0 and mask ``0011`` after the first reset
+   * - ``ring_group_power_inside_1``, ``_2``
+     - The victim node delivers, passes or removes the whole packet as its header was judged,
+       every stream stays framed, the packet returns to the host only when a powered-down
+       highest member passed it, the other members apply the write and the victim answers
+       nothing, and a following GSYNC and GWRITE reach every member
+     - 72 GWRITEs of 6 to 18 words per run, eight masks with the victim on node 1, 2 or 3, the
+       highest member in four and a lower member in four. The victim's ``dom_pwr_on`` falls
+       (``_1``) or rises from a powered-down state (``_2``) after the header has reached it, at
+       the first payload word, a middle word or the trailer, for 1, 2 to 29 or 30 cycles
    * - ``ring_group_proof_sim_1``, ``_2``
      - The harness of `Group Delivery`_ in the simulator with its concurrent assertions: seven
        group writes with a window of three, applied once and in order by both members, and the
@@ -1606,6 +1664,10 @@ rises. It also checks that isolation is never released before a completed reset 
 ``dom_clk_en`` is high during the reset. It prints the session length and the pattern times of
 every session (``SESSION_TIME`` and ``PATTERN_TIME`` lines).
 
+In every session of every cluster test the bench also reports a change of ``dom_scan_in`` that
+shows in a cycle without both ``dom_clk_en`` and ``dom_scan_en`` high. The cycle after a cluster
+reset is left out, because the reset clears the scan inputs.
+
 Cases are written by ``dv/tb/cluster/gen.sh`` through ``gen_cases.py``, which runs the model and
 writes one hex file per test with the sessions, seeds, goldens and the expected results.
 
@@ -1630,7 +1692,8 @@ of the endpoint and domain checkers are listed below.
        launch (``a_los_capture_after_launch``) and never without one
        (``a_los_capture_follows_launch``), scan enable low only in the capture cycle and after
        the last unload (``a_los_scan_en_low_at_capture``), and a wait only right after the
-       trailing settle (``a_los_wait_after_settle``).
+       trailing settle (``a_los_wait_after_settle``). No PRPG step or load, seed pop, or mask
+       hold or load in a cycle with ``ep_seq_abort`` high (``a_no_generator_control_at_abort``).
    * - ``jlb_prpg_chk``
      - Load and step never in one cycle. The state holds without either.
    * - ``jlb_cmp_chk``
@@ -1643,7 +1706,8 @@ of the endpoint and domain checkers are listed below.
    * - ``jlb_dp_chk``
      - At a window end at most one older window waits for its compare, and it is compared in
        time. The chain capture assertions of this and the other checkers are listed in
-       `Chain Checkers`_.
+       `Chain Checkers`_. ``dom_scan_in`` changes only in a shift pulse cycle, with
+       ``dom_clk_en`` and ``dom_scan_en`` high (``a_scan_in_at_shift_pulse``).
    * - ``jlb_ep_regs_chk``
      - A START refused for the launch rule gives no start pulse, ``RESP_SCAN_EN`` only for such
        a START when no earlier refusal applies, and ``EP_CFG0`` stable during a session
@@ -1745,6 +1809,14 @@ Every test runs several sessions back to back on the same domain. The tests are 
        sequencer state
      - 52 sessions, each aborted 0 to 51 cycles after the isolation acknowledge
      - Scan monitor, verdicts
+   * - ``cluster_abort_scan_in``, ``cluster_scan_en_slow_abort``
+     - ``dom_scan_in`` keeps the value of the cycle in which the sequencer first sees the abort
+       to the end of the session, and the abort met a shift pulse of the aimed phase
+     - Three LOC sessions at ``D = 1``: ``P = 3``, ``L = 100``, ``S = W = R = 1`` aborted after
+       20 pulses of shift phase 1, the same settings run to the end, and ``P = 4``, ``L = 64``,
+       ``S = 2``, ``W = 2`` in reset mode, ``R = 2`` aborted after 40 pulses of phase 3. In
+       ``tb_cluster`` and in ``tb_cluster_scan_en_slow``.
+     - Scan monitor, verdicts, model goldens
    * - ``cluster_codes``
      - The completion code of a third seed WRITE to a full buffer is OVERFLOW, and of a CFG0
        WRITE during a session BUSY, then a normal session passes
@@ -2142,7 +2214,10 @@ interrupt and its clearing, ``fc_alarm`` and ``ALARM_STATUS.PROGRAM`` (set exact
 session did not pass), ``VERDICTn`` of the reported domain after every session report (verdict
 and session count against the reports since the last reset), the fail log, every memory,
 responder and traffic check, and that a domain without a session kept ``dom_clk_en`` high, was
-never isolated and carried traffic throughout.
+never isolated and carried traffic throughout. In every case ``dom_scan_in`` of each domain must
+change only at an edge that starts a shift pulse cycle, with ``dom_clk_en`` and ``dom_scan_en``
+high. A change to zero within 8 cycles of ``por_n``, ``rst_n`` or the domain's ``dom_pwr_on``
+low is allowed, because the reset clears the scan inputs.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -2235,6 +2310,12 @@ never isolated and carried traffic throughout.
      - Domain 0, P = 40, ``abort_req`` in the middle of the shift of pattern 10
      - ABORT and no PASS, a completed domain reset before release, traffic of domains 1 to 3
        undisturbed
+   * - ``top_abort_scan_hold``, ``top_abort_scan_hold_slow_se``
+     - ``dom_scan_in`` holds at the edge that ends a session aborted in mid-shift
+     - One LOC session, P = 3, L = 100 (chain model), D = S = R = W = 1, on domain 0, or on
+       domain 2 of ``tb_slow_se.f``. ``abort_req`` raised after 20 shift pulses of phase 1 and
+       held until the scan has stopped
+     - ABORT, result ABORTED, the scan-in check
    * - ``top_budget_four``
      - Admission under a tight budget on four domains
      - Two sessions per domain, weights 5, 4, 3 and 2, ``BUDGET`` 9
@@ -2323,6 +2404,17 @@ never isolated and carried traffic throughout.
      - ``STATUS_TIMEOUT`` of 4, so a poll is due before the previous one returns, domain 0
        (P = 12, W = 4, R = 1) and domain 2 (P = 10, W = 2, R = 2)
      - Two PASS verdicts, polls on both domains, none offered while another is outstanding
+   * - ``top_poll_quiet_sweep``, ``top_poll_quiet_sweep_slow_se``
+     - No status poll within ``STATUS_TIMEOUT`` cycles of a tagged word, also of one that
+       arrived before the START completion
+     - 160 programs of 2 to 4 fault-free LOGIC sessions on one domain (P = 3 to 8, W = 1 to 4,
+       R = 1 or 2), ``STATUS_TIMEOUT`` written before each program: every value from 2 to 80
+       once on a rotating domain, and every value from 14 to 40 on all four domains. The same
+       case in ``tb_slow_se.f``.
+     - Verdicts and ``PROG_RESULT`` of every program against the model. At the host's channel
+       ports no READ of ``EP_STATUS`` offered within ``STATUS_TIMEOUT`` cycles of a word with
+       the session tag, and a tagged word before a START completion on every domain with
+       sessions
    * - ``top_short_preload``
      - Preload of tables with one or two entries behind slow reads
      - Eight sessions, two per domain, each with a golden or seed table of one entry
@@ -2345,6 +2437,19 @@ never isolated and carried traffic throughout.
        Each mismatch is printed with its fault. Entries are assigned to a session by domain and
        order, the session is closed after its report, and the next session of that domain must
        not have started by then.
+   * - ``top_log_drop_int``
+     - ``INT_STATUS.FAIL_LOG`` is set by entries written to the register fail log and never by
+       one dropped on the full log.
+     - Four LOGIC sessions, one per domain, run one at a time (``BUDGET`` 1), P = 16, W = 1 in
+       reset mode, R = 4, each with one sampled stuck-at fault that fails 12 or more of the 16
+       windows. Over APB only: ``FAIL_LOG1`` polled to LEVEL 16, FAIL_LOG cleared by
+       ``INT_CLEAR``, ``FAIL_LOG0`` polled to OVERFLOW, FAIL_LOG cleared again and one entry
+       popped, LEVEL polled to 16 again, then the log drained while the program runs and after
+       it ends.
+     - OVERFLOW clear and FAIL_LOG set at the first LEVEL 16, FAIL_LOG clear with OVERFLOW set
+       and LEVEL 16 after the drop, FAIL_LOG set by the entry written after the pop, OVERFLOW
+       held until the log is empty. Every entry against the model's failing windows (window,
+       last pattern, signature), the first 16 with no gap, more than 16 entries read.
    * - ``top_secrecy``
      - Key secrecy: two devices with different keys are identical at every port until one is
        unlocked, and then differ only in the lock state bits.
@@ -2356,6 +2461,12 @@ never isolated and carried traffic throughout.
        bits of the lock state table of the interface specification (Unlock Structure), device B
        unlocked with count 0 and reading ``EP_ID`` over the ring, device A locked with count 1
        and refused, and at least one difference seen.
+
+The cases of ``top_abort_scan_hold`` and ``top_log_drop_int`` are written by
+``dv/model/top_gen_hold_drop.py`` and driven by ``tb_top_hold_drop.svh``, which also holds the
+scan-in check of every case. The case of ``top_poll_quiet_sweep`` is written by
+``dv/model/top_gen_poll_power.py`` and runs its programs one after the other as the group error
+tests do (`Group Session Error Tests`_), with its poll check in ``tb_top_poll_quiet.svh``.
 
 The trigger and in-run tests below drive the triggers, the timer and the periodic test of one
 domain, with the in-run monitor enabled. The cycle in which the scheduler sees a ``key_off`` edge
@@ -3213,6 +3324,8 @@ model in order per domain and ``STATUS.PROG_RESULT``, then clears the alarm and 
 member that the specification ends early takes its verdict from it (ERROR for a group link error
 or a power loss, ABORT for a program abort, ERROR or NOT_RUN for a skipped group). After the last
 program the usual end checks of `Top-Level Tests`_ run, and ``GROUP_STATUS.ACTIVE`` must be low.
+The case of ``top_group_power_drop`` is written by ``dv/model/top_gen_poll_power.py`` with the
+same case classes and driven by ``tb_top_group_power.svh`` beside this flow.
 
 Ring errors are made by the testbench. A word is inverted in one bit on the input port of a node
 (``ring_in_flit``) or of the host (``ring_host_flit``), for one cycle, so the packet is corrupted
@@ -3286,6 +3399,19 @@ sent again and gave 3 to 22 cycles, reported only.
      - ERROR for the three members, PASS for the rest, ``dom_iso_req[1]`` high while off and a
        domain reset before its release, the first group request to member 1 after the return a
        GSYNC
+   * - ``top_group_power_drop``, ``top_group_power_drop_slow_se``
+     - A member that loses power for a few cycles while its group is set up ends the group with
+       ERROR, and every node keeps the packets whole.
+     - 54 LOGIC groups (P = 6, W = 2, R = 2) over nine member sets of two, three and four
+       members, each group of two or three beside a session of a domain outside it. Once
+       ``GROUP_STATUS`` read over APB shows SETUP, ``dom_pwr_on`` of one member low for 1 to 30
+       cycles, 0 to 40 cycles later (20 to 40 in two runs of three), the highest member in 27
+       runs and a lower one in 27. Each program followed by one of the same descriptors with no
+       drop. The same case in ``tb_slow_se.f``.
+     - ERROR for every member of the dropped group, the model's verdicts for the session beside
+       it and for the following program, whole packets on all five links and the four receive
+       ports, the first group request to a member after its power returned a GSYNC, all 54
+       drops made
    * - ``top_group_error_reset_por``, ``top_group_error_reset_rst``,
        ``top_group_error_reset_trst``
      - Each reset alone in mid-session of a group, then an access in the first cycle after it.
@@ -4512,8 +4638,8 @@ Four faults planted in copies of the RTL each failed the proof: the sequencer wi
 room condition of the held-snapshot rule, the golden pop without the chain room gate, a START that
 does not empty the chain buffer, and a parity register that is never overwritten at the first
 unload of a window. The copies are not committed. During development the proof passed at depth
-32 in about 4 minutes. In the final run of ``make formal`` it passed at depth 32 in 262 s, four
-proofs at a time beside the other targets of ``bash .ci/run``.
+32 in about 4 minutes. In the final run of ``make formal`` it passed at depth 32 in 274 s, four
+proofs at a time beside the other targets of ``bash .ci/run``, which run at a lower priority.
 
 Abort Unload Rule
 -----------------
@@ -5088,9 +5214,9 @@ exceptions, and their sections say what the checkers hold instead.
 Proof Results
 -------------
 
-The 30 proofs are listed below. In the final run of release 1.4, ``make formal`` passed all
-30 proofs in 350 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
-``chain_pairing``, new in release 1.4, at 262 s.
+The 30 proofs are listed below. In the final run of release 1.4.1, ``make formal`` passed all
+30 proofs in 338 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
+``chain_pairing`` at 274 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -6163,9 +6289,9 @@ are listed in the table below.
 Coverage Results
 ----------------
 
-The figures below were measured by ``make coverage`` in the final run of release 1.4
+The figures below were measured by ``make coverage`` in the final run of release 1.4.1
 (`Release Runs`_), over every test list named in `Coverage Measurement`_ and with the exclusions
-applied. The target passed and took 785 s. All 487 simulation runs passed. The testbench tasks
+applied. The target passed and took 1,467 s. All 501 simulation runs passed. The testbench tasks
 of the coverage builds are compiled as functions of their own, and the files of the secrecy
 build at ``-O1`` (`Coverage Build`_). The coverage of each unit is listed below.
 
@@ -6210,8 +6336,8 @@ build at ``-O1`` (`Coverage Build`_). The coverage of each unit is listed below.
      - pass
    * - ``sched``
      - Scheduler and registers
-     - 97.0% (836/862)
-     - 98.4% (494/502)
+     - 97.0% (840/866)
+     - 98.4% (500/508)
      - pass
    * - ``snet``
      - Ring host and node
@@ -6220,18 +6346,18 @@ build at ``-O1`` (`Coverage Build`_). The coverage of each unit is listed below.
      - pass
    * - Total
      -
-     - 98.4% (2771/2815)
-     - 98.3% (1408/1432)
+     - 98.4% (2775/2819)
+     - 98.3% (1414/1438)
      -
 
 Every unit meets the 90% target. The group files are counted with their units:
-``jlb_sched_group`` 98.9% of lines and 97.5% of branches, ``jlb_sched_beat_tx``,
+``jlb_sched_group`` 99.0% of lines and 97.7% of branches, ``jlb_sched_beat_tx``,
 ``jlb_sched_pair`` and ``jlb_sched_ctx_pkt`` 100% and 100%. ``jlb_sched_ctx_fetch`` has 80.6% of
 its lines, because its bit-serial CRC functions run only at elaboration, to build the constant
 matrices of the repair entry check, and the coverage build counts their lines as never run. The
 16 entries of `Coverage Exclusions`_ leave out 58 lines. The files of failing-chain capture are at ``jlb_cmp_chain``
 100% and 100%, ``jlb_sched_drain`` 100% and 96.4%, ``jlb_regs_chainlog`` 100% and 100%, and
-``jlb_ep_regs`` 93.6% and 98.5%. All 281 cover points were hit (`Cover Points`_, `Chain Cover
+``jlb_ep_regs`` 93.6% and 98.5%. All 282 cover points were hit (`Cover Points`_, `Chain Cover
 Points`_).
 
 The ``top`` folder holds only instances and continuous assignments, so it has no line or branch
@@ -6252,7 +6378,9 @@ of the top-level testbench's in-run monitor (``c_release_after_reset``) and the 
 points of its cover include, five of group sessions (`Group Tests`_) and four of LOS sessions
 (`LOS Checks`_), 254 points in all. The points are listed below with tests that hit them. The
 hit counts of a run are printed by ``make coverage``. These counts are those of release 1.3.
-Release 1.4 adds the 27 cover points of `Chain Cover Points`_.
+Release 1.4 adds the 27 cover points of `Chain Cover Points`_. The table also holds
+``c_entry_dropped_fail_log_clear`` of ``jlb_regs_chk``, which is not among these counts, so the
+checkers and the top-level testbench hold 282 points in all.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -6370,6 +6498,10 @@ Release 1.4 adds the 27 cover points of `Chain Cover Points`_.
      - ``jlb_regs_chk``
      - APB error response, parity error, interrupt, alarm, error injection
      - ``regs_apb_rules``, ``regs_parity``, ``regs_inject_verdict``
+   * - ``c_entry_dropped_fail_log_clear``
+     - ``jlb_regs_chk``
+     - Entry dropped on a full fail log while ``INT_STATUS.FAIL_LOG`` is clear
+     - ``regs_fail_log_int``, ``top_log_drop_int`` (2 hits in the final coverage run)
    * - ``c_trigger_sw``, ``c_trigger_key_off``
      - ``jlb_sched_chk``
      - Program started by software and by key-off
@@ -7098,8 +7230,8 @@ Three rows in the register block are killed by the register block tests of `Regi
 Mutant Results
 --------------
 
-In the final run of release 1.4, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
-in 140 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
+In the final run of release 1.4.1, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
+in 262 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
 waived with the reason given in ``dv/mutants_waived.txt`` (`Chain Mutants`_). No row failed to
 build or reached the wall-clock limit.
 
@@ -7293,10 +7425,26 @@ Known Issues
 Each line below is a feature not built, a missed target, a failing test that stays in the
 suite, or a weakness found by a probe or by reasoning. The README carries the same list.
 
-* The minimum port delays take one clock latency for both corners, the smallest at the fast
-  corner of the first layout of this release less a margin (180 ps on ``clk``, 50 ps on ``tck``),
-  so hold repair at the slow corner, where the latency of ``clk`` is about 400 ps, still pads input
-  paths.
+* ``jlb_sched`` built alone misses the ideal-clock figure of ``make synth`` by 10.2 ps, on a path
+  from the group channel completion port, with an input delay of 30% of the period, into the
+  write pointer of the group completion FIFO. It is at +104 ps by the layout estimate. In
+  ``jlb_top`` the path starts at flops of the ring host, and the block meets 450 MHz in synthesis
+  (+73.4 ps) and after routing. The figure of this path moves by tens of picoseconds with small
+  changes elsewhere in the scheduler.
+* The minimum input delays take the smallest clock latency of the fast corner at both corners (180
+  ps on ``clk``, 50 ps on ``tck``), so hold repair at the slow corner, where the leaves of ``clk``
+  lie at 388 to 451 ps, still pads input paths. The minimum output delays add the largest hold time
+  of the slow corner (74 ps) at both corners, about 40 ps more than the fast corner needs. Together
+  they cost 40,303 hold buffers in ``make pnr``.
+* The test runner takes the reason it prints for a failed test from the first line with "rror"
+  or "TEST FAILED", so a run that fails only on a concurrent assertion, whose simulator message
+  starts with "ERROR:", can show a MEASURE line or "TEST PASSED" as its reason. The run is still
+  counted as failed from the simulator's exit code.
+* ``ring_group_power_inside_1`` and ``_2`` never take node 0 as the node whose power changes inside
+  a packet, because its input comes straight from the bench's host process on the edge that also
+  times the power change.
+* The status poll check of ``top_poll_quiet_sweep`` reads the host's status port inside the design,
+  so that test cannot run at gate level.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
@@ -7309,7 +7457,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   ring CRC errors, the lost STATUS, BR-1 and BR-2, ``top_group_error_abort``,
   ``top_group_leave_before_start`` and ``top_group_leave_after_start`` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (71,665 in
+* ``jlb_top`` holds more flops than the roughly 30,000 that the architecture expects (71,673 in
   ``make synth``).
 * The TAP controller is reset by ``trst_n`` and the ``tck`` synchronizer output of ``por_n`` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -7415,10 +7563,6 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by ``ring_host_group_g2_1``. The ring of ``jlb_top`` has no such stage, so the top
   level shows only the power loss that starts the case (``top_group_error_power_loss``).
-* The ring host built alone misses the ideal-clock figure of ``make synth`` by 23.9 ps, on a path
-  from the channel command port into the trailer CRC with an input delay of 30% of the period,
-  and is at +11 ps by the layout estimate. In ``jlb_top`` this path starts at flops, and the block
-  meets 450 MHz in synthesis (+181.1 ps) and after routing.
 * Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
@@ -7453,12 +7597,12 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   because the error reaches the drain one cycle later through the abort state (a program abort
   stops it in the same cycle).
 * The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
-  endpoint's behaviour assumed.
+  endpoint's behaviour assumed. It took 274 s of the 900 s limit of each proof in the final CI
+  run, and 678 to 796 s in earlier runs in which the simulation targets, or a layout or gate-level
+  run beside them, shared its cores at the same priority.
 * That ``jlb_cmp`` with chain capture off equals its release 1.3 form is not proved unbounded,
   because that proof was undecided after 20 minutes. A bounded check to depth 20 passed, and
   ``jlb_seq`` was proved equal unbounded.
 * No test sees a chain table request withdrawn in favour of a seed or golden request.
 * The drain's active condition on the chain register data (``rdata_take`` in
   ``jlb_sched_drain``) is redundant, because data that arrives late cannot reach a push.
-* ``INT_STATUS.FAIL_LOG`` is set on every arrival at the register fail log, also one dropped on a
-  full log, which does not match the specification's wording that an entry was written.

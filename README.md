@@ -17,7 +17,9 @@ reads it with the fail entry and XORs it with a fault-free chain table in memory
 failing-chain vector, which software reads from a chain log beside the fail log. External
 scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
 
-This is release 1.4, which adds failing-chain capture to release 1.3.
+This is release 1.4.1. It holds the features of release 1.4, which added failing-chain capture to
+release 1.3, with four faults of release 1.4 mended and a port environment and electrical checks
+in sign-off.
 Measured results and Known issues say which targets have run on it.
 
 ```
@@ -148,7 +150,8 @@ The CI entry is `bash .ci/run`. It creates a Python environment with the package
 `make mutants`, `make formal` and `make coverage`, ending with a line `N passed, N failed`. The
 targets run side by side on the cores that `nproc` reports: coverage, the proofs (on half the
 cores), the tests, lint and the design read start at once, and the mutants start when the tests
-have ended. Each target's log is shown when it has ended. The generated test inputs are shared
+have ended. The tests, coverage and mutants run at a lower priority, so that the proofs, each
+stopped after 900 s, keep their cores. Each target's log is shown when it has ended. The generated test inputs are shared
 by the tests, mutants and coverage through `build/cases`, and are generated once. Tests
 listed in `dv/known_failing.txt` run and are reported but not counted (none at present).
 Tool-specific commands and options are kept in `tools/`, whose `README.rst` says which tool runs
@@ -165,25 +168,24 @@ each step.
 | `make synth` | Synthesis of the block and its units at the slow corner (outside CI) |
 | `make resets` | Synthesis of `jlb_top` and a query of its netlist that fails on a reset pin driven by anything but a reset port or a reset synchronizer, and on a `por_n` register fed by a register that `rst_n` clears asynchronously (outside CI) |
 | `make model` | Murphi checks of the ring replay protocol and of the group stream (outside CI, needs the Debian package `rumur`) |
-| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check, equivalence proof of the routed netlist and gate-level runs (outside CI). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
+| `make pnr` | Synthesis, layout of the whole `jlb_top` (not reduced, not split into units) at the WC and BC corners with its merged GDS, sign-off report check (timing, clock leaves, slew, capacitance and fan-out limits, routing), equivalence proof of the routed netlist and gate-level runs (outside CI). `make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq` and `pnr-gl` run the parts |
 
 ## Measured results
 
 The figures are listed below, each with the make target that measured it. Every row was
-measured on release 1.4 except the `make model` row, which is release 1.2's, and no row is kept
-from release 1.3. The rows of `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
-and `make coverage` come from the final CI run: `bash .ci/run` on a clean clone of the final
-revision of the release, with an empty `HOME`, on eight cores with nothing else running, in which
-every target passed. In the release's first CI run only `make coverage` failed, with runs stopped
-on false assertion failures and cover points missed. Both causes were testbench faults, not design
-faults, and both are fixed: the endpoint chain checker read another word's flag in the coverage
-build, and `top_chain_slverr_ended` waited on a function call that the coverage build never woke.
-`make synth`, `make resets` and `make pnr` ran on the RTL of the final revision, whose later
-changes are to testbenches and documents only, `make pnr` from start to end on four cores beside
-the first CI run. `make model` did not run on release 1.3 or 1.4, because the
-ring protocol and its models are those of release 1.2. The synthesis document gives the details
-of `make synth`, `make resets` and `make pnr`, and the verification document those of the other
-targets.
+measured on release 1.4.1 except the `make model` row, which is release 1.2's. The rows of
+`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` come
+from the final CI run: `bash .ci/run` on a clean clone of the final revision except for these
+result figures, with an empty `HOME`, on eight cores with nothing else running, in which every
+target passed. The figures of the `make test` rows equal those of release 1.4. `make synth`,
+`make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The
+out-of-memory killer stopped the final report step of `make pnr` while a CI run built its
+coverage models, so the flow ran its final report and GDS merge again on the same routed layout.
+The gate-level step of that run failed to build a testbench include that reads a port with no
+probe in the netlist wrapper, and `make pnr-gl` passed on the same netlist once the include was
+mended. `make model` did not run on releases 1.3 to 1.4.1, because the ring protocol and its
+models are those of release 1.2. The synthesis document gives the details of `make synth`,
+`make resets` and `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -206,38 +208,56 @@ targets.
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
 | Memory campaign of 56 faults, 14 of each class: verdicts, `MEM_FLAGS` and fail records against the model | 56 verdicts, 56 `MEM_FLAGS` reads and 186 fail records, all equal | every one equal to the model's | `make test` (`top_mem_campaign`) |
-| Lint runs, tests, proofs | 20 of 20, 514 of 514 (no known failures), 30 of 30 | all pass | `make lint`, `make test`, `make formal` |
-| Murphi model checks of release 1.2 (not run on releases 1.3 and 1.4, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
+| Lint runs, tests, proofs | 20 of 20, 528 of 528 (no known failures), 30 of 30 | all pass | `make lint`, `make test`, `make formal` |
+| Murphi model checks of release 1.2 (not run on releases 1.3 to 1.4.1, whose ring protocol is unchanged): destination replay with windows of 2 and 3, host pipeline, four group models (two groups with a corrupted GSYNC and mask changes, power loss, destination stream beside the group, both), and seven of the host pipeline with the group window (no faults, one fault without the progress check, one fault with it and both members in every group request, two faults over the seq wrap, three with a power loss) | 14 of 14 without error, 19 min 33 s on two threads, at most 126 s each | each within 5 minutes | `make model` |
 | Mutants, all rows | 67 of 67 (62 killed, 4 proved equivalent, 1 waived with its reason) | all pass | `make mutants` |
-| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.3% of branches in all, over 487 of 487 runs | 90% per unit | `make coverage` |
-| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 281 of 281, over the same 487 runs. `c_chain_push_and_remove` of `jlb_cmp_chk` is hit 59 times, 31 and 28 of them counted by the unit testbench `tb_cmp_chain` in `cov_cmp_chain_1` and `cov_cmp_chain_2` | all | `make coverage` |
-| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +181.1 ps on `clk` (+2 ps by the layout estimate) and +1,935.1 ps on `tck`. Every unit alone at least +8.1 ps ideal and +20 ps by the estimate, except the ring host built alone, -23.9 ps ideal and +11 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
-| Cells and flops of `jlb_top` | 302,947 cells, 71,665 flops | none | `make synth` |
-| Reset structure query of `jlb_top` | 22,167 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
-| Worst setup and hold slack of `jlb_top` after routing, WC and BC | WC +565.9 ps and +32.1 ps, BC +1,111.8 ps and +18.9 ps | no negative slack | `make pnr` |
+| RTL line and branch coverage, all units | every unit at least 93.2% of lines and branches (lowest: `auth` branches), 98.4% of lines and 98.3% of branches in all, over 501 of 501 runs | 90% per unit | `make coverage` |
+| Cover points hit, in the checkers, the in-run monitor and the testbench cover include | 282 of 282, over the same 501 runs. `c_chain_push_and_remove` of `jlb_cmp_chk` is hit 59 times, counted with the unit testbench `tb_cmp_chain` in `cov_cmp_chain_1` and `cov_cmp_chain_2`, and `c_entry_dropped_fail_log_clear` of `jlb_regs_chk` twice | all | `make coverage` |
+| Worst setup slack, slow corner, 450 MHz `clk` and 50 MHz `tck`, `jlb_top` and each unit | `jlb_top` +73.4 ps on `clk` (+35 ps by the layout estimate) and +1,935.0 ps on `tck`. Every unit alone at least +3.6 ps ideal and +5 ps by the estimate, except the scheduler built alone, -10.2 ps ideal and +104 ps by the estimate on a path from an input port (Known issues) | no negative slack | `make synth` |
+| Cells and flops of `jlb_top` | 310,201 cells, 71,673 flops | none | `make synth` |
+| Reset structure query of `jlb_top` | 22,175 reset and set pins and 6,859 `por_n` register input sources, none refused, 79 TAP pins waived | no refused reset or `por_n` input source apart from the waived TAP reset | `make resets` |
+| Worst setup and hold slack of `jlb_top` after routing, WC and BC, with the minimum output delays taken against the clock arrival at each corner | WC +588.1 ps and +16.6 ps, BC +1,078.4 ps and +19.7 ps | no negative slack | `make pnr` |
 | Unrouted nets and router DRC violations of `jlb_top` | 0 and 0 | 0 and 0 | `make pnr` |
-| Hold buffers of `jlb_top` with the minimum port delays | 21,607 (17,947 and 3,660 in the two repair passes) | none | `make pnr` |
-| Die, instances with fill, merged GDS of `jlb_top` | 310.8 um square, 722,980 instances, GDS of 433,141,084 bytes | GDS written, not empty | `make pnr` |
+| Pins over the max-slew, max-capacitance and max-fanout limits of `jlb_top` after routing, either corner, with a driving buffer on every input and 20 fF on every output | 0, 0 and 0 (worst slack +60.0 ps, +10.3 fF and 0 loads) | 0, 0 and 0 | `make pnr` |
+| Latest clock leaf behind the reference register of the output minimum delays, WC and BC | `clk` 55.2 ps and 34.9 ps, `tck` 12.8 ps and 8.3 ps | at most 60 ps on `clk` and 20 ps on `tck`, as the constraints assume | `make pnr` |
+| Hold buffers of `jlb_top` with the minimum port delays | 40,303 (36,541 and 3,762 in the two repair passes) | none | `make pnr` |
+| Die, instances with fill, merged GDS of `jlb_top` | 312.6 um square, 734,253 instances, GDS of 438,682,352 bytes | GDS written, not empty | `make pnr` |
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
-| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases, 8 launch-on-shift cases and 2 chain capture cases on it | all known, the 455 verdicts and 421 measures of the 27 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
-| Run time of `make pnr`, four cores, beside the continuous integration targets | 1,747 s, from start to end, with the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 785 s (13.1 minutes): lint 96 s, test 372 s, elab 1 s, formal 350 s, mutants 140 s after the tests, coverage 785 s | about 30 minutes | `bash .ci/run` |
+| Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases, 8 launch-on-shift cases and 2 chain capture cases on it | all known, the 455 verdicts and 438 measures of the 27 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
+| Run time of `make pnr`, four cores, beside continuous integration runs | 168.3 s for synthesis, 1,099 s for the layout steps by the flow's logs (253 s of them for the GDS merge), 273 s for the equivalence proof and 978 s for the gate-level step | none | `make pnr` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 1,467 s (24.5 minutes): lint 94 s, test 814 s, elab 1 s, formal 338 s, mutants 262 s after the tests, coverage 1,467 s | about 30 minutes | `bash .ci/run` |
 | Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | 358 of 358 stuck-at entries and 112 of 112 transition entries logged with their vectors, each equal to the model's, one table read per entry | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
 | Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | 0 stalls, every window passing on the model's goldens with chain capture on and off, host link 82.4% at settle 0 and 73.4% at settle 2 (node 3 to host 63.2% and 59.5%) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
 | Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | 121 chain capture sessions in each launch mode (the 120 settings and a fault-free session), 249 vectors in launch on capture and 288 in launch on shift, each equal to the model's | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
-| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 262 s beside the other targets | pass | `make formal` (`chain_pairing`) |
+| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 274 s beside the other targets | pass | `make formal` (`chain_pairing`) |
 
 ## Known issues
 
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- The minimum port delays take one clock latency for both corners, the smallest at the fast
-  corner of the first layout of this release less a margin (180 ps on `clk`, 50 ps on `tck`),
-  so hold repair at the slow corner, where the latency of `clk` is about 400 ps, still pads input
-  paths.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
+- `jlb_sched` built alone misses the ideal-clock figure of `make synth` by 10.2 ps, on a path
+  from the group channel completion port, with an input delay of 30% of the period, into the
+  write pointer of the group completion FIFO. It is at +104 ps by the layout estimate. In
+  `jlb_top` the path starts at flops of the ring host, and the block meets 450 MHz in synthesis
+  (+73.4 ps) and after routing. The figure of this path moves by tens of picoseconds with small
+  changes elsewhere in the scheduler.
+- The minimum input delays take the smallest clock latency of the fast corner at both corners
+  (180 ps on `clk`, 50 ps on `tck`), so hold repair at the slow corner, where the leaves of `clk`
+  lie at 388 to 451 ps, still pads input paths. The minimum output delays add the largest hold
+  time of the slow corner (74 ps) at both corners, about 40 ps more than the fast corner needs.
+  Together they cost 40,303 hold buffers in `make pnr`.
+- The test runner takes the reason it prints for a failed test from the first line with "rror"
+  or "TEST FAILED", so a run that fails only on a concurrent assertion, whose simulator message
+  starts with "ERROR:", can show a MEASURE line or "TEST PASSED" as its reason. The run is still
+  counted as failed from the simulator's exit code.
+- `ring_group_power_inside_1` and `_2` never take node 0 as the node whose power changes inside a
+  packet, because its input comes straight from the bench's host process on the edge that also
+  times the power change.
+- The status poll check of `top_poll_quiet_sweep` reads the host's status port inside the design,
+  so that test cannot run at gate level.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Only `top_keyoff_one`, 16 of the 28 group cases, 8 launch-on-shift cases and the chain
@@ -248,7 +268,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   ring CRC errors, the lost STATUS, BR-1 and BR-2, `top_group_error_abort`,
   `top_group_leave_before_start` and `top_group_leave_after_start` therefore cannot run at
   gate level, and no other top-level test has been tried there.
-- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (71,665 in
+- `jlb_top` holds more flops than the roughly 30,000 that the architecture expects (71,673 in
   `make synth`).
 - The TAP controller is reset by `trst_n` and the `tck` synchronizer output of `por_n` through
   one gate, waived from the reset structure rule because IEEE 1149.1 allows no release
@@ -354,10 +374,6 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   holds the old STATUS or GSYNC for up to 361 cycles of a 400-cycle response timeout, and against
   behavioral nodes by `ring_host_group_g2_1`. The ring of `jlb_top` has no such stage, so the top
   level shows only the power loss that starts the case (`top_group_error_power_loss`).
-- The ring host built alone misses the ideal-clock figure of `make synth` by 23.9 ps, on a path
-  from the channel command port into the trailer CRC with an input delay of 30% of the period,
-  and is at +11 ps by the layout estimate. In `jlb_top` this path starts at flops, and the block
-  meets 450 MHz in synthesis (+181.1 ps) and after routing.
 - Simulation shows no metastability, so the extra synchronizer flops of the clock crossing
   handshake and the freeze of the surviving isolation and lockout state are argued, not shown by
   a failing test.
@@ -392,12 +408,12 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   because the error reaches the drain one cycle later through the abort state (a program abort
   stops it in the same cycle).
 - The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
-  endpoint's behaviour assumed.
+  endpoint's behaviour assumed. It took 274 s of the 900 s limit of each proof in the final CI
+  run, and 678 to 796 s in earlier runs in which the simulation targets, or a layout or gate-level
+  run beside them, shared its cores at the same priority.
 - That `jlb_cmp` with chain capture off equals its release 1.3 form is not proved unbounded,
   because that proof was undecided after 20 minutes. A bounded check to depth 20 passed, and
   `jlb_seq` was proved equal unbounded.
 - No test sees a chain table request withdrawn in favour of a seed or golden request.
 - The drain's active condition on the chain register data (`rdata_take` in `jlb_sched_drain`) is
   redundant, because data that arrives late cannot reach a push.
-- `INT_STATUS.FAIL_LOG` is set on every arrival at the register fail log, also one dropped on a
-  full log, which does not match the specification's wording that an entry was written.
