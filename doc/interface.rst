@@ -353,15 +353,15 @@ The ports behave as follows during and after each reset alone.
        new address is presented after that. ``axi_rready`` stays high for at least two edges
        after the assertion and then while any read beat is owed or an address is presented,
        and falls on a clock edge once the count is zero (`Memory Reads after rst_n`_).
-       ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_rst_req`` reaches the
-       isolation unit through its synchronizer and freeze registers and falls at the fifth
-       ``clk`` edge after the assertion. From the second
+       ``fc_event_valid``, ``fc_alarm`` and ``irq`` are low. ``dom_rst_req`` is low from the
+       fifth ``clk`` edge after the assertion (`Isolation Resets`_). From the second
        ``clk`` edge after the assertion, ``dom_clk_en`` is high, ``dom_scan_en`` is low,
        ``dom_scan_in`` is zero and the memory and repair outputs other than
        ``dom_repair_done`` have their reset values. ``dom_iso_req`` can still rise or fall at
        the first two ``clk`` edges after the assertion and fall at the third
        (`Isolation Resets`_), and keeps its value from then on. ``dom_repair_done`` keeps its
-       value. ``trng_ready`` is low. The TAP keeps running, and a
+       value unless a repair update is given at the first edge (`Memory and Repair Requests
+       that Meet`_). ``trng_ready`` is low. The TAP keeps running, and a
        ring access that was under way completes with a link error.
      - An APB access in the first cycle is served after at most two wait cycles. ``axi_rready``
        is high from the third edge
@@ -2995,12 +2995,12 @@ finds the offsets and fields below in the register header ``sw/jlb_regs.h``.
 access whose setup phase falls in the first cycles after the release waits up to two cycles, and
 every later transfer completes with no wait state. Read data and ``apb_pslverr`` are registered in
 the setup phase and presented in the access phase, so a read returns the value held in the setup
-cycle. An access whose setup phase falls into reset waits in its access phase and completes one
-cycle after the release, with data registered then. Writes take effect at the end of the access
-phase. ``apb_pprot`` is accepted and not checked, and ``apb_paddr`` bits 1:0 are ignored. A write
-changes only the bytes whose ``apb_pstrb`` bit is set. ``apb_pslverr`` is set for an address that
-is not in the map and for a write to a read-only register, and such a write changes nothing. A read
-of a write-only register returns zero without error.
+cycle. An access whose setup phase falls into reset waits in its access phase until
+``apb_pready`` is high, with data registered at the edge that raises it. Writes take effect at the
+end of the access phase. ``apb_pprot`` is accepted and not checked, and ``apb_paddr`` bits 1:0
+are ignored. A write changes only the bytes whose ``apb_pstrb`` bit is set. ``apb_pslverr`` is set
+for an address that is not in the map and for a write to a read-only register, and such a write
+changes nothing. A read of a write-only register returns zero without error.
 
 Register Block Ports
 --------------------
@@ -4461,10 +4461,10 @@ A node decides on the header of a group packet (``op`` GWRITE or GSYNC). When ``
 ``node_ep_rx_flit``. The member with the highest set bit of ``dst`` also removes the packet from
 the ring, as for a packet addressed to it. Every other member passes each word to
 ``ring_out_flit`` in the same cycle as it delivers it, and every other node passes the packet
-unchanged. The hop stays one registered cycle on both outputs. A powered-down member passes the
-packet and delivers nothing, so a packet whose highest member is powered down returns to the
-host, which consumes it silently (`Host Group Rules`_). Insertions follow the rules of `Node`_,
-and a passing group packet is a passing packet for them.
+unchanged. The hop stays one registered cycle on both outputs. A member powered down at the
+header passes the packet and delivers nothing, so a packet whose highest member is powered down
+returns to the host, which consumes it silently (`Host Group Rules`_). Insertions follow the rules
+of `Node`_, and a passing group packet is a passing packet for them.
 
 Endpoint Group Rules
 --------------------

@@ -3496,8 +3496,6 @@ The group error tests take the rules below where the interface specification is 
   first descriptor, so they are the first events seen.
 * After ``trst_n`` the group session goes on untouched, and ``GROUP_STATUS`` read in the first
   cycle shows it in RUN with every member still in the group.
-* The first APB access after ``por_n`` or ``rst_n`` is held for at most the two wait states of
-  the register block's reset synchronizer, as in the reset tests.
 
 Group Results
 -------------
