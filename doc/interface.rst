@@ -2987,7 +2987,8 @@ APB Behaviour
 The register block ``jlb_regs`` is an APB4 target with a 32-bit data bus and a 12-bit address.
 It holds the configuration of the scheduler and the ring host, the program status, the session
 verdicts, error counters, the fail log, the interrupt and alarm status, and the parity of every
-writable register. It drives ``irq`` and ``fc_alarm``. All of it is reset by ``rst_n``. Software
+writable register. It drives ``irq`` and ``fc_alarm``. All of it is reset by the controller
+reset, which ``rst_n`` and ``por_n`` assert. Software
 finds the offsets and fields below in the register header ``sw/jlb_regs.h``.
 
 ``apb_pready`` is low while the block is in reset. It rises at the third rising ``clk`` edge after
