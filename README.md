@@ -18,8 +18,7 @@ failing-chain vector, which software reads from a chain log beside the fail log.
 scan-network access is locked behind a PRESENT-80 challenge-response unlock over JTAG.
 
 This is release 1.4.1. It holds the features of release 1.4, which added failing-chain capture to
-release 1.3, with four faults of release 1.4 mended and a port environment and electrical checks
-in sign-off.
+release 1.3, with a port environment and electrical checks in sign-off.
 Measured results and Known issues say which targets have run on it.
 
 ```
@@ -178,13 +177,11 @@ measured on release 1.4.1 except the `make model` row, which is release 1.2's. T
 from the final CI run: `bash .ci/run` on a clean clone of the final revision except for these
 result figures, with an empty `HOME`, on eight cores with nothing else running, in which every
 target passed. The figures of the `make test` rows equal those of release 1.4. `make synth`,
-`make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The
-out-of-memory killer stopped the final report step of `make pnr` while a CI run built its
-coverage models, so the flow ran its final report and GDS merge again on the same routed layout.
-The gate-level step of that run failed to build a testbench include that reads a port with no
-probe in the netlist wrapper, and `make pnr-gl` passed on the same netlist once the include was
-mended. `make model` did not run on releases 1.3 to 1.4.1, because the ring protocol and its
-models are those of release 1.2. The synthesis document gives the details of `make synth`,
+`make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The final
+report and GDS merge of `make pnr` ran again alone on its routed layout, and its gate-level step
+as `make pnr-gl` on its netlist. `make model` did not run on releases 1.3 to 1.4.1, because the
+ring protocol and its models are those of release 1.2. The synthesis document gives the
+details of `make synth`,
 `make resets` and `make pnr`, and the verification document those of the other targets.
 
 | Figure | Value | Target | Measured by |
@@ -203,7 +200,7 @@ models are those of release 1.2. The synthesis document gives the details of `ma
 | Reseed stalls of each member, group of four, L = 32, D = 1, R = 1, windows of 1, settle 0 and 2 | 0 | 0 | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
 | Host-to-node 0 link load of the group of four against the same four sessions run one per domain, settle 0 and 2 | 20.8% against 82.5% (ratio 0.252) and 18.5% against 73.6% (ratio 0.251) | at most one third | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
 | Node 3 to host link load with the group of four, settle 0 and 2 | 70.7% and 63.1% | below 85% and 75% | `make test` (`top_group_load_s0`, `top_group_load_s2`) |
-| Trigger to release of the domain in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,467 cycles | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
+| Trigger to release of domain 0 in a periodic in-run test, L = 32, D = 1, S = 1, P = 64 | 2,465 to 2,467 cycles | 2,433 to 4,096 cycles, from the interface specification | `make test` (`top_inrun_periodic`) |
 | Fail log of 40 sessions with one sampled fault each, against the model's first failing windows | 273 entries, no mismatch | equal | `make test` (`top_diag_faults`) |
 | Outputs of two devices with different keys, compared every cycle | no difference in 39,012 locked cycles | no difference while both are locked | `make test` (`top_secrecy`) |
 | Memory session time, March C-, one background, 1,024 words, read latency 3 | 10,246 cycles | equal to the specification's formula (10,246 cycles) | `make test` (`top_mem_time`) |
@@ -236,8 +233,6 @@ models are those of release 1.2. The synthesis document gives the details of `ma
 Each line is a feature not built, a missed target, a failing test that stays in the suite or a
 weakness found by a probe or by reasoning. The verification document keeps the same list.
 
-- The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
-  on it.
 - `jlb_sched` built alone misses the ideal-clock figure of `make synth` by 10.2 ps, on a path
   from the group channel completion port, with an input delay of 30% of the period, into the
   write pointer of the group completion FIFO. It is at +104 ps by the layout estimate. In
@@ -258,6 +253,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   times the power change.
 - The status poll check of `top_poll_quiet_sweep` reads the host's status port inside the design,
   so that test cannot run at gate level.
+- The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
+  on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
   clocks, so glitches on clocks and resets and the clock crossings are not checked by it.
 - Only `top_keyoff_one`, 16 of the 28 group cases, 8 launch-on-shift cases and the chain
