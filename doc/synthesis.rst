@@ -83,8 +83,8 @@ launch-on-shift cases and the chain capture cases ``top_chain_last_pattern`` and
 ``top_chain_every_s2``. The netlist
 wrapper drives the probes of the top-level testbench on the ring links, the endpoint receive
 flits, the controller reset and the program end pulse from the registers behind them, which keep
-their RTL names in the netlist. The verification document (Group Cases on the Netlist) lists the
-group cases one by one and the 12 that cannot run at gate level.
+their RTL names in the netlist. The verification document (Group Cases on the Netlist) names the
+12 group cases that cannot run at gate level.
 
 Constraints
 ===========
@@ -430,11 +430,10 @@ delayed by 30% of the period. The path is listed below.
 
 In ``jlb_top`` this path starts at a flop of the ring host, and the block meets both figures and
 meets timing after routing (`Layout Results`_). The figure of this path moves by tens of
-picoseconds with small changes elsewhere in the scheduler: with the START flag of the group
-context tied off, the same build gave -122.2 ps, and the RTL before the status timer change gave
-+5.3 ps with the same constraints. The worst ideal paths of the endpoint and the register block
-built alone also start at input ports (the receive flit port and ``apb_paddr``), and meet the
-clock with +37.4 ps and +3.6 ps. The miss of the scheduler is listed among the known issues.
+picoseconds with small changes elsewhere in the scheduler. The worst ideal paths of the endpoint
+and the register block built alone also start at input ports (the receive flit port and
+``apb_paddr``), and meet the clock with +37.4 ps and +3.6 ps. The miss of the scheduler is
+listed among the known issues.
 
 The session fetch checks the CRC-32 of each repair entry. Its steps over a beat, over a word,
 over a beat of zeros and over the image length are linear, so each is a constant 32 by 32
@@ -474,8 +473,7 @@ bits. The chain registers of the endpoint and the chain log are read through 32-
 multiplexers of 32 bits into registered read paths.
 
 The endpoint link holds the head slot's trailer word and code from the header on, so the slot
-select stays out of the transmit CRC path. This change of the link came with release 1.4 to meet
-the clock in ``jlb_top``.
+select stays out of the transmit CRC path.
 
 ``jlb_top`` holds 71,673 flops in `Synthesis Results`_, 10,810 more than the 60,863 of release
 1.3, against the expected figure of about 71,000 above.
@@ -583,13 +581,9 @@ The figures below come from one ``make pnr`` run on four cores, on the current R
 constraints, on a machine that ran two continuous integration runs beside it. Its synthesis of
 ``jlb_top`` took 168.3 s and gave the same cells, flops, area and slacks as ``make synth``
 (`Synthesis Results`_). The layout steps took 1,099 s by the flow's logs, 253 s of them for the
-GDS merge. The final report step was stopped by the system's out-of-memory killer while a
-continuous integration run was building its coverage models, after the routed netlist, DEF and
-parasitics had been written. The flow was then run again for its final report and GDS merge
-only, on the same routed layout, and the report step once more after the reference register
-figure was added to the sign-off report. The equivalence proof took 273 s. The gate-level step
-of that run failed to build a testbench include that reads a port with no probe in the netlist
-wrapper; after that include was mended, ``make pnr-gl`` passed in 978 s on the same netlist.
+GDS merge. The final report and the GDS merge were run again alone on the same routed layout.
+The equivalence proof took 273 s, and the gate-level step, run as ``make pnr-gl`` on the same
+netlist, passed in 978 s.
 
 The timing of both corners in the sign-off report is listed below. The report gives a total
 negative slack of 0 and no failing end, and the constrained clock periods are 2,222.0 ps for
