@@ -74,9 +74,9 @@ model checks). The cases of an area are generated once by its ``gen.sh``. The ge
 the background while the tests of the other areas run, and a test of that area waits for it.
 The cases go to a folder of the build that ``make mutants`` and ``make coverage`` share
 (``CASES`` in the Makefile). Beside them is a digest of the generator's inputs (the models in
-``dv/model``, the plant in ``dv/plant`` and the area's own ``gen.sh``), and a target that finds
-the digest unchanged reuses the cases instead of generating them again. A lock keeps two targets
-from generating the same area at once.
+``dv/model``, the plant in ``dv/plant`` and the area's own ``gen*`` files), and a target that
+finds the digest unchanged reuses the cases instead of generating them again. A lock keeps two
+targets from generating the same area at once.
 A simulation passes when it exits with status 0, prints ``TEST PASSED`` and prints no line that
 starts with ``TEST FAILED``. A test named in ``dv/known_failing.txt`` runs and is reported but
 not counted. The list is empty.
@@ -85,15 +85,10 @@ Release Runs
 ------------
 
 The results below come from the release runs of release 1.4.1, which holds the features of
-release 1.4 with four faults mended: ``dom_scan_in`` moving at the edge that ends an aborted
-session, a status poll leaving within ``STATUS_TIMEOUT`` cycles of a tagged word that came
-before the START completion, the node checker judging group words by the present power, and
-``INT_STATUS.FAIL_LOG`` set by an entry that the full fail log drops. The tests, checker
-properties and cover point of those mends are described in the chapters of their areas. The
-results of ``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
-``make coverage`` come from the final run of ``bash .ci/run``, on a clean clone of the final
-revision except for these result figures, with an empty ``HOME``, on eight cores with nothing
-else running, the targets side by side. Every target passed. ``make
+release 1.4. The results of ``make lint``, ``make test``, ``make elab``, ``make formal``,
+``make mutants`` and ``make coverage`` come from the final run of ``bash .ci/run``, on a clean
+clone of the final revision except for these result figures, with an empty ``HOME``, on eight
+cores with nothing else running, the targets side by side. Every target passed. ``make
 model`` did not run on releases 1.3 to 1.4.1, because the ring protocol and its models did not
 change, and its row is that of release 1.2.
 
@@ -3565,101 +3560,10 @@ member probe, the table reads, the pairs, the start skew with its GO hops and th
 therefore run on the netlist as they do on the RTL. With the probes held idle instead,
 ``top_group_two`` fails on the netlist because its group checks never run.
 
-The gate-level step of ``make pnr`` is listed below (times in seconds). Every case passed on
-both, with equal verdicts and measures. The time of the step as a whole was not measured. The
-synthesis document lists every test of the step, the launch-on-shift cases included.
+Every case passed on both in the gate-level step of ``make pnr``, with equal verdicts and
+measures. The synthesis document (Layout Results) lists every test of the step with its figures.
 
-.. list-table:: Group cases on the RTL and on the netlist (make pnr)
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Test
-     - RTL (s)
-     - Netlist (s)
-     - Verdicts
-     - Measures
-   * - ``top_group_two``
-     - 2
-     - 10
-     - 3
-     - 23
-   * - ``top_group_three``
-     - 2
-     - 12
-     - 6
-     - 38
-   * - ``top_group_four``
-     - 2
-     - 8
-     - 4
-     - 18
-   * - ``top_group_beside``
-     - 3
-     - 9
-     - 6
-     - 28
-   * - ``top_group_memory``
-     - 3
-     - 11
-     - 4
-     - 19
-   * - ``top_group_load_s0``
-     - 10
-     - 14
-     - 8
-     - 46
-   * - ``top_group_load_s2``
-     - 5
-     - 17
-     - 8
-     - 46
-   * - ``top_group_g3_two_members``
-     - 1
-     - 5
-     - 3
-     - 6
-   * - ``top_group_error_attempt_limit``
-     - 1
-     - 7
-     - 7
-     - 8
-   * - ``top_group_error_power_loss``
-     - 2
-     - 7
-     - 8
-     - 8
-   * - ``top_group_error_reset_por``
-     - 1
-     - 8
-     - 4
-     - 9
-   * - ``top_group_error_reset_rst``
-     - 1
-     - 7
-     - 4
-     - 9
-   * - ``top_group_error_reset_trst``
-     - 2
-     - 8
-     - 7
-     - 9
-   * - ``top_group_br3_iso_timeout``
-     - 1
-     - 4
-     - 5
-     - 7
-   * - ``top_group_br4_over_budget``
-     - 2
-     - 5
-     - 7
-     - 7
-   * - ``top_group_br4_powered_down``
-     - 0
-     - 5
-     - 4
-     - 6
-
-The other 12 group cases are left out of the list, because the wrapper cannot give them what
+The other 12 group cases are left out of the step, because the wrapper cannot give them what
 they need. A force on a probe changes only the probe and not the netlist, so the ring corruptions
 of the five ``top_group_error_crc_*`` cases, ``top_group_error_status_lost``,
 ``top_group_br1_stale_ack`` and ``top_group_br2_abort_resend`` never happen there.
