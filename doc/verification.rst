@@ -87,7 +87,8 @@ Release Runs
 The results below come from the release runs of release 1.4.1, which holds the features of
 release 1.4. The results of ``make lint``, ``make test``, ``make elab``, ``make formal``,
 ``make mutants`` and ``make coverage`` come from the final run of ``bash .ci/run``, on a clean
-clone of the final revision except for these result figures, with an empty ``HOME``, on eight
+clone of the final code revision, whose later changes are to documents only, with an empty
+``HOME``, on eight
 cores with nothing else running, the targets side by side. Every target passed. ``make
 model`` did not run on releases 1.3 to 1.4.1, because the ring protocol and its models did not
 change, and its row is that of release 1.2.
@@ -108,26 +109,26 @@ test or target that measures it.
      - Run time
    * - ``make lint``
      - 20 of 20 lint runs pass
-     - 94 s
+     - 53 s
    * - ``make test``
      - 528 of 528 tests pass, none listed as known failing
-     - 814 s
+     - 429 s
    * - ``make elab``
      - No latch, combinational loop, undriven or multiply driven net
-     - 1 s
+     - 0 s
    * - ``make formal``
      - 30 of 30 proofs pass (`Proof Results`_)
-     - 338 s
+     - 193 s
    * - ``make mutants``
      - 67 of 67 rows pass: 62 killed, 4 proved equivalent, 1 waived (`Mutant Results`_)
-     - 262 s, after the tests
+     - 234 s, after the tests
    * - ``make coverage``
      - 501 of 501 runs pass, 282 of 282 cover points hit, every unit at least 93.2% of lines
        and branches, 98.4% of lines and 98.3% of branches in all (`Coverage Results`_)
-     - 1,467 s
+     - 867 s
    * - ``bash .ci/run``
      - Every target above passes, 654 passed and 0 failed
-     - 1,467 s
+     - 867 s
    * - ``make model``
      - 14 of 14 model checks of release 1.2 without error (`Models`_)
      - 19 min 33 s, on two threads
@@ -4540,7 +4541,7 @@ Four faults planted in copies of the RTL each failed the proof: the sequencer wi
 room condition of the held-snapshot rule, the golden pop without the chain room gate, a START that
 does not empty the chain buffer, and a parity register that is never overwritten at the first
 unload of a window. The copies are not committed. During development the proof passed at depth
-32 in about 4 minutes. In the final run of ``make formal`` it passed at depth 32 in 274 s, four
+32 in about 4 minutes. In the final run of ``make formal`` it passed at depth 32 in 153 s, four
 proofs at a time beside the other targets of ``bash .ci/run``, which run at a lower priority.
 
 Abort Unload Rule
@@ -5117,8 +5118,8 @@ Proof Results
 -------------
 
 The 30 proofs are listed below. In the final run of release 1.4.1, ``make formal`` passed all
-30 proofs in 338 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
-``chain_pairing`` at 274 s.
+30 proofs in 193 s, four at a time beside the other targets of ``bash .ci/run``. The longest was
+``chain_pairing`` at 153 s.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -6193,7 +6194,7 @@ Coverage Results
 
 The figures below were measured by ``make coverage`` in the final run of release 1.4.1
 (`Release Runs`_), over every test list named in `Coverage Measurement`_ and with the exclusions
-applied. The target passed and took 1,467 s. All 501 simulation runs passed. The testbench tasks
+applied. The target passed and took 867 s. All 501 simulation runs passed. The testbench tasks
 of the coverage builds are compiled as functions of their own, and the files of the secrecy
 build at ``-O1`` (`Coverage Build`_). The coverage of each unit is listed below.
 
@@ -7133,7 +7134,7 @@ Mutant Results
 --------------
 
 In the final run of release 1.4.1, ``make mutants`` over the 67 rows passed in ``bash .ci/run``,
-in 262 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
+in 234 s after the tests: 62 rows killed, M17, M24, M52 and M66 proved equivalent, and M67
 waived with the reason given in ``dv/mutants_waived.txt`` (`Chain Mutants`_). No row failed to
 build or reached the wall-clock limit.
 
@@ -7347,6 +7348,14 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   times the power change.
 * The status poll check of ``top_poll_quiet_sweep`` reads the host's status port inside the design,
   so that test cannot run at gate level.
+* The row of ``dom_pwr_on`` low in Ports during and after a reset of the interface specification
+  says that ``dom_iso_req`` keeps its value, but by a reading of the isolation unit it can still change
+  within about five ``clk`` edges after the pin falls, which no test has shown. The specification
+  gives no edge count for that case.
+* ``top_reset_rst`` checks ``dom_rst_req`` low and ``dom_iso_req`` and ``dom_repair_done`` unchanged
+  from the first edge after the assertion, and ``top_reset_pwr`` checks ``dom_iso_req`` from the
+  fourth, which is stricter than the specification's fifth and third edges. Both pass, but a
+  legal case such as ``rst_n`` during a reset handshake would fail them.
 * The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 * The equivalence proof of the routed netlist runs with the control rule off because of the two
@@ -7499,7 +7508,7 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   because the error reaches the drain one cycle later through the abort state (a program abort
   stops it in the same cycle).
 * The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
-  endpoint's behaviour assumed. It took 274 s of the 900 s limit of each proof in the final CI
+  endpoint's behaviour assumed. It took 153 s of the 900 s limit of each proof in the final CI
   run, and 678 to 796 s in earlier runs in which the simulation targets, or a layout or gate-level
   run beside them, shared its cores at the same priority.
 * That ``jlb_cmp`` with chain capture off equals its release 1.3 form is not proved unbounded,

@@ -174,8 +174,8 @@ each step.
 The figures are listed below, each with the make target that measured it. Every row was
 measured on release 1.4.1 except the `make model` row, which is release 1.2's. The rows of
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` come
-from the final CI run: `bash .ci/run` on a clean clone of the final revision except for these
-result figures, with an empty `HOME`, on eight cores with nothing else running, in which every
+from the final CI run: `bash .ci/run` on a clean clone of the final code revision, whose later
+changes are to documents only, with an empty `HOME`, on eight cores with nothing else running, in which every
 target passed. The figures of the `make test` rows equal those of release 1.4. `make synth`,
 `make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The final
 report and GDS merge of `make pnr` ran again alone on its routed layout, and its gate-level step
@@ -222,11 +222,11 @@ details of `make synth`,
 | Routed `jlb_top` against its RTL | equivalent | equivalent | `make pnr` |
 | Control outputs of the synthesized `jlb_top` after reset from unknown state, and `top_keyoff_one`, 16 group cases, 8 launch-on-shift cases and 2 chain capture cases on it | all known, the 455 verdicts and 438 measures of the 27 tests equal to the RTL | all known, same verdicts as the RTL | `make pnr` |
 | Run time of `make pnr`, four cores, beside continuous integration runs | 168.3 s for synthesis, 1,099 s for the layout steps by the flow's logs (253 s of them for the GDS merge), 273 s for the equivalence proof and 978 s for the gate-level step | none | `make pnr` |
-| Run time of `bash .ci/run`, targets side by side, eight cores | 1,467 s (24.5 minutes): lint 94 s, test 814 s, elab 1 s, formal 338 s, mutants 262 s after the tests, coverage 1,467 s | about 30 minutes | `bash .ci/run` |
+| Run time of `bash .ci/run`, targets side by side, eight cores | 867 s (14.5 minutes): lint 53 s, test 429 s, elab 0 s, formal 193 s, mutants 234 s after the tests, coverage 867 s | about 30 minutes | `bash .ci/run` |
 | Fail log entries and failing-chain vectors of chain capture diagnosis sessions, 40 sampled stuck-at faults and 40 sampled transition faults in launch-on-shift sessions, windows of one pattern, drained as software would | 358 of 358 stuck-at entries and 112 of 112 transition entries logged with their vectors, each equal to the model's, one table read per entry | every entry and vector equal to the model's | `make test` (`top_chain_faults_sa`, `top_chain_faults_los`) |
 | Reseed stalls and signatures, four fault-free domains with chain capture on, L = 32, D = 1, R = 1, W = 1, settle 0 and 2, and host link load in the same runs | 0 stalls, every window passing on the model's goldens with chain capture on and off, host link 82.4% at settle 0 and 73.4% at settle 2 (node 3 to host 63.2% and 59.5%) | 0 stalls, signatures equal to those with chain capture off, link load below 85% and 75% | `make test` (`top_chain_link_s0`, `top_chain_link_s2`) |
 | Chain parity of every window in a domain cluster, every L, D, S of the test plan, launch on capture and launch on shift | 121 chain capture sessions in each launch mode (the 120 settings and a fault-free session), 249 vectors in launch on capture and 288 in launch on shift, each equal to the model's | every vector equal to the model's | `make test` (`cluster_chain_loc`, `cluster_chain_los`) |
-| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 274 s beside the other targets | pass | `make formal` (`chain_pairing`) |
+| Chain buffer pairing of the sequencer and compare unit, bounded at depth 32 | pass, 153 s beside the other targets | pass | `make formal` (`chain_pairing`) |
 
 ## Known issues
 
@@ -253,6 +253,14 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   times the power change.
 - The status poll check of `top_poll_quiet_sweep` reads the host's status port inside the design,
   so that test cannot run at gate level.
+- The row of `dom_pwr_on` low in Ports during and after a reset of the interface specification
+  says that `dom_iso_req` keeps its value, but by a reading of the isolation unit it can still change
+  within about five `clk` edges after the pin falls, which no test has shown. The specification
+  gives no edge count for that case.
+- `top_reset_rst` checks `dom_rst_req` low and `dom_iso_req` and `dom_repair_done` unchanged
+  from the first edge after the assertion, and `top_reset_pwr` checks `dom_iso_req` from the
+  fourth, which is stricter than the specification's fifth and third edges. Both pass, but a
+  legal case such as `rst_n` during a reset handshake would fail them.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
@@ -405,7 +413,7 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   because the error reaches the drain one cycle later through the abort state (a program abort
   stops it in the same cycle).
 - The chain pairing proof is bounded at depth 32 and small, with two chains carrying data and the
-  endpoint's behaviour assumed. It took 274 s of the 900 s limit of each proof in the final CI
+  endpoint's behaviour assumed. It took 153 s of the 900 s limit of each proof in the final CI
   run, and 678 to 796 s in earlier runs in which the simulation targets, or a layout or gate-level
   run beside them, shared its cores at the same priority.
 - That `jlb_cmp` with chain capture off equals its release 1.3 form is not proved unbounded,
