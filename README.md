@@ -261,6 +261,10 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   from the first edge after the assertion, and `top_reset_pwr` checks `dom_iso_req` from the
   fourth, which is stricter than the specification's fifth and third edges. Both pass, but a
   legal case such as `rst_n` during a reset handshake would fail them.
+- At the slow corner the leaves of `clk` span 62.3 ps after routing, more than the 60 ps leaf
+  spread that the minimum output delays assume. The sign-off check measures from the reference
+  register, which lies 7 ps after the earliest leaf, so it passes with 4.8 ps to spare, and a
+  layout that moved that register could fail it.
 - The layout writes the merged GDS, but no DRC or LVS deck beyond the router's own checks is run
   on it.
 - The equivalence proof of the routed netlist runs with the control rule off because of the two
