@@ -84,14 +84,13 @@ not counted. The list is empty.
 Release Runs
 ------------
 
-The results below come from the release runs of release 1.4.1, which holds the features of
-release 1.4. The results of ``make lint``, ``make test``, ``make elab``, ``make formal``,
-``make mutants`` and ``make coverage`` come from the final run of ``bash .ci/run``, on a clean
-clone of the final code revision, whose later changes are to documents only, with an empty
-``HOME``, on eight
-cores with nothing else running, the targets side by side. Every target passed. ``make
-model`` did not run on releases 1.3 to 1.4.1, because the ring protocol and its models did not
-change, and its row is that of release 1.2.
+The results below come from the release runs of release 1.4.1, which holds the features of release
+1.4. The results of ``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants``
+and ``make coverage`` come from the final run of ``bash .ci/run``, on a clean clone of the final
+code revision, whose later changes are to documents only, with an empty ``HOME``, on eight cores
+with nothing else running, the targets side by side. Every target passed. ``make model`` did not run
+on releases 1.3 to 1.4.1, because the ring protocol and its models did not change, and its row is
+that of release 1.2.
 
 The figures of the chapters before `Failing-Chain Capture`_ were measured on release 1.3, on the
 release candidate of that release, and those of `Failing-Chain Capture`_ on release 1.4. The
@@ -7349,13 +7348,13 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
 * The status poll check of ``top_poll_quiet_sweep`` reads the host's status port inside the design,
   so that test cannot run at gate level.
 * The row of ``dom_pwr_on`` low in Ports during and after a reset of the interface specification
-  says that ``dom_iso_req`` keeps its value, but by a reading of the isolation unit it can still change
-  within about five ``clk`` edges after the pin falls, which no test has shown. The specification
-  gives no edge count for that case.
+  says that ``dom_iso_req`` keeps its value, but by a reading of the isolation unit it can still
+  change within about five ``clk`` edges after the pin falls, which no test has shown. The
+  specification gives no edge count for that case.
 * ``top_reset_rst`` checks ``dom_rst_req`` low and ``dom_iso_req`` and ``dom_repair_done`` unchanged
   from the first edge after the assertion, and ``top_reset_pwr`` checks ``dom_iso_req`` from the
-  fourth, which is stricter than the specification's fifth and third edges. Both pass, but a
-  legal case such as ``rst_n`` during a reset handshake would fail them.
+  fourth, which is stricter than the specification's fifth and third edges. Both pass, but a legal
+  case such as ``rst_n`` during a reset handshake would fail them.
 * At the slow corner the leaves of ``clk`` span 62.3 ps after routing, more than the 60 ps leaf
   spread that the minimum output delays assume. The sign-off check measures from the reference
   register, which lies 7 ps after the earliest leaf, so it passes with 4.8 ps to spare, and a

@@ -171,18 +171,18 @@ each step.
 
 ## Measured results
 
-The figures are listed below, each with the make target that measured it. Every row was
-measured on release 1.4.1 except the `make model` row, which is release 1.2's. The rows of
-`make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage` come
-from the final CI run: `bash .ci/run` on a clean clone of the final code revision, whose later
-changes are to documents only, with an empty `HOME`, on eight cores with nothing else running, in which every
+The figures are listed below, each with the make target that measured it. Every row was measured on
+release 1.4.1 except the `make model` row, which is release 1.2's. The rows of `make lint`,
+`make test`, `make elab`, `make mutants`, `make formal` and `make coverage` come from the final CI
+run: `bash .ci/run` on a clean clone of the final code revision, whose later changes are to
+documents only, with an empty `HOME`, on eight cores with nothing else running, in which every
 target passed. The figures of the `make test` rows equal those of release 1.4. `make synth`,
-`make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The final
-report and GDS merge of `make pnr` ran again alone on its routed layout, and its gate-level step
-as `make pnr-gl` on its netlist. `make model` did not run on releases 1.3 to 1.4.1, because the
-ring protocol and its models are those of release 1.2. The synthesis document gives the
-details of `make synth`,
-`make resets` and `make pnr`, and the verification document those of the other targets.
+`make resets` and `make pnr` ran on the final RTL and constraints beside CI runs. The final report
+and GDS merge of `make pnr` ran again alone on its routed layout, and its gate-level step as
+`make pnr-gl` on its netlist. `make model` did not run on releases 1.3 to 1.4.1, because the ring
+protocol and its models are those of release 1.2. The synthesis document gives the details of
+`make synth`, `make resets` and `make pnr`, and the verification document those of the other
+targets.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -253,8 +253,8 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   times the power change.
 - The status poll check of `top_poll_quiet_sweep` reads the host's status port inside the design,
   so that test cannot run at gate level.
-- The row of `dom_pwr_on` low in Ports during and after a reset of the interface specification
-  says that `dom_iso_req` keeps its value, but by a reading of the isolation unit it can still change
+- The row of `dom_pwr_on` low in Ports during and after a reset of the interface specification says
+  that `dom_iso_req` keeps its value, but by a reading of the isolation unit it can still change
   within about five `clk` edges after the pin falls, which no test has shown. The specification
   gives no edge count for that case.
 - `top_reset_rst` checks `dom_rst_req` low and `dom_iso_req` and `dom_repair_done` unchanged
