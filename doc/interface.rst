@@ -382,9 +382,11 @@ The ports behave as follows during and after each reset alone.
        access is locked. The TAP stays in Test-Logic-Reset at least until the third rising
        edge of ``tck`` after the release (`Unlock Resets`_).
    * - ``dom_pwr_on[d]`` low
-     - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` keeps its
-       value. The host fails every outstanding request to ``d``, and a session on ``d`` ends
-       with ERROR. Other domains are not affected.
+     - ``dom_clk_en[d]`` is high and ``dom_scan_en[d]`` low. ``dom_iso_req[d]`` can still rise
+       or fall at the first four ``clk`` edges after the pin falls and fall at the fifth
+       (`Isolation Resets`_), and keeps its value from then on. The host fails every
+       outstanding request to ``d``, and a session on ``d`` ends with ERROR. Other domains are
+       not affected.
      - If domain ``d`` was isolated, it is reset and then released. The host sends SYNC to
        ``d`` before any other request.
 

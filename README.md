@@ -253,14 +253,12 @@ weakness found by a probe or by reasoning. The verification document keeps the s
   times the power change.
 - The status poll check of `top_poll_quiet_sweep` reads the host's status port inside the design,
   so that test cannot run at gate level.
-- The row of `dom_pwr_on` low in Ports during and after a reset of the interface specification says
-  that `dom_iso_req` keeps its value, but by a reading of the isolation unit it can still change
-  within about five `clk` edges after the pin falls, which no test has shown. The specification
-  gives no edge count for that case.
-- `top_reset_rst` checks `dom_rst_req` low and `dom_iso_req` and `dom_repair_done` unchanged
-  from the first edge after the assertion, and `top_reset_pwr` checks `dom_iso_req` from the
-  fourth, which is stricter than the specification's fifth and third edges. Both pass, but a
-  legal case such as `rst_n` during a reset handshake would fail them.
+- `top_reset_rst` checks `dom_rst_req` low and `dom_iso_req` and `dom_repair_done` unchanged from
+  the first edge after the assertion, and `top_reset_pwr` checks `dom_iso_req` unchanged from the
+  fourth edge after the pin falls. The specification lets `dom_rst_req` fall up to the fifth edge
+  and `dom_iso_req` change up to the third after `rst_n` asserts, and `dom_iso_req` change up to the
+  fifth after the pin falls. Both pass, but a legal case such as `rst_n` during a reset handshake
+  would fail them.
 - At the slow corner the leaves of `clk` span 62.3 ps after routing, more than the 60 ps leaf
   spread that the minimum output delays assume. The sign-off check measures from the reference
   register, which lies 7 ps after the earliest leaf, so it passes with 4.8 ps to spare, and a
