@@ -2237,26 +2237,54 @@ clears.
      - kept
      - kept
 
-``rst_n`` and ``dom_pwr_on`` reach the handshake logic only through a synchronizer, so both their
-assertion and their release are synchronous to ``clk`` and arrive two to three cycles late. The
-update enable of ``dom_iso_req`` is registered and falls one cycle before the state machine is
-cleared, and it stays low until the state machine has restarted. An update under way when
-``rst_n`` falls or the power goes down is therefore either completed or not made, and
-``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller
-reads, takes the cluster reset on ``clk`` edges. Its outputs reach their reset values at the
-second edge after ``rst_n`` asserts or the synchronized power flag falls, one edge before the
-update enable of ``dom_iso_req`` falls, so the last update sees both requests low and can only
-complete a release. ``dom_rep_update``, which sets the repair-loaded flag, also changes only on
-``clk`` edges. ``por_n`` clears everything asynchronously.
+``rst_n`` and ``dom_pwr_on`` reach the handshake logic only through synchronizers, so both their
+assertion and their release act on ``clk`` edges. Edges are counted from the change at the pin,
+edge 1 being the first rising edge of ``clk`` after it. A change within the setup time of edge 1
+may be seen one edge later. The assertion of ``rst_n`` enters the isolation unit's two-flop run
+synchronizer at once, through the controller reset. ``dom_pwr_on`` first passes the domain's
+two-flop power synchronizer, so each of its effects comes two edges later than for ``rst_n``.
+``dom_iso_req`` takes its last update one edge before the state machine makes its last step, and
+its update enable, a register, stays low from then until the state machine has restarted. An update
+under way when ``rst_n`` falls or the power goes down is therefore either completed or not made,
+and ``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller
+reads, takes the cluster reset on ``clk`` edges. Its outputs have their reset values from one edge
+before the last update of ``dom_iso_req``, so the last update sees both requests low and can only
+complete a release. The table below gives the edges at the block's pins.
+
+.. list-table:: Edges after an assertion at the pins
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Event
+     - ``rst_n`` falls
+     - ``dom_pwr_on`` falls
+   * - Endpoint outputs at their reset values
+     - from 2
+     - from 4
+   * - Last edge that can update ``dom_iso_req``
+     - 3
+     - 5
+   * - Last step of the state machine
+     - 4
+     - 6
+   * - State machine, timer, ``dom_rst_req``, error and status outputs cleared
+     - 5
+     - 7
+
+``dom_rep_update``, which sets the repair-loaded flag, also changes only on ``clk`` edges.
+``por_n`` clears everything asynchronously.
 
 When ``rst_n`` is released or ``dom_pwr_on`` rises while ``dom_iso_req`` is high, the controller
-runs the recovery without any endpoint request. It waits for ``dom_iso_ack``, because a domain
-that has just been powered up acknowledges isolation again, then resets and releases the domain
-with the timeout that the endpoint gives after its own reset. A controller reset during the reset
-handshake drops ``dom_rst_req``. The recovery then waits for ``dom_rst_ack`` to fall and runs a
-complete reset handshake again. The handshake logic runs four to five cycles after the release of
-``rst_n`` or the rise of ``dom_pwr_on``, and an isolation request made before then is served once
-it runs.
+runs the recovery without any endpoint request. It waits for ``dom_iso_ack``, because a domain that
+has just been powered up acknowledges isolation again, then resets and releases the domain with the
+timeout that the endpoint gives after its own reset. A controller reset during the reset handshake
+drops ``dom_rst_req``. The recovery then waits for ``dom_rst_ack`` to fall and runs a complete
+reset handshake again. A release passes the domain's power synchronizer, the domain's two-flop
+cluster reset, the run synchronizer and two registers. The release of ``rst_n`` first passes the
+two-flop controller reset synchronizer, whose output holds the power synchronizer cleared until
+then. The handshake logic therefore runs from the later of the ninth ``clk`` edge after the rise of
+``dom_pwr_on`` and the eleventh after the release of ``rst_n``, and an isolation request made
+before then is served once it runs.
 
 In-Run Test Time
 ----------------

@@ -7353,11 +7353,6 @@ suite, or a weakness found by a probe or by reasoning. The README carries the sa
   fifth edge and ``dom_iso_req`` change up to the third after ``rst_n`` asserts, and ``dom_iso_req``
   change up to the fifth after the pin falls. Both pass, but a legal case such as ``rst_n`` during a
   reset handshake would fail them.
-* Isolation Resets of the interface specification gives its cycle counts at the isolation unit's
-  ports, whose ``dom_pwr_on`` is the synchronized flag. At the block's pins the handshake logic runs
-  only from the ninth ``clk`` edge after the release of ``rst_n`` or the rise of ``dom_pwr_on``, not
-  four to five cycles after, because the power synchronizer and the cluster reset come first. A
-  simulation of the domain cluster outside the test suite showed this; the section does not say it.
 * At the slow corner the leaves of ``clk`` span 62.3 ps after routing, more than the 60 ps leaf
   spread that the minimum output delays assume. The sign-off check measures from the reference
   register, which lies 7 ps after the earliest leaf, so it passes with 4.8 ps to spare, and a
