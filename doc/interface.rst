@@ -307,6 +307,10 @@ The table below gives what each reset clears and what it keeps.
      - The ring node of domain ``d``, which keeps forwarding, and the isolation state of domain
        ``d``.
 
+Edges of ``clk`` after a change of a reset pin or of ``dom_pwr_on`` are counted from that change,
+here and in every later section on resets, edge 1 being the first rising edge of ``clk`` after it.
+A change within the setup time of edge 1 may be seen one edge later.
+
 Inside the block the resets follow the rules below. They are checked on the synthesized
 netlist, as the synthesis document describes in its section Reset Structure.
 
@@ -2238,18 +2242,17 @@ clears.
      - kept
 
 ``rst_n`` and ``dom_pwr_on`` reach the handshake logic only through synchronizers, so both their
-assertion and their release act on ``clk`` edges. Edges are counted from the change at the pin,
-edge 1 being the first rising edge of ``clk`` after it. A change within the setup time of edge 1
-may be seen one edge later. The assertion of ``rst_n`` enters the isolation unit's two-flop run
-synchronizer at once, through the controller reset. ``dom_pwr_on`` first passes the domain's
-two-flop power synchronizer, so each of its effects comes two edges later than for ``rst_n``.
-``dom_iso_req`` takes its last update one edge before the state machine makes its last step, and
-its update enable, a register, stays low from then until the state machine has restarted. An update
-under way when ``rst_n`` falls or the power goes down is therefore either completed or not made,
-and ``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller
-reads, takes the cluster reset on ``clk`` edges. Its outputs have their reset values from one edge
-before the last update of ``dom_iso_req``, so the last update sees both requests low and can only
-complete a release. The table below gives the edges at the block's pins.
+assertion and their release act on ``clk`` edges. Edges are counted from the change at the pin
+(`Resets`_). The assertion of ``rst_n`` enters the isolation unit's two-flop run synchronizer at
+once, through the controller reset. ``dom_pwr_on`` first passes the domain's two-flop power
+synchronizer, so each of its effects comes two edges later than for ``rst_n``. ``dom_iso_req``
+takes its last update one edge before the state machine makes its last step, and its update enable,
+a register, stays low from then until the state machine has restarted. An update under way when
+``rst_n`` falls or the power goes down is therefore either completed or not made, and
+``dom_iso_req`` is never corrupted. The endpoint, whose requests and timeout the controller reads,
+takes the cluster reset on ``clk`` edges. Its outputs have their reset values from one edge before
+the last update of ``dom_iso_req``, so the last update sees both requests low and can only complete
+a release. The table below gives the edges at the block's pins.
 
 .. list-table:: Edges after an assertion at the pins
    :header-rows: 1
@@ -2776,8 +2779,7 @@ edges of ``clk``, and the memory and the count see the same transfers. The count
 ARLEN + 1 at every address handshake and falls by one at every read data handshake, also while
 ``rst_n`` is low. It is 9 bits wide, enough for 16 bursts of 16 beats.
 
-Edges are counted from the assertion of ``rst_n``, edge 1 being the first rising edge of
-``clk`` after it. An assertion within the setup time of edge 1 may be seen one edge later.
+Edges are counted from the assertion of ``rst_n`` (`Resets`_).
 
 The scheduler keeps running until its own reset asserts after edge 2. An address that is
 presented when ``rst_n`` is asserted stays presented with unchanged fields until ARREADY, as
